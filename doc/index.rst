@@ -14,6 +14,8 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    spec/protocol
    spec/interfaces
    spec/errors
+   spec/events
+   registers
    spec/targets
    units/common
    units/tx_qos

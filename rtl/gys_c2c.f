@@ -1,5 +1,7 @@
 rtl/pkg/gys_cfg_pkg.sv
 rtl/pkg/gys_pkg.sv
+rtl/pkg/gys_evt_pkg.sv
+rtl/pkg/gys_reg_pkg.sv
 -f rtl/common/common.f
 -f rtl/tx_qos/tx_qos.f
 -f rtl/flit_pack/flit_pack.f

@@ -1,0 +1,99 @@
+Events
+======
+
+Every event output of every unit reaches the debug unit (counters, trace) and the register
+unit (interrupt causes) through two structs of ``gys_evt_pkg``: ``evt_core_t`` (core clock) and
+``evt_lane_t`` (lane clock; the receive-clock events of gys_pcs arrive there already crossed
+without loss). Each field is a single-cycle pulse per event, except ``slots_in``, which carries
+the slot count of the message accepted in that cycle. Codes are 9 bits, fixed at the largest
+configuration (eight VCs, nine physical lanes): a code means the same event in every
+configuration, and codes of absent VCs or lanes never fire.
+
+Singletons
+----------
+
+=====  ====================  ==========  =====================================================
+code   name                  source      meaning
+=====  ====================  ==========  =====================================================
+0x000  EVT_NONE              --          never fires (a counter selecting it stays at zero)
+0x001  EVT_PACK_FLIT         flit_pack   flit body closed
+0x002  EVT_PACK_TIMEOUT      flit_pack   partial flit closed by the flush timeout
+0x003  EVT_CREDIT_REQ        credit      standalone credit flit requested
+0x008  EVT_SB_TX_PKT         sb          sideband packet sent (resends included)
+0x009  EVT_SB_RX_PKT         sb          CRC-good sideband packet received
+0x00A  EVT_SB_CRC_ERR        sb          sideband packet dropped on a CRC error
+0x00B  EVT_SB_RETRY          sb          sideband packet resent
+0x00C  EVT_SB_TIMEOUT        sb          sideband retransmit timer expired
+0x00D  EVT_SB_DOWN           sb          sideband retry limit reached
+0x00E  EVT_SB_DUP            sb          duplicate sideband packet discarded
+0x00F  EVT_SB_RMT_REQ        sb          far-end register access served here
+0x010  EVT_SB_INJ_CRC        sb          injected sideband CRC error applied
+0x011  EVT_SB_REPAIR_TX      sb          repair request sent
+0x012  EVT_SB_REPAIR_RX      sb          repair request received
+0x020  EVT_TX_DATA           replay      data flit sent (first sending or replay)
+0x021  EVT_TX_CTRL           replay      control flit sent (null idle flits not counted)
+0x022  EVT_REPLAY            replay      go-back-N replay started
+0x023  EVT_REPLAY_FLIT       replay      data flit resent by a replay
+0x024  EVT_TIMER_EXPIRY      replay      replay timer expired
+0x025  EVT_NACK_SENT         replay      NACK flit sent
+0x026  EVT_NACK_RCVD         replay      NACK received
+0x027  EVT_ACK_SENT          replay      standalone ACK flit sent
+0x028  EVT_INJ_CRC           replay      injected flit CRC error applied
+0x029  EVT_INJ_SEQ           replay      injected SEQ error applied
+0x02A  EVT_INJ_ACK_DROP      replay      standalone ACK flit suppressed
+0x02B  EVT_INJ_NACK_DROP     replay      NACK flit suppressed
+0x02C  EVT_RX_DATA           rx_check    CRC-good data flit received
+0x02D  EVT_RX_CTRL           rx_check    CRC-good control flit received
+0x02E  EVT_CRC_ERR           rx_check    flit with a CRC error
+0x02F  EVT_SEQ_GAP           rx_check    sequence gap
+0x030  EVT_DUP               rx_check    duplicate data flit discarded
+0x031  EVT_EPISODE           rx_check    error episode opened
+0x032  EVT_BAD_CTRL          rx_check    bad control flit
+0x033  EVT_BAD_SLOT          rx_check    bad slot code
+0x034  EVT_SLOT_OVERFLOW     rx_check    credit overrun seen by the receive check
+0x035  EVT_ALIGN_LOST        mlane       alignment lost
+0x036  EVT_RETRAIN           train       retrain started
+0x037  EVT_LANE_FAIL         train       a lane failed
+0x038  EVT_LINK_DOWN         train       link taken down after repeated retrain failure
+=====  ====================  ==========  =====================================================
+
+Groups
+------
+
+Per VC: code = 0x040 + 8 * group + VC. Per lane: code = 0x100 + 16 * group + lane (physical
+lane, except BIP and deskew, which are per logical lane).
+
+=====  =====  ==================  ==========  ================================================
+base   group  name                source      meaning
+=====  =====  ==================  ==========  ================================================
+0x040  0      MSG_IN              tx_qos      message accepted into the VC's ingress queue
+0x048  1      SLOTS_IN            tx_qos      its slots (counts 1 to 5 per message)
+0x050  2      FRAME_ERR           tx_qos      message dropped by the framing check
+0x058  3      CREDIT_STALL        tx_qos      head message waits for credit (per cycle)
+0x060  4      TOKEN_EMPTY         tx_qos      head message waits for tokens (per cycle)
+0x068  5      INJ_POISON          tx_qos      injected poison applied
+0x070  6      MSG_OUT             rx_buf      message delivered at the VC's master
+0x078  7      RXB_OVERRUN         rx_buf      slots beyond the VC's grants dropped
+0x080  8      RXB_LEN_ERR         rx_buf      received message longer than five slots
+0x100  0      HDR_ERR             pcs         sync-header error
+0x110  1      LOCK_GAINED         pcs         block lock gained
+0x120  2      LOCK_LOST           pcs         block lock lost
+0x130  3      SKIP_INS            pcs         elastic buffer repeated a SKIP
+0x140  4      SKIP_DEL            pcs         elastic buffer deleted a SKIP
+0x150  5      EB_ERR              pcs         elastic buffer overflow or underflow
+0x160  6      PRBS_ERR            pcs         PRBS checker error
+0x170  7      BAD_BLK             mlane       bad control block
+0x180  8      INJ_BIT_FLIP        pcs         injected lane bit error applied
+0x190  9      BIP_ERR             mlane       BIP-8 error on a logical lane
+0x1A0  10     DESKEW_OVF          mlane       deskew FIFO overflow on a logical lane
+=====  =====  ==================  ==========  ================================================
+
+Trace groups
+------------
+
+``TRACE_MASK`` bit g enables capture of group g: 0 core singletons but the sideband's, 1 the
+sideband singletons, 2 lane singletons 0x020-0x02B (transmit), 3 lane singletons 0x02C-0x034
+(receive), 4 lane singletons 0x035-0x038 (training), 5 VC groups 0-5 (transmit side), 6 VC
+groups 6-8 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
+BIP_ERR, DESKEW_OVF, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
+SKIP_DEL.
