@@ -313,3 +313,26 @@ offset  name               access  reset     fields
 0x2038  SB_REPAIR_CNT      RO      0         [15:0] repair requests sent, [31:16] received
 0x203C  SB_RMT_TIMEOUT     RW      65535     [23:0] core cycles before a remote access fails
 ======  =================  ======  ========  ================================================
+
+Internal register bus
+---------------------
+
+Inside the block, gys_regs reaches the registers of the core domain's other units (gys_dbg:
+DBG block; gys_sb: SB block and the remote window) over a register bus in the core clock
+(``gys_reg_pkg::reg_req_t``, ``reg_rsp_t``). A request is a single-cycle strobe ``req_valid``
+with a ``reg_req_t``, given only to a target with no request outstanding; the target answers
+with exactly one single-cycle ``rsp_valid`` with a ``reg_rsp_t`` one or more cycles later; it
+answers ``err`` for an unmapped offset of its block and for a write to a RO register. The far
+end's accesses arrive from gys_sb on the remote port of gys_regs (core clock): ``rmt_req_valid``
+and ``rmt_req_ready`` (valid/ready, a ``reg_req_t`` with an address of this end in
+0x0000-0x7FFF), answered in order by one ``rmt_rsp_valid`` strobe with a ``reg_rsp_t``, at most
+one outstanding.
+
+Top-level nets in ``gys_c2c`` between these units: ``evt_core`` (``gys_evt_pkg::evt_core_t``),
+``evt_lane`` (``evt_lane_t``), ``ctx_lane`` (``trace_ctx_lane_t``), ``ctx_core``
+(``trace_ctx_core_t``); ``dbg_req_valid``, ``dbg_req``, ``dbg_rsp_valid``, ``dbg_rsp`` (gys_regs
+to gys_dbg); ``sb_req_valid``, ``sb_req``, ``sb_rsp_valid``, ``sb_rsp`` (gys_regs to gys_sb:
+SB block and remote window); ``rmt_req_valid``, ``rmt_req_ready``, ``rmt_req``,
+``rmt_rsp_valid``, ``rmt_rsp`` (gys_sb to gys_regs); ``dbg_irq`` (``dbg_irq_t``), ``sb_irq``
+(``sb_irq_t``); ``irq_raw`` (``irq_vec_t``, gys_regs to gys_sb: this end's raw causes, reported
+to the far end); ``sb_inj_crc`` (pulse, gys_regs to gys_sb).
