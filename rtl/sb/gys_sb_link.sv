@@ -11,7 +11,9 @@
 //             far end's request): SYNC is sent every i_timeout cycles until SYNC_ACK returns;
 //             then sequence numbers restart at 0 (o_up, o_run_start). A SYNC received resets
 //             the receive sequence and is answered; its R bit asks this end to resync too.
-//             In RUN, a window left empty for i_timeout cycles sends a KEEPALIVE.
+//             In RUN, a window left empty for i_timeout cycles sends a KEEPALIVE. An
+//             acknowledge with nothing to carry it waits i_timeout/16 cycles for a packet,
+//             then goes alone (ACK).
 //             Receive: a CRC-good sequenced packet inside the window is kept in a reorder slot
 //             (a copy already held or already delivered is a duplicate) and delivered in
 //             sequence order on o_rx_* (one per cycle, no back-pressure).
@@ -108,6 +110,9 @@ module gys_sb_link (
   logic             inj_nxt;
   logic             ack_dirty_r;
   logic             ack_dirty_nxt;
+  logic   [   23:0] ack_age_r;  // cycles an acknowledge has waited
+  logic   [   23:0] ack_age_nxt;
+  logic             ack_due;
   seq_t             exp_r;  // next sequence number expected
   seq_t             exp_nxt;
   msg_t   [WIN-1:0] rbuf_r;
@@ -229,6 +234,16 @@ module gys_sb_link (
   end
 
   // ---------------------------------------------------------------------------------------
+  // Acknowledge only: held for i_timeout/16 cycles so that an answer (a remote response)
+  // made meanwhile carries it; the hold is far below the far end's retransmit timer.
+  // ---------------------------------------------------------------------------------------
+  assign ack_due = ack_dirty_r && (ack_age_r >= {4'd0, i_timeout[23:4]});
+  always_comb begin : c_ack_age
+    ack_age_nxt = (ack_age_r == '1) ? ack_age_r : ack_age_r + 24'd1;
+    if (!ack_dirty_r) ack_age_nxt = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Transmit pick: SYNC_ACK, SYNC, resend, new, acknowledge only
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_pick
@@ -241,7 +256,7 @@ module gys_sb_link (
       pick = PK_RESEND;
     end else if (snd_r != next_r) begin
       pick = PK_NEW;
-    end else if (ack_dirty_r) begin
+    end else if (ack_due) begin
       pick = PK_ACK;
     end
   end
@@ -368,6 +383,7 @@ module gys_sb_link (
       retry_r       <= '0;
       inj_r         <= 1'b0;
       ack_dirty_r   <= 1'b0;
+      ack_age_r     <= '0;
       exp_r         <= '0;
       rbuf_v_r      <= '0;
       cur_seq_r     <= 1'b0;
@@ -393,6 +409,7 @@ module gys_sb_link (
       retry_r       <= retry_nxt;
       inj_r         <= inj_nxt;
       ack_dirty_r   <= ack_dirty_nxt;
+      ack_age_r     <= ack_age_nxt;
       exp_r         <= exp_nxt;
       rbuf_v_r      <= rbuf_v_nxt;
       cur_seq_r     <= cur_seq_nxt;

@@ -7,7 +7,9 @@
 //             (i_pkt_valid, its 48 body bits) is sent as the flag 0x7E, then the 64 packet bits
 //             most significant first, with a 0 inserted after every five 1s of the packet (the
 //             last bits included). The CRC-16 is computed bit-serially and sent after the body;
-//             i_pkt_inj inverts its last bit. The line idles at 1. While i_enable is low the
+//             i_pkt_inj inverts its last bit. The line idles at 1; a packet starts either right
+//             after the previous one or after at least 7 idle 1s: a shorter run would join the
+//             1s at the end of the previous packet into a false flag. While i_enable is low the
 //             clock stays low, the data high, and a packet in progress is abandoned.
 // Latency:    a packet takes 8 + 64 + (stuffed bits) sideband periods of 2*H core cycles;
 //             o_done pulses the cycle after its last bit starts on the line.
@@ -37,6 +39,7 @@ module gys_sb_phy_tx (
   localparam logic [IDX_W-1:0] IDX_LAST = IDX_W'(PKT_W - 1);
   localparam logic [IDX_W-1:0] IDX_FLAG_LAST = IDX_W'(7);
   localparam logic [2:0] RUN_MAX = 3'(STUFF_RUN);
+  localparam logic [2:0] IDLE_MIN = 3'd7;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -74,6 +77,8 @@ module gys_sb_phy_tx (
   logic                dbit;
   logic                done_nxt;
   logic                done_r;
+  logic   [       2:0] idle_r;  // idle 1s sent since the last packet (saturates at 7)
+  logic   [       2:0] idle_nxt;
 
   // ---------------------------------------------------------------------------------------
   // Clock divider: a toggle every H core cycles; a falling edge starts a bit
@@ -94,7 +99,7 @@ module gys_sb_phy_tx (
   // ---------------------------------------------------------------------------------------
   // Bit sequencer: idle ones, flag, stuffed packet bits
   // ---------------------------------------------------------------------------------------
-  assign o_pull = bit_tick && (state_r == S_IDLE);
+  assign o_pull = bit_tick && (state_r == S_IDLE) && ((idle_r == 3'd0) || (idle_r == IDLE_MIN));
   assign take = o_pull && i_pkt_valid;
   // Body bits leave from the top of the shift register; then the CRC register shifts out.
   assign dbit = (idx_r < IDX_BODY_END) ? sh_r[BODY_W-1] :
@@ -110,10 +115,12 @@ module gys_sb_phy_tx (
     sh_en = 1'b0;
     sh_nxt = {sh_r[BODY_W-2:0], 1'b0};
     done_nxt = 1'b0;
+    idle_nxt = idle_r;
     if (bit_tick) begin
       unique case (state_r)
         S_IDLE: begin
           data_nxt = 1'b1;
+          if (idle_r != IDLE_MIN) idle_nxt = idle_r + 3'd1;
           if (take) begin
             data_nxt = FLAG[7];
             state_nxt = S_FLAG;
@@ -149,6 +156,7 @@ module gys_sb_phy_tx (
             end
             if (idx_r == IDX_LAST) begin
               done_nxt  = 1'b1;
+              idle_nxt  = 3'd0;
               state_nxt = (dbit && (ones_r == RUN_MAX - 3'd1)) ? S_TAIL : S_IDLE;
             end
           end
@@ -164,6 +172,7 @@ module gys_sb_phy_tx (
     if (!i_enable) begin
       state_nxt = S_IDLE;
       data_nxt  = 1'b1;
+      idle_nxt  = IDLE_MIN;
     end
   end
 
@@ -178,6 +187,7 @@ module gys_sb_phy_tx (
       crc_r   <= CRC_PRESET;
       inj_r   <= 1'b0;
       done_r  <= 1'b0;
+      idle_r  <= IDLE_MIN;
     end else begin
       div_r   <= div_nxt;
       clk_r   <= clk_nxt;
@@ -188,6 +198,7 @@ module gys_sb_phy_tx (
       crc_r   <= crc_nxt;
       inj_r   <= inj_nxt;
       done_r  <= done_nxt;
+      idle_r  <= idle_nxt;
     end
   end
 
