@@ -49,7 +49,7 @@ class sb_regfile;
         exec_t e;
         int unsigned d;
         @(posedge vif.clk);
-        if (!vif.rmt_req_valid) continue;
+        if (!vif.rst_n || !vif.rmt_req_valid) continue;
         d = $urandom_range(max_ready);
         repeat (d) @(posedge vif.clk);
         vif.rmt_req_ready <= 1'b1;

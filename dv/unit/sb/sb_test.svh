@@ -2,7 +2,7 @@
 class sb_test;
   sb_env       env;
   string       name;
-  int unsigned half = 4;
+  int unsigned half  = 4;
 
   function new(sb_env env_i, string name_i);
     env  = env_i;
@@ -52,7 +52,7 @@ class sb_test;
   task automatic t_inj();
     start();
     fork
-      env.traffic(0, 60, 0, 1'b0);
+      env.traffic(0, 60, 0, 1'b1);
       for (int i = 0; i < 6; i++) begin
         repeat (3000 + $urandom_range(2000)) @(posedge env.ev[0].clk);
         env.ev[0].inj_crc <= 1'b1;
@@ -63,6 +63,9 @@ class sb_test;
     env.wait_quiet(200000);
     env.check_accesses(1'b1);
     env.check_counts(1'b1);
+    $display(
+        "MEASURED sb_retry_read_write_latency min %0d max %0d core cycles (H=%0d, SB_TIMEOUT 4096: the slowest access met an injected error)",
+        env.lat_min, env.lat_max, half);
     if (env.cnt[0].inj_crc != 6)
       env.model.fail($sformatf("%0d injections applied, 6 requested", env.cnt[0].inj_crc));
     if (env.cnt[1].crc_err != 6)
@@ -81,7 +84,7 @@ class sb_test;
     env.traffic(0, 10, 0, 1'b0);
     env.wait_quiet(100000);
     env.ch[0].stuck_data = 1'b1;
-    env.ch[0].stuck_val = $urandom_range(1);
+    env.ch[0].stuck_val  = $urandom_range(1);
     env.drv[0].access(1'b0, 16'h8000 | 16'h0040, '0, '0, rsp, c);
     if (!rsp.err) env.model.fail("remote read over a stuck line did not fail");
     $display("stuck line: access failed after %0d cycles", c);
@@ -99,8 +102,9 @@ class sb_test;
       if (v[0]) env.model.fail($sformatf("end %0d: SB_STATUS up while down", e));
     end
     if (env.cnt[0].irq_down != 1 || env.cnt[1].irq_down != 1)
-      env.model.fail($sformatf("down interrupts %0d, %0d (1 each expected)",
-                               env.cnt[0].irq_down, env.cnt[1].irq_down));
+      env.model.fail(
+          $sformatf(
+          "down interrupts %0d, %0d (1 each expected)", env.cnt[0].irq_down, env.cnt[1].irq_down));
     if (env.cnt[0].irq_rmt == 0) env.model.fail("no remote-access interrupt");
     env.drv[0].access(1'b0, 16'h8000, '0, '0, rsp, c);
     if (!rsp.err) env.model.fail("remote read while down did not fail");
@@ -152,7 +156,8 @@ class sb_test;
         env.model.fail($sformatf("end %0d: far parameters %p, sent %p", e, f, p[1-e]));
       if (env.cnt[e].far_param_valid == 0) env.model.fail("no far-parameter strobe");
       env.rd(e, gys_reg_pkg::R_SB_STATUS, v);
-      if (v[1] || !v[2]) env.model.fail($sformatf("end %0d: status 0x%h, mismatch or not valid", e, v));
+      if (v[1] || !v[2])
+        env.model.fail($sformatf("end %0d: status 0x%h, mismatch or not valid", e, v));
       env.rd(e, gys_reg_pkg::R_SB_FAR_INTERVALS, v);
       if (v != {16'd512, 16'd1024}) env.model.fail("SB_FAR_INTERVALS wrong");
       env.rd(e, gys_reg_pkg::R_SB_FAR_PARAM, v);
@@ -211,8 +216,9 @@ class sb_test;
       int f;
       f = 1 - e;
       if (env.far_fail_lanes[f] != lanes[e])
-        env.model.fail($sformatf("repair from %0d: lanes %p delivered as %p", e, lanes[e],
-                                 env.far_fail_lanes[f]));
+        env.model.fail(
+            $sformatf(
+            "repair from %0d: lanes %p delivered as %p", e, lanes[e], env.far_fail_lanes[f]));
       env.rd(e, gys_reg_pkg::R_SB_REPAIR_CNT, v);
       if (v != {16'd8, 16'd8}) env.model.fail($sformatf("end %0d: SB_REPAIR_CNT 0x%h", e, v));
       if (env.mon_tx[f].n_type[gys_sb_pkg::T_REPAIR_ACK] != 8 &&
@@ -238,10 +244,12 @@ class sb_test;
         gys_reg_pkg::irq_vec_t n;
         gys_reg_pkg::irq_vec_t rise;
         n = r[e];
-        case ($urandom_range(3))
-          0: n.err[$urandom_range(gys_reg_pkg::IRQ_ERR_W - 2)] = 1'b1;
-          1: n.link[$urandom_range(gys_reg_pkg::IRQ_LINK_W - 2)] = 1'b1;
-          2: n.dbg[$urandom_range(gys_reg_pkg::IRQ_DBG_W - 2)] = 1'b1;
+        case ($urandom_range(
+            3
+        ))
+          0: n.err[$urandom_range(gys_reg_pkg::IRQ_ERR_W-2)] = 1'b1;
+          1: n.link[$urandom_range(gys_reg_pkg::IRQ_LINK_W-2)] = 1'b1;
+          2: n.dbg[$urandom_range(gys_reg_pkg::IRQ_DBG_W-2)] = 1'b1;
           default: n = '0;
         endcase
         rise = n & ~r[e];
@@ -258,7 +266,8 @@ class sb_test;
       int f;
       f = 1 - e;
       if (env.ev[f].far_irq_raw != r[e])
-        env.model.fail($sformatf("end %0d: far raw causes %h, sent %h", f, env.ev[f].far_irq_raw, r[e]));
+        env.model.fail($sformatf(
+                       "end %0d: far raw causes %h, sent %h", f, env.ev[f].far_irq_raw, r[e]));
       env.rd(f, gys_reg_pkg::R_SB_FAR_IRQ_ERR, v);
       if (v != 32'(r[e].err)) env.model.fail("SB_FAR_IRQ_ERR wrong");
       env.rd(f, gys_reg_pkg::R_SB_FAR_IRQ_LINK, v);
@@ -267,9 +276,16 @@ class sb_test;
       if (v != 32'(r[e].dbg)) env.model.fail("SB_FAR_IRQ_DBG wrong");
       if (env.cnt[f].irq_far_err != exp_err[f] || env.cnt[f].irq_far_link != exp_link[f] ||
           env.cnt[f].irq_far_dbg != exp_dbg[f])
-        env.model.fail($sformatf("end %0d: far interrupts %0d/%0d/%0d, predicted %0d/%0d/%0d", f,
-                                 env.cnt[f].irq_far_err, env.cnt[f].irq_far_link,
-                                 env.cnt[f].irq_far_dbg, exp_err[f], exp_link[f], exp_dbg[f]));
+        env.model.fail($sformatf(
+                       "end %0d: far interrupts %0d/%0d/%0d, predicted %0d/%0d/%0d",
+                       f,
+                       env.cnt[f].irq_far_err,
+                       env.cnt[f].irq_far_link,
+                       env.cnt[f].irq_far_dbg,
+                       exp_err[f],
+                       exp_link[f],
+                       exp_dbg[f]
+                       ));
     end
   endtask
 
@@ -297,8 +313,8 @@ class sb_test;
     env.lat_sum = 0;
     t0 = env.cyc[0];
     env.reads(0, 100);
-    $display("MEASURED sb_read_latency_h%0d min %0d avg %0d max %0d core cycles", h,
-             env.lat_min, env.lat_sum / env.lat_n, env.lat_max);
+    $display("MEASURED sb_read_latency_h%0d min %0d avg %0d max %0d core cycles", h, env.lat_min,
+             env.lat_sum / env.lat_n, env.lat_max);
     $display("MEASURED sb_read_rate_h%0d %0d reads per ms at 500 MHz (one way)", h,
              100 * 500_000 / (env.cyc[0] - t0));
     t0 = env.cyc[0];
@@ -313,6 +329,39 @@ class sb_test;
     env.check_counts(1'b1);
   endtask
 
+  // The far end resets under traffic: both ends resynchronize and remote access works again.
+  task automatic t_reset();
+    int unsigned k0[2];
+    longint unsigned t0;
+    start();
+    fork
+      env.traffic(0, 40, 0, 1'b0);
+      begin
+        repeat (20000) @(posedge env.ev[1].clk);
+        env.ev[1].rst_n <= 1'b0;
+        env.mon_rx[0].armed = 1'b0;
+        repeat (50) @(posedge env.ev[1].clk);
+        env.ev[1].rst_n <= 1'b1;
+        env.mon_rx[0].armed = 1'b1;
+        t0 = env.cyc[0];
+      end
+    join
+    // B is back at its reset values (H=8): A keeps H=4; both rates work.
+    env.wait_up(0, 100000);
+    env.wait_up(1, 100000);
+    $display("MEASURED sb_far_reset_resync_cycles %0d (far end out of reset to this end up)",
+             env.cyc[0] - t0);
+    k0[0] = env.model.issued[0].size();
+    k0[1] = env.model.issued[1].size();
+    both_ways(30, 0);
+    env.wait_quiet(200000);
+    env.check_accesses(1'b0);
+    for (int e = 0; e < 2; e++)
+      for (int k = k0[e]; k < env.model.issued[e].size(); k++)
+        if (env.model.issued[e][k].rsp.err)
+          env.model.fail($sformatf("end %0d: access %0d failed after the resync", e, k));
+  endtask
+
   task automatic run();
     case (name)
       "rmt": t_rmt();
@@ -323,6 +372,7 @@ class sb_test;
       "repair": t_repair();
       "events": t_events();
       "glitch": t_glitch();
+      "reset": t_reset();
       "tput": t_tput(4);
       "tput8": t_tput(8);
       default: env.model.fail($sformatf("unknown test %s", name));
