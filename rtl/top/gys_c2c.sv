@@ -752,6 +752,101 @@ module gys_c2c #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Event gathering: every unit's events into one struct per domain (gys_evt_pkg), and the
+  // trace context. Consumers: gys_dbg (counters, trace) and gys_regs (interrupt causes).
+  // Fields of absent VCs and lanes stay zero; events of units not yet in the block are zero.
+  // ---------------------------------------------------------------------------------------
+  gys_evt_pkg::evt_core_t       evt_core;
+  gys_evt_pkg::evt_lane_t       evt_lane;
+  gys_evt_pkg::trace_ctx_lane_t ctx_lane;
+  gys_evt_pkg::trace_ctx_core_t ctx_core;
+  gys_pkg::seq_t                far_ack_r;  // last cumulative ACK received from the far end
+
+  always_comb begin : c_evt_core
+    evt_core = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      evt_core.msg_in[v]       = evt_qos_msg[v];
+      evt_core.slots_in[v]     = evt_qos_msg_slots[v];
+      evt_core.frame_err[v]    = evt_qos_frame_err[v];
+      evt_core.credit_stall[v] = evt_qos_credit_stall[v];
+      evt_core.token_empty[v]  = evt_qos_token_empty[v];
+      evt_core.msg_out[v]      = evt_rxb_msg_out[v];
+      evt_core.rxb_overrun[v]  = evt_rxb_overrun[v];
+      evt_core.rxb_len_err[v]  = evt_rxb_len_err[v];
+    end
+    evt_core.pack_flit    = evt_pack_flit;
+    evt_core.pack_timeout = evt_pack_flit_timeout;
+    evt_core.credit_req   = evt_credit_flit_req;
+  end
+
+  always_comb begin : c_evt_lane
+    evt_lane               = '0;
+    evt_lane.tx_data       = evt_replay[0];
+    evt_lane.tx_ctrl       = evt_replay[1];
+    evt_lane.replay        = evt_replay[2];
+    evt_lane.replay_flit   = evt_replay[3];
+    evt_lane.timer_expiry  = evt_replay[4];
+    evt_lane.nack_sent     = evt_replay[5];
+    evt_lane.nack_rcvd     = evt_replay[6];
+    evt_lane.ack_sent      = evt_replay[7];
+    evt_lane.rx_data       = evt_rx_check[0];
+    evt_lane.rx_ctrl       = evt_rx_check[1];
+    evt_lane.crc_err       = evt_rx_check[2];
+    evt_lane.seq_gap       = evt_rx_check[3];
+    evt_lane.dup           = evt_rx_check[4];
+    evt_lane.episode       = evt_rx_check[5];
+    evt_lane.bad_ctrl      = evt_rx_check[6];
+    evt_lane.bad_slot      = evt_rx_check[7];
+    evt_lane.slot_overflow = evt_rx_check[8];
+    evt_lane.align_lost    = evt_align_lost;
+    evt_lane.retrain       = evt_train[0];
+    evt_lane.lane_fail     = evt_train[1];
+    evt_lane.link_down     = evt_train[2];
+    for (int p = 0; p < NUM_PHY; p++) begin
+      evt_lane.hdr_err[p]     = evt_pcs[p][0];
+      evt_lane.lock_gained[p] = evt_pcs[p][1];
+      evt_lane.lock_lost[p]   = evt_pcs[p][2];
+      evt_lane.skip_ins[p]    = evt_pcs[p][3];
+      evt_lane.skip_del[p]    = evt_pcs[p][4];
+      evt_lane.eb_err[p]      = evt_pcs[p][5];
+      evt_lane.prbs_err[p]    = evt_pcs[p][6];
+      evt_lane.bad_blk[p]     = evt_bad_blk[p];
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      evt_lane.bip_err[l]    = evt_bip_err[l];
+      evt_lane.deskew_ovf[l] = evt_deskew_ovf[l];
+    end
+  end
+
+  // The far end's cumulative ACK as last received (a context value only: cleared by the link
+  // reset like the link layer it describes).
+  always_ff @(posedge i_clk_lane) begin
+    if (!link_rst_lane_n) begin
+      far_ack_r <= gys_pkg::ACK_NONE;
+    end else if (rx_ack_valid) begin
+      far_ack_r <= rx_ack;
+    end
+  end
+
+  always_comb begin : c_ctx_lane
+    ctx_lane               = '0;
+    ctx_lane.local_ack     = local_ack;
+    ctx_lane.far_ack       = far_ack_r;
+    ctx_lane.outstanding   = 10'(replay_outstanding);
+    ctx_lane.train_state   = train_state;
+    ctx_lane.retrain_cause = '0;
+    ctx_lane.tx_width      = tx_width;
+    ctx_lane.rx_width      = rx_width;
+  end
+
+  always_comb begin : c_ctx_core
+    ctx_core = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      ctx_core.credit_avail[v] = credit_avail[v];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Units not yet part of the block (sideband, debug, registers): outputs held inactive.
   // Their event and status inputs are gathered here until those units take them.
   // ---------------------------------------------------------------------------------------
@@ -792,7 +887,8 @@ module gys_c2c #(
                            evt_rxb_len_err, l2c_wr_level, l2c_rd_level, replay_outstanding, rtt,
                            evt_replay, evt_rx_check, prbs_locked, evt_deskew_ovf, evt_bad_blk,
                            train_state, lane_failed, lane_fail_reason, tx_ready_drop_sticky,
-                           link_down_sticky, evt_train, evt_pcs};
+                           link_down_sticky, evt_train, evt_pcs, evt_core, evt_lane, ctx_lane,
+                           ctx_core};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
