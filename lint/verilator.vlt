@@ -4,3 +4,6 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // The CRC mask functions take an int bit index of which only the low bits select a bit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gys_pkg.sv" -match "*out_bit*"
+// gys_regs_pkg decode and build functions take whole addresses and structs of which they use
+// only some bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/gys_regs_pkg.sv"

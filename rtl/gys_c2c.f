@@ -12,4 +12,5 @@ rtl/pkg/gys_reg_pkg.sv
 -f rtl/train/train.f
 -f rtl/mlane/mlane.f
 -f rtl/pcs/pcs.f
+-f rtl/regs/regs.f
 rtl/top/gys_c2c.sv

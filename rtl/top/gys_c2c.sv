@@ -159,19 +159,54 @@ module gys_c2c #(
   localparam int unsigned CREDIT_BUS_W = NUM_VCS * gys_pkg::CREDIT_W;
 
   // ---------------------------------------------------------------------------------------
-  // Tuning values: the specification's reset values until the register unit drives them
+  // Tuning values: the applied set of gys_regs (core domain: QoS, packer, credit; lane
+  // domain: replay, lanes)
   // ---------------------------------------------------------------------------------------
-  gys_pkg::qos_cfg_t    qos_cfg;
-  gys_pkg::pack_cfg_t   pack_cfg;
+  gys_pkg::qos_cfg_t qos_cfg;
+  gys_pkg::pack_cfg_t pack_cfg;
   gys_pkg::replay_cfg_t replay_cfg;
   gys_pkg::credit_cfg_t credit_cfg;
-  gys_pkg::lane_cfg_t   lane_cfg;
+  gys_pkg::lane_cfg_t lane_cfg;
 
-  assign qos_cfg = gys_pkg::qos_cfg_default();
-  assign pack_cfg = gys_pkg::pack_cfg_default();
-  assign replay_cfg = gys_pkg::replay_cfg_default();
-  assign credit_cfg = gys_pkg::credit_cfg_default(NUM_VCS, RXBUF_BYTES, ROW_W / 8);
-  assign lane_cfg = gys_pkg::lane_cfg_default(NUM_PHY);
+  // Register unit: status in, controls and injection hooks out, register bus targets
+  gys_reg_pkg::lane_status_t lane_status;
+  gys_reg_pkg::core_status_t core_status;
+  logic [15:0] rtt_last_r;  // last ACK round trip, lane cycles
+  logic [NUM_VCS-1:0] frame_err_clr;
+  logic sw_retrain;
+  logic clear_failed;
+  logic [NUM_PHY-1:0] force_fail;
+  logic link_disable;
+  logic inj_flit_crc;
+  logic inj_seq;
+  logic inj_ack_drop;
+  logic inj_nack_drop;
+  logic [NUM_PHY-1:0] inj_bit_flip;
+  logic [6:0] inj_bit;
+  logic [NUM_PHY-1:0] inj_prbs_err;
+  logic [NUM_VCS-1:0] inj_poison;
+  logic inj_sb_crc;
+  gys_reg_pkg::irq_vec_t irq_raw;
+  logic ts_wrap;
+  logic dbg_req_valid;
+  gys_reg_pkg::reg_req_t dbg_req;
+  logic dbg_rsp_valid;
+  gys_reg_pkg::reg_rsp_t dbg_rsp;
+  logic sb_req_valid;
+  gys_reg_pkg::reg_req_t sb_req;
+  logic sb_rsp_valid;
+  gys_reg_pkg::reg_rsp_t sb_rsp;
+  logic win_req_valid;
+  gys_reg_pkg::reg_req_t win_req;
+  logic win_rsp_valid;
+  gys_reg_pkg::reg_rsp_t win_rsp;
+  logic rmt_req_valid;
+  logic rmt_req_ready;
+  gys_reg_pkg::reg_req_t rmt_req;
+  logic rmt_rsp_valid;
+  gys_reg_pkg::reg_rsp_t rmt_rsp;
+  gys_reg_pkg::dbg_irq_t dbg_irq;
+  gys_reg_pkg::sb_irq_t sb_irq;
 
   // ---------------------------------------------------------------------------------------
   // Link reset: from gys_train in the lane domain, crossed into the core domain
@@ -234,7 +269,7 @@ module gys_c2c #(
       .o_msg_slots           (msg_slots),
       .o_msg_poison          (msg_poison),
       .o_msg_data            (msg_data),
-      .i_frame_err_clr       ('0),
+      .i_frame_err_clr       (frame_err_clr),
       .o_frame_err_sticky    (frame_err_sticky),
       .o_evt_msg             (evt_qos_msg),
       .o_evt_msg_slots       (evt_qos_msg_slots),
@@ -633,7 +668,7 @@ module gys_c2c #(
       .i_clk                 (i_clk_lane),
       .i_rst_n               (rst_lane_n),
       .i_cfg                 (lane_cfg),
-      .i_sw_retrain          (1'b0),
+      .i_sw_retrain          (sw_retrain),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -723,7 +758,7 @@ module gys_c2c #(
         .i_tx_invert      (lane_cfg.tx_invert[p]),
         .i_rx_invert      (rx_invert[p]),
         .i_prbs_mode      (prbs_mode),
-        .i_prbs_err_inject(1'b0),
+        .i_prbs_err_inject(inj_prbs_err[p]),
         .i_loopback       (lane_cfg.loopback[p]),
         .i_tx_blk_data    (tx_blk_data[p]),
         .i_tx_blk_hdr     (tx_blk_hdr[p]),
@@ -847,15 +882,170 @@ module gys_c2c #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Units not yet part of the block (sideband, debug, registers): outputs held inactive.
-  // Their event and status inputs are gathered here until those units take them.
+  // Register unit
+  // ---------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk_lane) begin
+    if (!rst_lane_n) begin
+      rtt_last_r <= '0;
+    end else if (rtt_valid) begin
+      rtt_last_r <= rtt;
+    end
+  end
+
+  always_comb begin : c_lane_status
+    lane_status                      = '0;
+    lane_status.train_state          = train_state;
+    lane_status.lanes_up             = lanes_up;
+    lane_status.init_done            = init_done;
+    lane_status.tx_width             = tx_width;
+    lane_status.rx_width             = rx_width;
+    lane_status.retrain_cause        = '0;
+    lane_status.tx_ready_drop_sticky = tx_ready_drop_sticky;
+    lane_status.link_down_sticky     = link_down_sticky;
+    lane_status.replay_outstanding   = 16'(replay_outstanding);
+    lane_status.rtt_last             = rtt_last_r;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_status.tx_map[l] = tx_map[l];
+      lane_status.rx_map[l] = rx_map[l];
+    end
+    for (int p = 0; p < NUM_PHY; p++) begin
+      lane_status.lane_failed[p] = lane_failed[p];
+      lane_status.fail_reason[p] = {1'b0, lane_fail_reason[p]};
+      lane_status.rx_locked[p]   = rx_locked[p];
+      lane_status.prbs_locked[p] = prbs_locked[p];
+    end
+  end
+
+  always_comb begin : c_core_status
+    core_status = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      core_status.credit_avail[v]     = credit_avail[v];
+      core_status.held_slots[v]       = held_slots[v];
+      core_status.frame_err_sticky[v] = frame_err_sticky[v];
+    end
+  end
+
+  gys_regs #(
+      .NUM_LANES   (NUM_LANES),
+      .NUM_VCS     (NUM_VCS),
+      .REPLAY_DEPTH(REPLAY_DEPTH),
+      .RXBUF_BYTES (RXBUF_BYTES),
+      .TRACE_DEPTH (TRACE_DEPTH),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .DESKEW_DEPTH(DESKEW_DEPTH)
+  ) u_regs (
+      .i_clk_apb        (i_clk_apb),
+      .i_rst_apb_n      (rst_apb_n),
+      .i_clk_core       (i_clk_core),
+      .i_rst_core_n     (rst_core_n),
+      .i_link_rst_core_n(link_rst_core_n),
+      .i_clk_lane       (i_clk_lane),
+      .i_rst_lane_n     (rst_lane_n),
+      .i_link_rst_lane_n(link_rst_lane_n),
+      .i_apb_psel       (i_apb_psel),
+      .i_apb_penable    (i_apb_penable),
+      .i_apb_pwrite     (i_apb_pwrite),
+      .i_apb_paddr      (i_apb_paddr),
+      .i_apb_pwdata     (i_apb_pwdata),
+      .i_apb_pstrb      (i_apb_pstrb),
+      .i_apb_pprot      (i_apb_pprot),
+      .o_apb_pready     (o_apb_pready),
+      .o_apb_prdata     (o_apb_prdata),
+      .o_apb_pslverr    (o_apb_pslverr),
+      .o_dbg_req_valid  (dbg_req_valid),
+      .o_dbg_req        (dbg_req),
+      .i_dbg_rsp_valid  (dbg_rsp_valid),
+      .i_dbg_rsp        (dbg_rsp),
+      .o_sb_req_valid   (sb_req_valid),
+      .o_sb_req         (sb_req),
+      .i_sb_rsp_valid   (sb_rsp_valid),
+      .i_sb_rsp         (sb_rsp),
+      .o_win_req_valid  (win_req_valid),
+      .o_win_req        (win_req),
+      .i_win_rsp_valid  (win_rsp_valid),
+      .i_win_rsp        (win_rsp),
+      .i_rmt_req_valid  (rmt_req_valid),
+      .o_rmt_req_ready  (rmt_req_ready),
+      .i_rmt_req        (rmt_req),
+      .o_rmt_rsp_valid  (rmt_rsp_valid),
+      .o_rmt_rsp        (rmt_rsp),
+      .o_qos_cfg        (qos_cfg),
+      .o_pack_cfg       (pack_cfg),
+      .o_credit_cfg     (credit_cfg),
+      .i_ts_wrap        (ts_wrap),
+      .o_replay_cfg     (replay_cfg),
+      .o_lane_cfg       (lane_cfg),
+      .i_lane_status    (lane_status),
+      .i_core_status    (core_status),
+      .o_frame_err_clr  (frame_err_clr),
+      .o_sw_retrain     (sw_retrain),
+      .o_clear_failed   (clear_failed),
+      .o_force_fail     (force_fail),
+      .o_link_disable   (link_disable),
+      .i_evt_lane       (evt_lane),
+      .i_evt_core       (evt_core),
+      .i_dbg_irq        (dbg_irq),
+      .i_sb_irq         (sb_irq),
+      .o_inj_flit_crc   (inj_flit_crc),
+      .o_inj_seq        (inj_seq),
+      .o_inj_ack_drop   (inj_ack_drop),
+      .o_inj_nack_drop  (inj_nack_drop),
+      .o_inj_bit_flip   (inj_bit_flip),
+      .o_inj_bit        (inj_bit),
+      .o_inj_prbs_err   (inj_prbs_err),
+      .o_inj_poison     (inj_poison),
+      .o_inj_sb_crc     (inj_sb_crc),
+      .o_irq_err        (o_irq_err),
+      .o_irq_link       (o_irq_link),
+      .o_irq_dbg        (o_irq_dbg),
+      .o_irq_raw        (irq_raw)
+  );
+
+  // The time-slot table wrap of gys_tx_qos is not yet an output: the applied table becomes
+  // active only while the table is disabled.
+  assign ts_wrap = 1'b0;
+
+  // Temporary DBG target until gys_dbg is in the block: every access answers with an error one
+  // cycle after its request.
+  logic dbg_stub_r;  // temporary DBG target
+  always_ff @(posedge i_clk_core) begin  // temporary DBG target
+    if (!rst_core_n) begin  // temporary DBG target
+      dbg_stub_r <= 1'b0;  // temporary DBG target
+    end else begin  // temporary DBG target
+      dbg_stub_r <= dbg_req_valid;  // temporary DBG target
+    end  // temporary DBG target
+  end  // temporary DBG target
+  assign dbg_rsp_valid = dbg_stub_r;  // temporary DBG target
+  assign dbg_rsp = '{rdata: '0, err: 1'b1};  // temporary DBG target
+  assign dbg_irq = '0;  // temporary DBG target
+
+  // Temporary SB and REMOTE window targets until gys_sb is in the block: every access answers
+  // with an error one cycle after its request; no remote access arrives.
+  logic sb_stub_r;  // temporary SB target
+  logic win_stub_r;  // temporary SB target
+  always_ff @(posedge i_clk_core) begin  // temporary SB target
+    if (!rst_core_n) begin  // temporary SB target
+      sb_stub_r  <= 1'b0;  // temporary SB target
+      win_stub_r <= 1'b0;  // temporary SB target
+    end else begin  // temporary SB target
+      sb_stub_r  <= sb_req_valid;  // temporary SB target
+      win_stub_r <= win_req_valid;  // temporary SB target
+    end  // temporary SB target
+  end  // temporary SB target
+  assign sb_rsp_valid = sb_stub_r;  // temporary SB target
+  assign sb_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
+  assign win_rsp_valid = win_stub_r;  // temporary SB target
+  assign win_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
+  assign rmt_req_valid = 1'b0;  // temporary SB target
+  assign rmt_req = '0;  // temporary SB target
+  assign sb_irq = '0;  // temporary SB target
+
+  // ---------------------------------------------------------------------------------------
+  // Units not yet part of the block (sideband, debug): outputs held inactive.
   // ---------------------------------------------------------------------------------------
   assign o_sb_clk = 1'b0;
   assign o_sb_data = 1'b0;
-  // No register file yet: every access completes at once with an error response.
-  assign o_apb_pready = 1'b1;
-  assign o_apb_prdata = '0;
-  assign o_apb_pslverr = 1'b1;
   assign o_axi_awvalid = 1'b0;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = '0;
@@ -869,26 +1059,21 @@ module gys_c2c #(
   assign o_axi_wstrb = '0;
   assign o_axi_wlast = 1'b0;
   assign o_axi_bready = 1'b1;
-  assign o_irq_err = 1'b0;
-  assign o_irq_link = 1'b0;
-  assign o_irq_dbg = 1'b0;
 
   logic unused_inputs;
   logic unused_status;
+  logic unused_regs;
 
-  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_apb_psel, i_apb_penable, i_apb_pwrite,
-                           i_apb_paddr, i_apb_pwdata, i_apb_pstrb, i_apb_pprot, i_axi_awready,
-                           i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, rst_apb_n};
-  assign unused_status = ^{frame_err_sticky, evt_qos_msg, evt_qos_msg_slots, evt_qos_credit_stall,
-                           evt_qos_token_empty, evt_qos_frame_err, evt_pack_flit,
-                           evt_pack_flit_timeout, c2l_wr_level, c2l_rd_level, grant_src_ready,
-                           grant_dst_valid, fe_credit_src_ready, credit_sent_ready, held_slots,
-                           evt_credit_flit_req, evt_rxb_msg_out, evt_rxb_overrun,
-                           evt_rxb_len_err, l2c_wr_level, l2c_rd_level, replay_outstanding, rtt,
-                           evt_replay, evt_rx_check, prbs_locked, evt_deskew_ovf, evt_bad_blk,
-                           train_state, lane_failed, lane_fail_reason, tx_ready_drop_sticky,
-                           link_down_sticky, evt_train, evt_pcs, evt_core, evt_lane, ctx_lane,
-                           ctx_core};
+  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_axi_awready, i_axi_wready, i_axi_bvalid,
+                           i_axi_bid, i_axi_bresp};
+  assign unused_status = ^{c2l_wr_level, c2l_rd_level, grant_src_ready, grant_dst_valid,
+                           fe_credit_src_ready, credit_sent_ready, l2c_wr_level, l2c_rd_level,
+                           ctx_lane, ctx_core, dbg_req, sb_req, win_req};
+  // Register-unit outputs whose unit inputs do not exist yet (lane controls and injection
+  // hooks other than the PRBS error; remote answers and raw causes for gys_sb).
+  assign unused_regs = ^{clear_failed, force_fail, link_disable, inj_flit_crc, inj_seq,
+                         inj_ack_drop, inj_nack_drop, inj_bit_flip, inj_bit, inj_poison,
+                         inj_sb_crc, irq_raw, rmt_req_ready, rmt_rsp_valid, rmt_rsp};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
