@@ -21,6 +21,9 @@ module gys_pcs (
     input  gys_pkg::prbs_mode_e        i_prbs_mode,
     input  logic                       i_prbs_err_inject,
     input  logic                       i_loopback,
+    // Error injection (lane clock): flip bit i_inj_bit_idx of the next word sent
+    input  logic                       i_inj_bit_flip,
+    input  logic                [ 6:0] i_inj_bit_idx,
     // Transmit blocks from gys_mlane (lane clock, before scrambling)
     input  logic                [63:0] i_tx_blk_data,
     input  gys_pkg::sync_hdr_t         i_tx_blk_hdr,
@@ -46,7 +49,8 @@ module gys_pcs (
     output logic                       o_evt_skip_ins,
     output logic                       o_evt_skip_del,
     output logic                       o_evt_eb_err,
-    output logic                       o_evt_prbs_err
+    output logic                       o_evt_prbs_err,
+    output logic                       o_evt_inj_bit_flip
 );
 
   localparam int unsigned BLK_W = 64;
@@ -124,15 +128,18 @@ module gys_pcs (
   // Transmit
   // ---------------------------------------------------------------------------------------
   gys_pcs_tx u_tx (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_tx_invert      (i_tx_invert),
-      .i_prbs_mode      (i_prbs_mode),
-      .i_prbs_err_inject(i_prbs_err_inject),
-      .i_blk_data       (i_tx_blk_data),
-      .i_blk_hdr        (i_tx_blk_hdr),
-      .o_phy_tx_data    (o_phy_tx_data),
-      .o_phy_tx_hdr     (o_phy_tx_hdr)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tx_invert       (i_tx_invert),
+      .i_prbs_mode       (i_prbs_mode),
+      .i_prbs_err_inject (i_prbs_err_inject),
+      .i_inj_bit_flip    (i_inj_bit_flip),
+      .i_inj_bit_idx     (i_inj_bit_idx),
+      .o_evt_inj_bit_flip(o_evt_inj_bit_flip),
+      .i_blk_data        (i_tx_blk_data),
+      .i_blk_hdr         (i_tx_blk_hdr),
+      .o_phy_tx_data     (o_phy_tx_data),
+      .o_phy_tx_hdr      (o_phy_tx_hdr)
   );
 
   // ---------------------------------------------------------------------------------------

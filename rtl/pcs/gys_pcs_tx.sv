@@ -5,8 +5,13 @@
 //           whole 66-bit word is replaced by the PRBS stream in sending order (header bit 0,
 //           header bit 1, payload bits 0..63); each cycle with i_prbs_err_inject inverts payload
 //           bit 0 of the word sent, without touching the generator. i_tx_invert inverts all
-//           66 bits. The generator restarts from all ones whenever PRBS is off.
-// Latency:  1 lane cycle, block in to o_phy_tx registers.
+//           66 bits. The generator restarts from all ones whenever PRBS is off. Bit-flip
+//           injection: a pulse on i_inj_bit_flip arms a one-shot with i_inj_bit_idx (0..65 in
+//           sending order); the next word sent has that bit inverted after the scrambler and
+//           polarity (an index above 65 flips nothing) and o_evt_inj_bit_flip pulses with it.
+//           A pulse while armed merges with the armed injection (its index is ignored).
+// Latency:  1 lane cycle, block in to o_phy_tx registers; a flip is in the word sent two
+//           cycles after its pulse, with the event.
 // Handshakes: none; one block per lane cycle.
 module gys_pcs_tx (
     // Clock and reset, lane clock
@@ -16,6 +21,10 @@ module gys_pcs_tx (
     input  logic                       i_tx_invert,
     input  gys_pkg::prbs_mode_e        i_prbs_mode,
     input  logic                       i_prbs_err_inject,
+    // Error injection
+    input  logic                       i_inj_bit_flip,
+    input  logic                [ 6:0] i_inj_bit_idx,
+    output logic                       o_evt_inj_bit_flip,
     // Block from gys_mlane, before scrambling
     input  logic                [63:0] i_blk_data,
     input  gys_pkg::sync_hdr_t         i_blk_hdr,
@@ -47,6 +56,10 @@ module gys_pcs_tx (
   logic [   WORD_W-1:0] tx_word_r;
   logic [   WORD_W-1:0] tx_word_nxt;
   logic                 prbs_on;
+  logic                 inj_armed_r;
+  logic [          6:0] inj_idx_r;
+  logic [   WORD_W-1:0] inj_mask;
+  logic                 inj_evt_r;
 
   assign prbs_on = (i_prbs_mode != gys_pkg::PRBS_OFF);
 
@@ -90,8 +103,36 @@ module gys_pcs_tx (
     end else begin
       tx_word_nxt = {scr_data, i_blk_hdr};
     end
-    tx_word_nxt = tx_word_nxt ^ {WORD_W{i_tx_invert}};
+    tx_word_nxt = tx_word_nxt ^ {WORD_W{i_tx_invert}} ^ inj_mask;
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Bit-flip injection: armed by the pulse, done by the next word
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : c_inj_mask
+    for (int unsigned b = 0; b < WORD_W; b++) begin
+      inj_mask[b] = inj_armed_r && (inj_idx_r == 7'(b));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_armed_r <= 1'b0;
+      inj_evt_r   <= 1'b0;
+    end else begin
+      inj_armed_r <= i_inj_bit_flip && !inj_armed_r;
+      inj_evt_r   <= inj_armed_r;
+    end
+  end
+
+  // Datapath: the index of the pulse that arms the one-shot.
+  always_ff @(posedge i_clk) begin
+    if (i_inj_bit_flip && !inj_armed_r) begin
+      inj_idx_r <= i_inj_bit_idx;
+    end
+  end
+
+  assign o_evt_inj_bit_flip = inj_evt_r;
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -122,6 +163,12 @@ module gys_pcs_tx (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prbs_mode inside {gys_pkg::PRBS_OFF, gys_pkg::PRBS_7, gys_pkg::PRBS_31})
   else $error("gys_pcs_tx: illegal PRBS mode");
+
+  // The one-shot acts on the word after its pulse and gives one event.
+  a_inj_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inj_armed_r |=> !inj_armed_r && inj_evt_r)
+  else $error("gys_pcs_tx: bit-flip injection not done at the next word");
 
   a_prbs_state_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prbs_state_r != '0)

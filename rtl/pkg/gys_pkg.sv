@@ -201,6 +201,39 @@ package gys_pkg;
     LTX_OFF  = 3'd4   // lane not driven: constant BT_LIDLE, scrambled
   } ltx_mode_e;
 
+  // Reason a physical lane failed (gys_train o_lane_fail_reason), kept while it stays failed.
+  localparam int unsigned LANE_FAIL_W = 4;
+  typedef enum logic [LANE_FAIL_W-1:0] {
+    LANE_FAIL_NONE        = 4'd0,  // lane not failed
+    LANE_FAIL_NO_LOCK     = 4'd1,  // no block lock in time
+    LANE_FAIL_NO_TRAIN    = 4'd2,  // lock, no TS exchange in time
+    LANE_FAIL_BIP         = 4'd3,  // BIP errors over threshold
+    LANE_FAIL_LOCK_LOST   = 4'd4,  // lock lost when ready or in use
+    LANE_FAIL_SIG_LOST    = 4'd5,  // no lock or lock lost, no signal
+    LANE_FAIL_ALIGN       = 4'd6,  // named by two alignment losses in a row or the watchdog
+    LANE_FAIL_NUM_TIMEOUT = 4'd7,  // far-end numbering inconsistent at the numbering timeout
+    LANE_FAIL_SW_FORCE    = 4'd8,  // failed by software
+    LANE_FAIL_FAR_REQ     = 4'd9   // the far end's receiver failed it (sideband request)
+  } lane_fail_e;
+
+  // Cause of the last retrain or link restart (gys_train o_retrain_cause).
+  localparam int unsigned RETRAIN_CAUSE_W = 4;
+  typedef enum logic [RETRAIN_CAUSE_W-1:0] {
+    RC_NONE         = 4'd0,   // no retrain since the block reset
+    RC_REPLAY       = 4'd1,   // replay count reached
+    RC_LOCK_LOST    = 4'd2,   // block lock lost on a lane in use
+    RC_BIP          = 4'd3,   // BIP errors over threshold on a lane in use
+    RC_ALIGN_LOST   = 4'd4,   // alignment lost
+    RC_WATCHDOG     = 4'd5,   // alignment watchdog
+    RC_FAR_TS1      = 4'd6,   // the far end sent TS1 (it restarted)
+    RC_SW           = 4'd7,   // software retrain
+    RC_FORCE_FAIL   = 4'd8,   // software failed a lane in use
+    RC_FAR_REQ      = 4'd9,   // the far end asked to fail a lane in use
+    RC_LINK_DISABLE = 4'd10,  // link disabled by software
+    RC_CLEAR_FAILED = 4'd11,  // software cleared the failed lanes
+    RC_RETURN       = 4'd12   // a failed lane came back: return to full width
+  } retrain_cause_e;
+
   // PRBS test mode of a lane.
   typedef enum logic [1:0] {
     PRBS_OFF = 2'd0,

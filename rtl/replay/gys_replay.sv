@@ -52,6 +52,11 @@ module gys_replay #(
     output logic                                               o_retrain_req,
     output logic                                               o_init_done,
     output logic                                               o_far_reset,
+    // Error injection (single-cycle pulses, one-shot each)
+    input  logic                                               i_inj_crc,
+    input  logic                                               i_inj_seq,
+    input  logic                                               i_inj_ack_drop,
+    input  logic                                               i_inj_nack_drop,
     // Rows to gys_mlane
     output logic                                               o_row_valid,
     input  logic                                               i_row_ready,
@@ -68,7 +73,11 @@ module gys_replay #(
     output logic                                               o_evt_timer_expiry,
     output logic                                               o_evt_nack_sent,
     output logic                                               o_evt_nack_rcvd,
-    output logic                                               o_evt_ack_sent
+    output logic                                               o_evt_ack_sent,
+    output logic                                               o_evt_inj_crc,
+    output logic                                               o_evt_inj_seq,
+    output logic                                               o_evt_inj_ack_drop,
+    output logic                                               o_evt_inj_nack_drop
 );
 
   import gys_pkg::*;
@@ -95,6 +104,13 @@ module gys_replay #(
   typedef logic [RTT_W-1:0] rtt_t;
   typedef logic [CRED_GAP_W-1:0] gap_t;
   typedef logic [PATCH_W-1:0] patch_t;
+
+  // Error-injection one-shots (gys_replay_inj bit order).
+  localparam int unsigned INJ_CRC = 0;
+  localparam int unsigned INJ_SEQ = 1;
+  localparam int unsigned INJ_ACK = 2;
+  localparam int unsigned INJ_NACK = 3;
+  localparam int unsigned INJ_NUM = 4;
 
   localparam out_cnt_t OUT_FULL = out_cnt_t'(REPLAY_DEPTH);
   localparam acc_cnt_t ACC_MAX = '1;
@@ -200,6 +216,12 @@ module gys_replay #(
   logic start_replay;
   logic start_ctrl;
   logic cred_sent;
+  logic ack_drop;  // a standalone ACK flit suppressed by injection
+  logic nack_drop;  // a NACK flit suppressed by injection
+  logic [INJ_NUM-1:0] inj_req;
+  logic [INJ_NUM-1:0] inj_act;
+  logic [INJ_NUM-1:0] inj_armed;
+  logic [INJ_NUM-1:0] inj_evt;
   init_fields_t tx_init;
   logic [VCI_W-1:0] seq_vc;
 
@@ -300,10 +322,16 @@ module gys_replay #(
     end
   end
 
+  // Injection: the next standalone ACK flit, or the next NACK flit, is not started; the
+  // framer state moves on as if it had been sent (ACK coalescing restarts, the NACK is no
+  // longer pending), so the boundary stays empty and the far end's timer has to recover.
+  assign ack_drop = inj_armed[INJ_ACK] && (sel == SEL_ACKCR) && ack_due;
+  assign nack_drop = inj_armed[INJ_NACK] && (sel == SEL_NACK);
+
   assign start_new = (sel == SEL_NEW);
   assign start_replay = (sel == SEL_REPLAY);
-  assign start_ctrl   = (sel == SEL_RESYNC) || (sel == SEL_NACK) || (sel == SEL_INIT) ||
-      (sel == SEL_ACKCR);
+  assign start_ctrl   = (sel == SEL_RESYNC) || ((sel == SEL_NACK) && !nack_drop) ||
+      (sel == SEL_INIT) || ((sel == SEL_ACKCR) && !ack_drop);
   // Every non-null control flit carries all counts, so any of them answers a credit request.
   assign cred_sent = start_ctrl && cred_due;
   assign start_seq = start_replay ? replay_seq : sent_r;
@@ -343,8 +371,30 @@ module gys_replay #(
       end
     end else begin
       start_patch[CREDIT_LSB+:CREDIT_W] = i_credit_cum[seq_vc];
+      // Injection: a new flit carries SEQ + 1 on the wire. The patch is XORed over the stored
+      // SEQ and its CRC contribution is added, so the CRC covers the wrong header while the
+      // replay buffer keeps the right one.
+      if (start_new && inj_armed[INJ_SEQ]) begin
+        start_patch[SEQ_LSB+:SEQ_W] = sent_r ^ (sent_r + seq_t'(1));
+      end
     end
   end
+
+  // Eligible items of the injections: any data flit started (CRC), a new flit (SEQ), a
+  // standalone ACK flit, a NACK flit.
+  assign inj_req = {i_inj_nack_drop, i_inj_ack_drop, i_inj_seq, i_inj_crc};
+  assign inj_act = {nack_drop, ack_drop, start_new, start_new || start_replay};
+
+  gys_replay_inj #(
+      .NUM(INJ_NUM)
+  ) u_inj (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_inj  (inj_req),
+      .i_act  (inj_act),
+      .o_armed(inj_armed),
+      .o_evt  (inj_evt)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Go-back-N state, replay count, retrain request
@@ -452,7 +502,7 @@ module gys_replay #(
   always_comb begin : c_ack_coal
     acc_cnt_nxt = acc_cnt_r;
     acc_tmr_nxt = acc_tmr_r;
-    if (start_new || start_replay || start_ctrl) begin
+    if (start_new || start_replay || start_ctrl || ack_drop) begin
       acc_cnt_nxt = '0;
       acc_tmr_nxt = '0;
     end else begin
@@ -550,7 +600,7 @@ module gys_replay #(
       evt_replay_r      <= start_replay && replay_go;
       evt_replay_flit_r <= start_replay;
       evt_timer_r       <= rtmr_expire;
-      evt_nack_sent_r   <= (sel == SEL_NACK);
+      evt_nack_sent_r   <= (sel == SEL_NACK) && !nack_drop;
       evt_nack_rcvd_r   <= rx_nack_now;
       evt_ack_sent_r    <= start_ctrl && (start_kind == CK_ACK);
       cred_sent_r       <= cred_sent;
@@ -603,6 +653,7 @@ module gys_replay #(
       .i_start_ctrl     (start_ctrl),
       .i_start_entry    (start_seq[ENTRY_W-1:0]),
       .i_start_patch    (start_patch),
+      .i_start_inj_crc  (inj_armed[INJ_CRC] && (start_new || start_replay)),
       .o_stage_pop      (stage_pop),
       .o_stage_pop_first(stage_pop_first),
       .i_stage_data     (stage_data),
@@ -617,22 +668,26 @@ module gys_replay #(
   // ---------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------
-  assign o_credit_flit_sent = cred_sent_r;
-  assign o_credit_sent_cum  = cred_cum_r;
-  assign o_retrain_req      = retrain_req_r;
-  assign o_init_done        = init_done;
-  assign o_far_reset        = far_reset_r;
-  assign o_outstanding      = out_cnt_r;
-  assign o_rtt_valid        = rtt_valid_r;
-  assign o_rtt              = rtt_r;
-  assign o_evt_tx_data      = evt_tx_data_r;
-  assign o_evt_tx_ctrl      = evt_tx_ctrl_r;
-  assign o_evt_replay       = evt_replay_r;
-  assign o_evt_replay_flit  = evt_replay_flit_r;
-  assign o_evt_timer_expiry = evt_timer_r;
-  assign o_evt_nack_sent    = evt_nack_sent_r;
-  assign o_evt_nack_rcvd    = evt_nack_rcvd_r;
-  assign o_evt_ack_sent     = evt_ack_sent_r;
+  assign o_credit_flit_sent  = cred_sent_r;
+  assign o_credit_sent_cum   = cred_cum_r;
+  assign o_retrain_req       = retrain_req_r;
+  assign o_init_done         = init_done;
+  assign o_far_reset         = far_reset_r;
+  assign o_outstanding       = out_cnt_r;
+  assign o_rtt_valid         = rtt_valid_r;
+  assign o_rtt               = rtt_r;
+  assign o_evt_tx_data       = evt_tx_data_r;
+  assign o_evt_tx_ctrl       = evt_tx_ctrl_r;
+  assign o_evt_replay        = evt_replay_r;
+  assign o_evt_replay_flit   = evt_replay_flit_r;
+  assign o_evt_timer_expiry  = evt_timer_r;
+  assign o_evt_nack_sent     = evt_nack_sent_r;
+  assign o_evt_nack_rcvd     = evt_nack_rcvd_r;
+  assign o_evt_ack_sent      = evt_ack_sent_r;
+  assign o_evt_inj_crc       = inj_evt[INJ_CRC];
+  assign o_evt_inj_seq       = inj_evt[INJ_SEQ];
+  assign o_evt_inj_ack_drop  = inj_evt[INJ_ACK];
+  assign o_evt_inj_nack_drop = inj_evt[INJ_NACK];
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -27,6 +27,7 @@ module gys_replay_tx #(
     input  logic                            i_start_ctrl,
     input  logic [$clog2(REPLAY_DEPTH)-1:0] i_start_entry,
     input  logic [             PATCH_W-1:0] i_start_patch,
+    input  logic                            i_start_inj_crc,    // invert a CRC bit of this flit
     // Stage head (new flits)
     output logic                            o_stage_pop,
     output logic                            o_stage_pop_first,
@@ -145,6 +146,7 @@ module gys_replay_tx #(
   row_idx_t                s1_row_r;
   logic      [  ROW_W-1:0] s1_stage_r;  // stage row of a new flit
   logic      [PATCH_W-1:0] patch_r;  // send-time bits of the open flit
+  logic                    inj_crc_r;  // the open flit goes out with CRC bit 0 inverted
   crc_t                    fix_r;  // their CRC contribution
   logic                    fix_load_r;  // patch_r was loaded in the previous cycle
   crc_t                    fix_nxt;
@@ -324,6 +326,14 @@ module gys_replay_tx #(
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_crc_r <= 1'b0;
+    end else if (start) begin
+      inj_crc_r <= i_start_inj_crc;
+    end
+  end
+
   always_comb begin : c_fix
     fix_nxt = '0;
     for (int unsigned p = 0; p < PATCH_W; p++) begin
@@ -366,7 +376,7 @@ module gys_replay_tx #(
       if (s1_row_r == row_idx_t'(r)) s1_row_data = base ^ patch_ext[r*ROW_W+:ROW_W];
     end
     if (s1_row_r == ROW_LAST) begin
-      s1_row_data[CRC_FIELD_LSB+:CRC_W] = base[CRC_FIELD_LSB+:CRC_W] ^ fix_r;
+      s1_row_data[CRC_FIELD_LSB+:CRC_W] = base[CRC_FIELD_LSB+:CRC_W] ^ fix_r ^ crc_t'(inj_crc_r);
     end
   end
 

@@ -234,6 +234,8 @@ module gys_c2c #(
       .o_msg_slots           (msg_slots),
       .o_msg_poison          (msg_poison),
       .o_msg_data            (msg_data),
+      .i_inj_poison          ('0),
+      .o_evt_inj_poison      (),
       .i_frame_err_clr       ('0),
       .o_frame_err_sticky    (frame_err_sticky),
       .o_evt_msg             (evt_qos_msg),
@@ -504,46 +506,54 @@ module gys_c2c #(
       .REPLAY_DEPTH(REPLAY_DEPTH),
       .CFG_ID      (CFG_ID)
   ) u_replay (
-      .i_clk             (i_clk_lane),
-      .i_rst_n           (link_rst_lane_n),
-      .i_cfg             (replay_cfg),
-      .i_body_valid      (body_valid),
-      .o_body_ready      (body_ready),
-      .i_body_data       (body_data),
-      .i_body_last       (body_last),
-      .i_rx_ack_valid    (rx_ack_valid),
-      .i_rx_ack          (rx_ack),
-      .i_rx_nack         (rx_nack),
-      .i_rx_init_valid   (rx_init_valid),
-      .i_rx_init         (rx_init),
-      .i_rx_other_valid  (rx_other_valid),
-      .i_local_ack       (local_ack),
-      .i_local_acc       (local_acc),
-      .i_nack_req        (nack_req),
-      .i_credit_cum      (grant_cum_lane),
-      .i_credit_flit_req (credit_flit_req_lane),
-      .o_credit_flit_sent(credit_flit_sent_lane),
-      .o_credit_sent_cum (credit_sent_cum_lane),
-      .i_lanes_up        (lanes_up),
-      .i_retrain         (retrain),
-      .o_retrain_req     (retrain_req),
-      .o_init_done       (init_done),
-      .o_far_reset       (far_reset),
-      .o_row_valid       (tx_row_valid),
-      .i_row_ready       (tx_row_ready),
-      .o_row_data        (tx_row_data),
-      .o_row_first       (tx_row_first),
-      .o_outstanding     (replay_outstanding),
-      .o_rtt_valid       (rtt_valid),
-      .o_rtt             (rtt),
-      .o_evt_tx_data     (evt_replay[0]),
-      .o_evt_tx_ctrl     (evt_replay[1]),
-      .o_evt_replay      (evt_replay[2]),
-      .o_evt_replay_flit (evt_replay[3]),
-      .o_evt_timer_expiry(evt_replay[4]),
-      .o_evt_nack_sent   (evt_replay[5]),
-      .o_evt_nack_rcvd   (evt_replay[6]),
-      .o_evt_ack_sent    (evt_replay[7])
+      .i_clk              (i_clk_lane),
+      .i_rst_n            (link_rst_lane_n),
+      .i_cfg              (replay_cfg),
+      .i_body_valid       (body_valid),
+      .o_body_ready       (body_ready),
+      .i_body_data        (body_data),
+      .i_body_last        (body_last),
+      .i_rx_ack_valid     (rx_ack_valid),
+      .i_rx_ack           (rx_ack),
+      .i_rx_nack          (rx_nack),
+      .i_rx_init_valid    (rx_init_valid),
+      .i_rx_init          (rx_init),
+      .i_rx_other_valid   (rx_other_valid),
+      .i_local_ack        (local_ack),
+      .i_local_acc        (local_acc),
+      .i_nack_req         (nack_req),
+      .i_credit_cum       (grant_cum_lane),
+      .i_credit_flit_req  (credit_flit_req_lane),
+      .o_credit_flit_sent (credit_flit_sent_lane),
+      .o_credit_sent_cum  (credit_sent_cum_lane),
+      .i_lanes_up         (lanes_up),
+      .i_retrain          (retrain),
+      .o_retrain_req      (retrain_req),
+      .o_init_done        (init_done),
+      .o_far_reset        (far_reset),
+      .i_inj_crc          (1'b0),
+      .i_inj_seq          (1'b0),
+      .i_inj_ack_drop     (1'b0),
+      .i_inj_nack_drop    (1'b0),
+      .o_row_valid        (tx_row_valid),
+      .i_row_ready        (tx_row_ready),
+      .o_row_data         (tx_row_data),
+      .o_row_first        (tx_row_first),
+      .o_outstanding      (replay_outstanding),
+      .o_rtt_valid        (rtt_valid),
+      .o_rtt              (rtt),
+      .o_evt_tx_data      (evt_replay[0]),
+      .o_evt_tx_ctrl      (evt_replay[1]),
+      .o_evt_replay       (evt_replay[2]),
+      .o_evt_replay_flit  (evt_replay[3]),
+      .o_evt_timer_expiry (evt_replay[4]),
+      .o_evt_nack_sent    (evt_replay[5]),
+      .o_evt_nack_rcvd    (evt_replay[6]),
+      .o_evt_ack_sent     (evt_replay[7]),
+      .o_evt_inj_crc      (),
+      .o_evt_inj_seq      (),
+      .o_evt_inj_ack_drop (),
+      .o_evt_inj_nack_drop()
   );
 
   logic             rx_row_valid;
@@ -592,39 +602,39 @@ module gys_c2c #(
   // ---------------------------------------------------------------------------------------
   // Lane domain: training, multi-lane striping and deskew
   // ---------------------------------------------------------------------------------------
-  gys_pkg::ltx_mode_e [         NUM_LANES:0]                         tx_mode;
-  gys_pkg::width_e                                                   tx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
-  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
-  logic               [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
-  gys_pkg::width_e                                                   rx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
-  logic                                                              rx_align_en;
-  logic               [         NUM_LANES:0]                         rx_invert;
-  logic               [         NUM_LANES:0]                         rx_locked;
-  logic               [         NUM_LANES:0]                         prbs_locked;
-  logic               [         NUM_LANES:0]                         rx_ts_valid;
-  gys_pkg::ts_blk_t   [         NUM_LANES:0]                         rx_ts;
-  logic               [         NUM_LANES:0]                         rx_ts_inv;
-  logic                                                              rx_aligned;
-  logic                                                              evt_align_lost;
-  logic               [       NUM_LANES-1:0]                         evt_bip_err;
-  logic               [       NUM_LANES-1:0][                   3:0] bip_err_bits;
-  logic               [       NUM_LANES-1:0]                         evt_deskew_ovf;
-  logic               [         NUM_LANES:0]                         evt_bad_blk;
-  logic               [                 3:0]                         train_state;
-  logic               [         NUM_LANES:0]                         lane_failed;
-  logic               [         NUM_LANES:0][                   2:0] lane_fail_reason;
-  logic                                                              tx_ready_drop_sticky;
-  logic                                                              link_down_sticky;
-  logic               [                 2:0]                         evt_train;
-  logic               [         NUM_LANES:0][                  63:0] tx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         tx_blk_hdr;
-  logic               [         NUM_LANES:0]                         rx_blk_valid;
-  logic               [         NUM_LANES:0][                  63:0] rx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         rx_blk_hdr;
-  logic               [         NUM_LANES:0][                   6:0] evt_pcs;
-  logic               [         NUM_LANES:0]                         evt_lock_lost;
+  gys_pkg::ltx_mode_e  [         NUM_LANES:0]                         tx_mode;
+  gys_pkg::width_e                                                    tx_width;
+  logic                [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
+  logic                [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
+  logic                [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
+  gys_pkg::width_e                                                    rx_width;
+  logic                [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
+  logic                                                               rx_align_en;
+  logic                [         NUM_LANES:0]                         rx_invert;
+  logic                [         NUM_LANES:0]                         rx_locked;
+  logic                [         NUM_LANES:0]                         prbs_locked;
+  logic                [         NUM_LANES:0]                         rx_ts_valid;
+  gys_pkg::ts_blk_t    [         NUM_LANES:0]                         rx_ts;
+  logic                [         NUM_LANES:0]                         rx_ts_inv;
+  logic                                                               rx_aligned;
+  logic                                                               evt_align_lost;
+  logic                [       NUM_LANES-1:0]                         evt_bip_err;
+  logic                [       NUM_LANES-1:0][                   3:0] bip_err_bits;
+  logic                [       NUM_LANES-1:0]                         evt_deskew_ovf;
+  logic                [         NUM_LANES:0]                         evt_bad_blk;
+  logic                [                 3:0]                         train_state;
+  logic                [         NUM_LANES:0]                         lane_failed;
+  gys_pkg::lane_fail_e [         NUM_LANES:0]                         lane_fail_reason;
+  logic                                                               tx_ready_drop_sticky;
+  logic                                                               link_down_sticky;
+  logic                [                 2:0]                         evt_train;
+  logic                [         NUM_LANES:0][                  63:0] tx_blk_data;
+  gys_pkg::sync_hdr_t  [         NUM_LANES:0]                         tx_blk_hdr;
+  logic                [         NUM_LANES:0]                         rx_blk_valid;
+  logic                [         NUM_LANES:0][                  63:0] rx_blk_data;
+  gys_pkg::sync_hdr_t  [         NUM_LANES:0]                         rx_blk_hdr;
+  logic                [         NUM_LANES:0][                   6:0] evt_pcs;
+  logic                [         NUM_LANES:0]                         evt_lock_lost;
 
   gys_train #(
       .NUM_LANES(NUM_LANES),
@@ -634,6 +644,11 @@ module gys_c2c #(
       .i_rst_n               (rst_lane_n),
       .i_cfg                 (lane_cfg),
       .i_sw_retrain          (1'b0),
+      .i_force_fail          ('0),
+      .i_clear_failed        (1'b0),
+      .i_link_disable        (1'b0),
+      .i_far_fail_valid      (1'b0),
+      .i_far_fail_lane       ('0),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -663,6 +678,9 @@ module gys_c2c #(
       .o_state               (train_state),
       .o_lane_failed         (lane_failed),
       .o_lane_fail_reason    (lane_fail_reason),
+      .o_retrain_cause       (),
+      .o_fail_report_valid   (),
+      .o_fail_report_lane    (),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
       .o_evt_retrain         (evt_train[0]),
@@ -718,34 +736,37 @@ module gys_c2c #(
     assign prbs_mode = lane_cfg.prbs_lanes[p] ? lane_cfg.prbs_mode : gys_pkg::PRBS_OFF;
 
     gys_pcs u_pcs (
-        .i_clk            (i_clk_lane),
-        .i_rst_n          (rst_lane_n),
-        .i_tx_invert      (lane_cfg.tx_invert[p]),
-        .i_rx_invert      (rx_invert[p]),
-        .i_prbs_mode      (prbs_mode),
-        .i_prbs_err_inject(1'b0),
-        .i_loopback       (lane_cfg.loopback[p]),
-        .i_tx_blk_data    (tx_blk_data[p]),
-        .i_tx_blk_hdr     (tx_blk_hdr[p]),
-        .o_phy_tx_data    (o_phy_tx_data[p]),
-        .o_phy_tx_hdr     (o_phy_tx_hdr[p]),
-        .i_phy_rx_clk     (i_phy_rx_clk[p]),
-        .i_phy_rx_valid   (i_phy_rx_valid[p]),
-        .i_phy_rx_data    (i_phy_rx_data[p]),
-        .i_phy_rx_hdr     (i_phy_rx_hdr[p]),
-        .i_phy_sig_det    (i_phy_sig_det[p]),
-        .o_rx_blk_valid   (rx_blk_valid[p]),
-        .o_rx_blk_data    (rx_blk_data[p]),
-        .o_rx_blk_hdr     (rx_blk_hdr[p]),
-        .o_rx_locked      (rx_locked[p]),
-        .o_prbs_locked    (prbs_locked[p]),
-        .o_evt_hdr_err    (evt_pcs[p][0]),
-        .o_evt_lock_gained(evt_pcs[p][1]),
-        .o_evt_lock_lost  (evt_lock_lost[p]),
-        .o_evt_skip_ins   (evt_pcs[p][3]),
-        .o_evt_skip_del   (evt_pcs[p][4]),
-        .o_evt_eb_err     (evt_pcs[p][5]),
-        .o_evt_prbs_err   (evt_pcs[p][6])
+        .i_clk             (i_clk_lane),
+        .i_rst_n           (rst_lane_n),
+        .i_tx_invert       (lane_cfg.tx_invert[p]),
+        .i_rx_invert       (rx_invert[p]),
+        .i_prbs_mode       (prbs_mode),
+        .i_prbs_err_inject (1'b0),
+        .i_loopback        (lane_cfg.loopback[p]),
+        .i_inj_bit_flip    (1'b0),
+        .i_inj_bit_idx     ('0),
+        .i_tx_blk_data     (tx_blk_data[p]),
+        .i_tx_blk_hdr      (tx_blk_hdr[p]),
+        .o_phy_tx_data     (o_phy_tx_data[p]),
+        .o_phy_tx_hdr      (o_phy_tx_hdr[p]),
+        .i_phy_rx_clk      (i_phy_rx_clk[p]),
+        .i_phy_rx_valid    (i_phy_rx_valid[p]),
+        .i_phy_rx_data     (i_phy_rx_data[p]),
+        .i_phy_rx_hdr      (i_phy_rx_hdr[p]),
+        .i_phy_sig_det     (i_phy_sig_det[p]),
+        .o_rx_blk_valid    (rx_blk_valid[p]),
+        .o_rx_blk_data     (rx_blk_data[p]),
+        .o_rx_blk_hdr      (rx_blk_hdr[p]),
+        .o_rx_locked       (rx_locked[p]),
+        .o_prbs_locked     (prbs_locked[p]),
+        .o_evt_hdr_err     (evt_pcs[p][0]),
+        .o_evt_lock_gained (evt_pcs[p][1]),
+        .o_evt_lock_lost   (evt_lock_lost[p]),
+        .o_evt_skip_ins    (evt_pcs[p][3]),
+        .o_evt_skip_del    (evt_pcs[p][4]),
+        .o_evt_eb_err      (evt_pcs[p][5]),
+        .o_evt_prbs_err    (evt_pcs[p][6]),
+        .o_evt_inj_bit_flip()
     );
 
     assign evt_pcs[p][2] = evt_lock_lost[p];

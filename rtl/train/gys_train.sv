@@ -13,8 +13,10 @@
 // Latency:  control outputs are registered: one cycle after the state that sets them. A
 //           retrain cause reaches o_retrain in one cycle and the lanes leave data mode after
 //           DRAIN_CYCLES; a transmit ready drop reaches o_link_rst_n in two cycles.
-// Handshakes: none; i_sw_retrain acts on its rising edge; i_retrain_req, i_far_reset,
-//           i_progress and every i_evt_* input are single-cycle strobes; o_evt_* likewise.
+// Handshakes: none; i_sw_retrain acts on its rising edge, i_link_disable is a level; the other
+//           inputs (software and far-end lane controls, i_evt_*) are single-cycle strobes, as
+//           are o_evt_* and o_fail_report_valid. Software, sideband and return-to-width
+//           controls, fail reports and the retrain cause: unit page (train).
 module gys_train #(
     parameter int unsigned NUM_LANES = 8,
     parameter logic [7:0]  CFG_ID    = 8'h77
@@ -25,6 +27,12 @@ module gys_train #(
     // Tuning values and software commands
     input gys_pkg::lane_cfg_t i_cfg,
     input logic i_sw_retrain,
+    input logic [NUM_LANES:0] i_force_fail,  // pulse per physical lane: fail it (software)
+    input logic i_clear_failed,  // pulse: clear the failed lanes and retrain
+    input logic i_link_disable,  // level: hold the link down, lanes off
+    // Repair request from the far end (sideband): this end's transmit lane to fail
+    input logic i_far_fail_valid,
+    input logic [gys_pkg::LANE_ID_W-1:0] i_far_fail_lane,
     // PHY and PCS status per physical lane
     input logic [NUM_LANES:0] i_phy_tx_ready,
     input logic [NUM_LANES:0] i_rx_locked,
@@ -59,7 +67,11 @@ module gys_train #(
     // Status and events
     output logic [3:0] o_state,
     output logic [NUM_LANES:0] o_lane_failed,
-    output logic [NUM_LANES:0][2:0] o_lane_fail_reason,  // LANE_FAIL_* per physical lane
+    output gys_pkg::lane_fail_e [NUM_LANES:0] o_lane_fail_reason,
+    output gys_pkg::retrain_cause_e o_retrain_cause,
+    // Repair request to the far end (sideband): the far end's transmit lane that failed here
+    output logic o_fail_report_valid,
+    output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane,
     output logic o_tx_ready_drop_sticky,
     output logic o_link_down_sticky,
     output logic o_evt_retrain,
@@ -71,16 +83,7 @@ module gys_train #(
 
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
   localparam int unsigned PIDX_W = $clog2(NUM_PHY);
-
-  // Lane failure reasons (o_lane_fail_reason), kept from the cycle the lane fails until the
-  // link reset that clears the failed set.
-  localparam int unsigned REASON_W = 3;
-  localparam logic [REASON_W-1:0] LANE_FAIL_NONE = 3'd0;  // lane not failed
-  localparam logic [REASON_W-1:0] LANE_FAIL_NO_LOCK = 3'd1;  // no block lock in time
-  localparam logic [REASON_W-1:0] LANE_FAIL_NO_TRAIN = 3'd2;  // lock, no TS exchange in time
-  localparam logic [REASON_W-1:0] LANE_FAIL_BIP = 3'd3;  // BIP errors over threshold
-  localparam logic [REASON_W-1:0] LANE_FAIL_LOCK_LOST = 3'd4;  // lock lost when ready or in use
-  localparam logic [REASON_W-1:0] LANE_FAIL_SIG_LOST = 3'd5;  // no lock or lock lost, no signal
+  localparam logic [3:0] STATE_UP = 4'd8;  // o_state of the up state (gys_train_fsm S_UP)
 
   generate
     if (!((NUM_LANES >= 2) && (NUM_LANES <= gys_cfg_pkg::MAX_LANES) && gys_cfg_pkg::is_pow2(
@@ -281,15 +284,37 @@ module gys_train #(
   // ---------------------------------------------------------------------------------------
   logic sw_d_r;
   logic c_align;
+  logic c_sw;
+  logic c_far_ts1;
   logic cause;
+  retrain_cause_e cause_code;
   logic ts1_after_ts2;
+  logic [NUM_PHY-1:0] far_fail;
 
   always_comb begin
     c_align = i_evt_align_lost || !i_rx_aligned;
+    c_sw = i_sw_retrain && !sw_d_r;
+    c_far_ts1 = (lane_ts1 & rx_used_r) != '0;
     // Replay count, software (rising edge), far-end TS1 on a lane in use, alignment lost.
-    cause = i_retrain_req || (i_sw_retrain && !sw_d_r) || ((lane_ts1 & rx_used_r) != '0) || c_align;
+    cause = i_retrain_req || c_sw || c_far_ts1 || c_align;
+    if (i_retrain_req) begin
+      cause_code = RC_REPLAY;
+    end else if (c_sw) begin
+      cause_code = RC_SW;
+    end else if (c_far_ts1) begin
+      cause_code = RC_FAR_TS1;
+    end else begin
+      cause_code = RC_ALIGN_LOST;
+    end
     // The far end went back to TS1 after sending TS2: it restarted its attempt.
     ts1_after_ts2 = |(lane_ts1 & lane_ts2_seen & trainable);
+  end
+
+  // Far-end repair request, decoded to a physical lane (a lane number out of range is ignored).
+  always_comb begin
+    for (int p = 0; p < NUM_PHY; p++) begin
+      far_fail[p] = i_far_fail_valid && (32'(i_far_fail_lane) == p);
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -299,7 +324,13 @@ module gys_train #(
   logic [NUM_PHY-1:0] fail_no_train;
   logic [NUM_PHY-1:0] fail_lost;
   logic [NUM_PHY-1:0] fail_bip;
-  logic fail_clear;
+  logic [NUM_PHY-1:0] fail_sw;
+  logic [NUM_PHY-1:0] fail_far;
+  logic [NUM_PHY-1:0] fail_num;
+  logic [NUM_PHY-1:0] fail_align;
+  logic [NUM_PHY-1:0] failed_nxt;
+  logic [NUM_PHY-1:0] ret_lanes;
+  logic [NUM_PHY-1:0] align_fail;
 
   gys_train_fsm #(
       .NUM_LANES(NUM_LANES)
@@ -330,6 +361,15 @@ module gys_train #(
       .i_bip_fail            (bip_fail_phy),
       .i_progress            (i_progress),
       .i_far_reset           (i_far_reset),
+      .i_link_disable        (i_link_disable),
+      .i_clear_failed        (i_clear_failed),
+      .i_force_fail          (i_force_fail),
+      .i_far_fail            (far_fail),
+      .i_rx_used             (rx_used_r),
+      .i_return              (ret_lanes),
+      .i_cause_code          (cause_code),
+      .i_ts2_ok              (lane_ts2_ok & trainable),
+      .i_align_fail          (align_fail),
       .o_trainable           (trainable),
       .o_lane_clear          (lane_clear),
       .o_pol_en              (pol_en),
@@ -349,7 +389,12 @@ module gys_train #(
       .o_fail_no_train       (fail_no_train),
       .o_fail_lost           (fail_lost),
       .o_fail_bip            (fail_bip),
-      .o_fail_clear          (fail_clear),
+      .o_fail_sw             (fail_sw),
+      .o_fail_far            (fail_far),
+      .o_fail_num            (fail_num),
+      .o_fail_align          (fail_align),
+      .o_failed_nxt          (failed_nxt),
+      .o_retrain_cause       (o_retrain_cause),
       .o_tx_ready_drop_sticky(o_tx_ready_drop_sticky),
       .o_link_down_sticky    (o_link_down_sticky),
       .o_evt_retrain         (o_evt_retrain),
@@ -365,9 +410,9 @@ module gys_train #(
   // crossing, so a signal loss is already visible when the lock-loss failure arrives.
   // ---------------------------------------------------------------------------------------
   logic [NUM_PHY-1:0] sig_det;
-  logic [NUM_PHY-1:0][REASON_W-1:0] reason_new;
-  logic [NUM_PHY-1:0][REASON_W-1:0] reason_nxt;
-  logic [NUM_PHY-1:0][REASON_W-1:0] reason_r;
+  lane_fail_e [NUM_PHY-1:0] reason_new;
+  lane_fail_e [NUM_PHY-1:0] reason_nxt;
+  lane_fail_e [NUM_PHY-1:0] reason_r;
 
   gys_sync #(
       .WIDTH(NUM_PHY)
@@ -378,7 +423,8 @@ module gys_train #(
       .o_q    (sig_det)
   );
 
-  // Several causes in one cycle: signal lost, lock lost, no lock, BIP, no TS exchange.
+  // Several causes in one cycle: signal lost, lock lost, no lock, BIP, no TS exchange,
+  // alignment, numbering timeout, software, far end.
   always_comb begin
     for (int p = 0; p < NUM_PHY; p++) begin
       reason_new[p] = LANE_FAIL_NONE;
@@ -392,6 +438,14 @@ module gys_train #(
         reason_new[p] = LANE_FAIL_BIP;
       end else if (fail_no_train[p]) begin
         reason_new[p] = LANE_FAIL_NO_TRAIN;
+      end else if (fail_align[p]) begin
+        reason_new[p] = LANE_FAIL_ALIGN;
+      end else if (fail_num[p]) begin
+        reason_new[p] = LANE_FAIL_NUM_TIMEOUT;
+      end else if (fail_sw[p]) begin
+        reason_new[p] = LANE_FAIL_SW_FORCE;
+      end else if (fail_far[p]) begin
+        reason_new[p] = LANE_FAIL_FAR_REQ;
       end
     end
   end
@@ -399,7 +453,7 @@ module gys_train #(
   always_comb begin
     for (int p = 0; p < NUM_PHY; p++) begin
       reason_nxt[p] = reason_r[p];
-      if (fail_clear) begin
+      if (!failed_nxt[p]) begin
         reason_nxt[p] = LANE_FAIL_NONE;
       end else if (!o_lane_failed[p]) begin
         reason_nxt[p] = reason_new[p];
@@ -455,6 +509,32 @@ module gys_train #(
   assign o_lane_fail_reason = reason_r;
 
   // ---------------------------------------------------------------------------------------
+  // Fail reports and return to full width. Lanes that break alignment are not yet named by
+  // the deskew, so no lane fails for alignment.
+  // ---------------------------------------------------------------------------------------
+  assign align_fail = '0;
+
+  gys_train_ctl #(
+      .NUM_LANES(NUM_LANES)
+  ) u_ctl (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_en_mask          (en_mask),
+      .i_failed           (o_lane_failed),
+      .i_reason           (reason_r),
+      .i_far_phy          (lane_far_phy),
+      .i_sig_det          (sig_det),
+      .i_rx_locked        (i_rx_locked),
+      .i_up               (o_state == STATE_UP),
+      .i_clear            (i_clear_failed || !o_link_rst_n),
+      .i_tx_width         (o_tx_width),
+      .i_rx_width         (rx_width_r),
+      .o_return           (ret_lanes),
+      .o_fail_report_valid(o_fail_report_valid),
+      .o_fail_report_lane (o_fail_report_lane)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -464,7 +544,7 @@ module gys_train #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (reason_r[p] != LANE_FAIL_NONE) == o_lane_failed[p]);
     a_reason_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) reason_r[p] <= LANE_FAIL_SIG_LOST);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reason_r[p] <= LANE_FAIL_FAR_REQ);
     // The reason holds while the lane stays failed.
     a_reason_sticky :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(

@@ -6,7 +6,10 @@
 //           cause while up (draining the current flit first); keeps the failed-lane set and
 //           gives its new failures by cause; takes the link down after RETRAIN_LIMIT retrains
 //           in a row that did not end in lanes up with ACK progress; drives the per-lane
-//           transmit mode and the link outputs.
+//           transmit mode and the link outputs. Software and far-end controls: a lane failed
+//           from outside retrains at once when it carries data, a clear of the failed set
+//           retrains, a returned lane leaves the set at the retrain it asks for, and the link
+//           disable level holds link reset with every lane off. Keeps the last retrain cause.
 // Latency:  state and timers update every cycle; o_tx_mode, o_rx_align_en, o_link_rst_n,
 //           o_lanes_up and the events are registered from the current state (one cycle
 //           after it); the decoded controls o_map_start, o_rx_latch and o_rx_good_upd are
@@ -16,67 +19,83 @@ module gys_train_fsm #(
     parameter int unsigned NUM_LANES = 8
 ) (
     // Clock and reset
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // Tuning values
-    input  logic               [       15:0] i_join_hold,
-    input  logic               [       19:0] i_init_timeout,
-    input  logic               [       19:0] i_watchdog,
+    input  logic                    [       15:0] i_join_hold,
+    input  logic                    [       19:0] i_init_timeout,
+    input  logic                    [       19:0] i_watchdog,
     // Lane sets and receive status (registered set status from gys_train)
-    input  logic               [NUM_LANES:0] i_en_mask,
-    input  logic                             i_tx_ready_all,
-    input  logic               [NUM_LANES:0] i_rx_locked,
-    input  logic               [NUM_LANES:0] i_ready,
-    input  logic               [NUM_LANES:0] i_far_good,
-    input  logic                             i_ts2_join,
-    input  logic               [NUM_LANES:0] i_silent,
-    input  logic                             i_ts1_after_ts2,
+    input  logic                    [NUM_LANES:0] i_en_mask,
+    input  logic                                  i_tx_ready_all,
+    input  logic                    [NUM_LANES:0] i_rx_locked,
+    input  logic                    [NUM_LANES:0] i_ready,
+    input  logic                    [NUM_LANES:0] i_far_good,
+    input  logic                                  i_ts2_join,
+    input  logic                    [NUM_LANES:0] i_silent,
+    input  logic                                  i_ts1_after_ts2,
     // Maps
-    input  logic                             i_map_valid,
-    input  logic                             i_map_none,
-    input  logic               [NUM_LANES:0] i_tx_used,
-    input  logic                             i_rxm_consistent,
+    input  logic                                  i_map_valid,
+    input  logic                                  i_map_none,
+    input  logic                    [NUM_LANES:0] i_tx_used,
+    input  logic                                  i_rxm_consistent,
     // Alignment and retrain causes
-    input  logic                             i_rx_aligned,
-    input  logic                             i_cause,
-    input  logic                             i_cause_align,
-    input  logic               [NUM_LANES:0] i_lock_lost_used,
-    input  logic               [NUM_LANES:0] i_lock_lost,
-    input  logic               [NUM_LANES:0] i_lock_lost_ready,
-    input  logic               [NUM_LANES:0] i_bip_fail,
+    input  logic                                  i_rx_aligned,
+    input  logic                                  i_cause,
+    input  logic                                  i_cause_align,
+    input  logic                    [NUM_LANES:0] i_lock_lost_used,
+    input  logic                    [NUM_LANES:0] i_lock_lost,
+    input  logic                    [NUM_LANES:0] i_lock_lost_ready,
+    input  logic                    [NUM_LANES:0] i_bip_fail,
     // Link layer
-    input  logic                             i_progress,
-    input  logic                             i_far_reset,
+    input  logic                                  i_progress,
+    input  logic                                  i_far_reset,
+    // Software and far-end lane control
+    input  logic                                  i_link_disable,
+    input  logic                                  i_clear_failed,
+    input  logic                    [NUM_LANES:0] i_force_fail,
+    input  logic                    [NUM_LANES:0] i_far_fail,
+    input  logic                    [NUM_LANES:0] i_rx_used,
+    input  logic                    [NUM_LANES:0] i_return,
+    input  gys_pkg::retrain_cause_e               i_cause_code,
+    // Lanes named by the numbering check and the alignment check
+    input  logic                    [NUM_LANES:0] i_ts2_ok,
+    input  logic                    [NUM_LANES:0] i_align_fail,
     // Decoded controls to the lane trackers and maps
-    output logic               [NUM_LANES:0] o_trainable,
-    output logic                             o_lane_clear,
-    output logic                             o_pol_en,
-    output logic                             o_rx_good_upd,
-    output logic                             o_map_start,
-    output logic                             o_rx_latch,
-    output logic                             o_rx_keep,
-    output logic                             o_bip_en,
+    output logic                    [NUM_LANES:0] o_trainable,
+    output logic                                  o_lane_clear,
+    output logic                                  o_pol_en,
+    output logic                                  o_rx_good_upd,
+    output logic                                  o_map_start,
+    output logic                                  o_rx_latch,
+    output logic                                  o_rx_keep,
+    output logic                                  o_bip_en,
     // Lane control
-    output gys_pkg::ltx_mode_e [NUM_LANES:0] o_tx_mode,
-    output logic                             o_rx_align_en,
+    output gys_pkg::ltx_mode_e      [NUM_LANES:0] o_tx_mode,
+    output logic                                  o_rx_align_en,
     // Link control
-    output logic                             o_link_rst_n,
-    output logic                             o_lanes_up,
-    output logic                             o_retrain,
+    output logic                                  o_link_rst_n,
+    output logic                                  o_lanes_up,
+    output logic                                  o_retrain,
     // Status and events
-    output logic               [        3:0] o_state,
-    output logic               [NUM_LANES:0] o_failed,
+    output logic                    [        3:0] o_state,
+    output logic                    [NUM_LANES:0] o_failed,
     // New lane failures by cause (next-state terms of o_failed, for the failure reason)
-    output logic               [NUM_LANES:0] o_fail_no_lock,
-    output logic               [NUM_LANES:0] o_fail_no_train,
-    output logic               [NUM_LANES:0] o_fail_lost,
-    output logic               [NUM_LANES:0] o_fail_bip,
-    output logic                             o_fail_clear,
-    output logic                             o_tx_ready_drop_sticky,
-    output logic                             o_link_down_sticky,
-    output logic                             o_evt_retrain,
-    output logic                             o_evt_lane_fail,
-    output logic                             o_evt_link_down
+    output logic                    [NUM_LANES:0] o_fail_no_lock,
+    output logic                    [NUM_LANES:0] o_fail_no_train,
+    output logic                    [NUM_LANES:0] o_fail_lost,
+    output logic                    [NUM_LANES:0] o_fail_bip,
+    output logic                    [NUM_LANES:0] o_fail_sw,
+    output logic                    [NUM_LANES:0] o_fail_far,
+    output logic                    [NUM_LANES:0] o_fail_num,
+    output logic                    [NUM_LANES:0] o_fail_align,
+    output logic                    [NUM_LANES:0] o_failed_nxt,
+    output gys_pkg::retrain_cause_e               o_retrain_cause,
+    output logic                                  o_tx_ready_drop_sticky,
+    output logic                                  o_link_down_sticky,
+    output logic                                  o_evt_retrain,
+    output logic                                  o_evt_lane_fail,
+    output logic                                  o_evt_link_down
 );
 
   import gys_pkg::*;
@@ -300,9 +319,27 @@ module gys_train_fsm #(
   logic [NUM_PHY-1:0] fail_no_train;
   logic [NUM_PHY-1:0] fail_lost;
   logic [NUM_PHY-1:0] fail_bip;
+  logic [NUM_PHY-1:0] fail_sw;
+  logic [NUM_PHY-1:0] fail_far;
+  logic [NUM_PHY-1:0] fail_num;
+  logic [NUM_PHY-1:0] fail_align;
+  logic [NUM_PHY-1:0] ext_fail;  // lanes failed by software or the far end in this cycle
+  logic [NUM_PHY-1:0] ext_used;  // of those, lanes carrying data in either direction
+  logic [NUM_PHY-1:0] num_bad;  // ready training lanes without a consistent numbering
+  logic ext_train;  // a training lane failed from outside: the attempt restarts
+  logic ret_any;
   logic cause_up;
 
-  assign cause_up = i_cause || lock_lost_any || (i_bip_fail != '0);
+  // Software and far-end failures act outside link reset (the reset clears the failed set);
+  // a lane already failed keeps its first reason.
+  assign ext_fail = (i_force_fail | i_far_fail) & i_en_mask & ~failed_r
+                  & {NUM_PHY{state_r != S_RESET}};
+  assign ext_used = ext_fail & (i_tx_used | i_rx_used);
+  assign ext_train = in_training && ((ext_fail & trainable) != '0);
+  assign ret_any = (i_return & failed_r) != '0;
+  assign num_bad = trainable & i_ready & ~i_ts2_ok;
+  assign cause_up = i_cause || lock_lost_any || (i_bip_fail != '0) || (ext_used != '0)
+                  || i_clear_failed || ret_any;
 
   // Lock lost on a lane that was ready in this attempt: the lane fails. Once the width is
   // being settled the attempt restarts without it. Before that, during a retrain, any lock
@@ -318,6 +355,8 @@ module gys_train_fsm #(
     fail_no_train = '0;
     fail_lost     = '0;
     fail_bip      = '0;
+    fail_num      = '0;
+    fail_align    = '0;
     unique case (state_r)
       S_HOLD, S_LOCK, S_JOIN: begin
         restart = (state_r == S_HOLD) && (trainable == '0);
@@ -340,6 +379,11 @@ module gys_train_fsm #(
       S_TS2: begin
         restart   = i_ts1_after_ts2 || ts2_exp || lost_ready_any;
         fail_lost = i_lock_lost_ready;
+        // Numbering timeout: the ready lanes whose far-end numbering is not consistent fail,
+        // unless that would leave no lane (then the attempt only restarts).
+        if (ts2_exp && (num_bad != '0) && ((trainable & ~num_bad) != '0)) begin
+          fail_num = num_bad;
+        end
       end
       S_TS2_DONE: begin
         restart   = i_ts1_after_ts2 || lost_ready_any;
@@ -348,15 +392,23 @@ module gys_train_fsm #(
       S_ALIGN: begin
         restart   = i_ts1_after_ts2 || wd_exp || lock_lost_any;
         fail_lost = i_lock_lost_used;
+        if (wd_exp) begin
+          fail_align = i_align_fail & i_rx_used;
+        end
       end
       S_UP: begin
         if (cause_up) begin
-          fail_lost = i_lock_lost_used;
-          fail_bip  = i_bip_fail;
+          fail_lost  = i_lock_lost_used;
+          fail_bip   = i_bip_fail;
+          fail_align = i_align_fail & i_rx_used;
         end
       end
       default: restart = 1'b0;
     endcase
+    // A training lane failed from outside, or the failed set cleared, restarts the attempt.
+    if (ext_train || (in_training && i_clear_failed)) begin
+      restart = 1'b1;
+    end
     // Attempt timeout: lanes still without block lock fail with reason "no lock".
     if (in_training && att_exp) begin
       restart      = 1'b1;
@@ -370,7 +422,10 @@ module gys_train_fsm #(
     end
   end
 
-  assign fail_add = fail_no_lock | fail_no_train | fail_lost | fail_bip;
+  assign fail_sw = ext_fail & i_force_fail;
+  assign fail_far = ext_fail & ~i_force_fail;
+  assign fail_add = fail_no_lock | fail_no_train | fail_lost | fail_bip | fail_num | fail_align
+                  | ext_fail;
 
   // ---------------------------------------------------------------------------------------
   // Next state
@@ -386,7 +441,7 @@ module gys_train_fsm #(
     state_nxt = state_r;
     unique case (state_r)
       S_RESET: begin
-        if (rst_done) begin
+        if (rst_done && !i_link_disable) begin
           state_nxt = S_HOLD;
         end
       end
@@ -482,8 +537,22 @@ module gys_train_fsm #(
       link_down = 1'b0;
     end
 
-    // Link reset clears the failures and the retrain count.
+    // Link disabled: link reset from any state, held while the level stays high.
+    if (i_link_disable) begin
+      state_nxt = S_RESET;
+      retrain_start = 1'b0;
+      link_down = 1'b0;
+    end
+
+    // A clear by software wins over new failures of the same cycle; lanes that came back
+    // leave the failed set at the retrain that takes them in. Link reset clears the failures
+    // and the retrain count.
     failed_nxt = failed_r | fail_add;
+    if (i_clear_failed) begin
+      failed_nxt = '0;
+    end else if ((state_r == S_UP) && retrain_start) begin
+      failed_nxt = failed_nxt & ~i_return;
+    end
     if (state_nxt == S_RESET) begin
       failed_nxt  = '0;
       retrain_nxt = 1'b0;
@@ -507,6 +576,63 @@ module gys_train_fsm #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Cause of the last retrain. A retrain from the up state names its first cause; a restart
+  // during training names the condition that restarted it, and a timeout restart keeps the
+  // cause of the retrain it belongs to. A disabled link names the disable.
+  // ---------------------------------------------------------------------------------------
+  retrain_cause_e cause_r;
+  retrain_cause_e cause_nxt;
+  retrain_cause_e up_code;
+  retrain_cause_e rs_code;
+
+  always_comb begin : c_up_code
+    if (lock_lost_any) begin
+      up_code = RC_LOCK_LOST;
+    end else if (i_bip_fail != '0) begin
+      up_code = RC_BIP;
+    end else if ((ext_used & i_force_fail) != '0) begin
+      up_code = RC_FORCE_FAIL;
+    end else if (ext_used != '0) begin
+      up_code = RC_FAR_REQ;
+    end else if (i_clear_failed) begin
+      up_code = RC_CLEAR_FAILED;
+    end else if (ret_any) begin
+      up_code = RC_RETURN;
+    end else begin
+      up_code = i_cause_code;
+    end
+  end
+
+  always_comb begin : c_rs_code
+    rs_code = RC_NONE;
+    if (i_clear_failed) begin
+      rs_code = RC_CLEAR_FAILED;
+    end else if ((ext_fail & trainable & i_force_fail) != '0) begin
+      rs_code = RC_FORCE_FAIL;
+    end else if ((ext_fail & trainable) != '0) begin
+      rs_code = RC_FAR_REQ;
+    end else if (i_ts1_after_ts2) begin
+      rs_code = RC_FAR_TS1;
+    end else if ((state_r == S_ALIGN) && wd_exp) begin
+      rs_code = RC_WATCHDOG;
+    end else if ((state_r == S_ALIGN) ? lock_lost_any : lost_ready_any) begin
+      rs_code = RC_LOCK_LOST;
+    end
+  end
+
+  always_comb begin : c_cause
+    cause_nxt = cause_r;
+    if ((state_r == S_UP) && retrain_start) begin
+      cause_nxt = up_code;
+    end else if (restart && (rs_code != RC_NONE)) begin
+      cause_nxt = rs_code;
+    end
+    if (i_link_disable) begin
+      cause_nxt = RC_LINK_DISABLE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Transmit mode per physical lane
   // ---------------------------------------------------------------------------------------
   ltx_mode_e [NUM_PHY-1:0] tx_mode_nxt;
@@ -519,7 +645,7 @@ module gys_train_fsm #(
       tx_mode_nxt[p] = LTX_OFF;
       unique case (state_r)
         S_RESET: begin
-          if (i_en_mask[p]) begin
+          if (i_en_mask[p] && !i_link_disable) begin
             tx_mode_nxt[p] = LTX_IDLE;
           end
         end
@@ -561,6 +687,7 @@ module gys_train_fsm #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_RESET;
+      cause_r <= RC_NONE;
       failed_r <= '0;
       retrain_r <= 1'b0;
       rt_cnt_r <= '0;
@@ -583,6 +710,7 @@ module gys_train_fsm #(
       evt_link_down_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      cause_r <= cause_nxt;
       failed_r <= failed_nxt;
       retrain_r <= retrain_nxt;
       rt_cnt_r <= rt_cnt_nxt;
@@ -636,8 +764,12 @@ module gys_train_fsm #(
   assign o_fail_no_train = fail_no_train;
   assign o_fail_lost = fail_lost;
   assign o_fail_bip = fail_bip;
-  // The failed set is cleared exactly when the next state is link reset.
-  assign o_fail_clear = (state_nxt == S_RESET);
+  assign o_fail_sw = fail_sw;
+  assign o_fail_far = fail_far;
+  assign o_fail_num = fail_num;
+  assign o_fail_align = fail_align;
+  assign o_failed_nxt = failed_nxt;
+  assign o_retrain_cause = cause_r;
   assign o_tx_ready_drop_sticky = drop_sticky_r;
   assign o_link_down_sticky = down_sticky_r;
   assign o_evt_retrain = evt_retrain_r;
@@ -703,15 +835,26 @@ module gys_train_fsm #(
   a_link_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_evt_link_down |-> (state_r == S_RESET) && !o_evt_retrain);
-  // Failed lanes only grow outside link reset.
+  // Failed lanes only grow outside link reset, a software clear and a return to width.
   a_failed_grow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
       state_r
-  ) != S_RESET) && (state_r != S_RESET) |-> ((failed_r & $past(
+  ) != S_RESET) && (state_r != S_RESET) && !$past(
+      i_clear_failed
+  ) && ($past(
+      i_return
+  ) == '0) |-> ((failed_r & $past(
       failed_r
   )) == $past(
       failed_r
   )));
+  // A disabled link is held in link reset with every lane off.
+  a_disable_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_link_disable, 2
+  ) && $past(
+      i_link_disable
+  ) |-> (state_r == S_RESET) && !o_link_rst_n && (o_tx_mode == {NUM_PHY{LTX_OFF}}));
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_lane_chk
     // A lane fails in the up state only together with the move to the drain state, where
     // the current flit may still use it; elsewhere failed lanes are off.

@@ -3,4 +3,5 @@ rtl/train/gys_train_txmap.sv
 rtl/train/gys_train_rxmap.sv
 rtl/train/gys_train_bip.sv
 rtl/train/gys_train_fsm.sv
+rtl/train/gys_train_ctl.sv
 rtl/train/gys_train.sv

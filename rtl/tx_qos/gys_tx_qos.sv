@@ -9,10 +9,11 @@
 // Latency:    TLAST beat taken in cycle t: request registered t+1, grant t+2, output stage
 //             loaded t+3, o_msg_valid from cycle t+4 (four cycles), when credit allows.
 // Handshakes: both message ports are taken together by i_msg_ready. A held message is offered
-//             only while i_credit_avail covers it (a fall of the credit at a link reset holds
-//             it back); o_credit_consume is given in the hand-over cycle. The grant stage moves
-//             on only when the output stage is free or being handed over, the arbiter grants
-//             only when the grant stage moves on.
+//             only while i_credit_avail covers it; when it does not (a fall of the credit at a
+//             link reset) both stages are flushed the next cycle and their messages return to
+//             the heads of their queues, to be granted again on new credit. o_credit_consume
+//             is given in the hand-over cycle. The grant stage moves on only when the output
+//             stage is free or being handed over, the arbiter grants only when it moves on.
 module gys_tx_qos #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W   = 512
@@ -40,6 +41,9 @@ module gys_tx_qos #(
     output logic [1:0][gys_pkg::MSG_SLOTS_W-1:0] o_msg_slots,
     output logic [1:0] o_msg_poison,
     output logic [1:0][gys_pkg::MSG_MAX_SLOTS*gys_pkg::SLOT_W-1:0] o_msg_data,
+    // Error injection: poison the next message of each VC pulsed
+    input logic [NUM_VCS-1:0] i_inj_poison,
+    output logic [NUM_VCS-1:0] o_evt_inj_poison,
     // Status and events
     input logic [NUM_VCS-1:0] i_frame_err_clr,
     output logic [NUM_VCS-1:0] o_frame_err_sticky,
@@ -52,7 +56,9 @@ module gys_tx_qos #(
 
   import gys_pkg::*;
 
-  localparam int unsigned QDEPTH = 4;  // whole messages per VC queue
+  // Whole messages per VC queue. An entry is held from its push to its hand-over (five cycles
+  // on an idle path), so five entries keep one message per cycle flowing from one VC.
+  localparam int unsigned QDEPTH = 5;
   localparam int unsigned NPORTS = 2;
   localparam int unsigned MSG_W = MSG_MAX_SLOTS * SLOT_W;
   // A VC granted every cycle fills the row rate (15/16 of a row per cycle) with messages of
@@ -93,6 +99,7 @@ module gys_tx_qos #(
   // Queues
   logic    [NUM_VCS-1:0]              q_valid;
   logic    [NUM_VCS-1:0]              q_pop;
+  logic    [NUM_VCS-1:0]              q_commit;
   msg_t    [NUM_VCS-1:0]              q_data;
   mslots_t [NUM_VCS-1:0]              q_slots;
   logic    [NUM_VCS-1:0]              q_poison;
@@ -112,8 +119,10 @@ module gys_tx_qos #(
   ts_idx_t                            ts_idx_nxt;
   ts_cnt_t                            ts_cnt_r;
   ts_cnt_t                            ts_cnt_nxt;
-  logic    [NUM_VCS-1:0]              allow_r;  // VCs allowed in the current slot
-  logic    [NUM_VCS-1:0]              allow_nxt;
+  logic                               ts_adv;  // the slot changes at the next cycle
+  logic    [NUM_VCS-1:0]              mask_cur;  // table entry of the current slot
+  logic    [NUM_VCS-1:0]              mask_inc;  // table entry of the slot after it
+  logic    [NUM_VCS-1:0]              allow_nxt;  // VCs allowed in the next cycle's slot
   // Arbiter
   logic                               pick_en;
   logic                               pair_any;  // second grant may go to a lower class
@@ -145,6 +154,8 @@ module gys_tx_qos #(
   logic                               os_all_ok;
   logic                               os_adv;  // output stage loads from the grant stage
   logic                               hand;  // hand-over to the packer this cycle
+  logic                               flush_r;  // empty both stages, messages back to queues
+  logic                               flush_nxt;
   // Events
   logic    [NUM_VCS-1:0]              evt_msg_r;
   logic    [NUM_VCS-1:0]              evt_msg_nxt;
@@ -168,11 +179,15 @@ module gys_tx_qos #(
         .i_s_tuser         (i_s_tuser[v]),
         .o_q_valid         (q_valid[v]),
         .i_q_ready         (q_pop[v]),
+        .i_q_commit        (q_commit[v]),
+        .i_q_rewind        (flush_r),
         .o_q_data          (q_data[v]),
         .o_q_slots         (q_slots[v]),
         .o_q_poison        (q_poison[v]),
         .o_push            (push[v]),
         .o_push_slots      (push_slots[v]),
+        .i_inj_poison      (i_inj_poison[v]),
+        .o_evt_inj_poison  (o_evt_inj_poison[v]),
         .i_frame_err_clr   (i_frame_err_clr[v]),
         .o_frame_err_sticky(o_frame_err_sticky[v]),
         .o_evt_frame_err   (o_evt_frame_err[v])
@@ -188,10 +203,11 @@ module gys_tx_qos #(
         .i_push_slots      (push_slots[v]),
         .i_grant           (grant[v]),
         .i_rep_slots       (rep_slots[v]),
+        .i_flush           (flush_r),
         .i_credit_avail    (i_credit_avail[v]),
         .i_tb_rate         (i_cfg.tb_rate[v]),
         .i_tb_depth        (i_cfg.tb_depth[v]),
-        .i_allowed         (allow_r[v]),
+        .i_allowed         (allow_nxt[v]),
         .o_req             (req[v]),
         .o_req_tok         (req_tok[v]),
         .o_req_big         (req_big[v]),
@@ -207,16 +223,19 @@ module gys_tx_qos #(
   // ---------------------------------------------------------------------------------------
   // Time-slot table: the slot index advances every ts_period cycles while ts_en is set
   // (a period of 0 advances every cycle); index and count hold at zero while ts_en is clear.
-  // allow_r is the mask of the current slot; a slot change reaches the requests one cycle
-  // later, since the request registered in a cycle serves the pick of the next.
+  // The request registered in a cycle serves the pick of the next, so it is computed with the
+  // mask of the next cycle's slot: the grants follow the table from the cycle a slot starts.
+  // That mask is the current or the following table entry, both read from the index register
+  // in parallel with the period compare that selects between them.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_ts
+    ts_adv     = i_cfg.ts_en && ((ts_cnt_r + ts_cnt_t'(1)) >= i_cfg.ts_period);
     ts_idx_nxt = ts_idx_r;
     ts_cnt_nxt = ts_cnt_r;
     if (!i_cfg.ts_en) begin
       ts_idx_nxt = '0;
       ts_cnt_nxt = '0;
-    end else if ((ts_cnt_r + ts_cnt_t'(1)) >= i_cfg.ts_period) begin
+    end else if (ts_adv) begin
       ts_idx_nxt = ts_idx_r + ts_idx_t'(1);
       ts_cnt_nxt = '0;
     end else begin
@@ -225,8 +244,14 @@ module gys_tx_qos #(
   end
 
   always_comb begin : c_allow
-    for (int v = 0; v < NUM_VCS; v++) begin
-      allow_nxt[v] = !i_cfg.ts_en || i_cfg.ts_table[ts_idx_nxt][v];
+    mask_cur = i_cfg.ts_table[ts_idx_r][NUM_VCS-1:0];
+    mask_inc = i_cfg.ts_table[ts_idx_r+ts_idx_t'(1)][NUM_VCS-1:0];
+    if (!i_cfg.ts_en) begin
+      allow_nxt = '1;
+    end else if (ts_adv) begin
+      allow_nxt = mask_inc;
+    end else begin
+      allow_nxt = mask_cur;
     end
   end
 
@@ -234,11 +259,9 @@ module gys_tx_qos #(
     if (!i_rst_n) begin
       ts_idx_r <= '0;
       ts_cnt_r <= '0;
-      allow_r  <= '1;
     end else begin
       ts_idx_r <= ts_idx_nxt;
       ts_cnt_r <= ts_cnt_nxt;
-      allow_r  <= allow_nxt;
     end
   end
 
@@ -265,7 +288,7 @@ module gys_tx_qos #(
   );
 
   assign grant    = gnt0 | gnt1;
-  assign pick_en  = gs_adv;
+  assign pick_en  = gs_adv && !flush_r;
   assign pair_any = (cong_r == '0);
 
   // Congestion: the packer held the output stage within the last CONG_HOLD cycles. While it
@@ -293,7 +316,11 @@ module gys_tx_qos #(
   // ---------------------------------------------------------------------------------------
   // Stage control. The output stage is offered only while the credit covers each of its
   // messages: they are the oldest grants of their VCs, so nothing else of those VCs is
-  // unreported, and only a credit fall (link reset) can make the check fail.
+  // unreported, and only a credit fall (link reset) can make the check fail. When it fails,
+  // the next cycle flushes both stages: no hand-over, no grant, every message granted and not
+  // handed over returns to the head of its queue and its VC requests again once its credit
+  // covers it. So a VC left without credit (a reserve of zero and no share of the pool) holds
+  // nothing but its own queue, and the credit count is never touched by a returned message.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_crd_ok
     for (int p = 0; p < NPORTS; p++) begin
@@ -302,7 +329,17 @@ module gys_tx_qos #(
     os_all_ok = (!os_v_r[0] || os_crd_ok[0]) && (!os_v_r[1] || os_crd_ok[1]);
   end
 
-  assign hand   = os_v_r[0] && os_all_ok && i_msg_ready;
+  assign flush_nxt = os_v_r[0] && !os_all_ok && !flush_r;
+  assign hand = os_v_r[0] && os_all_ok && i_msg_ready && !flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= flush_nxt;
+    end
+  end
+
   assign os_adv = !os_v_r[0] || hand;
   assign gs_adv = !gs_v_r[0] || os_adv;
 
@@ -311,7 +348,8 @@ module gys_tx_qos #(
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_gs
     gs_v_nxt = gs_v_r;
-    if (gs_adv) gs_v_nxt = {gvld1, gvld0};
+    if (flush_r) gs_v_nxt = '0;
+    else if (gs_adv) gs_v_nxt = {gvld1, gvld0};
   end
 
   always_ff @(posedge i_clk) begin
@@ -333,23 +371,27 @@ module gys_tx_qos #(
     end
   end
 
-  // The granted messages are the queue heads: each VC's grants are popped in grant order,
-  // one per cycle at most, and a VC is granted only with its message already queued.
+  // The granted messages are the queue heads: each VC's grants are read in grant order,
+  // one per cycle at most, and a VC is granted only with its message already queued. A
+  // message is committed (its entry freed) at its hand-over.
   always_comb begin : c_pop
     q_pop = '0;
-    if (os_adv) begin
+    if (os_adv && !flush_r) begin
       for (int p = 0; p < NPORTS; p++) begin
         if (gs_v_r[p]) q_pop |= gs_oh_r[p];
       end
     end
   end
 
+  assign q_commit = o_credit_consume;
+
   // ---------------------------------------------------------------------------------------
   // Output stage
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_os
     os_v_nxt = os_v_r;
-    if (os_adv) os_v_nxt = gs_v_r;
+    if (flush_r) os_v_nxt = '0;
+    else if (os_adv) os_v_nxt = gs_v_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -383,7 +425,7 @@ module gys_tx_qos #(
     end
   end
 
-  assign o_msg_valid  = os_v_r & {NPORTS{os_all_ok}};
+  assign o_msg_valid  = os_v_r & {NPORTS{os_all_ok && !flush_r}};
   assign o_msg_vc     = os_vc_r;
   assign o_msg_slots  = os_slots_r;
   assign o_msg_poison = os_poison_r;
@@ -405,9 +447,10 @@ module gys_tx_qos #(
   assign o_credit_consume_slots = rep_slots;
 
   // ---------------------------------------------------------------------------------------
-  // Message events, one per grant, the cycle after it
+  // Message events, one per hand-over, the cycle after it (a message returned by a flush is
+  // granted again but handed over once)
   // ---------------------------------------------------------------------------------------
-  assign evt_msg_nxt = grant;
+  assign evt_msg_nxt = o_credit_consume;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -419,7 +462,7 @@ module gys_tx_qos #(
 
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (grant[v]) evt_slots_r[v] <= head_slots[v];
+      if (o_credit_consume[v]) evt_slots_r[v] <= rep_slots[v];
     end
   end
 
@@ -495,7 +538,8 @@ module gys_tx_qos #(
 
   // The output stage holds its messages until they are handed over.
   a_os_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) os_v_r[0] && !hand |=> (os_v_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      os_v_r[0] && !hand && !flush_r |=> (os_v_r == $past(
       os_v_r
   )) && $stable(
       os_vc_r
@@ -553,6 +597,13 @@ module gys_tx_qos #(
   a_grant_en :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant != '0) |-> gs_adv)
   else $error("gys_tx_qos: grant while the grant stage is held");
+
+  // A flush follows a cycle whose output stage was not covered by the credit.
+  a_flush_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> $past(
+      os_v_r[0] && !os_all_ok
+  ))
+  else $error("gys_tx_qos: stages flushed without a credit fall");
 
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -4,13 +4,18 @@
 //             the last, the last beat a contiguous run of whole 16-byte groups from byte 0,
 //             1 to 5 slots in all); assembles a good message into one queue entry (up to five
 //             slots, zero above the message, its slot count and its poison bit, the TUSER of
-//             the TLAST beat) and pushes it into a gys_fifo of QDEPTH whole messages. A bad
+//             the TLAST beat) and pushes it into a queue of QDEPTH whole messages. A bad
 //             message is dropped whole: nothing of it is queued, one o_evt_frame_err pulse is
-//             given and the sticky flag is set at its TLAST beat.
+//             given and the sticky flag is set at its TLAST beat. Poison injection: a pulse
+//             on i_inj_poison arms a one-shot; the next good message queued is queued poisoned
+//             and o_evt_inj_poison pulses (a pulse while armed, or with that push, merges).
 // Latency:    a message is pushed in the cycle its TLAST beat is taken and is at the queue
 //             head (o_q_valid) the next cycle; o_push reports it to the arbiter that cycle.
-// Handshakes: o_s_tready is the queue's write ready: it falls only when the queue is full.
-//             The queue read port is first-word fall-through; the owner pops with i_q_ready.
+// Handshakes: o_s_tready is the queue's write ready: it falls only when QDEPTH messages are
+//             queued and not yet committed. The read port is first-word fall-through: the
+//             owner reads a message with i_q_ready, commits the oldest read one with
+//             i_q_commit (its entry is free the next cycle) and with i_q_rewind returns every
+//             message read and not committed to the head, in order.
 module gys_tx_qos_ingress #(
     parameter int unsigned ROW_W  = 512,
     parameter int unsigned QDEPTH = 4
@@ -28,12 +33,17 @@ module gys_tx_qos_ingress #(
     // Queue read port (first-word fall-through)
     output logic                                              o_q_valid,
     input  logic                                              i_q_ready,
+    input  logic                                              i_q_commit,
+    input  logic                                              i_q_rewind,
     output logic [gys_pkg::MSG_MAX_SLOTS*gys_pkg::SLOT_W-1:0] o_q_data,
     output logic [                  gys_pkg::MSG_SLOTS_W-1:0] o_q_slots,
     output logic                                              o_q_poison,
     // Push report to the arbiter
     output logic                                              o_push,
     output logic [                  gys_pkg::MSG_SLOTS_W-1:0] o_push_slots,
+    // Error injection
+    input  logic                                              i_inj_poison,
+    output logic                                              o_evt_inj_poison,
     // Status and events
     input  logic                                              i_frame_err_clr,
     output logic                                              o_frame_err_sticky,
@@ -52,7 +62,6 @@ module gys_tx_qos_ingress #(
   localparam int unsigned BIDX_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned CNT_W = $clog2(MSG_MAX_SLOTS * BEAT_SLOTS + 1) + 1;
   localparam int unsigned MSG_W = MSG_MAX_SLOTS * SLOT_W;
-  localparam int unsigned Q_W = MSG_W + MSG_SLOTS_W + 1;
 
   typedef logic [BIDX_W-1:0] bidx_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -74,8 +83,8 @@ module gys_tx_qos_ingress #(
   if (!((ROW_W == 128) || (ROW_W == 256) || (ROW_W == 512))) begin : g_bad_param
     $error("gys_tx_qos_ingress: ROW_W must be 128, 256 or 512");
   end
-  if (!(gys_cfg_pkg::is_pow2(QDEPTH) && (QDEPTH >= 2))) begin : g_bad_qdepth
-    $error("gys_tx_qos_ingress: QDEPTH must be a power of two of at least 2");
+  if (!((QDEPTH >= 2) && (QDEPTH <= 8))) begin : g_bad_qdepth
+    $error("gys_tx_qos_ingress: QDEPTH must lie in 2..8");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -100,12 +109,34 @@ module gys_tx_qos_ingress #(
   cnt_t total;  // slots of the message up to and including this beat
   logic beat_err;  // this beat breaks a framing rule
   logic msg_err;  // the message is bad
+  localparam int unsigned QPTR_W = $clog2(QDEPTH);
+  localparam int unsigned QCNT_W = $clog2(QDEPTH + 1);
+  typedef logic [QPTR_W-1:0] qptr_t;
+  typedef logic [QCNT_W-1:0] qcnt_t;
+  localparam qptr_t QPTR_LAST = qptr_t'(QDEPTH - 1);
+
   logic q_wr_valid;
   logic q_wr_ready;
+  logic q_push;
+  logic q_pop;
   qent_t q_wr;
   qent_t q_rd;
-  logic [$clog2(QDEPTH+1)-1:0] q_level;  // used by the assertions only
+  qent_t q_mem_r[QDEPTH];  // flop storage (datapath)
+  qptr_t q_wp_r;  // next entry written
+  qptr_t q_wp_nxt;
+  qptr_t q_rp_r;  // next entry read
+  qptr_t q_rp_nxt;
+  qptr_t q_cp_r;  // oldest entry not committed
+  qptr_t q_cp_nxt;
+  qcnt_t q_level;  // entries not committed
+  qcnt_t q_level_nxt;
+  qcnt_t q_rdy_r;  // entries written and not read
+  qcnt_t q_rdy_nxt;
   logic [MSG_MAX_SLOTS-1:0][SLOT_W-1:0] msg_slots;
+  logic inj_armed_r;
+  logic inj_armed_nxt;
+  logic inj_evt_r;
+  logic inj_done;
 
   // ---------------------------------------------------------------------------------------
   // Framing check of the offered beat
@@ -220,35 +251,87 @@ module gys_tx_qos_ingress #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Queue of whole messages
+  // Queue of whole messages. An entry stays held from its push until its commit (the
+  // hand-over), so that a rewind (link reset with the credit gone) can return every message
+  // read and not handed over to the head. Pointers wrap by compare.
   // ---------------------------------------------------------------------------------------
   assign q_wr_valid  = i_s_tvalid && i_s_tlast && !msg_err;
-  assign q_wr.poison = i_s_tuser;
+  assign q_wr.poison = i_s_tuser || inj_armed_r;
   assign q_wr.slots  = mslots_t'(total);
   assign q_wr.data   = msg_slots;
   assign o_s_tready  = q_wr_ready;
 
-  gys_fifo #(
-      .WIDTH(Q_W),
-      .DEPTH(QDEPTH)
-  ) u_queue (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_flush   (1'b0),
-      .i_wr_valid(q_wr_valid),
-      .o_wr_ready(q_wr_ready),
-      .i_wr_data (q_wr),
-      .o_rd_valid(o_q_valid),
-      .i_rd_ready(i_q_ready),
-      .o_rd_data (q_rd),
-      .o_level   (q_level)
-  );
+  function automatic qptr_t qptr_inc(qptr_t p);
+    return (p == QPTR_LAST) ? '0 : p + qptr_t'(1);
+  endfunction
+
+  assign q_wr_ready = (q_level != qcnt_t'(QDEPTH));
+  assign o_q_valid  = (q_rdy_r != '0);
+  assign q_push     = q_wr_valid && q_wr_ready;
+  assign q_pop      = o_q_valid && i_q_ready && !i_q_rewind;
+  assign q_rd       = q_mem_r[q_rp_r];
+
+  always_comb begin : c_queue
+    q_wp_nxt    = q_push ? qptr_inc(q_wp_r) : q_wp_r;
+    q_cp_nxt    = i_q_commit ? qptr_inc(q_cp_r) : q_cp_r;
+    q_level_nxt = q_level + qcnt_t'(q_push) - qcnt_t'(i_q_commit);
+    if (i_q_rewind) begin
+      q_rp_nxt  = q_cp_nxt;
+      q_rdy_nxt = q_level_nxt;
+    end else begin
+      q_rp_nxt  = q_pop ? qptr_inc(q_rp_r) : q_rp_r;
+      q_rdy_nxt = q_rdy_r + qcnt_t'(q_push) - qcnt_t'(q_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_wp_r  <= '0;
+      q_rp_r  <= '0;
+      q_cp_r  <= '0;
+      q_level <= '0;
+      q_rdy_r <= '0;
+    end else begin
+      q_wp_r  <= q_wp_nxt;
+      q_rp_r  <= q_rp_nxt;
+      q_cp_r  <= q_cp_nxt;
+      q_level <= q_level_nxt;
+      q_rdy_r <= q_rdy_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (q_push) begin
+      q_mem_r[q_wp_r] <= q_wr;
+    end
+  end
 
   assign o_q_data     = q_rd.data;
   assign o_q_slots    = q_rd.slots;
   assign o_q_poison   = q_rd.poison;
-  assign o_push       = q_wr_valid && q_wr_ready;
+  assign o_push       = q_push;
   assign o_push_slots = mslots_t'(total);
+
+  // ---------------------------------------------------------------------------------------
+  // Poison injection: done by the next good message queued
+  // ---------------------------------------------------------------------------------------
+  assign inj_done     = inj_armed_r && o_push;
+
+  always_comb begin : c_inj
+    inj_armed_nxt = (inj_armed_r || i_inj_poison) && !inj_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_armed_r <= 1'b0;
+      inj_evt_r   <= 1'b0;
+    end else begin
+      inj_armed_r <= inj_armed_nxt;
+      inj_evt_r   <= inj_done;
+    end
+  end
+
+  assign o_evt_inj_poison = inj_evt_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -282,10 +365,19 @@ module gys_tx_qos_ingress #(
       (o_push_slots <= mslots_t'(MSG_MAX_SLOTS)))
   else $error("gys_tx_qos_ingress: queued message length out of range");
 
-  // The queue is popped only when it holds a message.
+  // The queue is read only when it holds a message, a commit needs a message read and not
+  // committed, and a rewind comes with neither a read nor a commit.
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_ready |-> o_q_valid)
   else $error("gys_tx_qos_ingress: pop from an empty queue");
+
+  a_commit_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_commit |-> (q_level > q_rdy_r))
+  else $error("gys_tx_qos_ingress: commit of a message not read");
+
+  a_rewind_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_rewind |-> !i_q_ready && !i_q_commit)
+  else $error("gys_tx_qos_ingress: rewind together with a read or a commit");
 
   // A queued entry has a legal length.
   a_head_len :
@@ -295,9 +387,8 @@ module gys_tx_qos_ingress #(
   else $error("gys_tx_qos_ingress: queue head length out of range");
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (q_level <= ($clog2(
-      QDEPTH + 1
-  ))'(QDEPTH)) && (o_q_valid == (q_level != '0)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (q_level <= qcnt_t'(QDEPTH)) && (q_rdy_r <= q_level))
   else $error("gys_tx_qos_ingress: queue level out of range");
 
   // The beat index stays within a message (checked where the range is not the full width).

@@ -11,10 +11,14 @@
 //             Credit: a request needs i_credit_avail >= in flight + head slots. i_credit_avail
 //             reflects consumption up to the previous cycle; credit rises later only help.
 //             Bucket: B' = max(min(B + tb_rate, 256 * tb_depth) - 256 * granted slots, 0).
-//             o_req_big: the requested message has BIG_SLOTS slots or more.
-// Latency:    a message pushed in cycle t is requested from cycle t+2.
+//             o_req_big: the requested message has BIG_SLOTS slots or more. i_flush (the
+//             owner empties its grant and output stages) returns every message granted and not
+//             handed over to the head: nothing is in flight and no request is made that cycle.
+// Latency:    a message pushed in cycle t is requested from cycle t+2, a returned one two
+//             cycles after the flush.
 // Handshakes: i_grant in the cycle the arbiter grants this VC's head message (o_head_slots);
-//             i_rep_slots are the slots handed over this cycle (zero when none).
+//             i_rep_slots are the slots handed over this cycle (zero when none); no grant and
+//             no hand-over with i_flush.
 module gys_tx_qos_vc #(
     parameter int unsigned QDEPTH    = 4,
     parameter int unsigned BIG_SLOTS = 4
@@ -28,6 +32,7 @@ module gys_tx_qos_vc #(
     // Grant and hand-over report
     input  logic                                        i_grant,
     input  logic             [gys_pkg::MSG_SLOTS_W-1:0] i_rep_slots,
+    input  logic                                        i_flush,
     // Credit available, consumption up to the previous cycle counted
     input  gys_pkg::credit_t                            i_credit_avail,
     // Tuning values of this VC and the time-slot permission of this cycle
@@ -68,8 +73,8 @@ module gys_tx_qos_vc #(
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!(gys_cfg_pkg::is_pow2(QDEPTH) && (QDEPTH >= 2) && (QDEPTH <= 8))) begin : g_bad_param
-    $error("gys_tx_qos_vc: QDEPTH must be a power of two from 2 to 8");
+  if (!((QDEPTH >= 2) && (QDEPTH <= 8))) begin : g_bad_param
+    $error("gys_tx_qos_vc: QDEPTH must lie in 2..8");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -80,8 +85,13 @@ module gys_tx_qos_vc #(
   ptr_t                 wp_nxt;
   ptr_t                 ap_r;  // oldest descriptor not yet granted
   ptr_t                 ap_nxt;
+  ptr_t                 hp_r;  // oldest descriptor not yet handed over
+  ptr_t                 hp_nxt;
   cnt_t                 num_r;  // messages queued and not yet granted
   cnt_t                 num_nxt;
+  cnt_t                 qn_r;  // messages queued and not yet handed over
+  cnt_t                 qn_nxt;
+  logic                 hand;  // this VC's oldest grant is handed over this cycle
   infl_t                infl_r;
   infl_t                infl_nxt;
   tok_t                 tok_r;
@@ -120,8 +130,15 @@ module gys_tx_qos_vc #(
 
   // ---------------------------------------------------------------------------------------
   // Descriptors: written in queue order; a descriptor is overwritten only after the queue
-  // has popped the message, which is after its grant, so entries ap..wp-1 stay valid.
+  // has committed the message (its hand-over), so entries hp..wp-1 stay valid and a flush
+  // can return the grant pointer to hp. Pointers wrap by compare.
   // ---------------------------------------------------------------------------------------
+  localparam ptr_t PTR_LAST = ptr_t'(QDEPTH - 1);
+
+  function automatic ptr_t ptr_inc(ptr_t p);
+    return (p == PTR_LAST) ? '0 : p + ptr_t'(1);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       desc_r[wp_r] <= i_push_slots;
@@ -129,20 +146,28 @@ module gys_tx_qos_vc #(
   end
 
   assign s0           = desc_r[ap_r];
-  assign s1           = desc_r[ap_r+ptr_t'(1)];
+  assign s1           = desc_r[ptr_inc(ap_r)];
   assign o_head_slots = s0;
+  assign hand         = (i_rep_slots != '0);
 
   always_comb begin : c_ptr
-    wp_nxt  = i_push ? wp_r + ptr_t'(1) : wp_r;
-    ap_nxt  = i_grant ? ap_r + ptr_t'(1) : ap_r;
-    num_nxt = num_r + cnt_t'(i_push) - cnt_t'(i_grant);
+    wp_nxt = i_push ? ptr_inc(wp_r) : wp_r;
+    hp_nxt = hand ? ptr_inc(hp_r) : hp_r;
+    qn_nxt = qn_r + cnt_t'(i_push) - cnt_t'(hand);
+    if (i_flush) begin
+      ap_nxt  = hp_r;
+      num_nxt = qn_r + cnt_t'(i_push);
+    end else begin
+      ap_nxt  = i_grant ? ptr_inc(ap_r) : ap_r;
+      num_nxt = num_r + cnt_t'(i_push) - cnt_t'(i_grant);
+    end
   end
 
   // ---------------------------------------------------------------------------------------
   // Credit: slots granted and not yet reported are held back from i_credit_avail.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_credit
-    infl_nxt = infl_r + (i_grant ? infl_t'(s0) : '0) - infl_t'(i_rep_slots);
+    infl_nxt = i_flush ? '0 : infl_r + (i_grant ? infl_t'(s0) : '0) - infl_t'(i_rep_slots);
     need0    = crd_t'(infl_r) + crd_t'(s0);
     need1    = need0 + crd_t'(s1);
     crd0_ok  = crd_t'(i_credit_avail) >= need0;
@@ -184,7 +209,11 @@ module gys_tx_qos_vc #(
   // Request for the next cycle, both cases computed, the grant selects.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_req
-    if (i_grant) begin
+    if (i_flush) begin
+      req_nxt  = 1'b0;
+      rtok_nxt = tok0_ok;
+      rbig_nxt = s0 >= mslots_t'(BIG_SLOTS);
+    end else if (i_grant) begin
       req_nxt  = i_allowed && (num_r >= cnt_t'(2)) && crd1_ok;
       rtok_nxt = tok1_ok;
       rbig_nxt = s1 >= mslots_t'(BIG_SLOTS);
@@ -204,7 +233,9 @@ module gys_tx_qos_vc #(
     if (!i_rst_n) begin
       wp_r    <= '0;
       ap_r    <= '0;
+      hp_r    <= '0;
       num_r   <= '0;
+      qn_r    <= '0;
       infl_r  <= '0;
       tok_r   <= '0;
       req_r   <= 1'b0;
@@ -215,7 +246,9 @@ module gys_tx_qos_vc #(
     end else begin
       wp_r    <= wp_nxt;
       ap_r    <= ap_nxt;
+      hp_r    <= hp_nxt;
       num_r   <= num_nxt;
+      qn_r    <= qn_nxt;
       infl_r  <= infl_nxt;
       tok_r   <= tok_nxt;
       req_r   <= req_nxt;
@@ -247,11 +280,16 @@ module gys_tx_qos_vc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> req_r)
   else $error("gys_tx_qos_vc: grant without a request");
 
-  // Descriptor count within the queue depth, no push into a full set.
+  // Descriptor counts within the queue depth, no push into a full set; a flush comes with
+  // no grant and no hand-over.
   a_num_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (num_r <= cnt_t'(QDEPTH)) && !(i_push && !i_grant && (num_r == cnt_t'(QDEPTH))))
+      (num_r <= qn_r) && (qn_r <= cnt_t'(QDEPTH)) && !(i_push && !hand && (qn_r == cnt_t'(QDEPTH))))
   else $error("gys_tx_qos_vc: descriptor count overflow");
+
+  a_flush_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_grant && !hand)
+  else $error("gys_tx_qos_vc: flush together with a grant or a hand-over");
 
   // Slots reported never exceed the slots in flight.
   a_infl_under :

@@ -45,7 +45,7 @@ class lane_env;
   // Lane failures and reasons of the previous cycle; the errored BIP-8 bits of the first
   // BIP_LOG BIP events per logical lane, in order
   bit                    prev_failed [2] [MAXP];
-  bit              [2:0] prev_reason [2] [MAXP];
+  bit              [3:0] prev_reason [2] [MAXP];
   int unsigned           bip_n       [2] [MAXL];
   bip_log_t              bip_log     [2];
 

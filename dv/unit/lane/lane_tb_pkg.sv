@@ -41,13 +41,31 @@ package lane_tb_pkg;
   localparam bit [2:0] M_OFF = 3'd4;
 
   // Lane failure reasons (Unit interfaces and gys_train microarchitecture, lane failures).
-  localparam bit [2:0] R_NONE = 3'd0;  // lane not failed
-  localparam bit [2:0] R_NO_LOCK = 3'd1;  // no block lock at the attempt timeout
-  localparam bit [2:0] R_NO_TRAIN = 3'd2;  // locked but not ready at the join end
-  localparam bit [2:0] R_BIP = 3'd3;  // errored BIP-8 bits of one AM interval over bip_thresh
-  localparam bit [2:0] R_LOST = 3'd4;  // block lock lost on a ready or used lane
-  localparam bit [2:0] R_SIG_LOST = 3'd5;  // as no lock or lock lost, with signal detect low
-  localparam bit [2:0] R_LAST = R_SIG_LOST;
+  localparam bit [3:0] R_NONE = 4'd0;  // lane not failed
+  localparam bit [3:0] R_NO_LOCK = 4'd1;  // no block lock at the attempt timeout
+  localparam bit [3:0] R_NO_TRAIN = 4'd2;  // locked but not ready at the join end
+  localparam bit [3:0] R_BIP = 4'd3;  // errored BIP-8 bits of one AM interval over bip_thresh
+  localparam bit [3:0] R_LOST = 4'd4;  // block lock lost on a ready or used lane
+  localparam bit [3:0] R_SIG_LOST = 4'd5;  // as no lock or lock lost, with signal detect low
+  localparam bit [3:0] R_ALIGN = 4'd6;  // named by alignment losses or the watchdog
+  localparam bit [3:0] R_NUM_TIMEOUT = 4'd7;  // far-end numbering inconsistent at the timeout
+  localparam bit [3:0] R_SW_FORCE = 4'd8;  // failed by software
+  localparam bit [3:0] R_FAR_REQ = 4'd9;  // failed on the far end's request
+  localparam bit [3:0] R_LAST = R_FAR_REQ;
+  // Retrain causes (interfaces page, gys_train o_retrain_cause).
+  localparam bit [3:0] RC_NONE = 4'd0;
+  localparam bit [3:0] RC_REPLAY = 4'd1;
+  localparam bit [3:0] RC_LOCK_LOST = 4'd2;
+  localparam bit [3:0] RC_BIP = 4'd3;
+  localparam bit [3:0] RC_ALIGN_LOST = 4'd4;
+  localparam bit [3:0] RC_WATCHDOG = 4'd5;
+  localparam bit [3:0] RC_FAR_TS1 = 4'd6;
+  localparam bit [3:0] RC_SW = 4'd7;
+  localparam bit [3:0] RC_FORCE_FAIL = 4'd8;
+  localparam bit [3:0] RC_FAR_REQ = 4'd9;
+  localparam bit [3:0] RC_LINK_DISABLE = 4'd10;
+  localparam bit [3:0] RC_CLEAR_FAILED = 4'd11;
+  localparam bit [3:0] RC_RETURN = 4'd12;
 
   // Errored BIP-8 bits one line bit error at payload bit k adds to an AM interval: the
   // descrambler turns it into errors at stream positions k, k+39 and k+58 (Lane format,
@@ -121,7 +139,11 @@ package lane_tb_pkg;
     bit                  retrain;
     bit [3:0]            state;
     bit [MAXP-1:0]       lane_failed;
-    bit [MAXP-1:0][2:0]  lane_fail_reason;
+    bit [MAXP-1:0][3:0]  lane_fail_reason;
+    bit [3:0]            retrain_cause;
+    bit                  fail_report_valid;
+    bit [3:0]            fail_report_lane;
+    bit [MAXP-1:0]       evt_inj_bit_flip;
     bit                  tx_ready_drop_sticky;
     bit                  link_down_sticky;
     bit                  evt_retrain;
@@ -134,6 +156,13 @@ package lane_tb_pkg;
     bit            rst_n;
     lane_cfg_t     cfg;
     bit            sw_retrain;
+    bit [MAXP-1:0] force_fail;
+    bit            clear_failed;
+    bit            link_disable;
+    bit            far_fail_valid;
+    bit [3:0]      far_fail_lane;
+    bit [MAXP-1:0] inj_bit_flip;
+    bit [6:0]      inj_bit_idx;
     bit [MAXP-1:0] phy_tx_ready;
     bit [MAXP-1:0] prbs_err_inject;
     bit [MAXP-1:0] sig_det;

@@ -274,7 +274,7 @@ class lane_test;
 
   // End e has failed exactly physical lane p (none when p < 0), with the given reason; every
   // other lane is not failed and has reason zero.
-  function void check_failed(int e, int p, bit [2:0] reason);
+  function void check_failed(int e, int p, bit [3:0] reason);
     for (int q = 0; q < int'(env.nphy); q++) begin
       if (q == p) begin
         if (!env.out[e].lane_failed[q] || env.out[e].lane_fail_reason[q] != reason) begin

@@ -31,7 +31,7 @@ class lane_test_fail extends lane_test;
   virtual task run();
     bit [MAXP-1:0] en;
     bit [MAXP-1:0] left;
-    bit [2:0] reason;
+    bit [3:0] reason;
     int unsigned p;
     longint unsigned t0;
     en = '0;

@@ -68,72 +68,83 @@ module tb_lane #(
   // ---------------------------------------------------------------------------------------
   for (genvar e = 0; e < 2; e++) begin : g_end
     // Inputs from the bench
-    logic                                            rst_n;
-    gys_pkg::lane_cfg_t                              cfg;
-    logic                                            sw_retrain;
-    logic               [         NUM_PHY-1:0]       phy_tx_ready;
-    logic               [         NUM_PHY-1:0]       prbs_err_inject;
-    logic               [         NUM_PHY-1:0]       sig_det;
-    logic                                            progress;
-    logic                                            row_valid;
-    logic               [           ROW_W-1:0]       row_data;
-    logic                                            row_first;
+    logic                                                 rst_n;
+    gys_pkg::lane_cfg_t                                   cfg;
+    logic                                                 sw_retrain;
+    logic                    [         NUM_PHY-1:0]       force_fail;
+    logic                                                 clear_failed;
+    logic                                                 link_disable;
+    logic                                                 far_fail_valid;
+    logic                    [                 3:0]       far_fail_lane;
+    logic                    [         NUM_PHY-1:0]       inj_bit_flip;
+    logic                    [                 6:0]       inj_bit_idx;
+    logic                    [         NUM_PHY-1:0]       evt_inj_bit_flip;
+    logic                    [         NUM_PHY-1:0]       phy_tx_ready;
+    logic                    [         NUM_PHY-1:0]       prbs_err_inject;
+    logic                    [         NUM_PHY-1:0]       sig_det;
+    logic                                                 progress;
+    logic                                                 row_valid;
+    logic                    [           ROW_W-1:0]       row_data;
+    logic                                                 row_first;
     // PHY receive from the lane models
-    logic               [         NUM_PHY-1:0]       phy_rx_valid;
-    logic               [         NUM_PHY-1:0][63:0] phy_rx_data;
-    logic               [         NUM_PHY-1:0][ 1:0] phy_rx_hdr;
+    logic                    [         NUM_PHY-1:0]       phy_rx_valid;
+    logic                    [         NUM_PHY-1:0][63:0] phy_rx_data;
+    logic                    [         NUM_PHY-1:0][ 1:0] phy_rx_hdr;
     // gys_train outputs
-    gys_pkg::ltx_mode_e [         NUM_PHY-1:0]       tx_mode;
-    gys_pkg::width_e                                 tx_width;
-    logic               [       NUM_LANES-1:0][ 3:0] tx_map;
-    logic               [         NUM_PHY-1:0][ 3:0] ts_log_lane;
-    logic               [gys_pkg::MAX_PHY-1:0]       ts_rx_good;
-    gys_pkg::width_e                                 rx_width;
-    logic               [       NUM_LANES-1:0][ 3:0] rx_map;
-    logic                                            rx_align_en;
-    logic               [         NUM_PHY-1:0]       rx_invert;
-    logic                                            link_rst_n;
-    logic                                            lanes_up;
-    logic                                            retrain;
-    logic               [                 3:0]       state;
-    logic               [         NUM_PHY-1:0]       lane_failed;
-    logic               [         NUM_PHY-1:0][ 2:0] lane_fail_reason;
-    logic                                            tx_ready_drop_sticky;
-    logic                                            link_down_sticky;
-    logic                                            evt_retrain;
-    logic                                            evt_lane_fail;
-    logic                                            evt_link_down;
+    gys_pkg::ltx_mode_e      [         NUM_PHY-1:0]       tx_mode;
+    gys_pkg::width_e                                      tx_width;
+    logic                    [       NUM_LANES-1:0][ 3:0] tx_map;
+    logic                    [         NUM_PHY-1:0][ 3:0] ts_log_lane;
+    logic                    [gys_pkg::MAX_PHY-1:0]       ts_rx_good;
+    gys_pkg::width_e                                      rx_width;
+    logic                    [       NUM_LANES-1:0][ 3:0] rx_map;
+    logic                                                 rx_align_en;
+    logic                    [         NUM_PHY-1:0]       rx_invert;
+    logic                                                 link_rst_n;
+    logic                                                 lanes_up;
+    logic                                                 retrain;
+    logic                    [                 3:0]       state;
+    logic                    [         NUM_PHY-1:0]       lane_failed;
+    gys_pkg::lane_fail_e     [         NUM_PHY-1:0]       lane_fail_reason;
+    gys_pkg::retrain_cause_e                              retrain_cause;
+    logic                                                 fail_report_valid;
+    logic                    [                 3:0]       fail_report_lane;
+    logic                                                 tx_ready_drop_sticky;
+    logic                                                 link_down_sticky;
+    logic                                                 evt_retrain;
+    logic                                                 evt_lane_fail;
+    logic                                                 evt_link_down;
     // gys_mlane outputs
-    logic                                            row_ready;
-    logic               [         NUM_PHY-1:0][63:0] tx_blk_data;
-    gys_pkg::sync_hdr_t [         NUM_PHY-1:0]       tx_blk_hdr;
-    logic                                            rx_row_valid;
-    logic               [           ROW_W-1:0]       rx_row_data;
-    logic                                            rx_row_first;
-    logic               [         NUM_PHY-1:0]       rx_ts_valid;
-    gys_pkg::ts_blk_t   [         NUM_PHY-1:0]       rx_ts;
-    logic               [         NUM_PHY-1:0]       rx_ts_inv;
-    logic                                            rx_aligned;
-    logic                                            evt_align_lost;
-    logic               [       NUM_LANES-1:0]       evt_bip_err;
-    logic               [       NUM_LANES-1:0][ 3:0] bip_err_bits;
-    logic               [       NUM_LANES-1:0]       evt_deskew_ovf;
-    logic               [         NUM_PHY-1:0]       evt_bad_ctrl;
+    logic                                                 row_ready;
+    logic                    [         NUM_PHY-1:0][63:0] tx_blk_data;
+    gys_pkg::sync_hdr_t      [         NUM_PHY-1:0]       tx_blk_hdr;
+    logic                                                 rx_row_valid;
+    logic                    [           ROW_W-1:0]       rx_row_data;
+    logic                                                 rx_row_first;
+    logic                    [         NUM_PHY-1:0]       rx_ts_valid;
+    gys_pkg::ts_blk_t        [         NUM_PHY-1:0]       rx_ts;
+    logic                    [         NUM_PHY-1:0]       rx_ts_inv;
+    logic                                                 rx_aligned;
+    logic                                                 evt_align_lost;
+    logic                    [       NUM_LANES-1:0]       evt_bip_err;
+    logic                    [       NUM_LANES-1:0][ 3:0] bip_err_bits;
+    logic                    [       NUM_LANES-1:0]       evt_deskew_ovf;
+    logic                    [         NUM_PHY-1:0]       evt_bad_ctrl;
     // gys_pcs outputs
-    logic               [         NUM_PHY-1:0][63:0] phy_tx_data;
-    gys_pkg::sync_hdr_t [         NUM_PHY-1:0]       phy_tx_hdr;
-    logic               [         NUM_PHY-1:0]       rx_blk_valid;
-    logic               [         NUM_PHY-1:0][63:0] rx_blk_data;
-    gys_pkg::sync_hdr_t [         NUM_PHY-1:0]       rx_blk_hdr;
-    logic               [         NUM_PHY-1:0]       rx_locked;
-    logic               [         NUM_PHY-1:0]       prbs_locked;
-    logic               [         NUM_PHY-1:0]       evt_hdr_err;
-    logic               [         NUM_PHY-1:0]       evt_lock_gained;
-    logic               [         NUM_PHY-1:0]       evt_lock_lost;
-    logic               [         NUM_PHY-1:0]       evt_skip_ins;
-    logic               [         NUM_PHY-1:0]       evt_skip_del;
-    logic               [         NUM_PHY-1:0]       evt_eb_err;
-    logic               [         NUM_PHY-1:0]       evt_prbs_err;
+    logic                    [         NUM_PHY-1:0][63:0] phy_tx_data;
+    gys_pkg::sync_hdr_t      [         NUM_PHY-1:0]       phy_tx_hdr;
+    logic                    [         NUM_PHY-1:0]       rx_blk_valid;
+    logic                    [         NUM_PHY-1:0][63:0] rx_blk_data;
+    gys_pkg::sync_hdr_t      [         NUM_PHY-1:0]       rx_blk_hdr;
+    logic                    [         NUM_PHY-1:0]       rx_locked;
+    logic                    [         NUM_PHY-1:0]       prbs_locked;
+    logic                    [         NUM_PHY-1:0]       evt_hdr_err;
+    logic                    [         NUM_PHY-1:0]       evt_lock_gained;
+    logic                    [         NUM_PHY-1:0]       evt_lock_lost;
+    logic                    [         NUM_PHY-1:0]       evt_skip_ins;
+    logic                    [         NUM_PHY-1:0]       evt_skip_del;
+    logic                    [         NUM_PHY-1:0]       evt_eb_err;
+    logic                    [         NUM_PHY-1:0]       evt_prbs_err;
 
     gys_train #(
         .NUM_LANES(NUM_LANES),
@@ -143,6 +154,11 @@ module tb_lane #(
         .i_rst_n               (rst_n),
         .i_cfg                 (cfg),
         .i_sw_retrain          (sw_retrain),
+        .i_force_fail          (force_fail),
+        .i_clear_failed        (clear_failed),
+        .i_link_disable        (link_disable),
+        .i_far_fail_valid      (far_fail_valid),
+        .i_far_fail_lane       (far_fail_lane),
         .i_phy_tx_ready        (phy_tx_ready),
         .i_phy_sig_det         (sig_det),
         .i_rx_locked           (rx_locked),
@@ -172,6 +188,9 @@ module tb_lane #(
         .o_state               (state),
         .o_lane_failed         (lane_failed),
         .o_lane_fail_reason    (lane_fail_reason),
+        .o_retrain_cause       (retrain_cause),
+        .o_fail_report_valid   (fail_report_valid),
+        .o_fail_report_lane    (fail_report_lane),
         .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
         .o_link_down_sticky    (link_down_sticky),
         .o_evt_retrain         (evt_retrain),
@@ -223,34 +242,37 @@ module tb_lane #(
       assign prbs_mode = cfg.prbs_lanes[p] ? cfg.prbs_mode : gys_pkg::PRBS_OFF;
 
       gys_pcs u_pcs (
-          .i_clk            (clk[e]),
-          .i_rst_n          (rst_n),
-          .i_tx_invert      (cfg.tx_invert[p]),
-          .i_rx_invert      (rx_invert[p]),
-          .i_prbs_mode      (prbs_mode),
-          .i_prbs_err_inject(prbs_err_inject[p]),
-          .i_loopback       (cfg.loopback[p]),
-          .i_tx_blk_data    (tx_blk_data[p]),
-          .i_tx_blk_hdr     (tx_blk_hdr[p]),
-          .o_phy_tx_data    (phy_tx_data[p]),
-          .o_phy_tx_hdr     (phy_tx_hdr[p]),
-          .i_phy_rx_clk     (rx_clk[e][p]),
-          .i_phy_rx_valid   (phy_rx_valid[p]),
-          .i_phy_rx_data    (phy_rx_data[p]),
-          .i_phy_rx_hdr     (phy_rx_hdr[p]),
-          .i_phy_sig_det    (sig_det[p]),
-          .o_rx_blk_valid   (rx_blk_valid[p]),
-          .o_rx_blk_data    (rx_blk_data[p]),
-          .o_rx_blk_hdr     (rx_blk_hdr[p]),
-          .o_rx_locked      (rx_locked[p]),
-          .o_prbs_locked    (prbs_locked[p]),
-          .o_evt_hdr_err    (evt_hdr_err[p]),
-          .o_evt_lock_gained(evt_lock_gained[p]),
-          .o_evt_lock_lost  (evt_lock_lost[p]),
-          .o_evt_skip_ins   (evt_skip_ins[p]),
-          .o_evt_skip_del   (evt_skip_del[p]),
-          .o_evt_eb_err     (evt_eb_err[p]),
-          .o_evt_prbs_err   (evt_prbs_err[p])
+          .i_clk             (clk[e]),
+          .i_rst_n           (rst_n),
+          .i_tx_invert       (cfg.tx_invert[p]),
+          .i_rx_invert       (rx_invert[p]),
+          .i_prbs_mode       (prbs_mode),
+          .i_prbs_err_inject (prbs_err_inject[p]),
+          .i_loopback        (cfg.loopback[p]),
+          .i_inj_bit_flip    (inj_bit_flip[p]),
+          .i_inj_bit_idx     (inj_bit_idx),
+          .o_evt_inj_bit_flip(evt_inj_bit_flip[p]),
+          .i_tx_blk_data     (tx_blk_data[p]),
+          .i_tx_blk_hdr      (tx_blk_hdr[p]),
+          .o_phy_tx_data     (phy_tx_data[p]),
+          .o_phy_tx_hdr      (phy_tx_hdr[p]),
+          .i_phy_rx_clk      (rx_clk[e][p]),
+          .i_phy_rx_valid    (phy_rx_valid[p]),
+          .i_phy_rx_data     (phy_rx_data[p]),
+          .i_phy_rx_hdr      (phy_rx_hdr[p]),
+          .i_phy_sig_det     (sig_det[p]),
+          .o_rx_blk_valid    (rx_blk_valid[p]),
+          .o_rx_blk_data     (rx_blk_data[p]),
+          .o_rx_blk_hdr      (rx_blk_hdr[p]),
+          .o_rx_locked       (rx_locked[p]),
+          .o_prbs_locked     (prbs_locked[p]),
+          .o_evt_hdr_err     (evt_hdr_err[p]),
+          .o_evt_lock_gained (evt_lock_gained[p]),
+          .o_evt_lock_lost   (evt_lock_lost[p]),
+          .o_evt_skip_ins    (evt_skip_ins[p]),
+          .o_evt_skip_del    (evt_skip_del[p]),
+          .o_evt_eb_err      (evt_eb_err[p]),
+          .o_evt_prbs_err    (evt_prbs_err[p])
       );
 
       // Lane model output into this end's receiver, in this lane's receive clock.
@@ -294,6 +316,9 @@ module tb_lane #(
         s.evt_retrain = evt_retrain;
         s.evt_lane_fail = evt_lane_fail;
         s.evt_link_down = evt_link_down;
+        s.retrain_cause = retrain_cause;
+        s.fail_report_valid = fail_report_valid;
+        s.fail_report_lane = fail_report_lane;
         for (int l = 0; l < NUM_LANES; l++) begin
           s.tx_map[l] = tx_map[l];
           s.rx_map[l] = rx_map[l];
@@ -327,13 +352,26 @@ module tb_lane #(
           s.rx_invert[p] = rx_invert[p];
           s.lane_failed[p] = lane_failed[p];
           s.lane_fail_reason[p] = lane_fail_reason[p];
+          s.evt_inj_bit_flip[p] = evt_inj_bit_flip[p];
           env.chan[e][p].push(phy_tx_hdr[p], phy_tx_data[p]);
         end
         env.tick(e, s, $realtime);
         in = env.inp[e];
+        // Single-cycle pulses: a test sets one, the end takes it for one of its cycles.
+        env.inp[e].force_fail = '0;
+        env.inp[e].clear_failed = 1'b0;
+        env.inp[e].far_fail_valid = 1'b0;
+        env.inp[e].inj_bit_flip = '0;
         rst_n <= in.rst_n;
         cfg <= in.cfg;
         sw_retrain <= in.sw_retrain;
+        force_fail <= in.force_fail[NUM_PHY-1:0];
+        clear_failed <= in.clear_failed;
+        link_disable <= in.link_disable;
+        far_fail_valid <= in.far_fail_valid;
+        far_fail_lane <= in.far_fail_lane;
+        inj_bit_flip <= in.inj_bit_flip[NUM_PHY-1:0];
+        inj_bit_idx <= in.inj_bit_idx;
         phy_tx_ready <= in.phy_tx_ready[NUM_PHY-1:0];
         prbs_err_inject <= in.prbs_err_inject[NUM_PHY-1:0];
         sig_det <= in.sig_det[NUM_PHY-1:0];
@@ -345,6 +383,13 @@ module tb_lane #(
         rst_n <= 1'b0;
         cfg <= gys_pkg::lane_cfg_default(NUM_PHY);
         sw_retrain <= 1'b0;
+        force_fail <= '0;
+        clear_failed <= 1'b0;
+        link_disable <= 1'b0;
+        far_fail_valid <= 1'b0;
+        far_fail_lane <= '0;
+        inj_bit_flip <= '0;
+        inj_bit_idx <= '0;
         phy_tx_ready <= '1;
         prbs_err_inject <= '0;
         sig_det <= '1;

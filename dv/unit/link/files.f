@@ -4,6 +4,7 @@ rtl/common/gys_crc32_row.sv
 rtl/common/gys_fifo.sv
 rtl/common/gys_ram_sp.sv
 rtl/replay/gys_replay_prep.sv
+rtl/replay/gys_replay_inj.sv
 rtl/replay/gys_replay_tx.sv
 rtl/replay/gys_replay.sv
 rtl/rx_check/gys_rx_check_hdr.sv

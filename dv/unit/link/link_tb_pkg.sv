@@ -67,6 +67,7 @@ package link_tb_pkg;
     bit                      evt_nack_sent;
     bit                      evt_nack_rcvd;
     bit                      evt_ack_sent;
+    bit [3:0]                evt_inj;            // injection done: CRC, SEQ, ACK drop, NACK drop
     bit                      slot_valid;
     bit [MAX_SPR-1:0][5:0]   slot_tag;           // gys_pkg::slot_tag_t per position
     bit [MAX_SPR-1:0][127:0] slot_data;
@@ -110,6 +111,10 @@ package link_tb_pkg;
     bit [3:0]    replay_limit;
     bit [5:0]    ack_coal_count;
     bit [15:0]   ack_coal_timer;
+    bit          inj_crc;
+    bit          inj_seq;
+    bit          inj_ack_drop;
+    bit          inj_nack_drop;
   } end_in_t;
 
   // ---------------------------------------------------------------------------------------

@@ -65,6 +65,7 @@ module tb_link #(
   logic                  [1:0]                                   rtt_valid;
   logic                  [1:0][       15:0]                      rtt;
   logic                  [1:0][        7:0]                      evt_tx;
+  logic                  [1:0][        3:0]                      evt_inj;
   logic                  [1:0]                                   rx_row_valid;
   logic                  [1:0][  ROW_W-1:0]                      rx_row_data;
   logic                  [1:0]                                   rx_row_first;
@@ -127,6 +128,10 @@ module tb_link #(
         .o_retrain_req(retrain_req[e]),
         .o_init_done(init_done[e]),
         .o_far_reset(far_reset[e]),
+        .i_inj_crc(in_r[e].inj_crc),
+        .i_inj_seq(in_r[e].inj_seq),
+        .i_inj_ack_drop(in_r[e].inj_ack_drop),
+        .i_inj_nack_drop(in_r[e].inj_nack_drop),
         .o_row_valid(tx_row_valid[e]),
         .i_row_ready(tx_row_ready[e]),
         .o_row_data(tx_row_data[e]),
@@ -141,7 +146,11 @@ module tb_link #(
         .o_evt_timer_expiry(evt_tx[e][4]),
         .o_evt_nack_sent(evt_tx[e][5]),
         .o_evt_nack_rcvd(evt_tx[e][6]),
-        .o_evt_ack_sent(evt_tx[e][7])
+        .o_evt_ack_sent(evt_tx[e][7]),
+        .o_evt_inj_crc(evt_inj[e][0]),
+        .o_evt_inj_seq(evt_inj[e][1]),
+        .o_evt_inj_ack_drop(evt_inj[e][2]),
+        .o_evt_inj_nack_drop(evt_inj[e][3])
     );
 
     gys_rx_check #(
@@ -204,6 +213,7 @@ module tb_link #(
       out_s[e].evt_nack_sent = evt_tx[e][5];
       out_s[e].evt_nack_rcvd = evt_tx[e][6];
       out_s[e].evt_ack_sent = evt_tx[e][7];
+      out_s[e].evt_inj = evt_inj[e];
       out_s[e].slot_valid = slot_valid[e];
       for (int p = 0; p < SPR; p++) begin
         out_s[e].slot_tag[p]  = slot_tag[e][p];
@@ -275,6 +285,13 @@ module tb_link #(
       env.tick(out_s[0], out_s[1]);
       in_r[0] <= env.in[0];
       in_r[1] <= env.in[1];
+      // Injection requests are single-cycle pulses: a test sets one for one cycle.
+      for (int e = 0; e < 2; e++) begin
+        env.in[e].inj_crc = 1'b0;
+        env.in[e].inj_seq = 1'b0;
+        env.in[e].inj_ack_drop = 1'b0;
+        env.in[e].inj_nack_drop = 1'b0;
+      end
       link_log::cyc++;
       if (link_log::cyc > WATCHDOG) $fatal(1, "FAIL watchdog: %0d lane cycles", WATCHDOG);
       ->env.tick_ev;

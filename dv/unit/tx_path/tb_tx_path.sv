@@ -27,6 +27,7 @@ module tb_tx_path #(
   logic [NUM_VCS-1:0] evt_credit_stall;
   logic [NUM_VCS-1:0] evt_token_empty;
   logic [NUM_VCS-1:0] evt_frame_err;
+  logic [NUM_VCS-1:0] evt_inj_poison;
   logic [NUM_VCS-1:0] credit_consume;
   logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] credit_consume_slots;
   gys_pkg::credit_t [NUM_VCS-1:0] credit_avail;
@@ -44,6 +45,7 @@ module tb_tx_path #(
       assign vif.evt_credit_stall[v] = evt_credit_stall[v];
       assign vif.evt_token_empty[v] = evt_token_empty[v];
       assign vif.evt_frame_err[v] = evt_frame_err[v];
+      assign vif.evt_inj_poison[v] = evt_inj_poison[v];
       assign vif.credit_consume[v] = credit_consume[v];
       assign vif.credit_consume_slots[v] = credit_consume_slots[v];
     end else begin : g_unused
@@ -54,6 +56,7 @@ module tb_tx_path #(
       assign vif.evt_credit_stall[v] = 1'b0;
       assign vif.evt_token_empty[v] = 1'b0;
       assign vif.evt_frame_err[v] = 1'b0;
+      assign vif.evt_inj_poison[v] = 1'b0;
       assign vif.credit_consume[v] = 1'b0;
       assign vif.credit_consume_slots[v] = '0;
     end
@@ -85,6 +88,8 @@ module tb_tx_path #(
       .o_msg_slots           (vif.msg_slots),
       .o_msg_poison          (vif.msg_poison),
       .o_msg_data            (vif.msg_data),
+      .i_inj_poison          (vif.inj_poison[NUM_VCS-1:0]),
+      .o_evt_inj_poison      (evt_inj_poison),
       .i_frame_err_clr       (vif.frame_err_clr[NUM_VCS-1:0]),
       .o_frame_err_sticky    (frame_err_sticky),
       .o_evt_msg             (evt_msg),

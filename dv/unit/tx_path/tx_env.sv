@@ -32,6 +32,7 @@ class tx_env;
   // handed over, so the credit-stall events can be predicted exactly (exp_cstall).
   bit serial;
   gys_pkg::qos_cfg_t qcfg;
+  bit [NV-1:0] inj_poison_q;  // poison injection pulses for the next cycle
   gys_pkg::pack_cfg_t pcfg;
   // Bench self-test: +bench_mutate=NAME gives the units a deliberately wrong view of one input
   // so that the run must fail in the matching check (prio, tokens, ts, credit, ft, rr, data,
@@ -132,6 +133,8 @@ class tx_env;
     vif.link_rst_n = link_rst_n;
     vif.qos_cfg = qcfg;
     vif.pack_cfg = pcfg;
+    vif.inj_poison = inj_poison_q;
+    inj_poison_q = '0;
     if (row_ready_alt) vif.row_ready = cyc[0];
     else vif.row_ready = ($urandom % 100) < row_ready_pct;
     for (int v = 0; v < NV; v++) begin

@@ -40,6 +40,9 @@ interface tx_path_if;
   logic [NV-1:0] evt_credit_stall;
   logic [NV-1:0] evt_token_empty;
   logic [NV-1:0] evt_frame_err;
+  // Poison injection requests and done events of gys_tx_qos
+  logic [NV-1:0] inj_poison;
+  logic [NV-1:0] evt_inj_poison;
   // Flit-body rows and events of gys_flit_pack
   logic row_valid;
   logic row_ready;

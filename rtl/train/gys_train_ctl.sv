@@ -1,0 +1,198 @@
+// gys_train_ctl: lane repair reports and return to full width for gys_train (lane clock).
+//
+// Function:   Fail reports: each lane that newly fails for a reason seen at this end's
+//             receiver (every reason but LANE_FAIL_FAR_REQ) is queued; one report per cycle
+//             goes out, lowest physical lane first, naming the far end's transmit physical
+//             lane on that wire (the last TS phy_lane seen on it since the block reset, or
+//             this end's lane number if none was seen). Return to width: while the link is up
+//             at a width below the widest its enabled lanes allow, the failed enabled lanes
+//             with signal detect and block lock are candidates; when the candidate set stays
+//             the same and nonzero for RETURN_CYCLES cycles, o_return names it for one cycle
+//             and the state machine retrains with those lanes. Each lane returns at most once
+//             until the next link reset or software clear (hold-off against a flapping lane).
+// Latency:    a report leaves one cycle after the lane is queued; o_return is registered.
+// Handshakes: none; o_fail_report_valid and o_return are single-cycle pulses.
+module gys_train_ctl #(
+    parameter int unsigned NUM_LANES = 8
+) (
+    // Clock and reset
+    input logic i_clk,
+    input logic i_rst_n,
+    // Lane sets and state from gys_train
+    input logic [NUM_LANES:0] i_en_mask,
+    input logic [NUM_LANES:0] i_failed,
+    input gys_pkg::lane_fail_e [NUM_LANES:0] i_reason,
+    input logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_far_phy,
+    input logic [NUM_LANES:0] i_sig_det,
+    input logic [NUM_LANES:0] i_rx_locked,
+    input logic i_up,
+    input logic i_clear,
+    input gys_pkg::width_e i_tx_width,
+    input gys_pkg::width_e i_rx_width,
+    // Return to full width, to the state machine
+    output logic [NUM_LANES:0] o_return,
+    // Fail reports for the sideband
+    output logic o_fail_report_valid,
+    output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane
+);
+
+  import gys_pkg::*;
+
+  localparam int unsigned NUM_PHY = NUM_LANES + 1;
+  // Lane cycles a returning lane must stay locked with signal detect (about 10 us).
+  localparam int unsigned RETURN_CYCLES = 4096;
+  localparam int unsigned RET_W = $clog2(RETURN_CYCLES + 1);
+  localparam int unsigned CNT_W = $clog2(NUM_PHY + 1);
+
+  typedef logic [LANE_ID_W-1:0] lane_id_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Widest width of the enabled lanes (configuration, static while the link runs)
+  // ---------------------------------------------------------------------------------------
+  logic   [CNT_W-1:0] n_en;
+  width_e             full_w;
+
+  always_comb begin : c_full
+    n_en = '0;
+    for (int p = 0; p < NUM_PHY; p++) begin
+      n_en += CNT_W'(i_en_mask[p]);
+    end
+    if ((n_en >= CNT_W'(8)) && (NUM_LANES >= 8)) begin
+      full_w = WIDTH_X8;
+    end else if ((n_en >= CNT_W'(4)) && (NUM_LANES >= 4)) begin
+      full_w = WIDTH_X4;
+    end else if (n_en >= CNT_W'(2)) begin
+      full_w = WIDTH_X2;
+    end else begin
+      full_w = WIDTH_X1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Return to full width
+  // ---------------------------------------------------------------------------------------
+  logic               reduced;
+  logic [NUM_PHY-1:0] cand;
+  logic [NUM_PHY-1:0] cand_r;
+  logic [NUM_PHY-1:0] once_r;  // lanes returned since the last link reset or clear
+  logic [NUM_PHY-1:0] once_nxt;
+  logic [  RET_W-1:0] ret_cnt_r;
+  logic [  RET_W-1:0] ret_cnt_nxt;
+  logic               fire;
+  logic [NUM_PHY-1:0] return_nxt;
+  logic [NUM_PHY-1:0] return_r;
+
+  assign reduced = (i_tx_width < full_w) || (i_rx_width < full_w);
+  assign cand    = i_failed & i_en_mask & i_sig_det & i_rx_locked & ~once_r;
+
+  always_comb begin : c_ret_cnt
+    if (!i_up || !reduced || (cand == '0) || (cand != cand_r)) begin
+      ret_cnt_nxt = '0;
+    end else if (ret_cnt_r != RET_W'(RETURN_CYCLES)) begin
+      ret_cnt_nxt = ret_cnt_r + RET_W'(1);
+    end else begin
+      ret_cnt_nxt = ret_cnt_r;
+    end
+  end
+
+  assign fire = i_up && reduced && (cand != '0) && (cand == cand_r)
+             && (ret_cnt_r == RET_W'(RETURN_CYCLES - 1));
+
+  always_comb begin : c_ret
+    return_nxt = fire ? cand : '0;
+    once_nxt   = once_r | return_nxt;
+    if (i_clear) begin
+      once_nxt = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Fail reports
+  // ---------------------------------------------------------------------------------------
+  logic     [NUM_PHY-1:0] failed_d_r;
+  logic     [NUM_PHY-1:0] new_fail;
+  logic     [NUM_PHY-1:0] pend_r;
+  logic     [NUM_PHY-1:0] pend_nxt;
+  logic     [NUM_PHY-1:0] sel;
+  lane_id_t [NUM_PHY-1:0] last_far_r;
+  lane_id_t               rep_lane;
+  logic                   rep_valid_r;
+  lane_id_t               rep_lane_r;
+
+  always_comb begin : c_new_fail
+    for (int p = 0; p < NUM_PHY; p++) begin
+      new_fail[p] = i_failed[p] && !failed_d_r[p] && (i_reason[p] != LANE_FAIL_FAR_REQ);
+    end
+  end
+
+  // Lowest pending lane first.
+  always_comb begin : c_sel
+    sel      = '0;
+    rep_lane = '0;
+    for (int p = NUM_PHY - 1; p >= 0; p--) begin
+      if (pend_r[p]) begin
+        sel      = NUM_PHY'(1) << p;
+        rep_lane = (32'(last_far_r[p]) <= NUM_LANES) ? last_far_r[p] : lane_id_t'(p);
+      end
+    end
+    pend_nxt = (pend_r & ~sel) | new_fail;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_r      <= '0;
+      once_r      <= '0;
+      ret_cnt_r   <= '0;
+      return_r    <= '0;
+      failed_d_r  <= '0;
+      pend_r      <= '0;
+      last_far_r  <= {NUM_PHY{LANE_UNUSED}};
+      rep_valid_r <= 1'b0;
+      rep_lane_r  <= '0;
+    end else begin
+      cand_r      <= cand;
+      once_r      <= once_nxt;
+      ret_cnt_r   <= ret_cnt_nxt;
+      return_r    <= return_nxt;
+      failed_d_r  <= i_failed;
+      pend_r      <= pend_nxt;
+      rep_valid_r <= sel != '0;
+      rep_lane_r  <= rep_lane;
+      for (int p = 0; p < NUM_PHY; p++) begin
+        if (32'(i_far_phy[p]) <= NUM_LANES) begin
+          last_far_r[p] <= i_far_phy[p];
+        end
+      end
+    end
+  end
+
+  assign o_return            = return_r;
+  assign o_fail_report_valid = rep_valid_r;
+  assign o_fail_report_lane  = rep_lane_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // One report per cycle, for a lane that exists.
+  a_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sel))
+  else $error("gys_train_ctl: report select not one-hot");
+  a_report_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fail_report_valid |-> (32'(o_fail_report_lane) <= NUM_LANES))
+  else $error("gys_train_ctl: report names a lane out of range");
+  // A return names failed enabled lanes only, each once until a clear.
+  a_return_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (return_nxt & ~(i_failed & i_en_mask))
+      == '0)
+  else $error("gys_train_ctl: return of a lane that is not failed");
+  a_return_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (return_nxt & once_r) == '0)
+  else $error("gys_train_ctl: lane returned twice without a clear");
+`endif
+
+endmodule
