@@ -28,6 +28,12 @@ class tx_scoreboard;
   longint n_evt_tempty[NV];
   longint n_hand_cycles;
   longint n_dual;
+  // Poison injection model (interfaces page, gys_tx_qos i_inj_poison): armed by a request in
+  // cycle c, it poisons the next good message of the VC whose TLAST beat is taken from c+1 on.
+  bit inj_armed[NV];
+  longint inj_from[NV];
+  longint n_inj_exp[NV];
+  longint n_evt_inj[NV];
   // Sticky flag model
   bit exp_sticky[NV];
   longint sticky_chg[NV];
@@ -69,6 +75,8 @@ class tx_scoreboard;
       n_evt_ferr[v] = 0;
       n_evt_cstall[v] = 0;
       n_evt_tempty[v] = 0;
+      n_inj_exp[v] = 0;
+      n_evt_inj[v] = 0;
     end
     n_hand_cycles = 0;
     n_dual = 0;
@@ -77,6 +85,7 @@ class tx_scoreboard;
   function void block_reset(longint cyc);
     for (int v = 0; v < NV; v++) begin
       inq[v].delete();
+      inj_armed[v]  = 1'b0;
       exp_sticky[v] = 1'b0;
       sticky_chg[v] = cyc;
     end
@@ -96,7 +105,18 @@ class tx_scoreboard;
     if (m.kind != tx_msg::MK_GOOD) n_err_started[m.vc]++;
   endfunction
 
+  // A poison injection requested in cycle cyc; a request while armed merges.
+  function void inject_poison(int unsigned v, longint cyc);
+    if (!inj_armed[v]) inj_from[v] = cyc + 1;
+    inj_armed[v] = 1'b1;
+  endfunction
+
   function void ingress_done(tx_msg m);
+    if (m.kind == tx_msg::MK_GOOD && inj_armed[m.vc] && m.t_last >= inj_from[m.vc]) begin
+      m.poison = 1'b1;
+      inj_armed[m.vc] = 1'b0;
+      n_inj_exp[m.vc]++;
+    end
     if (m.kind == tx_msg::MK_GOOD) begin
       inq[m.vc].push_back(m);
       n_in_good[m.vc]++;
@@ -262,6 +282,7 @@ class tx_scoreboard;
                        "cycle %0d: o_evt_msg_slots[%0d] = %0d", cyc, v, vif.evt_msg_slots[v]));
       end
       if (vif.evt_credit_stall[v] === 1'b1) n_evt_cstall[v]++;
+      if (vif.evt_inj_poison[v] === 1'b1) n_evt_inj[v]++;
       if (vif.evt_token_empty[v] === 1'b1) n_evt_tempty[v]++;
       if (vif.evt_frame_err[v] === 1'b1) begin
         n_evt_ferr[v]++;

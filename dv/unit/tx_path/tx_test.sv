@@ -12,11 +12,13 @@ class tx_test extends tx_test_base;
 
   tx_rate_test  rates;
   tx_event_test events;
+  tx_qos_test   qos;
 
   function new(tx_env env_);
     super.new(env_);
     rates  = new(env_);
     events = new(env_);
+    qos    = new(env_);
   endfunction
 
   task start();
@@ -506,6 +508,7 @@ class tx_test extends tx_test_base;
     if (sel("random")) t_random(14);
     if (sel("reset")) for (int i = 0; i < 3; i++) t_reset();
     if (sel("events")) events.run();
+    if (sel("qos")) qos.run();
     if (env.n_tready_low > 0)
       measured("tready_low_min_queued_msgs", real'(env.tready_low_min_q), "messages", $sformatf(
                ">= 1, over %0d cycles with TREADY low", env.n_tready_low));
