@@ -185,7 +185,7 @@ module gys_c2c #(
   logic [6:0] inj_bit;
   logic [NUM_PHY-1:0] inj_prbs_err;
   logic [NUM_VCS-1:0] inj_poison;
-  logic inj_sb_crc;
+  logic sb_inj_crc;
   gys_reg_pkg::irq_vec_t irq_raw;
   logic ts_wrap;
   logic dbg_req_valid;
@@ -246,6 +246,7 @@ module gys_c2c #(
   logic             [NUM_VCS-1:0]                                             evt_qos_credit_stall;
   logic             [NUM_VCS-1:0]                                             evt_qos_token_empty;
   logic             [NUM_VCS-1:0]                                             evt_qos_frame_err;
+  logic             [NUM_VCS-1:0]                                             evt_qos_inj_poison;
 
   gys_tx_qos #(
       .NUM_VCS(NUM_VCS),
@@ -269,6 +270,8 @@ module gys_c2c #(
       .o_msg_slots           (msg_slots),
       .o_msg_poison          (msg_poison),
       .o_msg_data            (msg_data),
+      .i_inj_poison          (inj_poison),
+      .o_evt_inj_poison      (evt_qos_inj_poison),
       .i_frame_err_clr       (frame_err_clr),
       .o_frame_err_sticky    (frame_err_sticky),
       .o_evt_msg             (evt_qos_msg),
@@ -531,6 +534,7 @@ module gys_c2c #(
   logic                                               rtt_valid;
   logic                  [                      15:0] rtt;
   logic                  [                       7:0] evt_replay;
+  logic                  [                       3:0] evt_replay_inj;
 
 
   gys_replay #(
@@ -539,46 +543,54 @@ module gys_c2c #(
       .REPLAY_DEPTH(REPLAY_DEPTH),
       .CFG_ID      (CFG_ID)
   ) u_replay (
-      .i_clk             (i_clk_lane),
-      .i_rst_n           (link_rst_lane_n),
-      .i_cfg             (replay_cfg),
-      .i_body_valid      (body_valid),
-      .o_body_ready      (body_ready),
-      .i_body_data       (body_data),
-      .i_body_last       (body_last),
-      .i_rx_ack_valid    (rx_ack_valid),
-      .i_rx_ack          (rx_ack),
-      .i_rx_nack         (rx_nack),
-      .i_rx_init_valid   (rx_init_valid),
-      .i_rx_init         (rx_init),
-      .i_rx_other_valid  (rx_other_valid),
-      .i_local_ack       (local_ack),
-      .i_local_acc       (local_acc),
-      .i_nack_req        (nack_req),
-      .i_credit_cum      (grant_cum_lane),
-      .i_credit_flit_req (credit_flit_req_lane),
-      .o_credit_flit_sent(credit_flit_sent_lane),
-      .o_credit_sent_cum (credit_sent_cum_lane),
-      .i_lanes_up        (lanes_up),
-      .i_retrain         (retrain),
-      .o_retrain_req     (retrain_req),
-      .o_init_done       (init_done),
-      .o_far_reset       (far_reset),
-      .o_row_valid       (tx_row_valid),
-      .i_row_ready       (tx_row_ready),
-      .o_row_data        (tx_row_data),
-      .o_row_first       (tx_row_first),
-      .o_outstanding     (replay_outstanding),
-      .o_rtt_valid       (rtt_valid),
-      .o_rtt             (rtt),
-      .o_evt_tx_data     (evt_replay[0]),
-      .o_evt_tx_ctrl     (evt_replay[1]),
-      .o_evt_replay      (evt_replay[2]),
-      .o_evt_replay_flit (evt_replay[3]),
-      .o_evt_timer_expiry(evt_replay[4]),
-      .o_evt_nack_sent   (evt_replay[5]),
-      .o_evt_nack_rcvd   (evt_replay[6]),
-      .o_evt_ack_sent    (evt_replay[7])
+      .i_clk              (i_clk_lane),
+      .i_rst_n            (link_rst_lane_n),
+      .i_cfg              (replay_cfg),
+      .i_body_valid       (body_valid),
+      .o_body_ready       (body_ready),
+      .i_body_data        (body_data),
+      .i_body_last        (body_last),
+      .i_rx_ack_valid     (rx_ack_valid),
+      .i_rx_ack           (rx_ack),
+      .i_rx_nack          (rx_nack),
+      .i_rx_init_valid    (rx_init_valid),
+      .i_rx_init          (rx_init),
+      .i_rx_other_valid   (rx_other_valid),
+      .i_local_ack        (local_ack),
+      .i_local_acc        (local_acc),
+      .i_nack_req         (nack_req),
+      .i_credit_cum       (grant_cum_lane),
+      .i_credit_flit_req  (credit_flit_req_lane),
+      .o_credit_flit_sent (credit_flit_sent_lane),
+      .o_credit_sent_cum  (credit_sent_cum_lane),
+      .i_lanes_up         (lanes_up),
+      .i_retrain          (retrain),
+      .o_retrain_req      (retrain_req),
+      .o_init_done        (init_done),
+      .o_far_reset        (far_reset),
+      .i_inj_crc          (inj_flit_crc),
+      .i_inj_seq          (inj_seq),
+      .i_inj_ack_drop     (inj_ack_drop),
+      .i_inj_nack_drop    (inj_nack_drop),
+      .o_row_valid        (tx_row_valid),
+      .i_row_ready        (tx_row_ready),
+      .o_row_data         (tx_row_data),
+      .o_row_first        (tx_row_first),
+      .o_outstanding      (replay_outstanding),
+      .o_rtt_valid        (rtt_valid),
+      .o_rtt              (rtt),
+      .o_evt_tx_data      (evt_replay[0]),
+      .o_evt_tx_ctrl      (evt_replay[1]),
+      .o_evt_replay       (evt_replay[2]),
+      .o_evt_replay_flit  (evt_replay[3]),
+      .o_evt_timer_expiry (evt_replay[4]),
+      .o_evt_nack_sent    (evt_replay[5]),
+      .o_evt_nack_rcvd    (evt_replay[6]),
+      .o_evt_ack_sent     (evt_replay[7]),
+      .o_evt_inj_crc      (evt_replay_inj[0]),
+      .o_evt_inj_seq      (evt_replay_inj[1]),
+      .o_evt_inj_ack_drop (evt_replay_inj[2]),
+      .o_evt_inj_nack_drop(evt_replay_inj[3])
   );
 
   logic             rx_row_valid;
@@ -627,39 +639,41 @@ module gys_c2c #(
   // ---------------------------------------------------------------------------------------
   // Lane domain: training, multi-lane striping and deskew
   // ---------------------------------------------------------------------------------------
-  gys_pkg::ltx_mode_e [         NUM_LANES:0]                         tx_mode;
-  gys_pkg::width_e                                                   tx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
-  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
-  logic               [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
-  gys_pkg::width_e                                                   rx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
-  logic                                                              rx_align_en;
-  logic               [         NUM_LANES:0]                         rx_invert;
-  logic               [         NUM_LANES:0]                         rx_locked;
-  logic               [         NUM_LANES:0]                         prbs_locked;
-  logic               [         NUM_LANES:0]                         rx_ts_valid;
-  gys_pkg::ts_blk_t   [         NUM_LANES:0]                         rx_ts;
-  logic               [         NUM_LANES:0]                         rx_ts_inv;
-  logic                                                              rx_aligned;
-  logic                                                              evt_align_lost;
-  logic               [       NUM_LANES-1:0]                         evt_bip_err;
-  logic               [       NUM_LANES-1:0][                   3:0] bip_err_bits;
-  logic               [       NUM_LANES-1:0]                         evt_deskew_ovf;
-  logic               [         NUM_LANES:0]                         evt_bad_blk;
-  logic               [                 3:0]                         train_state;
-  logic               [         NUM_LANES:0]                         lane_failed;
-  logic               [         NUM_LANES:0][                   2:0] lane_fail_reason;
-  logic                                                              tx_ready_drop_sticky;
-  logic                                                              link_down_sticky;
-  logic               [                 2:0]                         evt_train;
-  logic               [         NUM_LANES:0][                  63:0] tx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         tx_blk_hdr;
-  logic               [         NUM_LANES:0]                         rx_blk_valid;
-  logic               [         NUM_LANES:0][                  63:0] rx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         rx_blk_hdr;
-  logic               [         NUM_LANES:0][                   6:0] evt_pcs;
-  logic               [         NUM_LANES:0]                         evt_lock_lost;
+  gys_pkg::ltx_mode_e      [         NUM_LANES:0]                         tx_mode;
+  gys_pkg::width_e                                                        tx_width;
+  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
+  logic                    [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
+  logic                    [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
+  gys_pkg::width_e                                                        rx_width;
+  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
+  logic                                                                   rx_align_en;
+  logic                    [         NUM_LANES:0]                         rx_invert;
+  logic                    [         NUM_LANES:0]                         rx_locked;
+  logic                    [         NUM_LANES:0]                         prbs_locked;
+  logic                    [         NUM_LANES:0]                         rx_ts_valid;
+  gys_pkg::ts_blk_t        [         NUM_LANES:0]                         rx_ts;
+  logic                    [         NUM_LANES:0]                         rx_ts_inv;
+  logic                                                                   rx_aligned;
+  logic                                                                   evt_align_lost;
+  logic                    [       NUM_LANES-1:0]                         evt_bip_err;
+  logic                    [       NUM_LANES-1:0][                   3:0] bip_err_bits;
+  logic                    [       NUM_LANES-1:0]                         evt_deskew_ovf;
+  logic                    [         NUM_LANES:0]                         evt_bad_blk;
+  logic                    [                 3:0]                         train_state;
+  logic                    [         NUM_LANES:0]                         lane_failed;
+  gys_pkg::lane_fail_e     [         NUM_LANES:0]                         lane_fail_reason;
+  logic                                                                   tx_ready_drop_sticky;
+  logic                                                                   link_down_sticky;
+  logic                    [                 2:0]                         evt_train;
+  logic                    [         NUM_LANES:0][                  63:0] tx_blk_data;
+  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         tx_blk_hdr;
+  logic                    [         NUM_LANES:0]                         rx_blk_valid;
+  logic                    [         NUM_LANES:0][                  63:0] rx_blk_data;
+  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         rx_blk_hdr;
+  logic                    [         NUM_LANES:0][                   6:0] evt_pcs;
+  logic                    [         NUM_LANES:0]                         evt_lock_lost;
+  logic                    [         NUM_LANES:0]                         evt_inj_bit_flip;
+  gys_pkg::retrain_cause_e                                                retrain_cause;
 
   gys_train #(
       .NUM_LANES(NUM_LANES),
@@ -669,6 +683,11 @@ module gys_c2c #(
       .i_rst_n               (rst_lane_n),
       .i_cfg                 (lane_cfg),
       .i_sw_retrain          (sw_retrain),
+      .i_force_fail          (force_fail),
+      .i_clear_failed        (clear_failed),
+      .i_link_disable        (link_disable),
+      .i_far_fail_valid      (1'b0),
+      .i_far_fail_lane       ('0),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -698,6 +717,9 @@ module gys_c2c #(
       .o_state               (train_state),
       .o_lane_failed         (lane_failed),
       .o_lane_fail_reason    (lane_fail_reason),
+      .o_retrain_cause       (retrain_cause),
+      .o_fail_report_valid   (),
+      .o_fail_report_lane    (),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
       .o_evt_retrain         (evt_train[0]),
@@ -753,34 +775,37 @@ module gys_c2c #(
     assign prbs_mode = lane_cfg.prbs_lanes[p] ? lane_cfg.prbs_mode : gys_pkg::PRBS_OFF;
 
     gys_pcs u_pcs (
-        .i_clk            (i_clk_lane),
-        .i_rst_n          (rst_lane_n),
-        .i_tx_invert      (lane_cfg.tx_invert[p]),
-        .i_rx_invert      (rx_invert[p]),
-        .i_prbs_mode      (prbs_mode),
-        .i_prbs_err_inject(inj_prbs_err[p]),
-        .i_loopback       (lane_cfg.loopback[p]),
-        .i_tx_blk_data    (tx_blk_data[p]),
-        .i_tx_blk_hdr     (tx_blk_hdr[p]),
-        .o_phy_tx_data    (o_phy_tx_data[p]),
-        .o_phy_tx_hdr     (o_phy_tx_hdr[p]),
-        .i_phy_rx_clk     (i_phy_rx_clk[p]),
-        .i_phy_rx_valid   (i_phy_rx_valid[p]),
-        .i_phy_rx_data    (i_phy_rx_data[p]),
-        .i_phy_rx_hdr     (i_phy_rx_hdr[p]),
-        .i_phy_sig_det    (i_phy_sig_det[p]),
-        .o_rx_blk_valid   (rx_blk_valid[p]),
-        .o_rx_blk_data    (rx_blk_data[p]),
-        .o_rx_blk_hdr     (rx_blk_hdr[p]),
-        .o_rx_locked      (rx_locked[p]),
-        .o_prbs_locked    (prbs_locked[p]),
-        .o_evt_hdr_err    (evt_pcs[p][0]),
-        .o_evt_lock_gained(evt_pcs[p][1]),
-        .o_evt_lock_lost  (evt_lock_lost[p]),
-        .o_evt_skip_ins   (evt_pcs[p][3]),
-        .o_evt_skip_del   (evt_pcs[p][4]),
-        .o_evt_eb_err     (evt_pcs[p][5]),
-        .o_evt_prbs_err   (evt_pcs[p][6])
+        .i_clk             (i_clk_lane),
+        .i_rst_n           (rst_lane_n),
+        .i_tx_invert       (lane_cfg.tx_invert[p]),
+        .i_rx_invert       (rx_invert[p]),
+        .i_prbs_mode       (prbs_mode),
+        .i_prbs_err_inject (inj_prbs_err[p]),
+        .i_loopback        (lane_cfg.loopback[p]),
+        .i_inj_bit_flip    (inj_bit_flip[p]),
+        .i_inj_bit_idx     (inj_bit),
+        .i_tx_blk_data     (tx_blk_data[p]),
+        .i_tx_blk_hdr      (tx_blk_hdr[p]),
+        .o_phy_tx_data     (o_phy_tx_data[p]),
+        .o_phy_tx_hdr      (o_phy_tx_hdr[p]),
+        .i_phy_rx_clk      (i_phy_rx_clk[p]),
+        .i_phy_rx_valid    (i_phy_rx_valid[p]),
+        .i_phy_rx_data     (i_phy_rx_data[p]),
+        .i_phy_rx_hdr      (i_phy_rx_hdr[p]),
+        .i_phy_sig_det     (i_phy_sig_det[p]),
+        .o_rx_blk_valid    (rx_blk_valid[p]),
+        .o_rx_blk_data     (rx_blk_data[p]),
+        .o_rx_blk_hdr      (rx_blk_hdr[p]),
+        .o_rx_locked       (rx_locked[p]),
+        .o_prbs_locked     (prbs_locked[p]),
+        .o_evt_hdr_err     (evt_pcs[p][0]),
+        .o_evt_lock_gained (evt_pcs[p][1]),
+        .o_evt_lock_lost   (evt_lock_lost[p]),
+        .o_evt_skip_ins    (evt_pcs[p][3]),
+        .o_evt_skip_del    (evt_pcs[p][4]),
+        .o_evt_eb_err      (evt_pcs[p][5]),
+        .o_evt_prbs_err    (evt_pcs[p][6]),
+        .o_evt_inj_bit_flip(evt_inj_bit_flip[p])
     );
 
     assign evt_pcs[p][2] = evt_lock_lost[p];
@@ -808,6 +833,7 @@ module gys_c2c #(
       evt_core.msg_out[v]      = evt_rxb_msg_out[v];
       evt_core.rxb_overrun[v]  = evt_rxb_overrun[v];
       evt_core.rxb_len_err[v]  = evt_rxb_len_err[v];
+      evt_core.inj_poison[v]   = evt_qos_inj_poison[v];
     end
     evt_core.pack_flit    = evt_pack_flit;
     evt_core.pack_timeout = evt_pack_flit_timeout;
@@ -824,6 +850,10 @@ module gys_c2c #(
     evt_lane.nack_sent     = evt_replay[5];
     evt_lane.nack_rcvd     = evt_replay[6];
     evt_lane.ack_sent      = evt_replay[7];
+    evt_lane.inj_crc       = evt_replay_inj[0];
+    evt_lane.inj_seq       = evt_replay_inj[1];
+    evt_lane.inj_ack_drop  = evt_replay_inj[2];
+    evt_lane.inj_nack_drop = evt_replay_inj[3];
     evt_lane.rx_data       = evt_rx_check[0];
     evt_lane.rx_ctrl       = evt_rx_check[1];
     evt_lane.crc_err       = evt_rx_check[2];
@@ -838,14 +868,15 @@ module gys_c2c #(
     evt_lane.lane_fail     = evt_train[1];
     evt_lane.link_down     = evt_train[2];
     for (int p = 0; p < NUM_PHY; p++) begin
-      evt_lane.hdr_err[p]     = evt_pcs[p][0];
-      evt_lane.lock_gained[p] = evt_pcs[p][1];
-      evt_lane.lock_lost[p]   = evt_pcs[p][2];
-      evt_lane.skip_ins[p]    = evt_pcs[p][3];
-      evt_lane.skip_del[p]    = evt_pcs[p][4];
-      evt_lane.eb_err[p]      = evt_pcs[p][5];
-      evt_lane.prbs_err[p]    = evt_pcs[p][6];
-      evt_lane.bad_blk[p]     = evt_bad_blk[p];
+      evt_lane.hdr_err[p]      = evt_pcs[p][0];
+      evt_lane.lock_gained[p]  = evt_pcs[p][1];
+      evt_lane.lock_lost[p]    = evt_pcs[p][2];
+      evt_lane.skip_ins[p]     = evt_pcs[p][3];
+      evt_lane.skip_del[p]     = evt_pcs[p][4];
+      evt_lane.eb_err[p]       = evt_pcs[p][5];
+      evt_lane.prbs_err[p]     = evt_pcs[p][6];
+      evt_lane.bad_blk[p]      = evt_bad_blk[p];
+      evt_lane.inj_bit_flip[p] = evt_inj_bit_flip[p];
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       evt_lane.bip_err[l]    = evt_bip_err[l];
@@ -869,7 +900,7 @@ module gys_c2c #(
     ctx_lane.far_ack       = far_ack_r;
     ctx_lane.outstanding   = 10'(replay_outstanding);
     ctx_lane.train_state   = train_state;
-    ctx_lane.retrain_cause = '0;
+    ctx_lane.retrain_cause = retrain_cause;
     ctx_lane.tx_width      = tx_width;
     ctx_lane.rx_width      = rx_width;
   end
@@ -900,7 +931,7 @@ module gys_c2c #(
     lane_status.init_done            = init_done;
     lane_status.tx_width             = tx_width;
     lane_status.rx_width             = rx_width;
-    lane_status.retrain_cause        = '0;
+    lane_status.retrain_cause        = retrain_cause;
     lane_status.tx_ready_drop_sticky = tx_ready_drop_sticky;
     lane_status.link_down_sticky     = link_down_sticky;
     lane_status.replay_outstanding   = 16'(replay_outstanding);
@@ -911,7 +942,7 @@ module gys_c2c #(
     end
     for (int p = 0; p < NUM_PHY; p++) begin
       lane_status.lane_failed[p] = lane_failed[p];
-      lane_status.fail_reason[p] = {1'b0, lane_fail_reason[p]};
+      lane_status.fail_reason[p] = lane_fail_reason[p];
       lane_status.rx_locked[p]   = rx_locked[p];
       lane_status.prbs_locked[p] = prbs_locked[p];
     end
@@ -995,7 +1026,7 @@ module gys_c2c #(
       .o_inj_bit        (inj_bit),
       .o_inj_prbs_err   (inj_prbs_err),
       .o_inj_poison     (inj_poison),
-      .o_inj_sb_crc     (inj_sb_crc),
+      .o_inj_sb_crc     (sb_inj_crc),
       .o_irq_err        (o_irq_err),
       .o_irq_link       (o_irq_link),
       .o_irq_dbg        (o_irq_dbg),
@@ -1069,11 +1100,9 @@ module gys_c2c #(
   assign unused_status = ^{c2l_wr_level, c2l_rd_level, grant_src_ready, grant_dst_valid,
                            fe_credit_src_ready, credit_sent_ready, l2c_wr_level, l2c_rd_level,
                            ctx_lane, ctx_core, dbg_req, sb_req, win_req};
-  // Register-unit outputs whose unit inputs do not exist yet (lane controls and injection
-  // hooks other than the PRBS error; remote answers and raw causes for gys_sb).
-  assign unused_regs = ^{clear_failed, force_fail, link_disable, inj_flit_crc, inj_seq,
-                         inj_ack_drop, inj_nack_drop, inj_bit_flip, inj_bit, inj_poison,
-                         inj_sb_crc, irq_raw, rmt_req_ready, rmt_rsp_valid, rmt_rsp};
+  // Register-unit outputs for gys_sb, not yet in the block: the sideband CRC injection, the
+  // raw causes reported to the far end and the answers to remote accesses.
+  assign unused_regs = ^{sb_inj_crc, irq_raw, rmt_req_ready, rmt_rsp_valid, rmt_rsp};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
