@@ -159,19 +159,54 @@ module gys_c2c #(
   localparam int unsigned CREDIT_BUS_W = NUM_VCS * gys_pkg::CREDIT_W;
 
   // ---------------------------------------------------------------------------------------
-  // Tuning values: the specification's reset values until the register unit drives them
+  // Tuning values: the applied set of gys_regs (core domain: QoS, packer, credit; lane
+  // domain: replay, lanes)
   // ---------------------------------------------------------------------------------------
-  gys_pkg::qos_cfg_t    qos_cfg;
-  gys_pkg::pack_cfg_t   pack_cfg;
+  gys_pkg::qos_cfg_t qos_cfg;
+  gys_pkg::pack_cfg_t pack_cfg;
   gys_pkg::replay_cfg_t replay_cfg;
   gys_pkg::credit_cfg_t credit_cfg;
-  gys_pkg::lane_cfg_t   lane_cfg;
+  gys_pkg::lane_cfg_t lane_cfg;
 
-  assign qos_cfg = gys_pkg::qos_cfg_default();
-  assign pack_cfg = gys_pkg::pack_cfg_default();
-  assign replay_cfg = gys_pkg::replay_cfg_default();
-  assign credit_cfg = gys_pkg::credit_cfg_default(NUM_VCS, RXBUF_BYTES, ROW_W / 8);
-  assign lane_cfg = gys_pkg::lane_cfg_default(NUM_PHY);
+  // Register unit: status in, controls and injection hooks out, register bus targets
+  gys_reg_pkg::lane_status_t lane_status;
+  gys_reg_pkg::core_status_t core_status;
+  logic [15:0] rtt_last_r;  // last ACK round trip, lane cycles
+  logic [NUM_VCS-1:0] frame_err_clr;
+  logic sw_retrain;
+  logic clear_failed;
+  logic [NUM_PHY-1:0] force_fail;
+  logic link_disable;
+  logic inj_flit_crc;
+  logic inj_seq;
+  logic inj_ack_drop;
+  logic inj_nack_drop;
+  logic [NUM_PHY-1:0] inj_bit_flip;
+  logic [6:0] inj_bit;
+  logic [NUM_PHY-1:0] inj_prbs_err;
+  logic [NUM_VCS-1:0] inj_poison;
+  logic sb_inj_crc;
+  gys_reg_pkg::irq_vec_t irq_raw;
+  logic ts_wrap;
+  logic dbg_req_valid;
+  gys_reg_pkg::reg_req_t dbg_req;
+  logic dbg_rsp_valid;
+  gys_reg_pkg::reg_rsp_t dbg_rsp;
+  logic sb_req_valid;
+  gys_reg_pkg::reg_req_t sb_req;
+  logic sb_rsp_valid;
+  gys_reg_pkg::reg_rsp_t sb_rsp;
+  logic win_req_valid;
+  gys_reg_pkg::reg_req_t win_req;
+  logic win_rsp_valid;
+  gys_reg_pkg::reg_rsp_t win_rsp;
+  logic rmt_req_valid;
+  logic rmt_req_ready;
+  gys_reg_pkg::reg_req_t rmt_req;
+  logic rmt_rsp_valid;
+  gys_reg_pkg::reg_rsp_t rmt_rsp;
+  gys_reg_pkg::dbg_irq_t dbg_irq;
+  gys_reg_pkg::sb_irq_t sb_irq;
 
   // ---------------------------------------------------------------------------------------
   // Link reset: from gys_train in the lane domain, crossed into the core domain
@@ -211,6 +246,7 @@ module gys_c2c #(
   logic             [NUM_VCS-1:0]                                             evt_qos_credit_stall;
   logic             [NUM_VCS-1:0]                                             evt_qos_token_empty;
   logic             [NUM_VCS-1:0]                                             evt_qos_frame_err;
+  logic             [NUM_VCS-1:0]                                             evt_qos_inj_poison;
 
   gys_tx_qos #(
       .NUM_VCS(NUM_VCS),
@@ -234,7 +270,9 @@ module gys_c2c #(
       .o_msg_slots           (msg_slots),
       .o_msg_poison          (msg_poison),
       .o_msg_data            (msg_data),
-      .i_frame_err_clr       ('0),
+      .i_inj_poison          (inj_poison),
+      .o_evt_inj_poison      (evt_qos_inj_poison),
+      .i_frame_err_clr       (frame_err_clr),
       .o_frame_err_sticky    (frame_err_sticky),
       .o_evt_msg             (evt_qos_msg),
       .o_evt_msg_slots       (evt_qos_msg_slots),
@@ -496,6 +534,7 @@ module gys_c2c #(
   logic                                               rtt_valid;
   logic                  [                      15:0] rtt;
   logic                  [                       7:0] evt_replay;
+  logic                  [                       3:0] evt_replay_inj;
 
 
   gys_replay #(
@@ -504,46 +543,54 @@ module gys_c2c #(
       .REPLAY_DEPTH(REPLAY_DEPTH),
       .CFG_ID      (CFG_ID)
   ) u_replay (
-      .i_clk             (i_clk_lane),
-      .i_rst_n           (link_rst_lane_n),
-      .i_cfg             (replay_cfg),
-      .i_body_valid      (body_valid),
-      .o_body_ready      (body_ready),
-      .i_body_data       (body_data),
-      .i_body_last       (body_last),
-      .i_rx_ack_valid    (rx_ack_valid),
-      .i_rx_ack          (rx_ack),
-      .i_rx_nack         (rx_nack),
-      .i_rx_init_valid   (rx_init_valid),
-      .i_rx_init         (rx_init),
-      .i_rx_other_valid  (rx_other_valid),
-      .i_local_ack       (local_ack),
-      .i_local_acc       (local_acc),
-      .i_nack_req        (nack_req),
-      .i_credit_cum      (grant_cum_lane),
-      .i_credit_flit_req (credit_flit_req_lane),
-      .o_credit_flit_sent(credit_flit_sent_lane),
-      .o_credit_sent_cum (credit_sent_cum_lane),
-      .i_lanes_up        (lanes_up),
-      .i_retrain         (retrain),
-      .o_retrain_req     (retrain_req),
-      .o_init_done       (init_done),
-      .o_far_reset       (far_reset),
-      .o_row_valid       (tx_row_valid),
-      .i_row_ready       (tx_row_ready),
-      .o_row_data        (tx_row_data),
-      .o_row_first       (tx_row_first),
-      .o_outstanding     (replay_outstanding),
-      .o_rtt_valid       (rtt_valid),
-      .o_rtt             (rtt),
-      .o_evt_tx_data     (evt_replay[0]),
-      .o_evt_tx_ctrl     (evt_replay[1]),
-      .o_evt_replay      (evt_replay[2]),
-      .o_evt_replay_flit (evt_replay[3]),
-      .o_evt_timer_expiry(evt_replay[4]),
-      .o_evt_nack_sent   (evt_replay[5]),
-      .o_evt_nack_rcvd   (evt_replay[6]),
-      .o_evt_ack_sent    (evt_replay[7])
+      .i_clk              (i_clk_lane),
+      .i_rst_n            (link_rst_lane_n),
+      .i_cfg              (replay_cfg),
+      .i_body_valid       (body_valid),
+      .o_body_ready       (body_ready),
+      .i_body_data        (body_data),
+      .i_body_last        (body_last),
+      .i_rx_ack_valid     (rx_ack_valid),
+      .i_rx_ack           (rx_ack),
+      .i_rx_nack          (rx_nack),
+      .i_rx_init_valid    (rx_init_valid),
+      .i_rx_init          (rx_init),
+      .i_rx_other_valid   (rx_other_valid),
+      .i_local_ack        (local_ack),
+      .i_local_acc        (local_acc),
+      .i_nack_req         (nack_req),
+      .i_credit_cum       (grant_cum_lane),
+      .i_credit_flit_req  (credit_flit_req_lane),
+      .o_credit_flit_sent (credit_flit_sent_lane),
+      .o_credit_sent_cum  (credit_sent_cum_lane),
+      .i_lanes_up         (lanes_up),
+      .i_retrain          (retrain),
+      .o_retrain_req      (retrain_req),
+      .o_init_done        (init_done),
+      .o_far_reset        (far_reset),
+      .i_inj_crc          (inj_flit_crc),
+      .i_inj_seq          (inj_seq),
+      .i_inj_ack_drop     (inj_ack_drop),
+      .i_inj_nack_drop    (inj_nack_drop),
+      .o_row_valid        (tx_row_valid),
+      .i_row_ready        (tx_row_ready),
+      .o_row_data         (tx_row_data),
+      .o_row_first        (tx_row_first),
+      .o_outstanding      (replay_outstanding),
+      .o_rtt_valid        (rtt_valid),
+      .o_rtt              (rtt),
+      .o_evt_tx_data      (evt_replay[0]),
+      .o_evt_tx_ctrl      (evt_replay[1]),
+      .o_evt_replay       (evt_replay[2]),
+      .o_evt_replay_flit  (evt_replay[3]),
+      .o_evt_timer_expiry (evt_replay[4]),
+      .o_evt_nack_sent    (evt_replay[5]),
+      .o_evt_nack_rcvd    (evt_replay[6]),
+      .o_evt_ack_sent     (evt_replay[7]),
+      .o_evt_inj_crc      (evt_replay_inj[0]),
+      .o_evt_inj_seq      (evt_replay_inj[1]),
+      .o_evt_inj_ack_drop (evt_replay_inj[2]),
+      .o_evt_inj_nack_drop(evt_replay_inj[3])
   );
 
   logic             rx_row_valid;
@@ -592,39 +639,41 @@ module gys_c2c #(
   // ---------------------------------------------------------------------------------------
   // Lane domain: training, multi-lane striping and deskew
   // ---------------------------------------------------------------------------------------
-  gys_pkg::ltx_mode_e [         NUM_LANES:0]                         tx_mode;
-  gys_pkg::width_e                                                   tx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
-  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
-  logic               [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
-  gys_pkg::width_e                                                   rx_width;
-  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
-  logic                                                              rx_align_en;
-  logic               [         NUM_LANES:0]                         rx_invert;
-  logic               [         NUM_LANES:0]                         rx_locked;
-  logic               [         NUM_LANES:0]                         prbs_locked;
-  logic               [         NUM_LANES:0]                         rx_ts_valid;
-  gys_pkg::ts_blk_t   [         NUM_LANES:0]                         rx_ts;
-  logic               [         NUM_LANES:0]                         rx_ts_inv;
-  logic                                                              rx_aligned;
-  logic                                                              evt_align_lost;
-  logic               [       NUM_LANES-1:0]                         evt_bip_err;
-  logic               [       NUM_LANES-1:0][                   3:0] bip_err_bits;
-  logic               [       NUM_LANES-1:0]                         evt_deskew_ovf;
-  logic               [         NUM_LANES:0]                         evt_bad_blk;
-  logic               [                 3:0]                         train_state;
-  logic               [         NUM_LANES:0]                         lane_failed;
-  logic               [         NUM_LANES:0][                   2:0] lane_fail_reason;
-  logic                                                              tx_ready_drop_sticky;
-  logic                                                              link_down_sticky;
-  logic               [                 2:0]                         evt_train;
-  logic               [         NUM_LANES:0][                  63:0] tx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         tx_blk_hdr;
-  logic               [         NUM_LANES:0]                         rx_blk_valid;
-  logic               [         NUM_LANES:0][                  63:0] rx_blk_data;
-  gys_pkg::sync_hdr_t [         NUM_LANES:0]                         rx_blk_hdr;
-  logic               [         NUM_LANES:0][                   6:0] evt_pcs;
-  logic               [         NUM_LANES:0]                         evt_lock_lost;
+  gys_pkg::ltx_mode_e      [         NUM_LANES:0]                         tx_mode;
+  gys_pkg::width_e                                                        tx_width;
+  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
+  logic                    [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
+  logic                    [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
+  gys_pkg::width_e                                                        rx_width;
+  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
+  logic                                                                   rx_align_en;
+  logic                    [         NUM_LANES:0]                         rx_invert;
+  logic                    [         NUM_LANES:0]                         rx_locked;
+  logic                    [         NUM_LANES:0]                         prbs_locked;
+  logic                    [         NUM_LANES:0]                         rx_ts_valid;
+  gys_pkg::ts_blk_t        [         NUM_LANES:0]                         rx_ts;
+  logic                    [         NUM_LANES:0]                         rx_ts_inv;
+  logic                                                                   rx_aligned;
+  logic                                                                   evt_align_lost;
+  logic                    [       NUM_LANES-1:0]                         evt_bip_err;
+  logic                    [       NUM_LANES-1:0][                   3:0] bip_err_bits;
+  logic                    [       NUM_LANES-1:0]                         evt_deskew_ovf;
+  logic                    [         NUM_LANES:0]                         evt_bad_blk;
+  logic                    [                 3:0]                         train_state;
+  logic                    [         NUM_LANES:0]                         lane_failed;
+  gys_pkg::lane_fail_e     [         NUM_LANES:0]                         lane_fail_reason;
+  logic                                                                   tx_ready_drop_sticky;
+  logic                                                                   link_down_sticky;
+  logic                    [                 2:0]                         evt_train;
+  logic                    [         NUM_LANES:0][                  63:0] tx_blk_data;
+  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         tx_blk_hdr;
+  logic                    [         NUM_LANES:0]                         rx_blk_valid;
+  logic                    [         NUM_LANES:0][                  63:0] rx_blk_data;
+  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         rx_blk_hdr;
+  logic                    [         NUM_LANES:0][                   6:0] evt_pcs;
+  logic                    [         NUM_LANES:0]                         evt_lock_lost;
+  logic                    [         NUM_LANES:0]                         evt_inj_bit_flip;
+  gys_pkg::retrain_cause_e                                                retrain_cause;
 
   gys_train #(
       .NUM_LANES(NUM_LANES),
@@ -633,7 +682,12 @@ module gys_c2c #(
       .i_clk                 (i_clk_lane),
       .i_rst_n               (rst_lane_n),
       .i_cfg                 (lane_cfg),
-      .i_sw_retrain          (1'b0),
+      .i_sw_retrain          (sw_retrain),
+      .i_force_fail          (force_fail),
+      .i_clear_failed        (clear_failed),
+      .i_link_disable        (link_disable),
+      .i_far_fail_valid      (1'b0),
+      .i_far_fail_lane       ('0),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -663,6 +717,9 @@ module gys_c2c #(
       .o_state               (train_state),
       .o_lane_failed         (lane_failed),
       .o_lane_fail_reason    (lane_fail_reason),
+      .o_retrain_cause       (retrain_cause),
+      .o_fail_report_valid   (),
+      .o_fail_report_lane    (),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
       .o_evt_retrain         (evt_train[0]),
@@ -718,49 +775,308 @@ module gys_c2c #(
     assign prbs_mode = lane_cfg.prbs_lanes[p] ? lane_cfg.prbs_mode : gys_pkg::PRBS_OFF;
 
     gys_pcs u_pcs (
-        .i_clk            (i_clk_lane),
-        .i_rst_n          (rst_lane_n),
-        .i_tx_invert      (lane_cfg.tx_invert[p]),
-        .i_rx_invert      (rx_invert[p]),
-        .i_prbs_mode      (prbs_mode),
-        .i_prbs_err_inject(1'b0),
-        .i_loopback       (lane_cfg.loopback[p]),
-        .i_tx_blk_data    (tx_blk_data[p]),
-        .i_tx_blk_hdr     (tx_blk_hdr[p]),
-        .o_phy_tx_data    (o_phy_tx_data[p]),
-        .o_phy_tx_hdr     (o_phy_tx_hdr[p]),
-        .i_phy_rx_clk     (i_phy_rx_clk[p]),
-        .i_phy_rx_valid   (i_phy_rx_valid[p]),
-        .i_phy_rx_data    (i_phy_rx_data[p]),
-        .i_phy_rx_hdr     (i_phy_rx_hdr[p]),
-        .i_phy_sig_det    (i_phy_sig_det[p]),
-        .o_rx_blk_valid   (rx_blk_valid[p]),
-        .o_rx_blk_data    (rx_blk_data[p]),
-        .o_rx_blk_hdr     (rx_blk_hdr[p]),
-        .o_rx_locked      (rx_locked[p]),
-        .o_prbs_locked    (prbs_locked[p]),
-        .o_evt_hdr_err    (evt_pcs[p][0]),
-        .o_evt_lock_gained(evt_pcs[p][1]),
-        .o_evt_lock_lost  (evt_lock_lost[p]),
-        .o_evt_skip_ins   (evt_pcs[p][3]),
-        .o_evt_skip_del   (evt_pcs[p][4]),
-        .o_evt_eb_err     (evt_pcs[p][5]),
-        .o_evt_prbs_err   (evt_pcs[p][6])
+        .i_clk             (i_clk_lane),
+        .i_rst_n           (rst_lane_n),
+        .i_tx_invert       (lane_cfg.tx_invert[p]),
+        .i_rx_invert       (rx_invert[p]),
+        .i_prbs_mode       (prbs_mode),
+        .i_prbs_err_inject (inj_prbs_err[p]),
+        .i_loopback        (lane_cfg.loopback[p]),
+        .i_inj_bit_flip    (inj_bit_flip[p]),
+        .i_inj_bit_idx     (inj_bit),
+        .i_tx_blk_data     (tx_blk_data[p]),
+        .i_tx_blk_hdr      (tx_blk_hdr[p]),
+        .o_phy_tx_data     (o_phy_tx_data[p]),
+        .o_phy_tx_hdr      (o_phy_tx_hdr[p]),
+        .i_phy_rx_clk      (i_phy_rx_clk[p]),
+        .i_phy_rx_valid    (i_phy_rx_valid[p]),
+        .i_phy_rx_data     (i_phy_rx_data[p]),
+        .i_phy_rx_hdr      (i_phy_rx_hdr[p]),
+        .i_phy_sig_det     (i_phy_sig_det[p]),
+        .o_rx_blk_valid    (rx_blk_valid[p]),
+        .o_rx_blk_data     (rx_blk_data[p]),
+        .o_rx_blk_hdr      (rx_blk_hdr[p]),
+        .o_rx_locked       (rx_locked[p]),
+        .o_prbs_locked     (prbs_locked[p]),
+        .o_evt_hdr_err     (evt_pcs[p][0]),
+        .o_evt_lock_gained (evt_pcs[p][1]),
+        .o_evt_lock_lost   (evt_lock_lost[p]),
+        .o_evt_skip_ins    (evt_pcs[p][3]),
+        .o_evt_skip_del    (evt_pcs[p][4]),
+        .o_evt_eb_err      (evt_pcs[p][5]),
+        .o_evt_prbs_err    (evt_pcs[p][6]),
+        .o_evt_inj_bit_flip(evt_inj_bit_flip[p])
     );
 
     assign evt_pcs[p][2] = evt_lock_lost[p];
   end
 
   // ---------------------------------------------------------------------------------------
-  // Units not yet part of the block (sideband, debug, registers): outputs held inactive.
-  // Their event and status inputs are gathered here until those units take them.
+  // Event gathering: every unit's events into one struct per domain (gys_evt_pkg), and the
+  // trace context. Consumers: gys_dbg (counters, trace) and gys_regs (interrupt causes).
+  // Fields of absent VCs and lanes stay zero; events of units not yet in the block are zero.
+  // ---------------------------------------------------------------------------------------
+  gys_evt_pkg::evt_core_t       evt_core;
+  gys_evt_pkg::evt_lane_t       evt_lane;
+  gys_evt_pkg::trace_ctx_lane_t ctx_lane;
+  gys_evt_pkg::trace_ctx_core_t ctx_core;
+  gys_pkg::seq_t                far_ack_r;  // last cumulative ACK received from the far end
+
+  always_comb begin : c_evt_core
+    evt_core = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      evt_core.msg_in[v]       = evt_qos_msg[v];
+      evt_core.slots_in[v]     = evt_qos_msg_slots[v];
+      evt_core.frame_err[v]    = evt_qos_frame_err[v];
+      evt_core.credit_stall[v] = evt_qos_credit_stall[v];
+      evt_core.token_empty[v]  = evt_qos_token_empty[v];
+      evt_core.msg_out[v]      = evt_rxb_msg_out[v];
+      evt_core.rxb_overrun[v]  = evt_rxb_overrun[v];
+      evt_core.rxb_len_err[v]  = evt_rxb_len_err[v];
+      evt_core.inj_poison[v]   = evt_qos_inj_poison[v];
+    end
+    evt_core.pack_flit    = evt_pack_flit;
+    evt_core.pack_timeout = evt_pack_flit_timeout;
+    evt_core.credit_req   = evt_credit_flit_req;
+  end
+
+  always_comb begin : c_evt_lane
+    evt_lane               = '0;
+    evt_lane.tx_data       = evt_replay[0];
+    evt_lane.tx_ctrl       = evt_replay[1];
+    evt_lane.replay        = evt_replay[2];
+    evt_lane.replay_flit   = evt_replay[3];
+    evt_lane.timer_expiry  = evt_replay[4];
+    evt_lane.nack_sent     = evt_replay[5];
+    evt_lane.nack_rcvd     = evt_replay[6];
+    evt_lane.ack_sent      = evt_replay[7];
+    evt_lane.inj_crc       = evt_replay_inj[0];
+    evt_lane.inj_seq       = evt_replay_inj[1];
+    evt_lane.inj_ack_drop  = evt_replay_inj[2];
+    evt_lane.inj_nack_drop = evt_replay_inj[3];
+    evt_lane.rx_data       = evt_rx_check[0];
+    evt_lane.rx_ctrl       = evt_rx_check[1];
+    evt_lane.crc_err       = evt_rx_check[2];
+    evt_lane.seq_gap       = evt_rx_check[3];
+    evt_lane.dup           = evt_rx_check[4];
+    evt_lane.episode       = evt_rx_check[5];
+    evt_lane.bad_ctrl      = evt_rx_check[6];
+    evt_lane.bad_slot      = evt_rx_check[7];
+    evt_lane.slot_overflow = evt_rx_check[8];
+    evt_lane.align_lost    = evt_align_lost;
+    evt_lane.retrain       = evt_train[0];
+    evt_lane.lane_fail     = evt_train[1];
+    evt_lane.link_down     = evt_train[2];
+    for (int p = 0; p < NUM_PHY; p++) begin
+      evt_lane.hdr_err[p]      = evt_pcs[p][0];
+      evt_lane.lock_gained[p]  = evt_pcs[p][1];
+      evt_lane.lock_lost[p]    = evt_pcs[p][2];
+      evt_lane.skip_ins[p]     = evt_pcs[p][3];
+      evt_lane.skip_del[p]     = evt_pcs[p][4];
+      evt_lane.eb_err[p]       = evt_pcs[p][5];
+      evt_lane.prbs_err[p]     = evt_pcs[p][6];
+      evt_lane.bad_blk[p]      = evt_bad_blk[p];
+      evt_lane.inj_bit_flip[p] = evt_inj_bit_flip[p];
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      evt_lane.bip_err[l]    = evt_bip_err[l];
+      evt_lane.deskew_ovf[l] = evt_deskew_ovf[l];
+    end
+  end
+
+  // The far end's cumulative ACK as last received (a context value only: cleared by the link
+  // reset like the link layer it describes).
+  always_ff @(posedge i_clk_lane) begin
+    if (!link_rst_lane_n) begin
+      far_ack_r <= gys_pkg::ACK_NONE;
+    end else if (rx_ack_valid) begin
+      far_ack_r <= rx_ack;
+    end
+  end
+
+  always_comb begin : c_ctx_lane
+    ctx_lane               = '0;
+    ctx_lane.local_ack     = local_ack;
+    ctx_lane.far_ack       = far_ack_r;
+    ctx_lane.outstanding   = 10'(replay_outstanding);
+    ctx_lane.train_state   = train_state;
+    ctx_lane.retrain_cause = retrain_cause;
+    ctx_lane.tx_width      = tx_width;
+    ctx_lane.rx_width      = rx_width;
+  end
+
+  always_comb begin : c_ctx_core
+    ctx_core = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      ctx_core.credit_avail[v] = credit_avail[v];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register unit
+  // ---------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk_lane) begin
+    if (!rst_lane_n) begin
+      rtt_last_r <= '0;
+    end else if (rtt_valid) begin
+      rtt_last_r <= rtt;
+    end
+  end
+
+  always_comb begin : c_lane_status
+    lane_status                      = '0;
+    lane_status.train_state          = train_state;
+    lane_status.lanes_up             = lanes_up;
+    lane_status.init_done            = init_done;
+    lane_status.tx_width             = tx_width;
+    lane_status.rx_width             = rx_width;
+    lane_status.retrain_cause        = retrain_cause;
+    lane_status.tx_ready_drop_sticky = tx_ready_drop_sticky;
+    lane_status.link_down_sticky     = link_down_sticky;
+    lane_status.replay_outstanding   = 16'(replay_outstanding);
+    lane_status.rtt_last             = rtt_last_r;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_status.tx_map[l] = tx_map[l];
+      lane_status.rx_map[l] = rx_map[l];
+    end
+    for (int p = 0; p < NUM_PHY; p++) begin
+      lane_status.lane_failed[p] = lane_failed[p];
+      lane_status.fail_reason[p] = lane_fail_reason[p];
+      lane_status.rx_locked[p]   = rx_locked[p];
+      lane_status.prbs_locked[p] = prbs_locked[p];
+    end
+  end
+
+  always_comb begin : c_core_status
+    core_status = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      core_status.credit_avail[v]     = credit_avail[v];
+      core_status.held_slots[v]       = held_slots[v];
+      core_status.frame_err_sticky[v] = frame_err_sticky[v];
+    end
+  end
+
+  gys_regs #(
+      .NUM_LANES   (NUM_LANES),
+      .NUM_VCS     (NUM_VCS),
+      .REPLAY_DEPTH(REPLAY_DEPTH),
+      .RXBUF_BYTES (RXBUF_BYTES),
+      .TRACE_DEPTH (TRACE_DEPTH),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .DESKEW_DEPTH(DESKEW_DEPTH)
+  ) u_regs (
+      .i_clk_apb        (i_clk_apb),
+      .i_rst_apb_n      (rst_apb_n),
+      .i_clk_core       (i_clk_core),
+      .i_rst_core_n     (rst_core_n),
+      .i_link_rst_core_n(link_rst_core_n),
+      .i_clk_lane       (i_clk_lane),
+      .i_rst_lane_n     (rst_lane_n),
+      .i_link_rst_lane_n(link_rst_lane_n),
+      .i_apb_psel       (i_apb_psel),
+      .i_apb_penable    (i_apb_penable),
+      .i_apb_pwrite     (i_apb_pwrite),
+      .i_apb_paddr      (i_apb_paddr),
+      .i_apb_pwdata     (i_apb_pwdata),
+      .i_apb_pstrb      (i_apb_pstrb),
+      .i_apb_pprot      (i_apb_pprot),
+      .o_apb_pready     (o_apb_pready),
+      .o_apb_prdata     (o_apb_prdata),
+      .o_apb_pslverr    (o_apb_pslverr),
+      .o_dbg_req_valid  (dbg_req_valid),
+      .o_dbg_req        (dbg_req),
+      .i_dbg_rsp_valid  (dbg_rsp_valid),
+      .i_dbg_rsp        (dbg_rsp),
+      .o_sb_req_valid   (sb_req_valid),
+      .o_sb_req         (sb_req),
+      .i_sb_rsp_valid   (sb_rsp_valid),
+      .i_sb_rsp         (sb_rsp),
+      .o_win_req_valid  (win_req_valid),
+      .o_win_req        (win_req),
+      .i_win_rsp_valid  (win_rsp_valid),
+      .i_win_rsp        (win_rsp),
+      .i_rmt_req_valid  (rmt_req_valid),
+      .o_rmt_req_ready  (rmt_req_ready),
+      .i_rmt_req        (rmt_req),
+      .o_rmt_rsp_valid  (rmt_rsp_valid),
+      .o_rmt_rsp        (rmt_rsp),
+      .o_qos_cfg        (qos_cfg),
+      .o_pack_cfg       (pack_cfg),
+      .o_credit_cfg     (credit_cfg),
+      .i_ts_wrap        (ts_wrap),
+      .o_replay_cfg     (replay_cfg),
+      .o_lane_cfg       (lane_cfg),
+      .i_lane_status    (lane_status),
+      .i_core_status    (core_status),
+      .o_frame_err_clr  (frame_err_clr),
+      .o_sw_retrain     (sw_retrain),
+      .o_clear_failed   (clear_failed),
+      .o_force_fail     (force_fail),
+      .o_link_disable   (link_disable),
+      .i_evt_lane       (evt_lane),
+      .i_evt_core       (evt_core),
+      .i_dbg_irq        (dbg_irq),
+      .i_sb_irq         (sb_irq),
+      .o_inj_flit_crc   (inj_flit_crc),
+      .o_inj_seq        (inj_seq),
+      .o_inj_ack_drop   (inj_ack_drop),
+      .o_inj_nack_drop  (inj_nack_drop),
+      .o_inj_bit_flip   (inj_bit_flip),
+      .o_inj_bit        (inj_bit),
+      .o_inj_prbs_err   (inj_prbs_err),
+      .o_inj_poison     (inj_poison),
+      .o_inj_sb_crc     (sb_inj_crc),
+      .o_irq_err        (o_irq_err),
+      .o_irq_link       (o_irq_link),
+      .o_irq_dbg        (o_irq_dbg),
+      .o_irq_raw        (irq_raw)
+  );
+
+  // The time-slot table wrap of gys_tx_qos is not yet an output: the applied table becomes
+  // active only while the table is disabled.
+  assign ts_wrap = 1'b0;
+
+  // Temporary DBG target until gys_dbg is in the block: every access answers with an error one
+  // cycle after its request.
+  logic dbg_stub_r;  // temporary DBG target
+  always_ff @(posedge i_clk_core) begin  // temporary DBG target
+    if (!rst_core_n) begin  // temporary DBG target
+      dbg_stub_r <= 1'b0;  // temporary DBG target
+    end else begin  // temporary DBG target
+      dbg_stub_r <= dbg_req_valid;  // temporary DBG target
+    end  // temporary DBG target
+  end  // temporary DBG target
+  assign dbg_rsp_valid = dbg_stub_r;  // temporary DBG target
+  assign dbg_rsp = '{rdata: '0, err: 1'b1};  // temporary DBG target
+  assign dbg_irq = '0;  // temporary DBG target
+
+  // Temporary SB and REMOTE window targets until gys_sb is in the block: every access answers
+  // with an error one cycle after its request; no remote access arrives.
+  logic sb_stub_r;  // temporary SB target
+  logic win_stub_r;  // temporary SB target
+  always_ff @(posedge i_clk_core) begin  // temporary SB target
+    if (!rst_core_n) begin  // temporary SB target
+      sb_stub_r  <= 1'b0;  // temporary SB target
+      win_stub_r <= 1'b0;  // temporary SB target
+    end else begin  // temporary SB target
+      sb_stub_r  <= sb_req_valid;  // temporary SB target
+      win_stub_r <= win_req_valid;  // temporary SB target
+    end  // temporary SB target
+  end  // temporary SB target
+  assign sb_rsp_valid = sb_stub_r;  // temporary SB target
+  assign sb_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
+  assign win_rsp_valid = win_stub_r;  // temporary SB target
+  assign win_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
+  assign rmt_req_valid = 1'b0;  // temporary SB target
+  assign rmt_req = '0;  // temporary SB target
+  assign sb_irq = '0;  // temporary SB target
+
+  // ---------------------------------------------------------------------------------------
+  // Units not yet part of the block (sideband, debug): outputs held inactive.
   // ---------------------------------------------------------------------------------------
   assign o_sb_clk = 1'b0;
   assign o_sb_data = 1'b0;
-  // No register file yet: every access completes at once with an error response.
-  assign o_apb_pready = 1'b1;
-  assign o_apb_prdata = '0;
-  assign o_apb_pslverr = 1'b1;
   assign o_axi_awvalid = 1'b0;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = '0;
@@ -774,25 +1090,19 @@ module gys_c2c #(
   assign o_axi_wstrb = '0;
   assign o_axi_wlast = 1'b0;
   assign o_axi_bready = 1'b1;
-  assign o_irq_err = 1'b0;
-  assign o_irq_link = 1'b0;
-  assign o_irq_dbg = 1'b0;
 
   logic unused_inputs;
   logic unused_status;
+  logic unused_regs;
 
-  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_apb_psel, i_apb_penable, i_apb_pwrite,
-                           i_apb_paddr, i_apb_pwdata, i_apb_pstrb, i_apb_pprot, i_axi_awready,
-                           i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, rst_apb_n};
-  assign unused_status = ^{frame_err_sticky, evt_qos_msg, evt_qos_msg_slots, evt_qos_credit_stall,
-                           evt_qos_token_empty, evt_qos_frame_err, evt_pack_flit,
-                           evt_pack_flit_timeout, c2l_wr_level, c2l_rd_level, grant_src_ready,
-                           grant_dst_valid, fe_credit_src_ready, credit_sent_ready, held_slots,
-                           evt_credit_flit_req, evt_rxb_msg_out, evt_rxb_overrun,
-                           evt_rxb_len_err, l2c_wr_level, l2c_rd_level, replay_outstanding, rtt,
-                           evt_replay, evt_rx_check, prbs_locked, evt_deskew_ovf, evt_bad_blk,
-                           train_state, lane_failed, lane_fail_reason, tx_ready_drop_sticky,
-                           link_down_sticky, evt_train, evt_pcs};
+  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_axi_awready, i_axi_wready, i_axi_bvalid,
+                           i_axi_bid, i_axi_bresp};
+  assign unused_status = ^{c2l_wr_level, c2l_rd_level, grant_src_ready, grant_dst_valid,
+                           fe_credit_src_ready, credit_sent_ready, l2c_wr_level, l2c_rd_level,
+                           ctx_lane, ctx_core, dbg_req, sb_req, win_req};
+  // Register-unit outputs for gys_sb, not yet in the block: the sideband CRC injection, the
+  // raw causes reported to the far end and the answers to remote accesses.
+  assign unused_regs = ^{sb_inj_crc, irq_raw, rmt_req_ready, rmt_rsp_valid, rmt_rsp};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
