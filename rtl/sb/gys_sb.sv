@@ -10,7 +10,8 @@
 //             packet format, framing and timing.
 // Latency:    a packet takes about 75 sideband periods (2 * SB_CTRL[7:0] core cycles each); a
 //             remote read about two packets plus the far end's register access.
-// Handshakes: register bus target (i_req_valid strobe, one o_rsp_valid strobe); remote master
+// Handshakes: register bus targets, SB block and REMOTE window, each with one request
+//             outstanding (request strobe, one answer strobe; the two are independent); remote master
 //             valid/ready with one i_rmt_rsp_valid strobe per request; all other i_/o_ pulses
 //             single-cycle without back-pressure. Core clock and the core block reset only.
 module gys_sb #(
@@ -25,11 +26,16 @@ module gys_sb #(
     output logic                                            o_sb_data,
     input  logic                                            i_sb_clk,
     input  logic                                            i_sb_data,
-    // Register bus target: SB block and REMOTE window
+    // Register bus target: SB block
     input  logic                                            i_req_valid,
     input  gys_reg_pkg::reg_req_t                           i_req,
     output logic                                            o_rsp_valid,
     output gys_reg_pkg::reg_rsp_t                           o_rsp,
+    // Register bus target: REMOTE window (address bit 15 set), served by the far end
+    input  logic                                            i_win_valid,
+    input  gys_reg_pkg::reg_req_t                           i_win_req,
+    output logic                                            o_win_rsp_valid,
+    output gys_reg_pkg::reg_rsp_t                           o_win_rsp,
     // Remote master into gys_regs: the far end's accesses
     output logic                                            o_rmt_req_valid,
     input  logic                                            i_rmt_req_ready,
@@ -101,10 +107,6 @@ module gys_sb #(
   logic                   msg_tx_valid;
   logic                   msg_tx_ready;
   msg_t                   msg_tx_msg;
-  logic                   win_valid;
-  reg_req_t               win_req;
-  logic                   win_rsp_valid;
-  reg_rsp_t               win_rsp;
   logic                   rmt_tmo;
   sb_param_t              local_param;
   logic                   far_valid;
@@ -207,10 +209,10 @@ module gys_sb #(
       .i_rst_n        (i_rst_n),
       .i_up           (up),
       .i_rmt_timeout  (rmt_timeout),
-      .i_win_valid    (win_valid),
-      .i_win_req      (win_req),
-      .o_win_rsp_valid(win_rsp_valid),
-      .o_win_rsp      (win_rsp),
+      .i_win_valid    (i_win_valid),
+      .i_win_req      (i_win_req),
+      .o_win_rsp_valid(o_win_rsp_valid),
+      .o_win_rsp      (o_win_rsp),
       .o_timeout      (rmt_tmo),
       .o_rmt_req_valid(o_rmt_req_valid),
       .i_rmt_req_ready(i_rmt_req_ready),
@@ -258,37 +260,33 @@ module gys_sb #(
   // Register block
   // ---------------------------------------------------------------------------------------
   gys_sb_regs u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req_valid    (i_req_valid),
-      .i_req          (i_req),
-      .o_rsp_valid    (o_rsp_valid),
-      .o_rsp          (o_rsp),
-      .o_win_valid    (win_valid),
-      .o_win_req      (win_req),
-      .i_win_rsp_valid(win_rsp_valid),
-      .i_win_rsp      (win_rsp),
-      .o_enable       (enable),
-      .o_half         (half),
-      .o_retry_limit  (retry_limit),
-      .o_timeout      (timeout),
-      .o_rmt_timeout  (rmt_timeout),
-      .i_up           (up),
-      .i_mismatch     (mismatch),
-      .i_far_valid    (far_valid),
-      .i_outstanding  (4'(outstanding)),
-      .i_local_param  (local_param),
-      .i_far_param    (o_far_param),
-      .i_far_irq      (o_far_irq_raw),
-      .i_set_down     (evt_down),
-      .i_set_crc      (frame_err),
-      .i_set_rmt_tmo  (rmt_tmo),
-      .i_cnt_tx       (evt_tx_pkt),
-      .i_cnt_rx       (rx_pkt_valid),
-      .i_cnt_crc      (frame_err),
-      .i_cnt_retry    (evt_retry),
-      .i_cnt_rep_tx   (evt_rep_tx),
-      .i_cnt_rep_rx   (evt_rep_rx)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .i_req        (i_req),
+      .o_rsp_valid  (o_rsp_valid),
+      .o_rsp        (o_rsp),
+      .o_enable     (enable),
+      .o_half       (half),
+      .o_retry_limit(retry_limit),
+      .o_timeout    (timeout),
+      .o_rmt_timeout(rmt_timeout),
+      .i_up         (up),
+      .i_mismatch   (mismatch),
+      .i_far_valid  (far_valid),
+      .i_outstanding(4'(outstanding)),
+      .i_local_param(local_param),
+      .i_far_param  (o_far_param),
+      .i_far_irq    (o_far_irq_raw),
+      .i_set_down   (evt_down),
+      .i_set_crc    (frame_err),
+      .i_set_rmt_tmo(rmt_tmo),
+      .i_cnt_tx     (evt_tx_pkt),
+      .i_cnt_rx     (rx_pkt_valid),
+      .i_cnt_crc    (frame_err),
+      .i_cnt_retry  (evt_retry),
+      .i_cnt_rep_tx (evt_rep_tx),
+      .i_cnt_rep_rx (evt_rep_rx)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -298,7 +296,7 @@ module gys_sb #(
     if (!i_rst_n) begin
       rmt_err_r <= 1'b0;
     end else begin
-      rmt_err_r <= win_rsp_valid && win_rsp.err;
+      rmt_err_r <= o_win_rsp_valid && o_win_rsp.err;
     end
   end
 
@@ -330,6 +328,11 @@ module gys_sb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid |=> !i_req_valid until_with o_rsp_valid)
   else $error("gys_sb: register request while one is outstanding");
+
+  a_one_win :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid |=> !i_win_valid until_with o_win_rsp_valid)
+  else $error("gys_sb: window request while one is outstanding");
 
   a_repair_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,14 +1,12 @@
-// gys_sb_regs: the SB register block (0x2000-0x20FF) and the target side of the register bus.
+// gys_sb_regs: the SB register block (0x2000-0x20FF), a register-bus target.
 //
-// Function:   decodes each register-bus request: the REMOTE window (0x8000-0xFFFF) goes to
-//             gys_sb_rmt (o_win_*), an SB-block register is answered here, anything else is
-//             answered err. Holds SB_CTRL, SB_TIMEOUT, SB_RMT_TIMEOUT (RW, byte enables),
+// Function:   answers each register-bus request for the SB block; an address outside it is
+//             answered err (the REMOTE window has its own port, on gys_sb_rmt). Holds SB_CTRL, SB_TIMEOUT, SB_RMT_TIMEOUT (RW, byte enables),
 //             SB_STICKY (W1C: a bit set by its cause in the same cycle stays set), the 32-bit
 //             packet counters and the repair counts, and reads the status, parameter and far
 //             interrupt registers. err: unmapped SB offset, write with byte enables to a RO
 //             register. A write with no byte enable does nothing and completes without error.
-// Latency:    an SB-block register answers the cycle after the request; a window access when
-//             gys_sb_rmt answers.
+// Latency:    the answer comes the cycle after the request.
 // Handshakes: i_req_valid strobe with no request outstanding; exactly one o_rsp_valid strobe.
 module gys_sb_regs (
     // Clock and reset (core)
@@ -19,11 +17,6 @@ module gys_sb_regs (
     input  gys_reg_pkg::reg_req_t         i_req,
     output logic                          o_rsp_valid,
     output gys_reg_pkg::reg_rsp_t         o_rsp,
-    // Window accesses
-    output logic                          o_win_valid,
-    output gys_reg_pkg::reg_req_t         o_win_req,
-    input  logic                          i_win_rsp_valid,
-    input  gys_reg_pkg::reg_rsp_t         i_win_rsp,
     // Controls
     output logic                          o_enable,
     output logic                   [ 7:0] o_half,
@@ -64,7 +57,6 @@ module gys_sb_regs (
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                    is_win;
   logic                    is_blk;
   logic                    wr;  // a write with at least one byte enabled
   logic     [        23:0] bmask;  // byte-enable mask of the bytes the registers use
@@ -90,12 +82,9 @@ module gys_sb_regs (
   // ---------------------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------------------
-  assign is_win = i_req.addr[15];
   assign is_blk = (i_req.addr[15:8] == SB_BLOCK);
   assign wr = i_req.write && (i_req.wstrb != '0);
   assign bmask = {{8{i_req.wstrb[2]}}, {8{i_req.wstrb[1]}}, {8{i_req.wstrb[0]}}};
-  assign o_win_valid = i_req_valid && is_win;
-  assign o_win_req = i_req;
 
   assign hit_ctrl = i_req_valid && is_blk && wr && (i_req.addr[7:2] == R_SB_CTRL[7:2]);
   assign hit_tmo = i_req_valid && is_blk && wr && (i_req.addr[7:2] == R_SB_TIMEOUT[7:2]);
@@ -171,13 +160,13 @@ module gys_sb_regs (
       rsp_v_r <= 1'b0;
       rsp_r   <= '0;
     end else begin
-      rsp_v_r <= i_req_valid && !is_win;
-      if (i_req_valid && !is_win) rsp_r <= rsp_nxt;
+      rsp_v_r <= i_req_valid;
+      if (i_req_valid) rsp_r <= rsp_nxt;
     end
   end
 
-  assign o_rsp_valid = rsp_v_r || i_win_rsp_valid;
-  assign o_rsp = rsp_v_r ? rsp_r : i_win_rsp;
+  assign o_rsp_valid = rsp_v_r;
+  assign o_rsp = rsp_r;
 
   // ---------------------------------------------------------------------------------------
   // Control registers, sticky flags, counters
@@ -226,9 +215,9 @@ module gys_sb_regs (
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_one_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_v_r && i_win_rsp_valid))
-  else $error("gys_sb_regs: two answers in one cycle");
+  a_one_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> !i_req_valid)
+  else $error("gys_sb_regs: request while one is outstanding");
 `endif
 
 endmodule

@@ -1,4 +1,5 @@
-// sb_bus_driver: register-bus master of one end: one access at a time, as gys_regs gives them.
+// sb_bus_driver: register-bus master of one end, as gys_regs: the SB-block port and the
+// REMOTE-window port (address bit 15), one access outstanding on each.
 class sb_bus_driver;
   virtual sb_end_if vif;
   string            name;
@@ -11,6 +12,8 @@ class sb_bus_driver;
   function void idle();
     vif.req_valid = 1'b0;
     vif.req = '0;
+    vif.win_valid = 1'b0;
+    vif.win_req = '0;
   endfunction
 
   // One access; returns the response and the cycles from request to response.
@@ -23,16 +26,22 @@ class sb_bus_driver;
     r.wdata = wdata;
     r.wstrb = wstrb;
     @(posedge vif.clk);
-    vif.req_valid <= 1'b1;
-    vif.req <= r;
+    if (addr[15]) begin
+      vif.win_valid <= 1'b1;
+      vif.win_req   <= r;
+    end else begin
+      vif.req_valid <= 1'b1;
+      vif.req       <= r;
+    end
     @(posedge vif.clk);
     vif.req_valid <= 1'b0;
+    vif.win_valid <= 1'b0;
     cycles = 1;
-    while (!vif.rsp_valid) begin
+    while (!(addr[15] ? vif.win_rsp_valid : vif.rsp_valid)) begin
       @(posedge vif.clk);
       cycles++;
     end
-    rsp = vif.rsp;
+    rsp = addr[15] ? vif.win_rsp : vif.rsp;
   endtask
 
   task automatic read(input bit [15:0] addr, output bit [31:0] data, output bit err);

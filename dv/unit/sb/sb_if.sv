@@ -12,6 +12,10 @@ interface sb_end_if (
   gys_reg_pkg::reg_req_t        req;
   logic                         rsp_valid;
   gys_reg_pkg::reg_rsp_t        rsp;
+  logic                         win_valid;
+  gys_reg_pkg::reg_req_t        win_req;
+  logic                         win_rsp_valid;
+  gys_reg_pkg::reg_rsp_t        win_rsp;
   logic                         rmt_req_valid;
   logic                         rmt_req_ready;
   gys_reg_pkg::reg_req_t        rmt_req;
