@@ -207,6 +207,30 @@ module gys_c2c #(
   gys_reg_pkg::reg_rsp_t rmt_rsp;
   gys_reg_pkg::dbg_irq_t dbg_irq;
   gys_reg_pkg::sb_irq_t sb_irq;
+  // Sideband: parameters, repair crossings, events
+  gys_reg_pkg::sb_param_t sb_param_lane_r;  // assembled in the lane domain
+  gys_reg_pkg::sb_param_t sb_param_lane_nxt;
+  gys_reg_pkg::sb_param_t sb_local_param;  // core-domain copy
+  gys_reg_pkg::sb_param_t sb_far_param;
+  logic sb_far_param_valid;
+  logic sb_param_src_ready;
+  logic sb_param_dst_valid;
+  gys_reg_pkg::irq_vec_t sb_far_irq_raw;
+  gys_sb_pkg::sb_evt_t sb_evt;
+  logic fail_report_valid;  // lane domain
+  logic [gys_pkg::LANE_ID_W-1:0] fail_report_lane;
+  logic fail_rep_wr_ready;
+  logic [2:0] fail_rep_wr_level;
+  logic [2:0] fail_rep_rd_level;
+  logic sb_fail_valid;  // core domain
+  logic [gys_pkg::LANE_ID_W-1:0] sb_fail_lane;
+  logic sb_far_fail_valid;  // core domain
+  logic [gys_pkg::LANE_ID_W-1:0] sb_far_fail_lane;
+  logic far_fail_wr_ready;
+  logic [2:0] far_fail_wr_level;
+  logic [2:0] far_fail_rd_level;
+  logic far_fail_valid;  // lane domain
+  logic [gys_pkg::LANE_ID_W-1:0] far_fail_lane;
 
   // ---------------------------------------------------------------------------------------
   // Link reset: from gys_train in the lane domain, crossed into the core domain
@@ -686,8 +710,8 @@ module gys_c2c #(
       .i_force_fail          (force_fail),
       .i_clear_failed        (clear_failed),
       .i_link_disable        (link_disable),
-      .i_far_fail_valid      (1'b0),
-      .i_far_fail_lane       ('0),
+      .i_far_fail_valid      (far_fail_valid),
+      .i_far_fail_lane       (far_fail_lane),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -718,8 +742,8 @@ module gys_c2c #(
       .o_lane_failed         (lane_failed),
       .o_lane_fail_reason    (lane_fail_reason),
       .o_retrain_cause       (retrain_cause),
-      .o_fail_report_valid   (),
-      .o_fail_report_lane    (),
+      .o_fail_report_valid   (fail_report_valid),
+      .o_fail_report_lane    (fail_report_lane),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
       .o_evt_retrain         (evt_train[0]),
@@ -838,6 +862,17 @@ module gys_c2c #(
     evt_core.pack_flit    = evt_pack_flit;
     evt_core.pack_timeout = evt_pack_flit_timeout;
     evt_core.credit_req   = evt_credit_flit_req;
+    evt_core.sb_tx_pkt    = sb_evt.tx_pkt;
+    evt_core.sb_rx_pkt    = sb_evt.rx_pkt;
+    evt_core.sb_crc_err   = sb_evt.crc_err;
+    evt_core.sb_retry     = sb_evt.retry;
+    evt_core.sb_timeout   = sb_evt.timeout;
+    evt_core.sb_down      = sb_evt.down;
+    evt_core.sb_dup       = sb_evt.dup;
+    evt_core.sb_rmt_req   = sb_evt.rmt_req;
+    evt_core.sb_inj_crc   = sb_evt.inj_crc;
+    evt_core.sb_repair_tx = sb_evt.repair_tx;
+    evt_core.sb_repair_rx = sb_evt.repair_rx;
   end
 
   always_comb begin : c_evt_lane
@@ -1051,32 +1086,126 @@ module gys_c2c #(
   assign dbg_rsp = '{rdata: '0, err: 1'b1};  // temporary DBG target
   assign dbg_irq = '0;  // temporary DBG target
 
-  // Temporary SB and REMOTE window targets until gys_sb is in the block: every access answers
-  // with an error one cycle after its request; no remote access arrives.
-  logic sb_stub_r;  // temporary SB target
-  logic win_stub_r;  // temporary SB target
-  always_ff @(posedge i_clk_core) begin  // temporary SB target
-    if (!rst_core_n) begin  // temporary SB target
-      sb_stub_r  <= 1'b0;  // temporary SB target
-      win_stub_r <= 1'b0;  // temporary SB target
-    end else begin  // temporary SB target
-      sb_stub_r  <= sb_req_valid;  // temporary SB target
-      win_stub_r <= win_req_valid;  // temporary SB target
-    end  // temporary SB target
-  end  // temporary SB target
-  assign sb_rsp_valid = sb_stub_r;  // temporary SB target
-  assign sb_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
-  assign win_rsp_valid = win_stub_r;  // temporary SB target
-  assign win_rsp = '{rdata: '0, err: 1'b1};  // temporary SB target
-  assign rmt_req_valid = 1'b0;  // temporary SB target
-  assign rmt_req = '0;  // temporary SB target
-  assign sb_irq = '0;  // temporary SB target
+  // ---------------------------------------------------------------------------------------
+  // Sideband (core domain): training parameters from the lane domain, repair crossings
+  // ---------------------------------------------------------------------------------------
+  // This end's parameters: good lanes are enabled and not failed; the spare is available when
+  // enabled and not failed; ready when the link is allowed up and every enabled lane's PHY
+  // transmitter is ready. The AM and SKIP intervals are those of the applied lane_cfg.
+  always_comb begin : c_sb_param
+    logic [NUM_PHY-1:0] en;
+    en = lane_cfg.lane_enable[NUM_PHY-1:0];
+    sb_param_lane_nxt = '0;
+    sb_param_lane_nxt.good_lanes[NUM_PHY-1:0] = en & ~lane_failed;
+    sb_param_lane_nxt.spare_avail = en[NUM_LANES] && !lane_failed[NUM_LANES];
+    sb_param_lane_nxt.width = tx_width;
+    sb_param_lane_nxt.cfg_id = CFG_ID;
+    sb_param_lane_nxt.ready = !link_disable && (en != '0) && ((i_phy_tx_ready | ~en) == '1);
+    sb_param_lane_nxt.am_interval = lane_cfg.am_interval;
+    sb_param_lane_nxt.skip_interval = lane_cfg.skip_interval;
+  end
+
+  always_ff @(posedge i_clk_lane) begin
+    if (!rst_lane_n) begin
+      sb_param_lane_r <= '0;
+    end else begin
+      sb_param_lane_r <= sb_param_lane_nxt;
+    end
+  end
+
+  // A snapshot offered every lane cycle: the core copy follows within a round trip.
+  gys_bus_sync #(
+      .WIDTH($bits(gys_reg_pkg::sb_param_t))
+  ) u_sb_param_sync (
+      .i_src_clk  (i_clk_lane),
+      .i_src_rst_n(rst_lane_n),
+      .i_src_valid(1'b1),
+      .o_src_ready(sb_param_src_ready),
+      .i_src_data (sb_param_lane_r),
+      .i_dst_clk  (i_clk_core),
+      .i_dst_rst_n(rst_core_n),
+      .o_dst_valid(sb_param_dst_valid),
+      .o_dst_data (sb_local_param)
+  );
+
+  // Lane numbers of failed lanes, lane to core (this end's receiver) and core to lane (the far
+  // end's): small FIFOs, so that two failures close together are both carried.
+  gys_async_fifo #(
+      .WIDTH(gys_pkg::LANE_ID_W),
+      .DEPTH(4)
+  ) u_fail_rep_fifo (
+      .i_wr_clk  (i_clk_lane),
+      .i_wr_rst_n(rst_lane_n),
+      .i_wr_valid(fail_report_valid),
+      .o_wr_ready(fail_rep_wr_ready),
+      .i_wr_data (fail_report_lane),
+      .o_wr_level(fail_rep_wr_level),
+      .i_rd_clk  (i_clk_core),
+      .i_rd_rst_n(rst_core_n),
+      .o_rd_valid(sb_fail_valid),
+      .i_rd_ready(1'b1),
+      .o_rd_data (sb_fail_lane),
+      .o_rd_level(fail_rep_rd_level)
+  );
+
+  gys_async_fifo #(
+      .WIDTH(gys_pkg::LANE_ID_W),
+      .DEPTH(4)
+  ) u_far_fail_fifo (
+      .i_wr_clk  (i_clk_core),
+      .i_wr_rst_n(rst_core_n),
+      .i_wr_valid(sb_far_fail_valid),
+      .o_wr_ready(far_fail_wr_ready),
+      .i_wr_data (sb_far_fail_lane),
+      .o_wr_level(far_fail_wr_level),
+      .i_rd_clk  (i_clk_lane),
+      .i_rd_rst_n(rst_lane_n),
+      .o_rd_valid(far_fail_valid),
+      .i_rd_ready(1'b1),
+      .o_rd_data (far_fail_lane),
+      .o_rd_level(far_fail_rd_level)
+  );
+
+  gys_sb #(
+      .NUM_LANES(NUM_LANES),
+      .CFG_ID   (CFG_ID)
+  ) u_sb (
+      .i_clk              (i_clk_core),
+      .i_rst_n            (rst_core_n),
+      .o_sb_clk           (o_sb_clk),
+      .o_sb_data          (o_sb_data),
+      .i_sb_clk           (i_sb_clk),
+      .i_sb_data          (i_sb_data),
+      .i_req_valid        (sb_req_valid),
+      .i_req              (sb_req),
+      .o_rsp_valid        (sb_rsp_valid),
+      .o_rsp              (sb_rsp),
+      .i_win_valid        (win_req_valid),
+      .i_win_req          (win_req),
+      .o_win_rsp_valid    (win_rsp_valid),
+      .o_win_rsp          (win_rsp),
+      .o_rmt_req_valid    (rmt_req_valid),
+      .i_rmt_req_ready    (rmt_req_ready),
+      .o_rmt_req          (rmt_req),
+      .i_rmt_rsp_valid    (rmt_rsp_valid),
+      .i_rmt_rsp          (rmt_rsp),
+      .i_local_param      (sb_local_param),
+      .o_far_param        (sb_far_param),
+      .o_far_param_valid  (sb_far_param_valid),
+      .i_fail_report_valid(sb_fail_valid),
+      .i_fail_report_lane (sb_fail_lane),
+      .o_far_fail_valid   (sb_far_fail_valid),
+      .o_far_fail_lane    (sb_far_fail_lane),
+      .i_irq_raw          (irq_raw),
+      .o_far_irq_raw      (sb_far_irq_raw),
+      .i_inj_crc          (sb_inj_crc),
+      .o_irq              (sb_irq),
+      .o_evt              (sb_evt)
+  );
 
   // ---------------------------------------------------------------------------------------
-  // Units not yet part of the block (sideband, debug): outputs held inactive.
+  // Units not yet part of the block (debug): outputs held inactive.
   // ---------------------------------------------------------------------------------------
-  assign o_sb_clk = 1'b0;
-  assign o_sb_data = 1'b0;
   assign o_axi_awvalid = 1'b0;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = '0;
@@ -1095,19 +1224,31 @@ module gys_c2c #(
   logic unused_status;
   logic unused_regs;
 
-  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_axi_awready, i_axi_wready, i_axi_bvalid,
-                           i_axi_bid, i_axi_bresp};
+  assign unused_inputs = ^{i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp};
   assign unused_status = ^{c2l_wr_level, c2l_rd_level, grant_src_ready, grant_dst_valid,
                            fe_credit_src_ready, credit_sent_ready, l2c_wr_level, l2c_rd_level,
-                           ctx_lane, ctx_core, dbg_req, sb_req, win_req};
-  // Register-unit outputs for gys_sb, not yet in the block: the sideband CRC injection, the
-  // raw causes reported to the far end and the answers to remote accesses.
-  assign unused_regs = ^{sb_inj_crc, irq_raw, rmt_req_ready, rmt_rsp_valid, rmt_rsp};
+                           ctx_lane, ctx_core, dbg_req};
+  // Sideband outputs with no user yet (the far end's parameters and raw causes are read in
+  // the SB registers only) and the levels and ready of its crossings (checked by assertions).
+  assign unused_regs = ^{sb_far_param, sb_far_param_valid, sb_far_irq_raw, sb_param_src_ready,
+                         sb_param_dst_valid, fail_rep_wr_ready, fail_rep_wr_level,
+                         fail_rep_rd_level, far_fail_wr_ready, far_fail_wr_level,
+                         far_fail_rd_level};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_fail_report_kept :
+  assert property (@(posedge i_clk_lane) disable iff (!rst_lane_n)
+      fail_report_valid |-> fail_rep_wr_ready)
+  else $error("gys_c2c: lane failure report lost at the crossing to the sideband");
+
+  a_far_fail_kept :
+  assert property (@(posedge i_clk_core) disable iff (!rst_core_n)
+      sb_far_fail_valid |-> far_fail_wr_ready)
+  else $error("gys_c2c: far-end repair request lost at the crossing to gys_train");
+
   // The core-to-lane FIFO carries whole flit bodies: a last row every ROWS_PER_FLIT rows.
   int unsigned c2l_row_cnt_r;
   always_ff @(posedge i_clk_core) begin

@@ -17,12 +17,12 @@ class sb_bus_driver;
   endfunction
 
   // One access; returns the response and the cycles from request to response.
-  task automatic access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
-                        input bit [3:0] wstrb, output gys_reg_pkg::reg_rsp_t rsp,
-                        output int unsigned cycles);
+  task automatic access (input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                         input bit [3:0] wstrb, output gys_reg_pkg::reg_rsp_t rsp,
+                         output int unsigned cycles);
     gys_reg_pkg::reg_req_t r;
     r.write = write;
-    r.addr = addr;
+    r.addr  = addr;
     r.wdata = wdata;
     r.wstrb = wstrb;
     @(posedge vif.clk);
@@ -47,7 +47,7 @@ class sb_bus_driver;
   task automatic read(input bit [15:0] addr, output bit [31:0] data, output bit err);
     gys_reg_pkg::reg_rsp_t rsp;
     int unsigned           c;
-    access(1'b0, addr, '0, '0, rsp, c);
+    access (1'b0, addr, '0, '0, rsp, c);
     data = rsp.rdata;
     err  = rsp.err;
   endtask
@@ -55,7 +55,7 @@ class sb_bus_driver;
   task automatic write(input bit [15:0] addr, input bit [31:0] data, output bit err);
     gys_reg_pkg::reg_rsp_t rsp;
     int unsigned           c;
-    access(1'b1, addr, data, 4'hF, rsp, c);
+    access (1'b1, addr, data, 4'hF, rsp, c);
     err = rsp.err;
   endtask
 endclass

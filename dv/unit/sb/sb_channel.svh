@@ -7,19 +7,19 @@
 class sb_channel;
   virtual sb_wire_if vif;
   string             name;
-  int unsigned       delay_ps = 3000;
-  int unsigned       p_bit_err = 0;  // per million bits
+  int unsigned       delay_ps   = 3000;
+  int unsigned       p_bit_err  = 0;  // per million bits
   bit                stuck_data = 1'b0;
-  bit                stuck_val = 1'b1;
-  bit                stuck_clk = 1'b0;
-  int unsigned       p_glitch = 0;  // per million bits
-  int unsigned       glitch_ps = 1500;
-  int unsigned       bits = 0;
-  int unsigned       bit_errs = 0;
-  int unsigned       glitches = 0;
-  bit                clk_now = 1'b0;
-  bit                data_now = 1'b1;
-  bit                glitch_on = 1'b0;
+  bit                stuck_val  = 1'b1;
+  bit                stuck_clk  = 1'b0;
+  int unsigned       p_glitch   = 0;  // per million bits
+  int unsigned       glitch_ps  = 1500;
+  int unsigned       bits       = 0;
+  int unsigned       bit_errs   = 0;
+  int unsigned       glitches   = 0;
+  bit                clk_now    = 1'b0;
+  bit                data_now   = 1'b1;
+  bit                glitch_on  = 1'b0;
 
   function new(virtual sb_wire_if vif_i, string name_i);
     vif  = vif_i;
@@ -49,7 +49,7 @@ class sb_channel;
         begin
           bit vv;
           bit fall;
-          vv = v;
+          vv   = v;
           fall = !v;
           #(delay_ps * 1ps);
           clk_now = vv;

@@ -25,22 +25,22 @@ class sb_env;
     int unsigned far_fail;
   } cnt_t;
 
-  virtual sb_end_if  ev     [2];
-  virtual sb_wire_if wv     [2];  // direction d: end d sends, end 1-d receives
-  sb_channel         ch     [2];
-  sb_monitor         mon_tx [2];
-  sb_monitor         mon_rx [2];
-  sb_bus_driver      drv    [2];
-  sb_regfile         rf     [2];
+  virtual sb_end_if  ev            [2];
+  virtual sb_wire_if wv            [2];  // direction d: end d sends, end 1-d receives
+  sb_channel         ch            [2];
+  sb_monitor         mon_tx        [2];
+  sb_monitor         mon_rx        [2];
+  sb_bus_driver      drv           [2];
+  sb_regfile         rf            [2];
   sb_ref_model       model;
-  cnt_t              cnt    [2];
-  int unsigned       far_fail_lanes[2][$];
+  cnt_t              cnt           [2];
+  int unsigned       far_fail_lanes[2]                                                [$];
   int unsigned       num_lanes;
-  longint unsigned   cyc    [2];
-  int unsigned       lat_min, lat_max;
+  longint unsigned   cyc           [2];
+  int unsigned       lat_min,                                                              lat_max;
   longint unsigned   lat_sum;
   int unsigned       lat_n;
-  int unsigned       seq_no [2];
+  int unsigned       seq_no        [2];
 
   function new(virtual sb_end_if a, virtual sb_end_if b, virtual sb_wire_if ab,
                virtual sb_wire_if ba, int unsigned num_lanes_i);
@@ -65,10 +65,10 @@ class sb_env;
     lat_min = '1;
     lat_max = 0;
     lat_sum = 0;
-    lat_n = 0;
+    lat_n   = 0;
   endfunction
 
-  task automatic sample(int e);
+  task automatic sample (int e);
     forever begin
       @(posedge ev[e].clk);
       cyc[e]++;
@@ -116,8 +116,8 @@ class sb_env;
       rf[e].run();
     end
     fork
-      sample(0);
-      sample(1);
+      sample (0);
+      sample (1);
     join_none
   endtask
 
@@ -182,9 +182,9 @@ class sb_env;
       seq_no[e]++;
       a.wdata = {8'(e), 24'(seq_no[e])} ^ 32'($urandom);
       a.wstrb = 4'($urandom_range(15));
-      a.done = 1'b0;
+      a.done  = 1'b0;
       drv[e].access(a.write, 16'h8000 | a.addr, a.wdata, a.wstrb, a.rsp, c);
-      a.done = 1'b1;
+      a.done   = 1'b1;
       a.cycles = c;
       model.add(e, a);
       if (count_latency) begin
@@ -202,12 +202,12 @@ class sb_env;
       sb_ref_model::acc_t a;
       int unsigned c;
       a.write = 1'b0;
-      a.addr = 16'(4 * ((seq_no[e] * 37) % 8000));
+      a.addr  = 16'(4 * ((seq_no[e] * 37) % 8000));
       seq_no[e]++;
       a.wdata = '0;
       a.wstrb = '0;
       drv[e].access(1'b0, 16'h8000 | a.addr, '0, '0, a.rsp, c);
-      a.done = 1'b1;
+      a.done   = 1'b1;
       a.cycles = c;
       model.add(e, a);
       lat_n++;
@@ -245,29 +245,53 @@ class sb_env;
       int r;
       r = 1 - d;
       model.account(d, mon_tx[d], mon_rx[d]);
-      $display("direction %s: sent %0d (resends %0d), lost %0d (sequenced %0d), dup %0d, %0d bit errors, %0d glitches; DUT retries %0d, CRC errors %0d, dups %0d",
-               d ? "B->A" : "A->B", model.wc[d].sent, model.wc[d].resends,
-               model.wc[d].lost_any, model.wc[d].lost_seq, model.wc[d].dup, ch[d].bit_errs,
-               ch[d].glitches, cnt[d].retry, cnt[r].crc_err, cnt[r].dup);
+      $display(
+          "direction %s: sent %0d (resends %0d), lost %0d (sequenced %0d), dup %0d, %0d bit errors, %0d glitches; DUT retries %0d, CRC errors %0d, dups %0d",
+          d ? "B->A" : "A->B", model.wc[d].sent, model.wc[d].resends, model.wc[d].lost_any,
+          model.wc[d].lost_seq, model.wc[d].dup, ch[d].bit_errs, ch[d].glitches, cnt[d].retry,
+          cnt[r].crc_err, cnt[r].dup);
       if (!exact_wire) continue;
       if (cnt[d].retry != model.wc[d].resends)
-        model.fail($sformatf("direction %0d: %0d resends on the wire, %0d retry events", d,
-                             model.wc[d].resends, cnt[d].retry));
+        model.fail($sformatf(
+                   "direction %0d: %0d resends on the wire, %0d retry events",
+                   d,
+                   model.wc[d].resends,
+                   cnt[d].retry
+                   ));
       if (cnt[d].retry != model.wc[d].lost_seq + model.wc[d].dup)
-        model.fail($sformatf("direction %0d: retries %0d, predicted %0d lost + %0d duplicates",
-                             d, cnt[d].retry, model.wc[d].lost_seq, model.wc[d].dup));
+        model.fail($sformatf(
+                   "direction %0d: retries %0d, predicted %0d lost + %0d duplicates",
+                   d,
+                   cnt[d].retry,
+                   model.wc[d].lost_seq,
+                   model.wc[d].dup
+                   ));
       if (cnt[r].crc_err != mon_rx[d].n_err)
-        model.fail($sformatf("direction %0d: receiver CRC errors %0d, predicted %0d", d,
-                             cnt[r].crc_err, mon_rx[d].n_err));
+        model.fail($sformatf(
+                   "direction %0d: receiver CRC errors %0d, predicted %0d",
+                   d,
+                   cnt[r].crc_err,
+                   mon_rx[d].n_err
+                   ));
       if (cnt[r].rx_pkt != mon_rx[d].n_good)
-        model.fail($sformatf("direction %0d: receiver good packets %0d, predicted %0d", d,
-                             cnt[r].rx_pkt, mon_rx[d].n_good));
+        model.fail($sformatf(
+                   "direction %0d: receiver good packets %0d, predicted %0d",
+                   d,
+                   cnt[r].rx_pkt,
+                   mon_rx[d].n_good
+                   ));
       if (cnt[r].dup != model.wc[d].dup)
-        model.fail($sformatf("direction %0d: receiver duplicates %0d, predicted %0d", d,
-                             cnt[r].dup, model.wc[d].dup));
+        model.fail(
+            $sformatf(
+            "direction %0d: receiver duplicates %0d, predicted %0d", d, cnt[r].dup, model.wc[d].dup
+            ));
       if (cnt[d].tx_pkt != mon_tx[d].frames.size())
-        model.fail($sformatf("direction %0d: sender counted %0d packets, %0d on the wire", d,
-                             cnt[d].tx_pkt, mon_tx[d].frames.size()));
+        model.fail($sformatf(
+                   "direction %0d: sender counted %0d packets, %0d on the wire",
+                   d,
+                   cnt[d].tx_pkt,
+                   mon_tx[d].frames.size()
+                   ));
     end
   endtask
 endclass

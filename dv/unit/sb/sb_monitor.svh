@@ -5,25 +5,25 @@
 class sb_monitor;
   typedef struct {
     bit [47:0]       body;
-    bit              ok;  // CRC good
-    longint unsigned t;   // time of the last bit, ps
+    bit              ok;    // CRC good
+    longint unsigned t;     // time of the last bit, ps
   } rec_t;
 
   virtual sb_wire_if vif;
-  string             name;
-  bit                side;
-  bit                trace = 1'b0;
-  bit                armed = 1'b1;  // receiver side: the receiver is out of reset
-  rec_t              frames[$];  // every complete frame (64 bits), good or not, in order
-  int unsigned       n_good = 0;
-  int unsigned       n_err = 0;
-  int unsigned       n_type[16];
+  string name;
+  bit side;
+  bit trace = 1'b0;
+  bit armed = 1'b1;  // receiver side: the receiver is out of reset
+  rec_t frames[$];  // every complete frame (64 bits), good or not, in order
+  int unsigned n_good = 0;
+  int unsigned n_err = 0;
+  int unsigned n_type[16];
   // Deframer state
-  bit [7:0]          sh8 = 8'hFF;
-  bit                in_frame = 1'b0;
-  int unsigned       ones = 0;
-  int unsigned       cnt = 0;
-  bit [63:0]         pkt;
+  bit [7:0] sh8 = 8'hFF;
+  bit in_frame = 1'b0;
+  int unsigned ones = 0;
+  int unsigned cnt = 0;
+  bit [63:0] pkt;
 
   function new(virtual sb_wire_if vif_i, string name_i, bit side_i);
     vif  = vif_i;
@@ -61,7 +61,7 @@ class sb_monitor;
       return;
     end
     ones = b ? ones + 1 : 0;
-    pkt = {pkt[62:0], b};
+    pkt  = {pkt[62:0], b};
     cnt++;
     if (cnt == 64) begin
       rec_t r;
@@ -74,8 +74,23 @@ class sb_monitor;
         n_good++;
         n_type[sb_pkt::ptype(r.body)]++;
         if (trace)
-          $display("%0t %s: type %0d seq %0d ack %0d pay %h", $time, name, sb_pkt::ptype(r.body),
-                   sb_pkt::seq(r.body), sb_pkt::ack(r.body), sb_pkt::pay(r.body));
+          $display(
+              "%0t %s: type %0d seq %0d ack %0d pay %h",
+              $time,
+              name,
+              sb_pkt::ptype(
+                  r.body
+              ),
+              sb_pkt::seq(
+                  r.body
+              ),
+              sb_pkt::ack(
+                  r.body
+              ),
+              sb_pkt::pay(
+                  r.body
+              )
+          );
       end else begin
         n_err++;
         if (trace) $display("%0t %s: CRC error", $time, name);

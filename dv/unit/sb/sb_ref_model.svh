@@ -14,7 +14,7 @@
 class sb_ref_model;
   typedef struct {
     bit                    write;
-    bit [15:0]             addr;   // far end's offset
+    bit [15:0]             addr;    // far end's offset
     bit [31:0]             wdata;
     bit [3:0]              wstrb;
     gys_reg_pkg::reg_rsp_t rsp;
@@ -23,7 +23,7 @@ class sb_ref_model;
   } acc_t;
 
   typedef struct {
-    int unsigned sent;       // frames at the sender
+    int unsigned sent;      // frames at the sender
     int unsigned resends;
     int unsigned lost_seq;
     int unsigned lost_any;
@@ -31,9 +31,9 @@ class sb_ref_model;
     int unsigned rx_good;
   } wire_cnt_t;
 
-  acc_t      issued[2][$];
-  wire_cnt_t wc[2];
-  int unsigned errors = 0;
+  acc_t        issued[2] [$];
+  wire_cnt_t   wc    [2];
+  int unsigned errors         = 0;
 
   function void fail(string msg);
     errors++;
@@ -62,41 +62,55 @@ class sb_ref_model;
         end
       end
       if (j < 0) begin
-        fail($sformatf("end %0d: far end served %s 0x%h that was not issued (or twice)", e,
-                       lg[i].write ? "write" : "read", lg[i].addr));
+        fail($sformatf(
+             "end %0d: far end served %s 0x%h that was not issued (or twice)",
+             e,
+             lg[i].write ? "write" : "read",
+             lg[i].addr
+             ));
         continue;
       end
       for (int k = p; k < j; k++)
-        if (!issued[e][k].rsp.err)
-          fail($sformatf("end %0d: access %0d completed OK but was never served", e, k));
+      if (!issued[e][k].rsp.err)
+        fail($sformatf("end %0d: access %0d completed OK but was never served", e, k));
       if (issued[e][j].done && !issued[e][j].rsp.err) begin
         if (lg[i].err) fail($sformatf("end %0d: access %0d: far err lost", e, j));
         if (!lg[i].write && issued[e][j].rsp.rdata != lg[i].rdata)
-          fail($sformatf("end %0d: access %0d: read 0x%h, far end gave 0x%h", e, j,
-                         issued[e][j].rsp.rdata, lg[i].rdata));
+          fail($sformatf(
+               "end %0d: access %0d: read 0x%h, far end gave 0x%h",
+               e,
+               j,
+               issued[e][j].rsp.rdata,
+               lg[i].rdata
+               ));
       end
       if (expect_ok && issued[e][j].rsp.err != lg[i].err)
-        fail($sformatf("end %0d: access %0d: err %0b, far end's %0b", e, j,
-                       issued[e][j].rsp.err, lg[i].err));
+        fail($sformatf(
+             "end %0d: access %0d: err %0b, far end's %0b", e, j, issued[e][j].rsp.err, lg[i].err));
       p = j + 1;
     end
     for (int k = p; k < issued[e].size(); k++)
-      if (!issued[e][k].rsp.err)
-        fail($sformatf("end %0d: access %0d completed OK but was never served", e, k));
+    if (!issued[e][k].rsp.err)
+      fail($sformatf("end %0d: access %0d completed OK but was never served", e, k));
     if (expect_ok)
       foreach (issued[e][k])
-        if (issued[e][k].rsp.err != sb_regfile::is_err(issued[e][k].addr))
-          fail($sformatf("end %0d: access %0d to 0x%h: err %0b not predicted", e, k,
-                         issued[e][k].addr, issued[e][k].rsp.err));
+      if (issued[e][k].rsp.err != sb_regfile::is_err(issued[e][k].addr))
+        fail($sformatf(
+             "end %0d: access %0d to 0x%h: err %0b not predicted",
+             e,
+             k,
+             issued[e][k].addr,
+             issued[e][k].rsp.err
+             ));
   endfunction
 
   // d: direction (0: A to B); tx, rx: the monitors at the sender's and receiver's pins.
   function void account(int d, sb_monitor tx, sb_monitor rx);
     int unsigned next_new;
-    int unsigned inst_of[8];
+    int unsigned inst_of  [8];
     int unsigned n_inst;
-    int unsigned inst[$];  // instance per sender frame, or 0 for unsequenced
-    bit          got[int unsigned];
+    int unsigned inst     [$];  // instance per sender frame, or 0 for unsequenced
+    bit          got      [int unsigned];
     int unsigned q;
     wire_cnt_t   w;
     w = '{default: 0};

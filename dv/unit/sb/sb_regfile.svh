@@ -13,12 +13,12 @@ class sb_regfile;
   } exec_t;
 
   virtual sb_end_if vif;
-  string            name;
-  bit [31:0]        mem         [int unsigned];
-  exec_t            log         [$];
-  int unsigned      max_ready = 6;
-  int unsigned      max_rsp = 20;
-  int unsigned      p_slow = 2;  // percent of responses taking up to 400 cycles
+  string name;
+  bit [31:0] mem[int unsigned];
+  exec_t log[$];
+  int unsigned max_ready = 6;
+  int unsigned max_rsp = 20;
+  int unsigned p_slow = 2;  // percent of responses taking up to 400 cycles
 
   function new(virtual sb_end_if vif_i, string name_i);
     vif  = vif_i;
@@ -58,10 +58,10 @@ class sb_regfile;
         r = vif.rmt_req;
         if (!vif.rmt_req_valid) $fatal(1, "%s: remote request withdrawn", name);
         e.write = r.write;
-        e.addr = r.addr;
+        e.addr  = r.addr;
         e.wdata = r.wdata;
         e.wstrb = r.wstrb;
-        e.err = is_err(r.addr);
+        e.err   = is_err(r.addr);
         e.rdata = (r.write || e.err) ? '0 : peek(r.addr);
         if (r.write && !e.err) begin
           bit [31:0] v;
