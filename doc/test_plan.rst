@@ -28,6 +28,7 @@ Benches
    tests/link
    tests/lane
    tests/rx_path
+   tests/sb
    tests/top
 
 Not run yet

@@ -8,9 +8,9 @@ Valid/ready pairs follow AXI rules: a transfer happens in a cycle where both are
 holds valid and its payload until the transfer. Event outputs (``o_evt_*``) are single-cycle
 pulses, one per event, in the unit's clock.
 
-Domains: core (``i_clk`` = ``i_clk_core``) for gys_tx_qos, gys_flit_pack, gys_credit, gys_rx_buf;
-lane (``i_clk`` = ``i_clk_lane``) for gys_replay, gys_rx_check, gys_mlane, gys_train and the
-transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized reset of its domain; units
+Domains: core (``i_clk`` = ``i_clk_core``) for gys_tx_qos, gys_flit_pack, gys_credit,
+gys_rx_buf, gys_sb; lane (``i_clk`` = ``i_clk_lane``) for gys_replay, gys_rx_check, gys_mlane,
+gys_train and the transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized reset of its domain; units
 of the link layer get the link reset instead (protocol page).
 
 gys_tx_qos (core)
@@ -579,3 +579,74 @@ gys_rx_buf (core)
   never dropped, whatever another VC sends. The link reset clears ``received[v]`` together
   with ``G[v]``; slots taken before a link reset are stored and delivered, and not counted
   against the grants after it. The buffer's contents are kept across the link reset.
+
+gys_sb (core)
+-------------
+
+.. code-block:: systemverilog
+
+   module gys_sb #(
+     parameter int unsigned NUM_LANES = 8,
+     parameter logic [7:0]  CFG_ID = 8'h00
+   ) (
+     // Clock and reset (core)
+     input  logic                                 i_clk,
+     input  logic                                 i_rst_n,
+     // Sideband pins: forwarded clock and data out; in (asynchronous)
+     output logic                                 o_sb_clk,
+     output logic                                 o_sb_data,
+     input  logic                                 i_sb_clk,
+     input  logic                                 i_sb_data,
+     // Register bus target: SB block
+     input  logic                                 i_req_valid,
+     input  gys_reg_pkg::reg_req_t                i_req,
+     output logic                                 o_rsp_valid,
+     output gys_reg_pkg::reg_rsp_t                o_rsp,
+     // Register bus target: REMOTE window (address bit 15 set)
+     input  logic                                 i_win_valid,
+     input  gys_reg_pkg::reg_req_t                i_win_req,
+     output logic                                 o_win_rsp_valid,
+     output gys_reg_pkg::reg_rsp_t                o_win_rsp,
+     // Remote master into gys_regs: the far end's accesses
+     output logic                                 o_rmt_req_valid,
+     input  logic                                 i_rmt_req_ready,
+     output gys_reg_pkg::reg_req_t                o_rmt_req,
+     input  logic                                 i_rmt_rsp_valid,
+     input  gys_reg_pkg::reg_rsp_t                i_rmt_rsp,
+     // Training parameters: this end's (core-domain copy) and the far end's
+     input  gys_reg_pkg::sb_param_t               i_local_param,
+     output gys_reg_pkg::sb_param_t               o_far_param,
+     output logic                                 o_far_param_valid,
+     // Repair: this end's receiver failed a lane; the far end's did
+     input  logic                                 i_fail_report_valid,
+     input  logic [gys_sb_pkg::LANE_W-1:0]        i_fail_report_lane,
+     output logic                                 o_far_fail_valid,
+     output logic [gys_sb_pkg::LANE_W-1:0]        o_far_fail_lane,
+     // Raw interrupt causes: this end's, the far end's
+     input  gys_reg_pkg::irq_vec_t                i_irq_raw,
+     output gys_reg_pkg::irq_vec_t                o_far_irq_raw,
+     // Injection: corrupt the CRC of the next packet sent
+     input  logic                                 i_inj_crc,
+     // Interrupt cause pulses and events
+     output gys_reg_pkg::sb_irq_t                 o_irq,
+     output gys_sb_pkg::sb_evt_t                  o_evt
+   );
+
+* Everything is in the core clock and the core block reset, but the two receive pins, which
+  are asynchronous (synchronized inside, unit page: Line and timing).
+* The two register-bus targets are independent, each with one request outstanding (request
+  strobe, exactly one answer strobe one or more cycles later). The SB block answers the next
+  cycle, err for an unmapped offset, for an address outside the block and for a write with byte
+  enables to a RO register. A window access answers when the far end does: its data and err,
+  or err for a remote timeout, retry exhaustion or the sideband not up.
+* The remote master is valid/ready with one ``i_rmt_rsp_valid`` strobe per request, at most one
+  outstanding; it never waits for this end's own window access.
+* ``i_local_param.cfg_id`` is replaced by ``CFG_ID``; good-lane bits above ``NUM_LANES`` are
+  cleared. ``o_far_param`` changes only as a whole set, with ``o_far_param_valid``.
+* ``i_fail_report_*``: a lane this end's receiver failed, numbered as the far end's transmit
+  physical lane. ``o_far_fail_*``: the far end failed the lane it receives from this end's
+  transmit physical lane ``o_far_fail_lane``. Pulses, no back-pressure.
+* ``i_inj_crc``: a pulse; requests before the next packet starts merge into one.
+* ``o_irq``: single-cycle cause pulses (``gys_reg_pkg::sb_irq_t``) for gys_regs.
+  ``o_evt``: single-cycle event pulses (``gys_sb_pkg::sb_evt_t``), mapped one to one onto the
+  ``sb_*`` fields of ``evt_core_t``.

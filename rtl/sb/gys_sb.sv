@@ -11,7 +11,8 @@
 // Latency:    a packet takes about 75 sideband periods (2 * SB_CTRL[7:0] core cycles each); a
 //             remote read about two packets plus the far end's register access.
 // Handshakes: register bus targets, SB block and REMOTE window, each with one request
-//             outstanding (request strobe, one answer strobe; the two are independent); remote master
+//             outstanding (request strobe, one answer strobe; the two independent); remote
+//             master
 //             valid/ready with one i_rmt_rsp_valid strobe per request; all other i_/o_ pulses
 //             single-cycle without back-pressure. Core clock and the core block reset only.
 module gys_sb #(
@@ -324,15 +325,36 @@ module gys_sb #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Requests outstanding on the two targets, kept for the checks only.
+  logic req_out_r;
+  logic win_out_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_out_r <= 1'b0;
+      win_out_r <= 1'b0;
+    end else begin
+      req_out_r <= (req_out_r && !o_rsp_valid) || i_req_valid;
+      win_out_r <= (win_out_r && !o_win_rsp_valid) || i_win_valid;
+    end
+  end
+
   a_one_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid |=> !i_req_valid until_with o_rsp_valid)
+      i_req_valid |-> !req_out_r || o_rsp_valid)
   else $error("gys_sb: register request while one is outstanding");
+
+  a_req_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> req_out_r)
+  else $error("gys_sb: register answer without a request");
 
   a_one_win :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_win_valid |=> !i_win_valid until_with o_win_rsp_valid)
+      i_win_valid |-> !win_out_r || o_win_rsp_valid)
   else $error("gys_sb: window request while one is outstanding");
+
+  a_win_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_rsp_valid |-> win_out_r)
+  else $error("gys_sb: window answer without a request");
 
   a_repair_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

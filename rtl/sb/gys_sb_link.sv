@@ -1,22 +1,17 @@
 // gys_sb_link: sideband packet protocol: sequencing, acknowledge, retry window, resync.
 //
-// Function:   transmit: sequenced messages from the units (i_tx_*) enter a window of WIN
-//             packets (sequence numbers modulo 8) and are sent in order; every packet carries
-//             the cumulative acknowledge (next sequence number expected here). One retransmit
-//             timer (i_timeout core cycles) restarts on acknowledge progress and at the end of
-//             every sequenced packet sent; on expiry the oldest packet is resent (selective
-//             repeat: the receiver keeps packets that arrive ahead of a lost one). After
-//             i_retry_limit resends without progress the sideband is down: the window is
-//             emptied and this end resynchronizes. Resync (after reset, enable, down or the
-//             far end's request): SYNC is sent every i_timeout cycles until SYNC_ACK returns;
-//             then sequence numbers restart at 0 (o_up, o_run_start). A SYNC received resets
-//             the receive sequence and is answered; its R bit asks this end to resync too.
-//             In RUN, a window left empty for i_timeout cycles sends a KEEPALIVE. An
-//             acknowledge with nothing to carry it waits i_timeout/16 cycles for a packet,
-//             then goes alone (ACK).
-//             Receive: a CRC-good sequenced packet inside the window is kept in a reorder slot
-//             (a copy already held or already delivered is a duplicate) and delivered in
-//             sequence order on o_rx_* (one per cycle, no back-pressure).
+// Function:   messages from the units (i_tx_*) enter a window of WIN packets (sequence numbers
+//             modulo 8) and are sent in order, each with the cumulative acknowledge. One timer
+//             (i_timeout) restarts on acknowledge progress and after each sequenced packet
+//             sent; on expiry the oldest packet is resent (selective repeat). After
+//             i_retry_limit resends without progress the sideband is down: window emptied,
+//             resync. Resync (reset, enable, down, far-end request): SYNC every i_timeout
+//             cycles until SYNC_ACK, then sequence 0 (o_up, o_run_start). A SYNC received
+//             resets the receive side and is answered; its R bit asks for a resync here too.
+//             An empty window for i_timeout cycles sends a KEEPALIVE; a lone acknowledge waits
+//             i_timeout/16 cycles for a packet to carry it, then goes as ACK. Receive: a
+//             CRC-good packet inside the window is kept in a reorder slot (one held or already
+//             delivered is a duplicate); slots leave in sequence order on o_rx_*.
 // Latency:    a packet is chosen when the transmitter pulls; delivery one cycle after arrival.
 // Handshakes: i_tx_valid/o_tx_ready (o_tx_ready depends only on state; a source may withdraw
 //             an offer not yet taken); i_pull offers a slot, answered in the same cycle.

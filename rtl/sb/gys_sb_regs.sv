@@ -1,7 +1,8 @@
 // gys_sb_regs: the SB register block (0x2000-0x20FF), a register-bus target.
 //
 // Function:   answers each register-bus request for the SB block; an address outside it is
-//             answered err (the REMOTE window has its own port, on gys_sb_rmt). Holds SB_CTRL, SB_TIMEOUT, SB_RMT_TIMEOUT (RW, byte enables),
+//             answered err (the REMOTE window has its own port, on gys_sb_rmt). Holds SB_CTRL,
+//             SB_TIMEOUT, SB_RMT_TIMEOUT (RW, byte enables),
 //             SB_STICKY (W1C: a bit set by its cause in the same cycle stays set), the 32-bit
 //             packet counters and the repair counts, and reads the status, parameter and far
 //             interrupt registers. err: unmapped SB offset, write with byte enables to a RO
@@ -215,9 +216,13 @@ module gys_sb_regs (
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_one_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> !i_req_valid)
-  else $error("gys_sb_regs: request while one is outstanding");
+  a_rsp_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid)
+  else $error("gys_sb_regs: request not answered the next cycle");
+
+  a_rsp_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> $past(i_req_valid))
+  else $error("gys_sb_regs: answer without a request");
 `endif
 
 endmodule

@@ -15,6 +15,12 @@ class sb_pkt;
     return c;
   endfunction
 
+  // The worked examples of the unit page (CRC section).
+  static function bit self_check();
+    return crc16(48'h1234_5678_9ABC) == 16'hA840 && crc16(48'h0) == 16'h0E10 &&
+        crc16(48'h1000_0000_0001) == 16'h04B5;
+  endfunction
+
   static function int unsigned ptype(bit [47:0] b);
     return int'(b[47:44]);
   endfunction

@@ -63,9 +63,9 @@ class sb_test;
     env.wait_quiet(200000);
     env.check_accesses(1'b1);
     env.check_counts(1'b1);
-    $display(
-        "MEASURED sb_retry_read_write_latency min %0d max %0d core cycles (H=%0d, SB_TIMEOUT 4096: the slowest access met an injected error)",
-        env.lat_min, env.lat_max, half);
+    $display("MEASURED sb_retry_access_latency min %0d max %0d core cycles (H=%0d, %s)",
+             env.lat_min, env.lat_max, half,
+             "timer 4096: the slowest access met an injected error");
     if (env.cnt[0].inj_crc != 6)
       env.model.fail($sformatf("%0d injections applied, 6 requested", env.cnt[0].inj_crc));
     if (env.cnt[1].crc_err != 6)

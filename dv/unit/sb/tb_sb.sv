@@ -122,6 +122,7 @@ module tb_sb #(
     sb_test t;
     string  name;
     if (!$value$plusargs("test=%s", name)) name = "rmt";
+    if (!sb_pkt::self_check()) $fatal(1, "tb_sb: CRC-16 of the bench disagrees with the unit page");
     ea.rst_n = 1'b0;
     eb.rst_n = 1'b0;
     env = new(ea, eb, w_ab, w_ba, NUM_LANES);

@@ -79,6 +79,13 @@ Each with its own bench and in the top-level tests, both configurations:
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
   threshold and timer, forward-only acceptance, link-init zeroing).
+- Sideband `gys_sb` (its own bench `sb`): forwarded-clock serial link each way (clock divided
+  from the core clock, oversampled through synchronizers), flag and bit stuffing, 64-bit
+  packets with CRC-16-CCITT, a window of four with selective-repeat retry, retry limit, sticky
+  down flag and recovery by SYNC; remote register reads and writes both ways at once, training
+  parameters with the mismatch check, repair requests, interrupt causes of the far end, CRC
+  injection, the SB registers. At the top level it is wired to the register unit, the
+  lane-domain parameters and gys_train's repair ports.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
   block and link resets.
 
@@ -100,6 +107,9 @@ state); the bench that measures each is named. Targets are those of the requirem
 | lane path latency, row in to row out | 14 lane cycles | budget 15 | `lane` latency |
 | a lane dies under load: link up again on the spare | 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
+| sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
+| sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -113,10 +123,9 @@ figures are on their page (`doc/units/common.rst`).
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- Not built: the sideband (gys_sb), the debug unit (gys_dbg: counters, histogram, trace) and
+- Not built: the debug unit (gys_dbg: counters, histogram, trace) and
   the register unit (gys_regs). Their ports are present and inactive: the APB slave answers
-  every access at once with PSLVERR (read data zero), the trace master issues nothing, the three interrupts stay low,
-  the sideband outputs are idle. The events and status of every unit are wired to sinks only.
+  every access at once with PSLVERR (read data zero), the trace master issues nothing, the three interrupts stay low. The events and status of every unit are wired to sinks only.
 - No register unit: every tuning value is its specification reset value, fixed at the top
   level (`gys_pkg::*_cfg_default`); error injection, software retrain and the PRBS and
   loopback modes cannot be reached from outside the block (their unit benches exercise them).
@@ -142,4 +151,10 @@ figures are on their page (`doc/units/common.rst`).
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
+- Sideband: the far end's training parameters are only reported (SB registers, mismatch
+  cause); width negotiation stays in-band in gys_train. An access that fails by timeout or
+  down may still have been done at the far end. A far-end raw cause that rises and is cleared
+  between two EVENT packets is not seen. The top level has no sideband test of its own yet
+  (the pins of the two instances are joined in `tb_c2c`). `SB_TIMEOUT` must exceed the round
+  trip, about 350 x H of the far end (the reset value fits H up to 10).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
