@@ -245,10 +245,11 @@ class sb_env;
       int r;
       r = 1 - d;
       model.account(d, mon_tx[d], mon_rx[d]);
-      $display("direction %s: sent %0d (resends %0d), lost %0d (sequenced %0d), dup %0d, %s",
+      $display("direction %s: sent %0d (resends %0d), lost %0d (sequenced %0d), dup %0d",
                d ? "B->A" : "A->B", model.wc[d].sent, model.wc[d].resends, model.wc[d].lost_any,
-               model.wc[d].lost_seq, model.wc[d].dup, ch[d].bit_errs, ch[d].glitches, cnt[d].retry,
-               cnt[r].crc_err, cnt[r].dup);
+               model.wc[d].lost_seq, model.wc[d].dup);
+      $display("  %0d bit errors, %0d glitches; DUT retries %0d, CRC errors %0d, dups %0d",
+               ch[d].bit_errs, ch[d].glitches, cnt[d].retry, cnt[r].crc_err, cnt[r].dup);
       if (!exact_wire) continue;
       if (cnt[d].retry != model.wc[d].resends)
         model.fail($sformatf(

@@ -58,6 +58,8 @@ class sb_test;
         env.ev[0].inj_crc <= 1'b1;
         @(posedge env.ev[0].clk);
         env.ev[0].inj_crc <= 1'b0;
+        // Requests made while one is pending merge: the next waits for this one to apply.
+        while (env.cnt[0].inj_crc < i + 1) @(posedge env.ev[0].clk);
       end
     join
     env.wait_quiet(200000);
