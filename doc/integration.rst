@@ -45,9 +45,22 @@ transmit data and sync header in ``i_clk_lane``; receive data and sync header wi
 valid and signal detect in the lane's recovered clock. The receive words need not be aligned to
 block boundaries. Bit 0 of the header is sent first.
 
+Sideband pins
+-------------
+
+``o_sb_clk`` and ``o_sb_data`` of one die go to ``i_sb_clk`` and ``i_sb_data`` of the other, and
+back the same way: four single-ended wires, no termination or phase relation required. Both
+outputs come from core-clock flops; the forwarded clock runs at the core clock divided by
+2 x ``SB_CTRL[7:0]`` (31.25 MHz at the reset value) and is data, not a clock: it needs no clock
+tree and no clock constraint. Both inputs are asynchronous and enter one ``gys_sync`` each:
+constrain them as false paths to the first synchronizer stage. The two wires of a direction
+may differ in delay by up to a quarter of a sideband period (a half period is at least 8 ns).
+The die-to-die core clocks may differ in frequency and phase. The sideband's unit page gives
+the line format and the timing argument.
+
 Not yet built
 -------------
 
-The sideband, debug and register units are not part of the block yet: their ports are present
+The debug and register units are not part of the block yet: their ports are present
 and held inactive (the APB slave answers every access with PSLVERR), and the tuning values are
 the specification's reset values.
