@@ -61,5 +61,6 @@ Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make
 README gives them. Runs: ``dv/top/c2c/runs`` (both configurations, fixed seeds).
 
 Not covered here: the sideband (the two instances' pins are joined; its own bench is ``sb``),
-the debug and register units (not built), tuning values other than the reset values (no register unit to write them), near-end loopback and PRBS modes at the top
-level (the lane bench covers them), a second lane death, and line or branch coverage.
+the debug and register units (not built), tuning values other than the reset values (no
+register unit to write them), near-end loopback and PRBS modes at the top level (the lane bench
+covers them), a second lane death, and line or branch coverage.
