@@ -78,6 +78,9 @@ glitch     clock-line glitches both ways under traffic (3,000 per million bits):
            shorter than a core cycle may be missed by the receiver and seen by the monitor)
 reset      B reset under A's traffic: both ends resynchronize (MEASURED), then 30 accesses each
            way succeed; B runs at the reset H = 8, A at H = 4
+enable     ``SB_CTRL.ENABLE`` cleared on A: A not up, a window access fails at once, B goes
+           down (one interrupt), A does not; enabled again: both up, 20 accesses each way
+           succeed
 tput       100 reads one way, then 100 each way at once, H = 4: MEASURED latency and rate
 tput8      the same at the reset value H = 8
 =========  ==================================================================================
@@ -85,6 +88,5 @@ tput8      the same at the reset value H = 8
 Not covered
 -----------
 
-Sideband through the top level with gys_regs (the top-level bench), SB_CTRL.ENABLE toggling,
-a retry limit of zero, a far-end request queue overflow, register writes with partial byte
+Sideband through the top level with gys_regs (the top-level bench), a retry limit of zero, a far-end request queue overflow, register writes with partial byte
 enables to the SB block (the window writes use random byte enables), and coverage collection.

@@ -364,6 +364,41 @@ class sb_test;
           env.model.fail($sformatf("end %0d: access %0d failed after the resync", e, k));
   endtask
 
+  // SB_CTRL.ENABLE low on A: A stops, B goes down; enabled again: both up, accesses succeed.
+  task automatic t_enable();
+    bit [31:0] v;
+    gys_reg_pkg::reg_rsp_t rsp;
+    int unsigned c;
+    int unsigned k0[2];
+    int unsigned n;
+    start();
+    env.traffic(0, 10, 0, 1'b0);
+    env.wr(0, gys_reg_pkg::R_SB_CTRL, {15'd0, 1'b0, 8'd8, 8'(half)});
+    env.rd(0, gys_reg_pkg::R_SB_STATUS, v);
+    if (v[0]) env.model.fail("A up while disabled");
+    env.drv[0].access(1'b0, 16'h8000, '0, '0, rsp, c);
+    if (!rsp.err || c > 3) env.model.fail("window access while disabled did not fail at once");
+    n = 0;
+    while (env.cnt[1].irq_down == 0 && n < 200000) begin
+      @(posedge env.ev[1].clk);
+      n++;
+    end
+    if (env.cnt[1].irq_down != 1) env.model.fail("B did not go down with A disabled");
+    if (env.cnt[0].irq_down != 0) env.model.fail("A counted down while disabled");
+    env.wr(0, gys_reg_pkg::R_SB_CTRL, {15'd0, 1'b1, 8'd8, 8'(half)});
+    env.wait_up(0, 100000);
+    env.wait_up(1, 100000);
+    k0[0] = env.model.issued[0].size();
+    k0[1] = env.model.issued[1].size();
+    both_ways(20, 0);
+    env.wait_quiet(200000);
+    env.check_accesses(1'b0);
+    for (int e = 0; e < 2; e++)
+      for (int k = k0[e]; k < env.model.issued[e].size(); k++)
+        if (env.model.issued[e][k].rsp.err)
+          env.model.fail($sformatf("end %0d: access %0d failed after re-enable", e, k));
+  endtask
+
   task automatic run();
     case (name)
       "rmt": t_rmt();
@@ -375,6 +410,7 @@ class sb_test;
       "events": t_events();
       "glitch": t_glitch();
       "reset": t_reset();
+      "enable": t_enable();
       "tput": t_tput(4);
       "tput8": t_tput(8);
       default: env.model.fail($sformatf("unknown test %s", name));
