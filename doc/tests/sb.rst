@@ -88,5 +88,6 @@ tput8      the same at the reset value H = 8
 Not covered
 -----------
 
-Sideband through the top level with gys_regs (the top-level bench), a retry limit of zero, a far-end request queue overflow, register writes with partial byte
-enables to the SB block (the window writes use random byte enables), and coverage collection.
+Sideband through the top level with gys_regs (the top-level bench), a retry limit of zero, a
+far-end request queue overflow, register writes with partial byte enables to the SB block (the
+window writes use random byte enables), and coverage collection.
