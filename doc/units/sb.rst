@@ -156,7 +156,10 @@ Retry protocol (gys_sb_link)
   sequence and reorder slots and is answered by SYNC_ACK; with R = 1 (sent after a reset or
   enable, when the sender's receive state is new) this end resynchronizes its own direction
   too. Recovery after a stuck line therefore needs no software: the first SYNC that gets
-  through restores the sideband.
+  through restores the sideband. From the block reset (or ``SB_CTRL.ENABLE`` low) until the
+  first SYNC arrives the receiver drops every sequenced packet unseen and unacknowledged: its
+  numbering is unknown, and a packet sent before a reset of either end is never delivered
+  after it.
 * Keepalive: in RUN, a window left empty for ``SB_TIMEOUT`` cycles sends a KEEPALIVE, so a far
   end that stops answering is found within (limit + 1) timer periods even without traffic.
 

@@ -130,7 +130,9 @@ module gys_sb_link (
   pay_t             r_pay;
   logic             r_sync;
   logic             r_sack;
-  logic             r_seqd;  // a sequenced packet arrived
+  logic             r_seqd;  // a sequenced packet arrived, this receiver synchronized
+  logic             rx_sync_r;  // a SYNC arrived since the reset or the last disable
+  logic             rx_sync_nxt;
   seq_t             r_d;  // r_seq - exp
   logic             r_keep;
   logic             r_dup;
@@ -162,7 +164,10 @@ module gys_sb_link (
   assign r_pay = i_rx_pkt_body[PAY_W-1:0];
   assign r_sync = i_rx_pkt_valid && (r_type == T_SYNC);
   assign r_sack = i_rx_pkt_valid && (r_type == T_SYNC_ACK);
-  assign r_seqd = i_rx_pkt_valid && is_seq(r_type);
+  // Until the far end's SYNC, its numbering is unknown (this end, or the far end, has just
+  // reset): sequenced packets are dropped unseen, so that nothing from before a reset is
+  // delivered. They are not acknowledged; the far end resends them after its resync.
+  assign r_seqd = i_rx_pkt_valid && is_seq(r_type) && rx_sync_r;
   assign r_d = r_seq - exp_r;
   assign r_keep = r_seqd && (r_d < SEQ_WIN) && !rbuf_v_r[r_seq[SLOT_W-1:0]];
   assign r_dup = r_seqd && !r_keep;
@@ -356,9 +361,13 @@ module gys_sb_link (
     rbuf_v_nxt = rbuf_v_r;
     if (deliver) rbuf_v_nxt[exp_r[SLOT_W-1:0]] = 1'b0;
     if (r_keep) rbuf_v_nxt[r_seq[SLOT_W-1:0]] = 1'b1;
+    rx_sync_nxt = rx_sync_r || r_sync;
     if (r_sync) begin
       exp_nxt = '0;
       rbuf_v_nxt = '0;
+    end
+    if (!i_enable) begin
+      rx_sync_nxt = 1'b0;
     end
   end
 
@@ -381,6 +390,7 @@ module gys_sb_link (
       ack_age_r     <= '0;
       exp_r         <= '0;
       rbuf_v_r      <= '0;
+      rx_sync_r     <= 1'b0;
       cur_seq_r     <= 1'b0;
       evt_tx_r      <= 1'b0;
       evt_retry_r   <= 1'b0;
@@ -407,6 +417,7 @@ module gys_sb_link (
       ack_age_r     <= ack_age_nxt;
       exp_r         <= exp_nxt;
       rbuf_v_r      <= rbuf_v_nxt;
+      rx_sync_r     <= rx_sync_nxt;
       cur_seq_r     <= cur_seq_nxt;
       evt_tx_r      <= send;
       evt_retry_r   <= send && (pick == PK_RESEND);
