@@ -127,10 +127,10 @@ module gys_dbg_regs #(
   assign cidx         = a[2+:IDX_W];
   assign hidx         = a[5:2];
   assign is_cnt_sel   = (a[15:8] == R_CNT_SEL0[15:8]) && (32'(a[7:2]) < NUM_COUNTERS);
-  assign is_cnt_val   = (a[15:10] == R_CNT_VAL0[15:10]) && (32'(a[9:3]) < NUM_COUNTERS);
+  assign is_cnt_val   = (a[15:9] == R_CNT_VAL0[15:9]) && (32'(a[8:3]) < NUM_COUNTERS);
   assign is_hist_bin  = (a[15:6] == R_HIST_BIN0[15:6]);
   assign is_hist_thr  = (a[15:6] == R_HIST_THRESH0[15:6]) && (a[5:2] != 4'd15);
-  assign o_cnt_rd_idx = IDX_W'(a[9:3]);
+  assign o_cnt_rd_idx = a[3+:IDX_W];
 
   // Read value and the map: mapped offsets, and which of them are read-only.
   always_comb begin : c_read
