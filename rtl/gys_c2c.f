@@ -13,4 +13,5 @@ rtl/pkg/gys_reg_pkg.sv
 -f rtl/mlane/mlane.f
 -f rtl/pcs/pcs.f
 -f rtl/regs/regs.f
+-f rtl/dbg/dbg.f
 rtl/top/gys_c2c.sv

@@ -1006,19 +1006,52 @@ module gys_c2c #(
   // active only while the table is disabled.
   assign ts_wrap = 1'b0;
 
-  // Temporary DBG target until gys_dbg is in the block: every access answers with an error one
-  // cycle after its request.
-  logic dbg_stub_r;  // temporary DBG target
-  always_ff @(posedge i_clk_core) begin  // temporary DBG target
-    if (!rst_core_n) begin  // temporary DBG target
-      dbg_stub_r <= 1'b0;  // temporary DBG target
-    end else begin  // temporary DBG target
-      dbg_stub_r <= dbg_req_valid;  // temporary DBG target
-    end  // temporary DBG target
-  end  // temporary DBG target
-  assign dbg_rsp_valid = dbg_stub_r;  // temporary DBG target
-  assign dbg_rsp = '{rdata: '0, err: 1'b1};  // temporary DBG target
-  assign dbg_irq = '0;  // temporary DBG target
+  // ---------------------------------------------------------------------------------------
+  // Debug unit: counters, histogram, trace and its AXI4 drain master. Block resets only, so
+  // a link reset or retrain leaves the counters, the trace and a drain alone.
+  // ---------------------------------------------------------------------------------------
+  gys_dbg #(
+      .NUM_LANES   (NUM_LANES),
+      .NUM_VCS     (NUM_VCS),
+      .TRACE_DEPTH (TRACE_DEPTH),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .AXI_ADDR_W  (AXI_ADDR_W),
+      .AXI_ID_W    (AXI_ID_W)
+  ) u_dbg (
+      .i_clk       (i_clk_core),
+      .i_rst_n     (rst_core_n),
+      .i_clk_lane  (i_clk_lane),
+      .i_rst_lane_n(rst_lane_n),
+      .i_req_valid (dbg_req_valid),
+      .i_req       (dbg_req),
+      .o_rsp_valid (dbg_rsp_valid),
+      .o_rsp       (dbg_rsp),
+      .i_evt_core  (evt_core),
+      .i_ctx_core  (ctx_core),
+      .i_evt_lane  (evt_lane),
+      .i_ctx_lane  (ctx_lane),
+      .i_rtt_valid (rtt_valid),
+      .i_rtt       (rtt),
+      .o_awvalid   (o_axi_awvalid),
+      .i_awready   (i_axi_awready),
+      .o_awid      (o_axi_awid),
+      .o_awaddr    (o_axi_awaddr),
+      .o_awlen     (o_axi_awlen),
+      .o_awsize    (o_axi_awsize),
+      .o_awburst   (o_axi_awburst),
+      .o_awcache   (o_axi_awcache),
+      .o_awprot    (o_axi_awprot),
+      .o_wvalid    (o_axi_wvalid),
+      .i_wready    (i_axi_wready),
+      .o_wdata     (o_axi_wdata),
+      .o_wstrb     (o_axi_wstrb),
+      .o_wlast     (o_axi_wlast),
+      .i_bvalid    (i_axi_bvalid),
+      .o_bready    (o_axi_bready),
+      .i_bid       (i_axi_bid),
+      .i_bresp     (i_axi_bresp),
+      .o_irq       (dbg_irq)
+  );
 
   // Temporary SB and REMOTE window targets until gys_sb is in the block: every access answers
   // with an error one cycle after its request; no remote access arrives.
@@ -1042,33 +1075,19 @@ module gys_c2c #(
   assign sb_irq = '0;  // temporary SB target
 
   // ---------------------------------------------------------------------------------------
-  // Units not yet part of the block (sideband, debug): outputs held inactive.
+  // Units not yet part of the block (sideband): outputs held inactive.
   // ---------------------------------------------------------------------------------------
   assign o_sb_clk = 1'b0;
   assign o_sb_data = 1'b0;
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = '0;
-  assign o_axi_awsize = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_awcache = '0;
-  assign o_axi_awprot = '0;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_bready = 1'b1;
 
   logic unused_inputs;
   logic unused_status;
   logic unused_regs;
 
-  assign unused_inputs = ^{i_sb_clk, i_sb_data, i_axi_awready, i_axi_wready, i_axi_bvalid,
-                           i_axi_bid, i_axi_bresp};
+  assign unused_inputs = ^{i_sb_clk, i_sb_data};
   assign unused_status = ^{c2l_wr_level, c2l_rd_level, grant_src_ready, grant_dst_valid,
                            fe_credit_src_ready, credit_sent_ready, l2c_wr_level, l2c_rd_level,
-                           ctx_lane, ctx_core, dbg_req, sb_req, win_req};
+                           sb_req, win_req};
   // Register-unit outputs whose unit inputs do not exist yet (lane controls and injection
   // hooks other than the PRBS error; remote answers and raw causes for gys_sb).
   assign unused_regs = ^{clear_failed, force_fail, link_disable, inj_flit_crc, inj_seq,
