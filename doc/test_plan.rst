@@ -28,6 +28,7 @@ Benches
    tests/link
    tests/lane
    tests/rx_path
+   tests/dbg
    tests/top
 
 Not run yet

@@ -579,3 +579,70 @@ gys_rx_buf (core)
   never dropped, whatever another VC sends. The link reset clears ``received[v]`` together
   with ``G[v]``; slots taken before a link reset are stored and delivered, and not counted
   against the grants after it. The buffer's contents are kept across the link reset.
+
+gys_dbg (core, with a lane-clock input side)
+--------------------------------------------
+
+.. code-block:: systemverilog
+
+   module gys_dbg #(
+     parameter int unsigned NUM_LANES = 8,
+     parameter int unsigned NUM_VCS = 8,
+     parameter int unsigned TRACE_DEPTH = 2048,
+     parameter int unsigned NUM_COUNTERS = 64,
+     parameter int unsigned AXI_ADDR_W = 48,
+     parameter int unsigned AXI_ID_W = 4,
+     parameter int unsigned CNT_W = 48   // below 48 only for short-width tests
+   ) (
+     // Clocks and block resets (not the link reset)
+     input  logic                         i_clk,          // core
+     input  logic                         i_rst_n,
+     input  logic                         i_clk_lane,
+     input  logic                         i_rst_lane_n,
+     // Register bus target (core): DBG block
+     input  logic                         i_req_valid,
+     input  gys_reg_pkg::reg_req_t        i_req,
+     output logic                         o_rsp_valid,
+     output gys_reg_pkg::reg_rsp_t        o_rsp,
+     // Events and trace context, core domain
+     input  gys_evt_pkg::evt_core_t       i_evt_core,
+     input  gys_evt_pkg::trace_ctx_core_t i_ctx_core,
+     // Events, trace context and ACK round-trip samples, lane domain
+     input  gys_evt_pkg::evt_lane_t       i_evt_lane,
+     input  gys_evt_pkg::trace_ctx_lane_t i_ctx_lane,
+     input  logic                         i_rtt_valid,
+     input  logic [15:0]                  i_rtt,
+     // AXI4 write master, core domain
+     output logic                         o_awvalid,
+     input  logic                         i_awready,
+     output logic [AXI_ID_W-1:0]          o_awid,
+     output logic [AXI_ADDR_W-1:0]        o_awaddr,
+     output logic [7:0]                   o_awlen,
+     output logic [2:0]                   o_awsize,
+     output logic [1:0]                   o_awburst,
+     output logic [3:0]                   o_awcache,
+     output logic [2:0]                   o_awprot,
+     output logic                         o_wvalid,
+     input  logic                         i_wready,
+     output logic [127:0]                 o_wdata,
+     output logic [15:0]                  o_wstrb,
+     output logic                         o_wlast,
+     input  logic                         i_bvalid,
+     output logic                         o_bready,
+     input  logic [AXI_ID_W-1:0]          i_bid,
+     input  logic [1:0]                   i_bresp,
+     // Interrupt causes (core, single-cycle pulses) to gys_regs
+     output gys_reg_pkg::dbg_irq_t        o_irq
+   );
+
+* Register bus: one request at a time; ``o_rsp_valid`` two cycles after ``i_req_valid``, one
+  per request; ``err`` for an unmapped DBG offset and for a write to a RO register; reads of
+  DBG_CMD return 0.
+* Events: the fields of ``i_evt_core`` and ``i_evt_lane`` are single-cycle pulses per event in
+  their domain's clock (``slots_in``: the slot count); ``i_rtt_valid`` carries one round-trip
+  sample of ``i_rtt`` lane cycles. Every event and sample is counted, any number per cycle.
+* AXI4: AWSIZE 4 (16 bytes), AWBURST INCR, AWLEN 0..15, AWCACHE 0b0011, AWPROT 0, AWID 0,
+  WSTRB all ones; no burst crosses a 4 KB boundary; up to 4 bursts outstanding; W may lead AW;
+  BREADY is always high. i_bid is expected to be 0.
+* ``o_irq``: trace trigger, trace done, drain done, counter overflow, AXI error (SLVERR or
+  DECERR), one pulse each occurrence.

@@ -79,6 +79,13 @@ Each with its own bench and in the top-level tests, both configurations:
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
   threshold and timer, forward-only acceptance, link-init zeroing).
+- Debug unit `gys_dbg` (bench `dbg`, wired at the top level on the DBG block and the AXI4
+  trace port): 64 / 8 selectable 48-bit counters on any event of either domain (several per
+  cycle, lane events crossed whole through one async FIFO), consistent snapshot, overflow
+  stickies; 16-bin ACK round-trip histogram (uniform or thresholds, min, max, last, sum);
+  2048 / 64-entry timestamped trace with capture mask, pre/post-trigger, trigger by code, counter
+  threshold or software, dropped count; AXI4 128-bit drain in INCR bursts split at 4 KB, up to 4
+  writes outstanding, SLVERR/DECERR logged with address, stop, resume, abort.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
   block and link resets.
 
@@ -100,6 +107,8 @@ state); the bench that measures each is named. Targets are those of the requirem
 | lane path latency, row in to row out | 14 lane cycles | budget 15 | `lane` latency |
 | a lane dies under load: link up again on the spare | 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -113,9 +122,9 @@ figures are on their page (`doc/units/common.rst`).
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- Not built: the sideband (gys_sb), the debug unit (gys_dbg: counters, histogram, trace) and
+- Not built: the sideband (gys_sb) and
   the register unit (gys_regs). Their ports are present and inactive: the APB slave answers
-  every access at once with PSLVERR (read data zero), the trace master issues nothing, the three interrupts stay low,
+  every access at once with PSLVERR (read data zero), the three interrupts stay low,
   the sideband outputs are idle. The events and status of every unit are wired to sinks only.
 - No register unit: every tuning value is its specification reset value, fixed at the top
   level (`gys_pkg::*_cfg_default`); error injection, software retrain and the PRBS and
@@ -127,6 +136,11 @@ figures are on their page (`doc/units/common.rst`).
 - After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
   the pool, not the reset values) a message granted before the reset waits in gys_tx_qos's
   output stage and holds both message ports.
+- Debug unit: the trace capture FIFO holds 4 cycles' vectors, so bursts of events above one
+  per cycle drop entries (counted in TRACE_DROPPED); with DRAIN_CTRL = 1 the drain makes one
+  beat every 3 cycles; DRAIN_SIZE must be a multiple of 16; the timestamp wrap marker and a lane
+  block reset alone are not exercised by the bench; the top-level tests do not drive the DBG
+  registers or the trace port.
 - A time-slot change reaches the arbiter one cycle late: a VC may be handed over up to three
   cycles into the next slot.
 - Not timed: no synthesis has been run. Paths to check first: gys_flit_pack's `o_msg_ready`
