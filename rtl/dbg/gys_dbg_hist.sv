@@ -130,7 +130,10 @@ module gys_dbg_hist (
       bins_nxt  = '0;
       count_nxt = '0;
     end else if (h2_valid_r) begin
-      bins_nxt[h2_bin_r] = sat_inc(bins_r[h2_bin_r]);
+      // One incrementer per bin, selected by the bin index: no read mux before the add.
+      for (int i = 0; i < NUM_BINS; i++) begin
+        if (h2_bin_r == bin_t'(i)) bins_nxt[i] = sat_inc(bins_r[i]);
+      end
       count_nxt = sat_inc(count_r);
     end
   end

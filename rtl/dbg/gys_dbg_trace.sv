@@ -347,11 +347,12 @@ module gys_dbg_trace #(
     return s;
   endfunction
 
+  // Saturating add by the carry out: one 32-bit adder and a mux.
   always_comb begin : c_dropped
-    dropped_nxt = dropped_r;
+    logic carry;
+    {carry, dropped_nxt} = {1'b0, dropped_r} + 33'(drop_sum_r);
+    if (carry) dropped_nxt = '1;
     if (i_arm) dropped_nxt = '0;
-    else if (dropped_r > 32'hFFFF_FFFF - 32'(drop_sum_r)) dropped_nxt = '1;
-    else dropped_nxt = dropped_r + 32'(drop_sum_r);
   end
 
   always_ff @(posedge i_clk) begin
