@@ -73,6 +73,8 @@ trace_cnt        trigger on counter 0 (PACK_TIMEOUT) reaching a random threshold
                  the model's count at the marker reached it, and did not 16 cycles earlier
 trace_wrap       PRE = depth-1 for 40 x depth cycles: wrapped bit, held while armed, the newest
                  entries before the marker
+trace_clamp      TRACE_PRE 0xFFFF with POST 5, then PRE 0 with POST 0xFFFF: the effective values
+                 (depth-1 before and none after; none before and depth-1 after), held = depth
 trace_drop       a dense burst into the capture FIFO: entries dropped, held + TRACE_DROPPED =
                  events offered exactly, entries an ordered subsequence; an arm clears the count
 drain_split      a reference drain (no back-pressure: the throughput figure), then 8 rings of

@@ -1,7 +1,7 @@
 // dbg_test: the tests of the debug-unit bench, selected by +test=<name> (all when absent).
 //
 // Function: regs, counters, snapshot, overflow, hist, trace_sw, trace_code, trace_cnt,
-//           trace_wrap, trace_drop, drain_split, drain_err, retrain; each is written from the
+//           trace_wrap, trace_clamp, trace_drop, drain_split, drain_err, retrain; each is written from the
 //           register map and the event table and checks against the model (test page:
 //           doc/tests/dbg.rst).
 // Latency:  none.
@@ -436,6 +436,20 @@ class dbg_test;
     trace_run_and_drain(env.depth - 1, 0, 10'h3FF, e);
   endtask
 
+  // PRE and POST beyond the ring: the effective values of the debug unit's page.
+  task t_trace_clamp();
+    entry_t e[$];
+    for (int k = 0; k < 2; k++) begin
+      env.trace_setup((k == 0) ? 16'hFFFF : 0, (k == 0) ? 5 : 16'hFFFF, 10'h3FF);
+      traffic_sparse('1, 6);
+      regs.cmd(DC_TRACE_ARM);
+      env.wait_core(30 * env.depth + 100);
+      regs.cmd(DC_TRACE_TRIGGER);
+      if (k == 0) trace_run_and_drain(env.depth - 1, 0, 10'h3FF, e);
+      else trace_run_and_drain(0, env.depth - 1, 10'h3FF, e);
+    end
+  endtask
+
   // FIFO overflow: a dense burst; every offered event is either held or counted as dropped.
   task t_trace_drop();
     entry_t e[$];
@@ -647,6 +661,7 @@ class dbg_test;
     if (all || name == "trace_code") t_trace_code();
     if (all || name == "trace_cnt") t_trace_cnt();
     if (all || name == "trace_wrap") t_trace_wrap();
+    if (all || name == "trace_clamp") t_trace_clamp();
     if (all || name == "trace_drop") t_trace_drop();
     if (all || name == "drain_split") t_drain_split();
     if (all || name == "drain_err") t_drain_err();
