@@ -1,9 +1,9 @@
 // dbg_test: the tests of the debug-unit bench, selected by +test=<name> (all when absent).
 //
 // Function: regs, counters, snapshot, overflow, hist, trace_sw, trace_code, trace_cnt,
-//           trace_wrap, trace_clamp, trace_drop, drain_split, drain_err, retrain; each is written from the
-//           register map and the event table and checks against the model (test page:
-//           doc/tests/dbg.rst).
+//           trace_wrap, trace_clamp, trace_drop, drain_split, drain_err, retrain; each is
+//           written from the register map and the event table and checks against the model
+//           (test page: doc/tests/dbg.rst).
 // Latency:  none.
 // Handshakes: none.
 class dbg_test;
