@@ -28,5 +28,6 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/rx_buf
    units/credit
    units/sb
+   units/dbg
    integration
    test_plan

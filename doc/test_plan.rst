@@ -29,6 +29,7 @@ Benches
    tests/lane
    tests/rx_path
    tests/sb
+   tests/dbg
    tests/top
 
 Not run yet
