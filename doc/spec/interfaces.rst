@@ -52,9 +52,13 @@ gys_tx_qos (core)
      output logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0]  o_evt_msg_slots,
      output logic [NUM_VCS-1:0]                            o_evt_credit_stall,
      output logic [NUM_VCS-1:0]                            o_evt_token_empty,
-     output logic [NUM_VCS-1:0]                            o_evt_frame_err
+     output logic [NUM_VCS-1:0]                            o_evt_frame_err,
+     // Time-slot table wrap (to gys_regs: the applied table becomes active there)
+     output logic                                          o_ts_wrap
    );
 
+* ``o_ts_wrap`` is high for one cycle in the cycle whose slot advance moves the index from
+  entry 63 to entry 0 (registered, predicted a cycle ahead from the same count).
 * ``o_s_tready[v]`` falls only when VC *v*'s ingress queue cannot take the beat; each VC takes
   one beat per cycle.
 * ``i_credit_avail[v]`` reflects every consumption reported up to the previous cycle (gys_credit

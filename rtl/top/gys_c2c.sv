@@ -278,7 +278,8 @@ module gys_c2c #(
       .o_evt_msg_slots       (evt_qos_msg_slots),
       .o_evt_credit_stall    (evt_qos_credit_stall),
       .o_evt_token_empty     (evt_qos_token_empty),
-      .o_evt_frame_err       (evt_qos_frame_err)
+      .o_evt_frame_err       (evt_qos_frame_err),
+      .o_ts_wrap             (ts_wrap)
   );
 
   logic             pack_row_valid;
@@ -1032,10 +1033,6 @@ module gys_c2c #(
       .o_irq_dbg        (o_irq_dbg),
       .o_irq_raw        (irq_raw)
   );
-
-  // The time-slot table wrap of gys_tx_qos is not yet an output: the applied table becomes
-  // active only while the table is disabled.
-  assign ts_wrap = 1'b0;
 
   // Temporary DBG target until gys_dbg is in the block: every access answers with an error one
   // cycle after its request.

@@ -51,7 +51,9 @@ module gys_tx_qos #(
     output logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] o_evt_msg_slots,
     output logic [NUM_VCS-1:0] o_evt_credit_stall,
     output logic [NUM_VCS-1:0] o_evt_token_empty,
-    output logic [NUM_VCS-1:0] o_evt_frame_err
+    output logic [NUM_VCS-1:0] o_evt_frame_err,
+    // Time-slot table wrap: high in the cycle the index moves from entry 63 to entry 0
+    output logic o_ts_wrap
 );
 
   import gys_pkg::*;
@@ -120,6 +122,8 @@ module gys_tx_qos #(
   ts_cnt_t                            ts_cnt_r;
   ts_cnt_t                            ts_cnt_nxt;
   logic                               ts_adv;  // the slot changes at the next cycle
+  logic                               ts_wrap_nxt;  // the next cycle wraps the table
+  logic                               ts_wrap_r;
   logic    [NUM_VCS-1:0]              mask_cur;  // table entry of the current slot
   logic    [NUM_VCS-1:0]              mask_inc;  // table entry of the slot after it
   logic    [NUM_VCS-1:0]              allow_nxt;  // VCs allowed in the next cycle's slot
@@ -255,15 +259,27 @@ module gys_tx_qos #(
     end
   end
 
+  // The wrap is predicted one cycle ahead from the next index and count, so that o_ts_wrap
+  // leaves a register: it is high in the cycle whose ts_adv moves the index from the last
+  // entry to entry 0 (a tuning change in the cycle before may move it by one wrap).
+  always_comb begin : c_ts_wrap
+    ts_wrap_nxt = i_cfg.ts_en && (ts_idx_nxt == '1) && ((ts_cnt_nxt + ts_cnt_t'(1)) >=
+                                                         i_cfg.ts_period);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ts_idx_r <= '0;
-      ts_cnt_r <= '0;
+      ts_idx_r  <= '0;
+      ts_cnt_r  <= '0;
+      ts_wrap_r <= 1'b0;
     end else begin
-      ts_idx_r <= ts_idx_nxt;
-      ts_cnt_r <= ts_cnt_nxt;
+      ts_idx_r  <= ts_idx_nxt;
+      ts_cnt_r  <= ts_cnt_nxt;
+      ts_wrap_r <= ts_wrap_nxt;
     end
   end
+
+  assign o_ts_wrap = ts_wrap_r;
 
   // ---------------------------------------------------------------------------------------
   // Arbiter
@@ -612,6 +628,14 @@ module gys_tx_qos #(
       gnt1
   ) && ((gnt0 & gnt1) == '0))
   else $error("gys_tx_qos: grant not one-hot");
+  // With the tuning values steady, the wrap pulse marks the cycle the index wraps.
+  a_ts_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ts_wrap && $stable(
+      i_cfg.ts_en
+  ) && $stable(
+      i_cfg.ts_period
+  )) |-> ts_adv && (ts_idx_r == '1));
+
 `endif
 
 endmodule
