@@ -1,5 +1,6 @@
 # Geyser-C2C: lint, elaboration and tests. Run from the project root.
-#   make lint   Verilator -Wall and slang on both configurations, Verible format check
+#   make lint   Verilator -Wall and slang on both configurations, Verible format check, and the
+#               C header and driver of sw/ compiled with gcc -Werror
 #   make elab   Yosys reads the whole design for both configurations and checks it
 #   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on
 #   make ci     all three
@@ -19,12 +20,12 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # the default keeps illegal encodings safe), so slang's redundant-default note is off.
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw elab test clean
 
 all: ci
 ci: lint elab test
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
 lint-verilator:
 	@set -e; for c in $(CONFIGS); do \
@@ -51,6 +52,13 @@ lint-format:
 	  verible-verilog-format --verify --flagfile=lint/verible.flags $$f >/dev/null 2>&1 \
 	    || { echo "  not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
+
+SW_CFLAGS := -std=c11 -Wall -Wextra -Werror
+
+lint-sw:
+	@echo "gcc: sw/"
+	@gcc $(SW_CFLAGS) -x c -fsyntax-only sw/gys_c2c_regs.h
+	@gcc $(SW_CFLAGS) -c sw/gys_c2c_drv.c -o $(BUILD)/gys_c2c_drv.o
 
 elab:
 	@set -e; for c in $(CONFIGS); do \
