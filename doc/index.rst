@@ -27,5 +27,6 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/train
    units/rx_buf
    units/credit
+   units/regs
    integration
    test_plan

@@ -48,6 +48,6 @@ block boundaries. Bit 0 of the header is sent first.
 Not yet built
 -------------
 
-The sideband, debug and register units are not part of the block yet: their ports are present
-and held inactive (the APB slave answers every access with PSLVERR), and the tuning values are
-the specification's reset values.
+The sideband and debug units are not part of the block yet: their ports are present and held
+inactive. The register unit answers the DBG and SB blocks and the REMOTE window with PSLVERR
+until they land (temporary responders at the top level).

@@ -61,7 +61,6 @@ Each field says when the unit acts on a change:
 
 * *apply*: from the cycle the domain switches (a timer that is running keeps its current
   count and compares with the new limit; a new limit below the count expires it at once);
-* *next start*: the replay timer takes a new value at its next start;
 * *refill*: token buckets use the new rate at their next refill and clip to a new depth then;
 * *wrap*: the time-slot table is double-buffered: the applied table becomes active at the next
   wrap of the table (entry 63 to entry 0), or at once while ``TS_CTRL.EN`` is 0;
@@ -107,7 +106,7 @@ Reset values are the specification's (``gys_pkg::*_cfg_default``).
 ======  ================  ==========  ============  ============================================
 offset  name              effect      reset         fields
 ======  ================  ==========  ============  ============================================
-0x100   REPLAY_TIMER      next start  1024          [15:0] lane cycles without ACK progress
+0x100   REPLAY_TIMER      apply       1024          [15:0] lane cycles without ACK progress
                                                     before go-back-N
 0x104   REPLAY_LIMIT      apply       4             [3:0] replays without progress before a
                                                     retrain
@@ -322,7 +321,12 @@ DBG block; gys_sb: SB block and the remote window) over a register bus in the co
 (``gys_reg_pkg::reg_req_t``, ``reg_rsp_t``). A request is a single-cycle strobe ``req_valid``
 with a ``reg_req_t``, given only to a target with no request outstanding; the target answers
 with exactly one single-cycle ``rsp_valid`` with a ``reg_rsp_t`` one or more cycles later; it
-answers ``err`` for an unmapped offset of its block and for a write to a RO register. The far
+answers ``err`` for an unmapped offset of its block and for a write to a RO register. The
+remote window has its own port on gys_sb (``win_*``, same protocol, address with bit 15 set,
+the window offset in bits 14:0), apart from the SB block's port: a window access waits for the
+far end for up to the remote timeout, and on a shared port it would hold back a far-end access
+to this end's SB block (see the register unit's page, remote accesses). gys_sb answers on
+either port whatever the other has outstanding. The far
 end's accesses arrive from gys_sb on the remote port of gys_regs (core clock): ``rmt_req_valid``
 and ``rmt_req_ready`` (valid/ready, a ``reg_req_t`` with an address of this end in
 0x0000-0x7FFF), answered in order by one ``rmt_rsp_valid`` strobe with a ``reg_rsp_t``, at most
@@ -332,7 +336,8 @@ Top-level nets in ``gys_c2c`` between these units: ``evt_core`` (``gys_evt_pkg::
 ``evt_lane`` (``evt_lane_t``), ``ctx_lane`` (``trace_ctx_lane_t``), ``ctx_core``
 (``trace_ctx_core_t``); ``dbg_req_valid``, ``dbg_req``, ``dbg_rsp_valid``, ``dbg_rsp`` (gys_regs
 to gys_dbg); ``sb_req_valid``, ``sb_req``, ``sb_rsp_valid``, ``sb_rsp`` (gys_regs to gys_sb:
-SB block and remote window); ``rmt_req_valid``, ``rmt_req_ready``, ``rmt_req``,
+SB block); ``win_req_valid``, ``win_req``, ``win_rsp_valid``, ``win_rsp`` (gys_regs to gys_sb:
+the remote window, a second target port of gys_sb); ``rmt_req_valid``, ``rmt_req_ready``, ``rmt_req``,
 ``rmt_rsp_valid``, ``rmt_rsp`` (gys_sb to gys_regs); ``dbg_irq`` (``dbg_irq_t``), ``sb_irq``
 (``sb_irq_t``); ``irq_raw`` (``irq_vec_t``, gys_regs to gys_sb: this end's raw causes, reported
 to the far end); ``sb_inj_crc`` (pulse, gys_regs to gys_sb).

@@ -28,6 +28,7 @@ Benches
    tests/link
    tests/lane
    tests/rx_path
+   tests/regs
    tests/top
 
 Not run yet

@@ -583,3 +583,117 @@ gys_rx_buf (core)
   never dropped, whatever another VC sends. The link reset clears ``received[v]`` together
   with ``G[v]``; slots taken before a link reset are stored and delivered, and not counted
   against the grants after it. The buffer's contents are kept across the link reset.
+
+gys_regs (APB, core and lane)
+-----------------------------
+
+.. code-block:: systemverilog
+
+   module gys_regs #(
+     parameter int unsigned NUM_LANES = 8,
+     parameter int unsigned NUM_VCS = 8,
+     parameter int unsigned REPLAY_DEPTH = 64,
+     parameter int unsigned RXBUF_BYTES = 32768,
+     parameter int unsigned TRACE_DEPTH = 2048,
+     parameter int unsigned NUM_COUNTERS = 64,
+     parameter int unsigned DESKEW_DEPTH = 16
+   ) (
+     // Clocks and resets (block reset synchronized per domain; link resets)
+     input  logic                         i_clk_apb,
+     input  logic                         i_rst_apb_n,
+     input  logic                         i_clk_core,
+     input  logic                         i_rst_core_n,
+     input  logic                         i_link_rst_core_n,
+     input  logic                         i_clk_lane,
+     input  logic                         i_rst_lane_n,
+     input  logic                         i_link_rst_lane_n,
+     // APB4 slave (APB domain)
+     input  logic                         i_apb_psel,
+     input  logic                         i_apb_penable,
+     input  logic                         i_apb_pwrite,
+     input  gys_reg_pkg::reg_addr_t       i_apb_paddr,
+     input  gys_reg_pkg::reg_data_t       i_apb_pwdata,
+     input  logic [3:0]                   i_apb_pstrb,
+     input  logic [2:0]                   i_apb_pprot,
+     output logic                         o_apb_pready,
+     output gys_reg_pkg::reg_data_t       o_apb_prdata,
+     output logic                         o_apb_pslverr,
+     // Register bus to gys_dbg (DBG block), core domain
+     output logic                         o_dbg_req_valid,
+     output gys_reg_pkg::reg_req_t        o_dbg_req,
+     input  logic                         i_dbg_rsp_valid,
+     input  gys_reg_pkg::reg_rsp_t        i_dbg_rsp,
+     // Register bus to gys_sb (SB block), core domain
+     output logic                         o_sb_req_valid,
+     output gys_reg_pkg::reg_req_t        o_sb_req,
+     input  logic                         i_sb_rsp_valid,
+     input  gys_reg_pkg::reg_rsp_t        i_sb_rsp,
+     // Register bus to gys_sb (REMOTE window, address bit 15 set), core domain
+     output logic                         o_win_req_valid,
+     output gys_reg_pkg::reg_req_t        o_win_req,
+     input  logic                         i_win_rsp_valid,
+     input  gys_reg_pkg::reg_rsp_t        i_win_rsp,
+     // Remote accesses from the far end (from gys_sb), core domain
+     input  logic                         i_rmt_req_valid,
+     output logic                         o_rmt_req_ready,
+     input  gys_reg_pkg::reg_req_t        i_rmt_req,
+     output logic                         o_rmt_rsp_valid,
+     output gys_reg_pkg::reg_rsp_t        o_rmt_rsp,
+     // Applied tuning values: core domain, then lane domain
+     output gys_pkg::qos_cfg_t            o_qos_cfg,
+     output gys_pkg::pack_cfg_t           o_pack_cfg,
+     output gys_pkg::credit_cfg_t         o_credit_cfg,
+     input  logic                         i_ts_wrap,
+     output gys_pkg::replay_cfg_t         o_replay_cfg,
+     output gys_pkg::lane_cfg_t           o_lane_cfg,
+     // Status: lane domain, then core domain
+     input  gys_reg_pkg::lane_status_t    i_lane_status,
+     input  gys_reg_pkg::core_status_t    i_core_status,
+     output logic [NUM_VCS-1:0]           o_frame_err_clr,
+     // Link controls (lane domain)
+     output logic                         o_sw_retrain,
+     output logic                         o_clear_failed,
+     output logic [NUM_PHY-1:0]           o_force_fail,
+     output logic                         o_link_disable,
+     // Events and interrupt causes: lane domain, then core domain
+     input  gys_evt_pkg::evt_lane_t       i_evt_lane,
+     input  gys_evt_pkg::evt_core_t       i_evt_core,
+     input  gys_reg_pkg::dbg_irq_t        i_dbg_irq,
+     input  gys_reg_pkg::sb_irq_t         i_sb_irq,
+     // Injection hooks: lane domain
+     output logic                         o_inj_flit_crc,
+     output logic                         o_inj_seq,
+     output logic                         o_inj_ack_drop,
+     output logic                         o_inj_nack_drop,
+     output logic [NUM_PHY-1:0]           o_inj_bit_flip,
+     output logic [6:0]                   o_inj_bit,
+     output logic [NUM_PHY-1:0]           o_inj_prbs_err,
+     // Injection hooks: core domain
+     output logic [NUM_VCS-1:0]           o_inj_poison,
+     output logic                         o_inj_sb_crc,
+     // Interrupts and this end's raw causes (core domain)
+     output logic                         o_irq_err,
+     output logic                         o_irq_link,
+     output logic                         o_irq_dbg,
+     output gys_reg_pkg::irq_vec_t        o_irq_raw
+   );
+
+* APB4: PREADY in the first access cycle for GEN, TUNE, TSTAB and INJ and for unmapped
+  addresses; STATUS, IRQ, DBG, SB and REMOTE accesses wait (PREADY low) until the core domain
+  answers. The address is decoded in the setup cycle.
+* Register bus ports (``o_dbg_*``, ``o_sb_*``, ``o_win_*``): a single-cycle request strobe, only
+  to a port with no request outstanding; one single-cycle answer each, one or more cycles later.
+  The window and the SB block are separate ports so that a window access waiting for the far
+  end never holds back a remote access to the SB block; gys_sb answers each port independently.
+* Remote port: valid/ready request (held until accepted), one request at a time, one
+  ``o_rmt_rsp_valid`` strobe per request in order; addresses at or above 0x8000 answer an
+  error.
+* Tuning values: the applied set, reset values those of ``gys_pkg::*_cfg_default`` (per VC and
+  lane fields above the configuration's count are zero). *Link reset* fields change only while
+  that domain's link reset is low; ``ts_table`` changes at ``i_ts_wrap`` or while the table is
+  disabled.
+* ``i_lane_status``, ``i_evt_lane``: lane clock; ``i_core_status``, ``i_evt_core``,
+  ``i_dbg_irq``, ``i_sb_irq``: core clock, single-cycle pulses for causes.
+* Link controls and injection hooks are single-cycle pulses in their domain (``o_link_disable``
+  a level); ``o_inj_bit`` is valid with ``o_inj_bit_flip``; ``o_frame_err_clr`` pulses per VC.
+* Interrupt outputs are registered levels, high while their STATUS register is not zero.

@@ -60,6 +60,7 @@ lane_death  full load, one active lane of one direction dies            lane cyc
 Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
 README gives them. Runs: ``dv/top/c2c/runs`` (both configurations, fixed seeds).
 
-Not covered here: the sideband, debug and register units (not built), tuning values other than
-the reset values (no register unit to write them), near-end loopback and PRBS modes at the top
+Not covered here: the sideband and debug units (not built), register accesses and tuning values
+other than the reset values (the register unit has its own bench, ``dv/unit/regs``; the
+top-level APB agent comes with its own tests), near-end loopback and PRBS modes at the top
 level (the lane bench covers them), a second lane death, and line or branch coverage.

@@ -79,6 +79,18 @@ Each with its own bench and in the top-level tests, both configurations:
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
   threshold and timer, forward-only acceptance, link-init zeroing).
+- Register unit `gys_regs` (own bench, both configurations): APB4 slave with no wait state for
+  the APB-domain blocks, the whole map of `doc/registers.rst` but the DBG and SB blocks (their
+  units answer them over the internal register bus); shadowed tuning values applied together
+  into the core and lane domains (one crossing per domain, each switching in one cycle;
+  link-reset fields latched only during the link reset, the time-slot table double-buffered and
+  swapped at the table wrap); three level interrupts with lane causes crossing without loss;
+  error injection (one-shot or every N APB cycles) to the hooks of gys_replay, gys_pcs and
+  gys_tx_qos; software retrain, clear-failed, forced lane failure and link disable; PRBS error
+  counters; remote accesses from the far end served beside the local APB, with the window path
+  and the remote path independent (no deadlock when both dies use each other's window).
+- Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver
+  `sw/gys_c2c_drv.c` on an integrator's register access hook, compiled by `make lint`.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
   block and link resets.
 
@@ -113,17 +125,20 @@ figures are on their page (`doc/units/common.rst`).
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- Not built: the sideband (gys_sb), the debug unit (gys_dbg: counters, histogram, trace) and
-  the register unit (gys_regs). Their ports are present and inactive: the APB slave answers
-  every access at once with PSLVERR (read data zero), the trace master issues nothing, the three interrupts stay low,
-  the sideband outputs are idle. The events and status of every unit are wired to sinks only.
-- No register unit: every tuning value is its specification reset value, fixed at the top
-  level (`gys_pkg::*_cfg_default`); error injection, software retrain and the PRBS and
-  loopback modes cannot be reached from outside the block (their unit benches exercise them).
-- Lane failure reasons (`o_lane_fail_reason` of gys_train: no lock, no training, BIP, lock
-  lost, signal lost) have no reader at the top level until the register unit exists. An
-  alignment loss retrains the whole link without failing a lane, and a lane-numbering timeout
-  restarts the attempt, so neither gives a reason.
+- Not built: the sideband (gys_sb) and the debug unit (gys_dbg: counters, histogram, trace).
+  Their ports are present and inactive: the trace master issues nothing, the sideband outputs
+  are idle. Until they land, temporary responders in `gys_c2c` answer every access to the DBG
+  block (0x1000-0x1FFF), the SB block (0x2000-0x20FF) and the REMOTE window (0x8000-0xFFFF) with
+  PSLVERR one cycle after the request; no far-end access arrives, the debug and sideband
+  interrupt causes stay zero, and the sideband CRC injection has no hook.
+- The REMOTE window is a separate register bus port of gys_regs (`win_*`), apart from the SB
+  block's port, so that gys_sb must answer the two ports independently; this is what keeps a
+  far-end access to the SB block from waiting behind a local window access.
+- Register unit: the time-slot table applied while the table is enabled becomes active at the
+  table wrap, but entry 0 of the old table still governs the first cycle of entry 0 (gys_tx_qos
+  reads the mask a cycle ahead). A PRBS_ERR_CNT read right after its clearing write may return
+  the old value (the snapshot is up to one round trip old). The top-level tests do not access
+  the registers yet (the APB agent and register tests come with their own bench).
 - After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
   the pool, not the reset values) a message granted before the reset waits in gys_tx_qos's
   output stage and holds both message ports.
