@@ -107,9 +107,12 @@ arrives and the old or the new set has the table disabled, the active table load
 cycle as the rest of the set; otherwise the table is pending and loads at the next
 ``i_ts_wrap`` (gys_tx_qos ``o_ts_wrap``, high in the cycle whose slot advance moves the index
 from entry 63 to entry 0). Hazard: gys_tx_qos computes the permission mask of a cycle one cycle
-ahead, so in the wrap cycle it has already read entry 0 of the old table; the new table governs
-from the second cycle of entry 0. A period or enable change in the cycle before a wrap may move
-the pulse by one wrap (the pending table then waits one more wrap).
+ahead, so in the wrap cycle it already reads entry 0 for the first cycle of the new round; the
+pending table is therefore given through combinationally in the wrap cycle (a 2:1 select on the
+table, its select from the registered ``o_ts_wrap`` and the pending flag) and the active register
+takes it at the end of that cycle: the new table governs from the first cycle of entry 0. A
+period or enable change in the cycle before a wrap may move the pulse by one wrap (the pending
+table then waits one more wrap).
 
 Core-domain request path and remote accesses
 --------------------------------------------

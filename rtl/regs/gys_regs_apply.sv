@@ -10,7 +10,8 @@
 //             caps in the core domain, lane enable and AM interval in the lane domain) are
 //             copied from it only while that domain's link reset is asserted; the time-slot
 //             table is double-buffered: the active table takes the applied one at the table
-//             wrap (i_ts_wrap) or at once when the old or the new set has the table disabled.
+//             wrap (i_ts_wrap, given through in the wrap cycle itself) or at once when the old
+//             or the new set has the table disabled.
 // Latency:    a domain switches STAGES+2 of its cycles after GO, plus sampling uncertainty;
 //             BUSY falls STAGES APB cycles after the slower acknowledge.
 // Handshakes: i_go single-cycle pulse; i_ts_wrap single-cycle pulse (core domain).
@@ -197,7 +198,9 @@ module gys_regs_apply #(
     o_qos_cfg.prio             = core_set_r.prio;
     o_qos_cfg.tb_rate          = core_set_r.tb_rate;
     o_qos_cfg.tb_depth         = core_set_r.tb_depth;
-    o_qos_cfg.ts_table         = ts_act_r;
+    // In the wrap cycle gys_tx_qos already reads entry 0 for the next cycle: the pending table
+    // is given through at once, and the active register takes it at the end of the cycle.
+    o_qos_cfg.ts_table         = ts_swap_wrap ? core_table : ts_act_r;
     o_qos_cfg.ts_period        = core_set_r.ts_period;
     o_qos_cfg.ts_en            = core_set_r.ts_en;
     o_pack_cfg                 = core_set_r.pack;

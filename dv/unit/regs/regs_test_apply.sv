@@ -228,6 +228,9 @@ class regs_test_apply extends regs_test_base;
     check_table("before the wrap", tab1);
     @(posedge vif.clk_core);
     #1 vif.ts_wrap = 1'b1;
+    // The new table is given to the unit in the wrap cycle itself.
+    @(negedge vif.clk_core);
+    check_table("in the wrap cycle", tab2);
     @(posedge vif.clk_core);
     #1 vif.ts_wrap = 1'b0;
     env.core_cycles(2);

@@ -134,9 +134,7 @@ figures are on their page (`doc/units/common.rst`).
 - The REMOTE window is a separate register bus port of gys_regs (`win_*`), apart from the SB
   block's port, so that gys_sb must answer the two ports independently; this is what keeps a
   far-end access to the SB block from waiting behind a local window access.
-- Register unit: the time-slot table applied while the table is enabled becomes active at the
-  table wrap, but entry 0 of the old table still governs the first cycle of entry 0 (gys_tx_qos
-  reads the mask a cycle ahead). A PRBS_ERR_CNT read right after its clearing write may return
+- Register unit: a PRBS_ERR_CNT read right after its clearing write may return
   the old value (the snapshot is up to one round trip old). The top-level tests do not access
   the registers yet (the APB agent and register tests come with their own bench).
 - After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
