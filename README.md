@@ -44,10 +44,11 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
   lane model, reference model, tests), `dv/top/c2c` the top-level bench, `dv/bin/run_tests`
   the runner, `dv/known_failures` runs that are known to fail (none at present).
 - `doc/` specification, unit microarchitecture, test plan. `lint/` waivers and scripts.
+- `sw/` register header (`gys_c2c_regs.h`) and a small C driver (`gys_c2c_drv.c`, `.h`).
 
 ## How to run
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, gcc (C11, for `sw/`).
 
 ```
 make ci          # lint, elab and test; this is the command CI runs (.ci/run)
