@@ -329,7 +329,9 @@ module gys_train #(
   logic [NUM_PHY-1:0] fail_num;
   logic [NUM_PHY-1:0] fail_align;
   logic [NUM_PHY-1:0] failed_nxt;
-  logic [NUM_PHY-1:0] ret_lanes;
+  logic ret_now;
+  logic [NUM_PHY-1:0] ret_set;
+  logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
 
   gys_train_fsm #(
@@ -366,7 +368,8 @@ module gys_train #(
       .i_force_fail          (i_force_fail),
       .i_far_fail            (far_fail),
       .i_rx_used             (rx_used_r),
-      .i_return              (ret_lanes),
+      .i_return_now          (ret_now),
+      .i_return_set          (ret_set),
       .i_cause_code          (cause_code),
       .i_ts2_ok              (lane_ts2_ok & trainable),
       .i_align_fail          (align_fail),
@@ -394,6 +397,7 @@ module gys_train #(
       .o_fail_num            (fail_num),
       .o_fail_align          (fail_align),
       .o_failed_nxt          (failed_nxt),
+      .o_returned            (returned),
       .o_retrain_cause       (o_retrain_cause),
       .o_tx_ready_drop_sticky(o_tx_ready_drop_sticky),
       .o_link_down_sticky    (o_link_down_sticky),
@@ -529,7 +533,9 @@ module gys_train #(
       .i_clear            (i_clear_failed || !o_link_rst_n),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
-      .o_return           (ret_lanes),
+      .i_returned         (returned),
+      .o_return_now       (ret_now),
+      .o_return_set       (ret_set),
       .o_fail_report_valid(o_fail_report_valid),
       .o_fail_report_lane (o_fail_report_lane)
   );

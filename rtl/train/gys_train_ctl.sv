@@ -5,13 +5,15 @@
 //             goes out, lowest physical lane first, naming the far end's transmit physical
 //             lane on that wire (the last TS phy_lane seen on it since the block reset, or
 //             this end's lane number if none was seen). Return to width: while the link is up
-//             at a width below the widest its enabled lanes allow, the failed enabled lanes
-//             with signal detect and block lock are candidates; when the candidate set stays
-//             the same and nonzero for RETURN_CYCLES cycles, o_return names it for one cycle
-//             and the state machine retrains with those lanes. Each lane returns at most once
-//             until the next link reset or software clear (hold-off against a flapping lane).
-// Latency:    a report leaves one cycle after the lane is queued; o_return is registered.
-// Handshakes: none; o_fail_report_valid and o_return are single-cycle pulses.
+//             at a width below the widest its enabled lanes allow, each failed enabled lane
+//             (not failed by software) with signal detect and block lock counts its stable
+//             cycles; the first to reach RETURN_CYCLES pulses o_return_now (a retrain), and
+//             o_return_set names the lanes stable for half of that, taken in at any retrain
+//             from the up state. A lane
+//             returns at most once until the next link reset or software clear (the hold-off
+//             against a flapping lane).
+// Latency:    a report leaves one cycle after the lane is queued; o_return_now is registered.
+// Handshakes: none; o_fail_report_valid and o_return_now are single-cycle pulses.
 module gys_train_ctl #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -29,8 +31,10 @@ module gys_train_ctl #(
     input logic i_clear,
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
+    input logic [NUM_LANES:0] i_returned,
     // Return to full width, to the state machine
-    output logic [NUM_LANES:0] o_return,
+    output logic o_return_now,
+    output logic [NUM_LANES:0] o_return_set,
     // Fail reports for the sideband
     output logic o_fail_report_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane
@@ -69,38 +73,51 @@ module gys_train_ctl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Return to full width
+  // Return to full width. Per failed lane, a count of the cycles it has had signal detect and
+  // block lock while the link is up at reduced width. The first lane to reach RETURN_CYCLES
+  // asks for the retrain; every lane at half of that or more is taken in at any retrain from
+  // the up state. So the far end, whose count of the same lane started about when this end's
+  // did, takes it in too when this end's retrain reaches it as far-end TS1 (two ends that
+  // returned a lane only on their own count would each retrain with the lane while the other
+  // still has it failed).
   // ---------------------------------------------------------------------------------------
-  logic               reduced;
-  logic [NUM_PHY-1:0] cand;
-  logic [NUM_PHY-1:0] cand_r;
-  logic [NUM_PHY-1:0] once_r;  // lanes returned since the last link reset or clear
-  logic [NUM_PHY-1:0] once_nxt;
-  logic [  RET_W-1:0] ret_cnt_r;
-  logic [  RET_W-1:0] ret_cnt_nxt;
-  logic               fire;
-  logic [NUM_PHY-1:0] return_nxt;
-  logic [NUM_PHY-1:0] return_r;
+  typedef logic [RET_W-1:0] ret_cnt_t;
+
+  logic                   reduced;
+  logic     [NUM_PHY-1:0] cand;
+  logic     [NUM_PHY-1:0] once_r;  // lanes returned since the last link reset or clear
+  logic     [NUM_PHY-1:0] once_nxt;
+  ret_cnt_t [NUM_PHY-1:0] stab_r;
+  ret_cnt_t [NUM_PHY-1:0] stab_nxt;
+  logic     [NUM_PHY-1:0] ripe;  // counts that reach RETURN_CYCLES this cycle
+  logic     [NUM_PHY-1:0] half;  // counts at RETURN_CYCLES / 2 or more
+  logic                   now_r;
 
   assign reduced = (i_tx_width < full_w) || (i_rx_width < full_w);
-  assign cand    = i_failed & i_en_mask & i_sig_det & i_rx_locked & ~once_r;
-
-  always_comb begin : c_ret_cnt
-    if (!i_up || !reduced || (cand == '0) || (cand != cand_r)) begin
-      ret_cnt_nxt = '0;
-    end else if (ret_cnt_r != RET_W'(RETURN_CYCLES)) begin
-      ret_cnt_nxt = ret_cnt_r + RET_W'(1);
-    end else begin
-      ret_cnt_nxt = ret_cnt_r;
+  // A lane failed by software stays failed until software clears it.
+  always_comb begin : c_cand
+    for (int p = 0; p < NUM_PHY; p++) begin
+      cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && !once_r[p]
+             && (i_reason[p] != LANE_FAIL_SW_FORCE) && i_up && reduced;
     end
   end
 
-  assign fire = i_up && reduced && (cand != '0) && (cand == cand_r)
-             && (ret_cnt_r == RET_W'(RETURN_CYCLES - 1));
+  always_comb begin : c_stab
+    for (int p = 0; p < NUM_PHY; p++) begin
+      if (!cand[p]) begin
+        stab_nxt[p] = '0;
+      end else if (stab_r[p] != ret_cnt_t'(RETURN_CYCLES)) begin
+        stab_nxt[p] = stab_r[p] + ret_cnt_t'(1);
+      end else begin
+        stab_nxt[p] = stab_r[p];
+      end
+      ripe[p] = cand[p] && (stab_r[p] == ret_cnt_t'(RETURN_CYCLES - 1));
+      half[p] = cand[p] && (stab_r[p] >= ret_cnt_t'(RETURN_CYCLES / 2));
+    end
+  end
 
-  always_comb begin : c_ret
-    return_nxt = fire ? cand : '0;
-    once_nxt   = once_r | return_nxt;
+  always_comb begin : c_once
+    once_nxt = once_r | i_returned;
     if (i_clear) begin
       once_nxt = '0;
     end
@@ -143,20 +160,18 @@ module gys_train_ctl #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_r      <= '0;
       once_r      <= '0;
-      ret_cnt_r   <= '0;
-      return_r    <= '0;
+      stab_r      <= '0;
+      now_r       <= 1'b0;
       failed_d_r  <= '0;
       pend_r      <= '0;
       last_far_r  <= {NUM_PHY{LANE_UNUSED}};
       rep_valid_r <= 1'b0;
       rep_lane_r  <= '0;
     end else begin
-      cand_r      <= cand;
       once_r      <= once_nxt;
-      ret_cnt_r   <= ret_cnt_nxt;
-      return_r    <= return_nxt;
+      stab_r      <= stab_nxt;
+      now_r       <= ripe != '0;
       failed_d_r  <= i_failed;
       pend_r      <= pend_nxt;
       rep_valid_r <= sel != '0;
@@ -169,9 +184,10 @@ module gys_train_ctl #(
     end
   end
 
-  assign o_return            = return_r;
+  assign o_return_now = now_r;
+  assign o_return_set = half;
   assign o_fail_report_valid = rep_valid_r;
-  assign o_fail_report_lane  = rep_lane_r;
+  assign o_fail_report_lane = rep_lane_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -185,14 +201,17 @@ module gys_train_ctl #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fail_report_valid |-> (32'(o_fail_report_lane) <= NUM_LANES))
   else $error("gys_train_ctl: report names a lane out of range");
-  // A return names failed enabled lanes only, each once until a clear.
+  // A return names failed enabled lanes only, each once until a clear; a retrain request
+  // always has a lane to take in.
   a_return_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (return_nxt & ~(i_failed & i_en_mask))
-      == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (half & ~(i_failed & i_en_mask)) == '0)
   else $error("gys_train_ctl: return of a lane that is not failed");
   a_return_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (return_nxt & once_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_returned & once_r) == '0)
   else $error("gys_train_ctl: lane returned twice without a clear");
+  a_return_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ripe != '0) |-> (half != '0))
+  else $error("gys_train_ctl: retrain asked for without a lane to return");
 `endif
 
 endmodule

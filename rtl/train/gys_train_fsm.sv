@@ -56,7 +56,8 @@ module gys_train_fsm #(
     input  logic                    [NUM_LANES:0] i_force_fail,
     input  logic                    [NUM_LANES:0] i_far_fail,
     input  logic                    [NUM_LANES:0] i_rx_used,
-    input  logic                    [NUM_LANES:0] i_return,
+    input  logic                                  i_return_now,
+    input  logic                    [NUM_LANES:0] i_return_set,
     input  gys_pkg::retrain_cause_e               i_cause_code,
     // Lanes named by the numbering check and the alignment check
     input  logic                    [NUM_LANES:0] i_ts2_ok,
@@ -90,6 +91,7 @@ module gys_train_fsm #(
     output logic                    [NUM_LANES:0] o_fail_num,
     output logic                    [NUM_LANES:0] o_fail_align,
     output logic                    [NUM_LANES:0] o_failed_nxt,
+    output logic                    [NUM_LANES:0] o_returned,
     output gys_pkg::retrain_cause_e               o_retrain_cause,
     output logic                                  o_tx_ready_drop_sticky,
     output logic                                  o_link_down_sticky,
@@ -336,7 +338,7 @@ module gys_train_fsm #(
                   & {NUM_PHY{state_r != S_RESET}};
   assign ext_used = ext_fail & (i_tx_used | i_rx_used);
   assign ext_train = in_training && ((ext_fail & trainable) != '0);
-  assign ret_any = (i_return & failed_r) != '0;
+  assign ret_any = i_return_now;
   assign num_bad = trainable & i_ready & ~i_ts2_ok;
   assign cause_up = i_cause || lock_lost_any || (i_bip_fail != '0) || (ext_used != '0)
                   || i_clear_failed || ret_any;
@@ -551,7 +553,7 @@ module gys_train_fsm #(
     if (i_clear_failed) begin
       failed_nxt = '0;
     end else if ((state_r == S_UP) && retrain_start) begin
-      failed_nxt = failed_nxt & ~i_return;
+      failed_nxt = failed_nxt & ~i_return_set;
     end
     if (state_nxt == S_RESET) begin
       failed_nxt  = '0;
@@ -769,6 +771,8 @@ module gys_train_fsm #(
   assign o_fail_num = fail_num;
   assign o_fail_align = fail_align;
   assign o_failed_nxt = failed_nxt;
+  assign o_returned = (!i_clear_failed && (state_r == S_UP) && retrain_start) ?
+      (i_return_set & failed_r) : '0;
   assign o_retrain_cause = cause_r;
   assign o_tx_ready_drop_sticky = drop_sticky_r;
   assign o_link_down_sticky = down_sticky_r;
@@ -842,7 +846,7 @@ module gys_train_fsm #(
   ) != S_RESET) && (state_r != S_RESET) && !$past(
       i_clear_failed
   ) && ($past(
-      i_return
+      o_returned
   ) == '0) |-> ((failed_r & $past(
       failed_r
   )) == $past(

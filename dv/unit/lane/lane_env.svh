@@ -48,6 +48,13 @@ class lane_env;
   bit              [3:0] prev_reason [2] [MAXP];
   int unsigned           bip_n       [2] [MAXL];
   bip_log_t              bip_log     [2];
+  // Fail reports given by each end (lane numbers, in order); with sb_link set the bench acts
+  // as the sideband and delivers each report to the other end as a repair request.
+  int unsigned           reports     [2] [   $];
+  bit                    sb_link;
+  // Bit-flip injections: requests made and done events seen per end and lane
+  int unsigned           inj_req     [2] [MAXP];
+  int unsigned           inj_evt     [2] [MAXP];
 
   function new(int unsigned lanes, int unsigned dsk, bit [7:0] id);
     nlanes = lanes;
@@ -80,6 +87,7 @@ class lane_env;
       clear_counts(e);
     end
     for (int e = 0; e < 2; e++) sb[e] = new(row_w, tap[1-e]);
+    sb_link = 0;
   endfunction
 
   function void clear_counts(int e);
@@ -292,6 +300,14 @@ class lane_env;
       watch_race(e, s);
       tap[e].sample(s, inp[e], t);
       sb[e].sample(s, t);
+      if (s.fail_report_valid) begin
+        reports[e].push_back(int'(s.fail_report_lane));
+        if (sb_link) begin
+          inp[1-e].far_fail_valid = 1;
+          inp[1-e].far_fail_lane  = s.fail_report_lane;
+        end
+      end
+      for (int p = 0; p < int'(nphy); p++) inj_evt[e][p] += int'(s.evt_inj_bit_flip[p]);
     end
     if (lane_log::verbose != 0 && lane_log::cyc >= lane_log::verbose) begin
       $display({"[%0d] end %0d state %0d up %0d retrain %0d link_rst_n %0d ready %0d ",

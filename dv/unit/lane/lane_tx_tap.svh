@@ -48,6 +48,7 @@ class lane_tx_tap;
   longint unsigned n_partial;
   int unsigned am_int;
   int unsigned skip_int;
+  int unsigned inj_idx;  // bit index of the last bit-flip injection requested
 
   function new(int unsigned np, lane_flit_src s);
     nphy  = np;
@@ -103,6 +104,12 @@ class lane_tx_tap;
       prev_mode[p] = mode;
       h = s.phy_tx_hdr[p] ^ {2{inv}};
       d = s.phy_tx_data[p] ^ {64{inv}};
+      // A bit inverted by the transmit injection (given with its done event) is put back
+      // before the reference check, so the check still sees the block as sent.
+      if (s.evt_inj_bit_flip[p]) begin
+        if (inj_idx < 2) h[inj_idx] = ~h[inj_idx];
+        else if (inj_idx < 66) d[inj_idx-2] = ~d[inj_idx-2];
+      end
       if (mode != 0) begin
         if (quiet[p] >= 3) begin
           if (prbs[p] == null) prbs[p] = new((mode == 2'd1) ? 7 : 31);

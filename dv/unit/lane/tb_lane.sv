@@ -473,6 +473,12 @@ module tb_lane #(
       "lane_dead": t = lane_test_fail::new(env, clk_if, name, lane_test_fail::F_DEAD);
       "sig_lost": t = lane_test_fail::new(env, clk_if, name, lane_test_fail::F_SIG_LOST);
       "no_lock": t = lane_test_fail::new(env, clk_if, name, lane_test_fail::F_NO_LOCK);
+      "force_fail": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_FORCE);
+      "clear_failed": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_CLEAR);
+      "link_disable": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_DISABLE);
+      "far_fail": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_FAR);
+      "fail_report": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_REPORT);
+      "return_width": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_RETURN);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
