@@ -9,6 +9,7 @@ class link_env;
 
   typedef struct {
     int unsigned tx_data, tx_ctrl, replay, replay_flit, timer, nack_sent, nack_rcvd, ack_sent;
+    int unsigned inj_crc, inj_seq, inj_ack_drop, inj_nack_drop;  // injection done events
     int unsigned rx_data, rx_ctrl, crc, gap, dup, episode, bad_ctrl, bad_slot, ovf;
     int unsigned nack_req, local_acc, rx_ackv, rx_init, rx_other, far_reset, retrain_req;
     int unsigned rtt_n, rtt_max;
@@ -73,6 +74,14 @@ class link_env;
   int unsigned     starts          [2];
   int unsigned     lost_start      [2];
   int unsigned     kinds           [2]                                              [8];
+  // Error injections asked for by a test (gys_replay i_inj_crc, i_inj_seq): flits still to
+  // come with the injected error, and those seen on the channel
+  int unsigned     inj_crc_pend    [2];
+  int unsigned     inj_seq_pend    [2];
+  int unsigned     inj_crc_seen    [2];
+  int unsigned     inj_seq_seen    [2];
+  // ACK values of the standalone ACK flits each end sent, in order
+  int unsigned     ack_flits       [2]                                              [$];
   int unsigned     epoch           [2];
   cnt_t            c               [2];
   bit              slot_ready      [2];
@@ -156,6 +165,11 @@ class link_env;
       c[d].rx_init = 0 - m[1-d].exp_init.size();
       ovf_exp[d] = 0;
       foreach (kinds[d][k]) kinds[d][k] = 0;
+      inj_crc_pend[d] = 0;
+      inj_seq_pend[d] = 0;
+      inj_crc_seen[d] = 0;
+      inj_seq_seen[d] = 0;
+      ack_flits[d].delete();
       m[d].clear_counts();
       sb[d].clear_counts();
       ch[d].n_corrupt = 0;
@@ -283,6 +297,37 @@ class link_env;
     k   = e.kind;
     ts  = e.t;
     who = (x == 0) ? "A" : "B";
+    // Injected errors: the flit as the sender meant it goes to the sender's checks and model;
+    // the channel carries the wire flit to the far end unchanged. CRC: the next data flit
+    // with CRC bit 0 (flit bit 2016) inverted. SEQ: the next new data flit with SEQ + 1 and
+    // its CRC over that header.
+    if (k == FK_DATA && inj_crc_pend[x] > 0 && !link_crc::good(f)) begin
+      flit_t fx;
+      fx = f;
+      fx[2016] = ~fx[2016];
+      if (link_crc::good(fx)) begin
+        f = fx;
+        inj_crc_pend[x]--;
+        inj_crc_seen[x]++;
+        link_log::note($sformatf("%s sends SEQ %0d with the injected CRC error", who, f_seq(f)));
+      end
+    end
+    if (k == FK_DATA && inj_seq_pend[x] > 0 && link_crc::good(
+            f
+        ) && f_seq(
+            f
+        ) == seq_add(
+            m[x].next_new, 1
+        )) begin
+      f[5+:10] = 10'(m[x].next_new);
+      f = link_crc::seal(f);
+      inj_seq_pend[x]--;
+      inj_seq_seen[x]++;
+      link_log::note(
+          $sformatf(
+          "%s sends SEQ %0d as %0d (injected)", who, m[x].next_new, seq_add(m[x].next_new, 1)));
+    end
+    if (k == FK_ACK) ack_flits[x].push_back(f_ack(f));
     kinds[x][int'(k)]++;
     if (link_log::verbose > 0 && k != FK_NULL)
       link_log::note($sformatf(
@@ -533,6 +578,10 @@ class link_env;
     c[x].nack_sent += o.evt_nack_sent;
     c[x].nack_rcvd += o.evt_nack_rcvd;
     c[x].ack_sent += o.evt_ack_sent;
+    c[x].inj_crc += o.evt_inj[0];
+    c[x].inj_seq += o.evt_inj[1];
+    c[x].inj_ack_drop += o.evt_inj[2];
+    c[x].inj_nack_drop += o.evt_inj[3];
     if (o.rtt_valid) begin
       c[x].rtt_n++;
       if (o.rtt > c[x].rtt_max) c[x].rtt_max = o.rtt;

@@ -230,6 +230,8 @@ package link_tb_pkg;
   `include "link_ref_model.svh"
   `include "link_credit_src.svh"
   `include "link_env.svh"
+  typedef class link_test_inj;
   `include "link_test.svh"
+  `include "link_test_inj.svh"
 
 endpackage

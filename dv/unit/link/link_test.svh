@@ -387,6 +387,11 @@ class link_test;
     if (!skip("overflow")) t_overflow();
     if (!skip("far_reset")) t_far_reset();
     if (!skip("reset_traffic")) t_reset_traffic();
+    if (!skip("inject")) begin
+      link_test_inj inj;
+      inj = new(env, this);
+      inj.run();
+    end
   endtask
 
 endclass
