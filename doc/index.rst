@@ -29,5 +29,6 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/credit
    units/sb
    units/dbg
+   units/regs
    integration
    test_plan

@@ -58,9 +58,3 @@ may differ in delay by up to a quarter of a sideband period (a half period is at
 The die-to-die core clocks may differ in frequency and phase. The sideband's unit page gives
 the line format and the timing argument.
 
-Not yet built
--------------
-
-The debug and register units are not part of the block yet: their ports are present
-and held inactive (the APB slave answers every access with PSLVERR), and the tuning values are
-the specification's reset values.

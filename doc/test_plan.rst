@@ -30,6 +30,7 @@ Benches
    tests/rx_path
    tests/sb
    tests/dbg
+   tests/regs
    tests/top
 
 Not run yet
