@@ -4,7 +4,7 @@
 // bit skew (whole words of delay plus a bit offset, so the receiver sees unaligned words),
 // optionally complemented (inverted pair), with bit errors at a chosen position or at a rate,
 // or replaced by random bits (a dead lane); a burst of bad sync headers (header bit 0 of the
-// next words inverted) and a periodic payload error on every n-th control block.
+// next words inverted).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -19,8 +19,6 @@ class lane_chan;
   longint unsigned words_in;
   int unsigned flip_time_wait;  // sender words to wait before the one-shot applies
   int unsigned hdr_burst;  // words left whose sync header is made bad
-  int unsigned ctrl_err_every;  // 0: off; else one payload bit of every n-th control block
-  int unsigned ctrl_seen;
 
   function new();
     off_bits = 0;
@@ -33,8 +31,6 @@ class lane_chan;
     words_in = 0;
     flip_time_wait = 0;
     hdr_burst = 0;
-    ctrl_err_every = 0;
-    ctrl_seen = 0;
     sh = '0;
   endfunction
 
@@ -70,13 +66,6 @@ class lane_chan;
       w[0] = ~w[0];
       hdr_burst--;
       flips++;
-    end
-    if (ctrl_err_every != 0 && hdr == H_CTRL) begin
-      ctrl_seen++;
-      if (ctrl_seen % ctrl_err_every == 0) begin
-        w[2+lane_log::rnd(64)] ^= 1'b1;
-        flips++;
-      end
     end
     if (err_ppm != 0 && lane_log::rnd(1_000_000) < err_ppm) begin
       w[lane_log::rnd(WORD_BITS)] ^= 1'b1;

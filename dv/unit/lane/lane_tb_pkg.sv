@@ -237,5 +237,6 @@ package lane_tb_pkg;
   `include "lane_test_latency.svh"
   `include "lane_test_fail.svh"
   `include "lane_test_ctl.svh"
+  `include "lane_test_gap.svh"
 
 endpackage

@@ -479,6 +479,9 @@ module tb_lane #(
       "far_fail": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_FAR);
       "fail_report": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_REPORT);
       "return_width": t = lane_test_ctl::new(env, clk_if, name, lane_test_ctl::M_RETURN);
+      "hdr_lock_loss": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_HDR);
+      "second_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_SECOND);
+      "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
