@@ -45,6 +45,9 @@ gys_tx_qos (core)
      output logic [1:0][gys_pkg::MSG_SLOTS_W-1:0]          o_msg_slots,
      output logic [1:0]                                    o_msg_poison,
      output logic [1:0][gys_pkg::MSG_MAX_SLOTS*gys_pkg::SLOT_W-1:0] o_msg_data,
+     // Error injection: poison the next message of each VC pulsed
+     input  logic [NUM_VCS-1:0]                            i_inj_poison,
+     output logic [NUM_VCS-1:0]                            o_evt_inj_poison,
      // Status and events
      input  logic [NUM_VCS-1:0]                            i_frame_err_clr,
      output logic [NUM_VCS-1:0]                            o_frame_err_sticky,
@@ -65,13 +68,25 @@ gys_tx_qos (core)
 * Message ports: ``o_msg_valid[1]`` only with ``o_msg_valid[0]``; the two messages are of
   different VCs. ``i_msg_ready`` takes every valid port in that cycle. ``o_msg_data`` holds slot
   *k* of the message in bits ``128k+127:128k``; slots at or above ``o_msg_slots`` are zero.
-* Events: ``o_evt_msg[v]`` per message granted (with its slot count), ``o_evt_credit_stall[v]``
+* Credit fall: when a message granted before a fall of ``i_credit_avail`` (link reset) is no
+  longer covered, it is not offered; the next cycle every message granted and not handed over
+  returns to the head of its VC's queue, in order, and is granted again once its VC has credit
+  for it. A VC left with no credit at all therefore holds only its own queue, never a message
+  port, and the consumption reported stays exact (a returned message is reported once, at its
+  hand-over).
+* Poison injection: a pulse on ``i_inj_poison[v]`` arms a one-shot; the next good message of
+  VC *v* whose TLAST beat is taken from the next cycle on is queued and delivered poisoned
+  (``o_msg_poison``), and ``o_evt_inj_poison[v]`` pulses one cycle after that beat. A pulse
+  while armed, or in the cycle of that beat, merges with the armed injection. A message dropped
+  for a framing error does not take the injection.
+* Events: ``o_evt_msg[v]`` per message handed over (with its slot count), ``o_evt_credit_stall[v]``
   each cycle VC *v* has a complete message at its head but not enough credit,
   ``o_evt_token_empty[v]`` each cycle its bucket is empty while it has a message,
   ``o_evt_frame_err[v]`` per framing error.
 * Arbitration (the QoS scheme): eligible VCs have a complete message at the head, credit for all
   its slots, and are allowed in the current time slot (when ``ts_en``; the slot advances every
-  ``ts_period`` cycles through the 64 entries). Among eligible VCs the highest ``prio`` wins; at
+  ``ts_period`` cycles through the 64 entries; the grants follow the table from the cycle a slot
+  starts). Among eligible VCs the highest ``prio`` wins; at
   equal priority a VC with tokens for the whole message (within its reservation) goes ahead of
   one without; among equals round-robin. Work-conserving: a VC over its reservation still sends
   when nothing else is eligible. A bucket gains ``tb_rate/256`` slot per cycle up to
@@ -157,6 +172,11 @@ gys_replay (lane)
      output logic                                 o_retrain_req,
      output logic                                 o_init_done,
      output logic                                 o_far_reset,
+     // Error injection (single-cycle pulses, one-shot each)
+     input  logic                                 i_inj_crc,
+     input  logic                                 i_inj_seq,
+     input  logic                                 i_inj_ack_drop,
+     input  logic                                 i_inj_nack_drop,
      // Rows to gys_mlane
      output logic                                 o_row_valid,
      input  logic                                 i_row_ready,
@@ -173,7 +193,11 @@ gys_replay (lane)
      output logic                                 o_evt_timer_expiry,
      output logic                                 o_evt_nack_sent,
      output logic                                 o_evt_nack_rcvd,
-     output logic                                 o_evt_ack_sent
+     output logic                                 o_evt_ack_sent,
+     output logic                                 o_evt_inj_crc,
+     output logic                                 o_evt_inj_seq,
+     output logic                                 o_evt_inj_ack_drop,
+     output logic                                 o_evt_inj_nack_drop
    );
 
 * Takes bodies, assigns SEQ, writes them into the replay buffer (single-port RAM wrapper, one flit
@@ -201,6 +225,23 @@ gys_replay (lane)
 * ``o_credit_flit_sent`` pulses once for a control flit sent while ``i_credit_flit_req`` was
   high (every non-null control flit carries all counts); ``o_credit_sent_cum`` holds, from that
   pulse until the next, the counts of ``i_credit_cum`` that flit carried.
+* Error injection: each ``i_inj_*`` pulse arms a one-shot that acts on the next eligible item
+  at a framer boundary; ``o_evt_inj_*`` pulses one cycle after it acts. A pulse while armed, or
+  in the cycle it acts, merges with the armed injection (one alteration, one event). The link
+  reset disarms.
+
+  ===============  ==========================================================================
+  input            acts on
+  ===============  ==========================================================================
+  i_inj_crc        the next data flit started (first sending or replay): CRC bit 0 (flit bit
+                   2016) inverted after the CRC is computed
+  i_inj_seq        the next new data flit: SEQ + 1 on the wire only, the CRC computed over that
+                   header; the replay buffer and every replay keep the right SEQ
+  i_inj_ack_drop   the next standalone ACK flit: not sent; ACK coalescing restarts as if it
+                   had been (a pending credit request is answered at the next boundary)
+  i_inj_nack_drop  the next NACK flit: not sent and no longer pending (no
+                   ``o_evt_nack_sent``); the far end's replay timer recovers
+  ===============  ==========================================================================
 
 gys_rx_check (lane)
 -------------------
@@ -351,6 +392,9 @@ gys_pcs (one per physical lane)
      input  gys_pkg::prbs_mode_e        i_prbs_mode,
      input  logic                       i_prbs_err_inject,
      input  logic                       i_loopback,
+     // Error injection (lane clock): flip bit i_inj_bit_idx of the next word sent
+     input  logic                       i_inj_bit_flip,
+     input  logic [6:0]                 i_inj_bit_idx,
      // Transmit blocks from gys_mlane (lane clock, before scrambling)
      input  logic [63:0]                i_tx_blk_data,
      input  gys_pkg::sync_hdr_t         i_tx_blk_hdr,
@@ -376,7 +420,8 @@ gys_pcs (one per physical lane)
      output logic                       o_evt_skip_ins,
      output logic                       o_evt_skip_del,
      output logic                       o_evt_eb_err,
-     output logic                       o_evt_prbs_err
+     output logic                       o_evt_prbs_err,
+     output logic                       o_evt_inj_bit_flip
    );
 
 * Transmit: scrambler, then PRBS replacement when ``i_prbs_mode`` is not PRBS_OFF, then polarity.
@@ -390,6 +435,12 @@ gys_pcs (one per physical lane)
   the switch.
 * Receive events are counted exactly across the clock crossing (several events in the receive
   clock become as many pulses in the lane clock).
+* Bit-flip injection: a pulse on ``i_inj_bit_flip`` arms a one-shot with ``i_inj_bit_idx``
+  (0 and 1 the sync header bits, 2 to 65 payload bit idx - 2, in sending order); the next word
+  sent has that bit inverted after the scrambler, PRBS and polarity, two lane cycles after the
+  pulse, and ``o_evt_inj_bit_flip`` pulses in the cycle that word is on ``o_phy_tx_*``. An
+  index above 65 flips nothing (the event is still given). A pulse while armed merges (its
+  index is ignored). ``i_prbs_err_inject`` is unchanged.
 
 gys_train (lane)
 ----------------
@@ -406,6 +457,12 @@ gys_train (lane)
      // Tuning values and software commands
      input  gys_pkg::lane_cfg_t                            i_cfg,
      input  logic                                          i_sw_retrain,
+     input  logic [NUM_LANES:0]                            i_force_fail,
+     input  logic                                          i_clear_failed,
+     input  logic                                          i_link_disable,
+     // Repair request from the far end (sideband): this end's transmit lane to fail
+     input  logic                                          i_far_fail_valid,
+     input  logic [gys_pkg::LANE_ID_W-1:0]                 i_far_fail_lane,
      // PHY and PCS status per physical lane
      input  logic [NUM_LANES:0]                            i_phy_tx_ready,
      input  logic [NUM_LANES:0]                            i_rx_locked,
@@ -440,7 +497,11 @@ gys_train (lane)
      // Status and events
      output logic [3:0]                                    o_state,
      output logic [NUM_LANES:0]                            o_lane_failed,
-     output logic [NUM_LANES:0][2:0]                       o_lane_fail_reason,
+     output gys_pkg::lane_fail_e [NUM_LANES:0]             o_lane_fail_reason,
+     output gys_pkg::retrain_cause_e                       o_retrain_cause,
+     // Repair request to the far end (sideband): the far end's transmit lane that failed here
+     output logic                                          o_fail_report_valid,
+     output logic [gys_pkg::LANE_ID_W-1:0]                 o_fail_report_lane,
      output logic                                          o_tx_ready_drop_sticky,
      output logic                                          o_link_down_sticky,
      output logic                                          o_evt_retrain,
@@ -458,8 +519,8 @@ gys_train (lane)
   its ``i_evt_bip_err``, the errored bits of that AM interval are over ``bip_thresh``.
 * ``o_lane_fail_reason[p]``: why physical lane *p* failed, registered, set in the cycle
   ``o_lane_failed[p]`` rises, kept unchanged while it stays high and cleared with it at the
-  link reset; nonzero exactly when ``o_lane_failed[p]`` is high. Codes (localparams
-  ``LANE_FAIL_*`` of gys_train):
+  link reset, a software clear or the return of the lane; nonzero exactly when
+  ``o_lane_failed[p]`` is high. Codes (``gys_pkg::lane_fail_e``, ``LANE_FAIL_W`` = 4):
 
   ====  ============  ==========================================================================
   code  name          lane failed because
@@ -471,10 +532,50 @@ gys_train (lane)
   3     BIP           errored BIP-8 bits of one AM interval over ``bip_thresh`` while up
   4     LOCK_LOST     block lock lost while ready in an attempt, while draining, aligning or up
   5     SIG_LOST      NO_LOCK or LOCK_LOST with signal detect low in the cycle the lane failed
-  6, 7  (reserved)    never given
+  6     ALIGN         named by the deskew at two alignment losses in a row or at the watchdog
+                      (code defined; the deskew does not name lanes yet, so never given)
+  7     NUM_TIMEOUT   ready, but its far-end numbering (16 identical TS2) not consistent when
+                      the numbering wait expired, while other training lanes remain
+  8     SW_FORCE      failed by ``i_force_fail``
+  9     FAR_REQ       failed by a repair request (``i_far_fail_valid``)
   ====  ============  ==========================================================================
 
-  Causes in the same cycle: SIG_LOST, LOCK_LOST, NO_LOCK, BIP, NO_TRAIN, first listed wins.
+  Causes in the same cycle: SIG_LOST, LOCK_LOST, NO_LOCK, BIP, NO_TRAIN, ALIGN, NUM_TIMEOUT,
+  SW_FORCE, FAR_REQ, first listed wins.
+* Software and sideband controls (lane clock; the register unit drives them through the common
+  cells):
+
+  * ``i_force_fail[p]`` pulse: physical lane *p* (enabled, not yet failed, outside link reset)
+    fails with SW_FORCE; if it carries data in either direction the link retrains at once
+    (cause FORCE_FAIL), during training the attempt restarts, otherwise nothing else happens.
+  * ``i_clear_failed`` pulse: the failed set and the reasons clear in the next cycle (a failure
+    of the same cycle is lost) and the link retrains (cause CLEAR_FAILED); during training the
+    attempt restarts. The retrain uses every enabled lane the far end also trains, so the
+    widest width the good lanes allow.
+  * ``i_link_disable`` level: while high the state is link reset, ``o_link_rst_n`` low and
+    every lane LTX_OFF (the failed set clears as at any link reset); after it falls the link
+    trains from the start (cause LINK_DISABLE, held until the next retrain).
+  * ``i_far_fail_valid`` pulse with ``i_far_fail_lane``: as ``i_force_fail`` for that physical
+    lane, with reason FAR_REQ and cause FAR_REQ; a lane number above ``NUM_LANES`` is ignored.
+  * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
+    reason other than FAR_REQ (so that a request never bounces back); the lane number is the
+    far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it
+    since the block reset, or this end's lane number if none was received. One report per
+    cycle, lowest physical lane first; a lane failing again after a clear is reported again.
+* Return to full width: while the up state holds at a width below the widest the enabled lanes
+  allow, each failed enabled lane (not failed by software) with signal detect and block lock
+  counts its stable lane cycles (the count restarts when either drops or the link leaves the up
+  state). When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
+  the up state every such lane counted to 2048 or more leaves the failed set, so the far end,
+  which sees this end's retrain as far-end TS1, takes the same lane in. A lane returns at most
+  once until the next link reset or ``i_clear_failed``: a lane that fails again stays failed
+  (the hold-off against a flapping lane).
+* ``o_retrain_cause`` (``gys_pkg::retrain_cause_e``), registered with ``o_evt_retrain``: the
+  cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
+  CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training
+  that has one (CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1, WATCHDOG, LOCK_LOST; a timeout
+  restart keeps the cause it belongs to), or LINK_DISABLE while and after the link is disabled.
+  RC_NONE until the first one after the block reset.
 
 gys_credit (core)
 -----------------

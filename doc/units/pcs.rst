@@ -75,6 +75,14 @@ feed the output register ``o_phy_tx_*``.
   error per cycle of the pulse.
 * Scrambler state resets to all ones (a chosen seed; the far-end descrambler is
   self-synchronizing).
+* Bit-flip injection: a pulse on ``i_inj_bit_flip`` arms a one-shot and registers
+  ``i_inj_bit_idx`` (a pulse while armed merges and its index is ignored). In the next cycle
+  the one-shot acts: a 66-bit one-hot mask decoded from the registered index (0, 1 the header
+  bits, 2 to 65 payload bit idx - 2; above 65 no bit) is XORed into the word after the
+  scrambler, PRBS and polarity, and the done event is registered with that word, so
+  ``o_evt_inj_bit_flip`` is high in the cycle the flipped word is on ``o_phy_tx_*`` (two lane
+  cycles after the pulse). A header bit gives one sync-header error at a locked far end; a
+  payload bit gives three descrambled bit errors there (the descrambler taps 39 and 58).
 
 Latency: **1 lane cycle** from ``i_tx_blk_*`` to ``o_phy_tx_*``.
 

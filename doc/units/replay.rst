@@ -126,6 +126,32 @@ it carried (``i_credit_cum`` of its start cycle) in ``o_credit_sent_cum`` from t
 Requests are served at most once per 16 lane cycles (pulse and counts cross to the core through
 a ``gys_bus_sync``, and the request level drops a few cycles after it).
 
+Error injection
+~~~~~~~~~~~~~~~
+
+``gys_replay_inj`` holds four one-shots (CRC, SEQ, ACK drop, NACK drop). A pulse arms one; it
+acts on the next eligible item at a framer decision and gives its ``o_evt_inj_*`` pulse one
+cycle later; a pulse while armed, or in the cycle it acts, merges with it. The link reset
+disarms them.
+
+* CRC: the next data flit started (new or replay) is sent with CRC bit 0 inverted. The flag is
+  taken with the start by ``gys_replay_tx`` and XORed into the CRC field of the last row after
+  the stored CRC and its send-time fix, so nothing before the wire changes.
+* SEQ: the next new data flit's send-time bits also carry SEQ xor (SEQ + 1) at the SEQ field.
+  The patch is XORed over the stored header and its linear CRC contribution goes into the CRC
+  fix like that of ACK and CREDIT, so the wire shows SEQ + 1 with a CRC over that header,
+  while the replay buffer (written with the stage row before the patch) and every replay keep
+  the right SEQ. The far end sees a sequence gap.
+* ACK drop: at a decision that would start a standalone ACK flit (step 6 with the ACK due) no
+  flit starts; the ACK count and timer restart as if it had been sent, so the next ACK is due
+  after the next ``ack_coal_count`` acceptances. A credit request pending with it is answered at
+  the next boundary.
+* NACK drop: at a decision that would start CK_NACK no flit starts and the NACK is no longer
+  pending; ``o_evt_nack_sent`` does not pulse. The far end's replay timer recovers.
+
+The suppression gates the start strobes only (a registered one-shot into the decision
+terms), so the decision path grows by one gate.
+
 Window and ACK
 ~~~~~~~~~~~~~~
 

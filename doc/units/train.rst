@@ -17,7 +17,9 @@ File (rtl/train/)            Content
 ``gys_train_txmap.sv``       transmit width and logical-to-physical map, three stages
 ``gys_train_rxmap.sv``       receive map and width from the TS2 numbering, two stages
 ``gys_train_bip.sv``         BIP error monitor per logical lane
-``gys_train_fsm.sv``         link state machine, timers, failed lanes, retrain count, outputs
+``gys_train_fsm.sv``         link state machine, timers, failed lanes, retrain count and
+                             cause, software and far-end controls, outputs
+``gys_train_ctl.sv``         fail reports for the sideband, return to full width
 ``train.f``                  file list in compile order
 ===========================  ===============================================================
 
@@ -161,35 +163,104 @@ Failure reason
 --------------
 
 The FSM gives its new failures split by cause (``o_fail_no_lock``, ``o_fail_no_train``,
-``o_fail_lost``, ``o_fail_bip``; their OR is the term added to the failed set) and
-``o_fail_clear`` (next state S_RESET, where the failed set clears). ``gys_train`` loads the
-reason register of a lane from these terms in the same clock edge that sets its failed bit,
-keeps it while the lane stays failed (the first reason wins) and clears it with the set, so
-``o_lane_fail_reason[p]`` is nonzero exactly when ``o_lane_failed[p]`` is high.
+``o_fail_lost``, ``o_fail_bip``, ``o_fail_num``, ``o_fail_align``, ``o_fail_sw``,
+``o_fail_far``; their OR is the term added to the failed set) and its next failed set
+(``o_failed_nxt``). ``gys_train`` loads the reason register of a lane from these terms in the
+same clock edge that sets its failed bit, keeps it while the lane stays failed (the first
+reason wins) and clears it in the edge the failed bit clears (link reset, software clear,
+return to width), so ``o_lane_fail_reason[p]`` is nonzero exactly when ``o_lane_failed[p]``
+is high. The codes are ``gys_pkg::lane_fail_e`` (4 bits).
 
-==========  =========  =======================================================================
-localparam  code       set when the lane fails by
-==========  =========  =======================================================================
-NONE        0          (not failed)
-NO_LOCK     1          no block lock: at the attempt timeout, at the join end, or at the end of
-                       S_HOLD in a retrain
-NO_TRAIN    2          block lock but not ready (TS exchange not done) at the join end
-BIP         3          errored BIP-8 bits of one AM interval over ``bip_thresh`` (S_UP)
-LOCK_LOST   4          lock lost: ready lane in S_SETTLE, S_TS2, S_TS2_DONE; lane in use in
-                       S_ALIGN, S_UP; training lane in S_DRAIN or in S_HOLD, S_LOCK, S_JOIN of a
-                       retrain
-SIG_LOST    5          NO_LOCK or LOCK_LOST while the synchronized signal detect is low
-==========  =========  =======================================================================
+===========  =====  ==========================================================================
+name         code   set when the lane fails by
+===========  =====  ==========================================================================
+NONE         0      (not failed)
+NO_LOCK      1      no block lock: at the attempt timeout, at the join end, or at the end of
+                    S_HOLD in a retrain
+NO_TRAIN     2      block lock but not ready (TS exchange not done) at the join end
+BIP          3      errored BIP-8 bits of one AM interval over ``bip_thresh`` (S_UP)
+LOCK_LOST    4      lock lost: ready lane in S_SETTLE, S_TS2, S_TS2_DONE; lane in use in
+                    S_ALIGN, S_UP; training lane in S_DRAIN or in S_HOLD, S_LOCK, S_JOIN of a
+                    retrain
+SIG_LOST     5      NO_LOCK or LOCK_LOST while the synchronized signal detect is low
+ALIGN        6      a lane in use named by the deskew (``i_align_fail`` of the FSM) at an
+                    alignment loss in S_UP or a watchdog expiry in S_ALIGN; the input is tied
+                    to zero in ``gys_train`` (see Known limitations), so never given yet
+NUM_TIMEOUT  7      S_TS2, numbering wait expired: a ready training lane whose TS2 numbering
+                    is not consistent (``o_ts2_ok`` low), provided some training lane is not
+                    in that set (otherwise the attempt only restarts)
+SW_FORCE     8      ``i_force_fail``
+FAR_REQ      9      ``i_far_fail_valid`` with ``i_far_fail_lane``
+===========  =====  ==========================================================================
 
-The localparams are ``LANE_FAIL_*`` in ``gys_train.sv``; codes 6 and 7 are never given. When
-several causes fail a lane in one cycle the order is SIG_LOST, LOCK_LOST, NO_LOCK, BIP,
-NO_TRAIN. Timing of SIG_LOST: gys_pcs synchronizes signal detect into the receive clock, drops
-block lock and passes the lock status through its own crossing before ``i_evt_lock_lost`` or
-``i_rx_locked`` change here, which takes longer than the two stages of the signal-detect
-synchronizer here; a signal loss is therefore visible when the lock-loss failure arrives. A
-signal-detect glitch shorter than the PCS path may still be reported as LOCK_LOST. Alignment
-lost is a cause for the whole link (the deskew cannot name a lane) and fails no lane, so it has
-no reason code; a lane whose lock was lost is named by LOCK_LOST.
+When several causes fail a lane in one cycle the order is SIG_LOST, LOCK_LOST, NO_LOCK, BIP,
+NO_TRAIN, ALIGN, NUM_TIMEOUT, SW_FORCE, FAR_REQ. Timing of SIG_LOST: gys_pcs synchronizes
+signal detect into the receive clock, drops block lock and passes the lock status through its
+own crossing before ``i_evt_lock_lost`` or ``i_rx_locked`` change here, which takes longer
+than the two stages of the signal-detect synchronizer here; a signal loss is therefore visible
+when the lock-loss failure arrives. A signal-detect glitch shorter than the PCS path may still
+be reported as LOCK_LOST.
+
+Naming a lane at an alignment loss (designed, not built): at the loss the deskew sees which
+active lanes show an AM at their FIFO head; the lanes in the minority (an AM where the others
+have data, or data where the others have an AM) are the suspects. A lane named at two
+alignment losses in a row, or named at a watchdog expiry (the active lanes that never showed
+an AM at the head while hunting), fails with ALIGN. The FSM takes the named set; gys_mlane
+does not produce it yet.
+
+Software and far-end controls
+-----------------------------
+
+* ``i_force_fail[p]`` and ``i_far_fail_valid`` (decoded to one physical lane; a number above
+  ``NUM_LANES`` is ignored) add enabled, not yet failed lanes to the failed set outside S_RESET
+  with reason SW_FORCE or FAR_REQ. In S_UP a lane of the transmit or receive map makes the
+  move to S_DRAIN at once (cause FORCE_FAIL or FAR_REQ); in a training state a training lane
+  restarts the attempt; any other lane (the unused spare, say) just fails and goes off.
+* ``i_clear_failed``: the failed set clears in the next edge (a failure of the same cycle is
+  lost) and the link retrains from S_UP (cause CLEAR_FAILED) or the attempt restarts.
+* ``i_link_disable``: the next state is S_RESET whatever the state, and S_RESET is not left
+  while it is high; in S_RESET with the disable every lane is LTX_OFF (otherwise LIDLE on
+  enabled lanes); ``o_link_rst_n`` is low from the cycle after S_RESET. The failed set clears
+  as at any link reset. No sticky flag is set (a transmit ready drop still sets its own).
+* Fail reports (``gys_train_ctl``): a lane whose failed bit rises with a reason other than
+  FAR_REQ is queued; one report per cycle, lowest lane first, one cycle after the lane is
+  queued. The lane number reported is the last TS ``phy_lane`` received on that wire since the
+  block reset (the trackers' value is kept past their clear at each attempt start), or this
+  end's number if none. A far-end request never produces a report, so a request cannot bounce
+  between the ends.
+
+Return to full width
+--------------------
+
+``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP and the
+transmit or receive width is below the widest width of the enabled lanes, the count of a lane
+that is failed, enabled, not failed by software, with synchronized signal detect and block
+lock, and not yet returned, rises by one each cycle (saturating at 4096); otherwise it is
+zero. The cycle a count reaches 4096 (``RETURN_CYCLES``, about 10.5 us) ``o_return_now``
+pulses (registered) and the FSM retrains from S_UP (cause RETURN). At any retrain from S_UP,
+whatever its cause, every lane whose count is 2048 or more (``o_return_set``) leaves the
+failed set in that edge and is marked returned. The two ends count the same wire from about
+the same time (both see it come back while up at the reduced width), so when one end's
+retrain reaches the other as far-end TS1 the other's count is past half and it takes the lane
+in too; with a rule on each end's own count only, the two ends would retrain in turn with the
+lane while the other still had it failed.
+
+Hold-off: a returned lane is not returned again until the next link reset or
+``i_clear_failed``, so a lane that flaps costs one extra retrain at most. A lane failed by
+software stays failed until software clears it.
+
+Retrain cause
+-------------
+
+``o_retrain_cause`` is registered with the retrain event. From S_UP it names the first of:
+lock lost on a lane in use (LOCK_LOST), BIP (BIP), a software-failed lane in use
+(FORCE_FAIL), a far-end request for a lane in use (FAR_REQ), ``i_clear_failed``
+(CLEAR_FAILED), a return (RETURN), then the causes of ``gys_train``: ``i_retrain_req``
+(REPLAY), the software edge (SW), far-end TS1 on a lane in use (FAR_TS1), alignment lost
+(ALIGN_LOST). A restart in training loads CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1
+(TS1 after TS2), WATCHDOG (S_ALIGN watchdog) or LOCK_LOST, in that order; timeout restarts
+(attempt timer, numbering wait, no usable map) keep the cause. While ``i_link_disable`` is
+high it is LINK_DISABLE. It is RC_NONE after the block reset.
 
 Retrain causes in S_UP (any of them moves to S_DRAIN and sets ``o_retrain``):
 ``i_retrain_req``; rising edge of ``i_sw_retrain``; a good TS1 on a receive lane in use (far-end
@@ -296,7 +367,10 @@ Choices where the specification is silent
 * Join hold exits early on a complete set in both directions or on the far end's TS2.
 * A lane not ready at the join end is failed (it "did not initialize in time") and excluded in
   both directions until the next link reset.
-* Failed lanes are cleared at every link reset, so a repaired lane joins after a link down.
+* Failed lanes are cleared at every link reset, so a repaired lane joins after a link down;
+  while up at a reduced width a repaired lane returns by itself (section Return to full width).
+* A software-failed lane is reported to the far end like a receive failure (software takes the
+  physical lane out in both directions).
 * Unused training lanes send LIDLE in data mode (the spare keeps the far end's block lock),
   failed and disabled lanes ``LTX_OFF``. ``o_tx_map`` and ``o_rx_map`` entries at or above the
   width are ``LANE_UNUSED``.
@@ -325,8 +399,11 @@ In every module, inside ``ifndef SYNTHESIS``:
   S_UP/S_DRAIN with alignment; ``o_retrain`` with ``o_lanes_up`` only around S_DRAIN;
   ``o_retrain`` falls only as the lanes come up or at link reset; S_UP entered only from
   S_ALIGN, S_DRAIN only from S_UP; retrain count steps by one; link down event only in S_RESET
-  and never with a retrain event; failed set only grows outside link reset; failed lanes off
-  outside S_RESET/S_DRAIN; disabled lanes off in the training states.
+  and never with a retrain event; failed set only grows outside link reset, a software clear
+  and a return; failed lanes off outside S_RESET/S_DRAIN; disabled lanes off in the training
+  states; a disabled link held in S_RESET with every lane off.
+* gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes,
+  each once until a clear; a return retrain always has a lane to take in.
 * gys_train: the good receive set has no bits past ``NUM_LANES``; each lane in data mode is in
   the transmit map; the latched receive map and the transmit map put each logical lane in use
   on a distinct legal physical lane of the used set, and the receive used set has one lane per
@@ -341,6 +418,18 @@ In every module, inside ``ifndef SYNTHESIS``:
   disabled.
 * gys_train (reason): a reason is nonzero exactly when the lane is failed, it is a defined code,
   and it holds while the lane stays failed.
+
+Known limitations
+-----------------
+
+* ALIGN is never given: gys_mlane's deskew does not name the lanes behind an alignment loss
+  (the FSM input ``i_align_fail`` is zero), so an alignment loss still retrains the whole link
+  without failing a lane.
+* A far end that turns off every lane this end receives on while this end is up (link disabled,
+  or every used lane failed at the far end) is not seen here: no AM reaches the deskew, so
+  alignment is never lost; only the link layer's replay timer and replay count retrain.
+* NUM_TIMEOUT has no bench test yet (the lane bench cannot make a lane's TS2 valid but
+  inconsistent through the scrambler).
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package

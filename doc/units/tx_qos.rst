@@ -8,7 +8,7 @@ page, section "Messages and framing", and the credit rule that of its section "C
 page gives the microarchitecture.
 
 Parameters: ``NUM_VCS`` (power of two, 1 to 8), ``ROW_W`` (128, 256 or 512), both checked at
-elaboration. Terms: ``BEAT_SLOTS = ROW_W / 128`` (4 at SOCKET, 1 at TESTCHIP), ``QDEPTH = 4``
+elaboration. Terms: ``BEAT_SLOTS = ROW_W / 128`` (4 at SOCKET, 1 at TESTCHIP), ``QDEPTH = 5``
 whole messages per VC.
 
 Files
@@ -20,7 +20,8 @@ Module                      Function
 ``gys_tx_qos``              top: per-VC instances, time-slot table, arbiter, grant stage,
                             output stage, credit consumption, message events
 ``gys_tx_qos_ingress``      one VC's AXI4-Stream slave: framing check, assembly of a message
-                            into one entry, queue of ``QDEPTH`` whole messages (``gys_fifo``)
+                            into one entry, queue of ``QDEPTH`` whole messages with read,
+                            commit and rewind, poison injection
 ``gys_tx_qos_vc``           one VC's arbitration state: descriptor copy of the queue, slots in
                             flight, token bucket, registered request
 ``gys_tx_qos_pick``         two-grant arbiter: priority, token sub-class, age-matrix
@@ -47,6 +48,8 @@ Port group                         Width (SOCKET)         Handshake
                                    640-bit data           held until taken
 ``i_frame_err_clr``,               1 bit per VC           clear pulse / sticky level
 ``o_frame_err_sticky``
+``i_inj_poison``,                  1 bit per VC           request pulse / done pulse
+``o_evt_inj_poison``
 ``o_evt_*``                        per VC                 one-cycle pulses (see Events)
 =================================  =====================  ======================================
 
@@ -60,7 +63,7 @@ Cycle    Work and registers
 =======  ====================================================================================
 t        ``gys_tx_qos_ingress``: framing check of the beat (combinational, from TKEEP and the
          beat index); the entry (five slots, zero above the message, slot count, TUSER of the
-         TLAST beat) is written into the VC's ``gys_fifo``; ``o_push`` tells
+         TLAST beat) is written into the VC's queue; ``o_push`` tells
          ``gys_tx_qos_vc``, which writes the slot count into its descriptor copy.
 t+1      ``gys_tx_qos_vc``: the message is counted as queued; the request for the next cycle
          is computed (queued, credit, time slot, tokens) and registered.
@@ -68,9 +71,10 @@ t+2      ``gys_tx_qos_pick`` grants up to two VCs (combinational from the regist
          requests); the VCs update pointer, slots in flight and bucket; the grant stage
          registers VC, one-hot select and slot count of each grant.
 t+3      the granted queue heads are read through an AND-OR multiplexer on the registered
-         one-hot selects and popped; the output stage registers them.
+         one-hot selects (the queue's read pointer moves on); the output stage registers them.
 t+4      the output stage is offered on ``o_msg_*``; the hand-over is the cycle of
-         ``i_msg_ready``, and ``o_credit_consume`` reports the slots in that cycle.
+         ``i_msg_ready``, ``o_credit_consume`` reports the slots in that cycle and the queue
+         commits the message (its entry is free for a push the next cycle).
 =======  ====================================================================================
 
 Latency from the TLAST beat taken to ``o_msg_valid``: **4 core cycles** (measured 4 in both
@@ -93,7 +97,18 @@ The slots of earlier beats are held in a datapath register (four slots, written 
 enable); the TLAST beat completes the entry in the cycle it is taken, so a one-beat message
 costs no cycle. The queue holds whole good messages only: the arbiter never sees a partial
 message. ``o_s_tready`` is the queue's write ready, low only when ``QDEPTH`` messages are
-queued; a pop frees the entry for the next cycle.
+queued and not yet handed over; a hand-over frees the entry for the next cycle. The queue has
+three pointers (write, read, commit, each wrapping by compare): a read moves the read pointer
+when the output stage loads a message, a commit moves the commit pointer at the hand-over, and
+a rewind (see Credit fall) sets the read pointer back to the commit pointer, so every message
+read and not handed over is at the head again, in order. An entry is held from its push to its
+hand-over, five cycles on an idle path, so ``QDEPTH = 5`` keeps one message per cycle flowing
+from one VC.
+
+Poison injection: ``i_inj_poison[v]`` arms a one-shot; the next good message pushed into the
+queue (its TLAST beat, from the cycle after the pulse) is pushed with poison set, and
+``o_evt_inj_poison[v]`` pulses one cycle later. A pulse while armed, or in the push cycle,
+merges with the armed injection; a bad message is dropped without taking it.
 
 QoS scheme
 ----------
@@ -142,12 +157,13 @@ Time-slot table
 ~~~~~~~~~~~~~~~
 
 With ``ts_en`` set, a 6-bit index walks the 64 entries of ``ts_table``, each lasting
-``ts_period`` cycles (0 and 1 both mean one cycle); ``allow_r`` registers the mask of the
-current entry. With ``ts_en`` clear the index and count hold at zero and every VC is allowed.
-The block reset starts at entry 0. A slot change reaches the grants one cycle late (the mask
-feeds the request registered for the next cycle's pick), and a granted message is handed over
-two cycles after its grant: on an idle path a VC may thus be handed over up to three cycles
-into the next slot (more while the packer holds the output stage).
+``ts_period`` cycles (0 and 1 both mean one cycle). The request registered in cycle *c* serves
+the pick of cycle *c+1*, so it is computed with the mask of the slot of cycle *c+1*: the table
+entry at the index register or the one after it (both read from the register in parallel),
+selected by the period compare. The grants therefore follow the table from the cycle a slot
+starts, with no lag; a granted message is handed over two cycles after its grant (more while
+the packer holds the output stage). With ``ts_en`` clear the index and count hold at zero and
+every VC is allowed. The block reset starts at entry 0 in the first cycle after the reset.
 
 Credit accounting of grants in flight
 -------------------------------------
@@ -163,18 +179,30 @@ At the hand-over the reported slots leave the in-flight count in the same cycle 
 ``i_credit_avail`` starts to show them (the credit unit registers the consumption), so the sum
 never counts a message twice or not at all.
 
+Credit fall
+-----------
+
 ``i_credit_avail`` may fall (link reset). The output stage is offered only while the credit
 covers each of its messages (they are their VCs' oldest grants, so nothing else of those VCs is
-unreported): after a fall it holds them until credit returns, and the grant stage and arbiter
-wait behind it.
+unreported). When it does not, the next cycle is a flush: no hand-over and no grant; both
+stages empty; every queue rewinds (its messages read and not handed over are at the head
+again, in order); every VC's descriptor state returns its grant pointer to its oldest message
+not handed over, its in-flight count to zero and makes no request that cycle. From the cycle
+after, a VC requests its head message again only with credit for it. A VC left with no credit
+at all (a reserve of zero and no share of the pool) holds nothing but its own queue, so the
+other VCs keep both message ports; the credit count is exact since a returned message is
+reported only at its hand-over. The flush is taken from a registered flag, so it adds nothing
+to the ``i_msg_ready`` paths. Tokens are paid at the grant and not refunded at a flush: a
+returned message pays its bucket again when it is granted again.
 
 Events
 ------
 
 All registered, one pulse per event in the core clock:
 
-* ``o_evt_msg[v]`` with ``o_evt_msg_slots[v]``: one cycle after each grant of VC *v*, with the
-  message's slot count (zero when no event).
+* ``o_evt_msg[v]`` with ``o_evt_msg_slots[v]``: one cycle after each hand-over of VC *v*, with
+  the message's slot count (zero when no event); a message returned by a flush counts once.
+* ``o_evt_inj_poison[v]``: one cycle after the push of the message the injection poisoned.
 * ``o_evt_credit_stall[v]``: each cycle (one cycle late) VC *v* has a queued message not yet
   granted whose slots, with the slots in flight, exceed ``i_credit_avail``.
 * ``o_evt_token_empty[v]``: each cycle (one cycle late) VC *v* has a queued message and its
@@ -185,11 +213,12 @@ Assertions
 ----------
 
 * ``gys_tx_qos_ingress``: AXI4-Stream source holds a beat until taken; TREADY low only with the
-  queue full; queued and head messages of 1 to 5 slots; no pop from an empty queue; queue level
-  in range and consistent with the read valid; beat index in range; an error event only at a
+  queue full; queued and head messages of 1 to 5 slots; no read from an empty queue, no commit
+  of a message not read, a rewind never with a read or commit; queue levels in range; beat
+  index in range; an error event only at a
   TLAST beat and never with a push.
 * ``gys_tx_qos_vc``: a grant only of a queued message and only with a registered request;
-  descriptor count within ``QDEPTH``; hand-over report never above the slots in flight; at most
+  descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over; hand-over report never above the slots in flight; at most
   ten slots in flight; a request never without credit for its message; granted length legal;
   bucket never above its depth.
 * ``gys_tx_qos_pick``: grants one-hot per port and disjoint; port 1 only with port 0; grants
@@ -200,7 +229,8 @@ Assertions
   the VCs handed over; message events with legal slot counts; a grant never beyond the credit
   seen; port order and different VCs in both stages; the output stage holds until handed over;
   a granted message is its queue's head with the granted slot count; one-hot selects match the
-  VC numbers; grants only when the grant stage moves on.
+  VC numbers; grants only when the grant stage moves on; a flush only after a cycle whose
+  output stage the credit did not cover.
 
 Measured
 --------
@@ -222,7 +252,14 @@ one VC, 64-byte messages                                       1.0 message per p
 one VC, 80-byte messages, fed by its port                      2.50 slots/cycle [0.935]
 one VC, 80-byte messages, from a full queue (9 cycles)         3.89 slots/cycle [0.95]
 half the VCs without credit, the others backlogged             3.75 slots/cycle to the others
+one VC's credit gone at a link reset with its messages in      3.75 slots/cycle [0.94] to the
+both stages, the others backlogged                             others (``zero_credit``)
 =============================================================  ===============================
+
+The time-slot check of ``ts_exact`` finds the grant cycle of each hand-over from the ports
+(the output stage moves when it is empty or handed over; a message was granted between the two
+moves before its hand-over) and requires the table to allow the VC there; with slots of one to
+four cycles about 70 % of the hand-overs have a one-cycle window, an exact check.
 
 One VC with 80-byte messages at SOCKET: a message is two beats of the 512-bit port and the port
 takes one beat per core cycle, so one VC delivers at most 2.5 slots (half a message) per core
@@ -240,8 +277,8 @@ met; with two or more VCs it is met for every size from 32 to 80 bytes.
 Choices where the specification is silent
 -----------------------------------------
 
-* ``QDEPTH`` is 4 whole messages per VC, enough for one message per cycle from one VC (a
-  message stays queued three cycles from push to pop).
+* ``QDEPTH`` is 5 whole messages per VC, enough for one message per cycle from one VC (an
+  entry is held five cycles from push to hand-over).
 * The pairing rule and its congestion state (see Two grants per cycle) are this unit's; the
   interface page fixes only the ranking.
 * The token bucket resets empty; ``tb_depth`` 0 disables the reservation (the VC is always
@@ -254,9 +291,7 @@ Choices where the specification is silent
 Known limitations
 -----------------
 
-* After a fall of ``i_credit_avail`` (link reset) a message already granted waits in the output
-  stage for its VC's credit and holds both ports meanwhile; if that VC got no credit back (a
-  reserve of zero and no share of the pool), the other VCs would wait too.
+* A flush does not refund the tokens its messages paid at their grants.
 * ``i_msg_ready`` comes from registers of gys_flit_pack through its placement arithmetic
   (no path from the packer's inputs) and gates the hand-over, the grant enable and, through the
   grants, the next-request and bucket logic here: one register-to-register path through both

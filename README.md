@@ -74,7 +74,12 @@ Each with its own bench and in the top-level tests, both configurations:
   elastic buffer (SKIP insert/delete), near-end loopback through the clock mux; striping at
   every width, AM with BIP-8, SKIP, deskew, destripe; training (TS1/TS2, lane numbering,
   polarity detection, lane failure with its reason, BIP threshold on the errored bits of an
-  AM, the spare lane replacing a failed lane, degraded width).
+  AM, the spare lane replacing a failed lane, degraded width, return to full width when a
+  failed lane comes back, the cause of the last retrain); software and sideband lane controls
+  in gys_train (force fail, clear failed, link disable, far-end repair request, fail report).
+- Error-injection hooks, one-shot pulses with a done event each: flit CRC, SEQ, dropped ACK
+  and dropped NACK (gys_replay), a bit of a lane's transmit word (gys_pcs), poisoned message
+  (gys_tx_qos). They are tied off at the top level until the register unit drives them.
 - Receive: shared buffer of one-row pages on single-port RAM banks, per-VC page lists and
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
@@ -118,22 +123,25 @@ figures are on their page (`doc/units/common.rst`).
   every access at once with PSLVERR (read data zero), the trace master issues nothing, the three interrupts stay low,
   the sideband outputs are idle. The events and status of every unit are wired to sinks only.
 - No register unit: every tuning value is its specification reset value, fixed at the top
-  level (`gys_pkg::*_cfg_default`); error injection, software retrain and the PRBS and
-  loopback modes cannot be reached from outside the block (their unit benches exercise them).
-- Lane failure reasons (`o_lane_fail_reason` of gys_train: no lock, no training, BIP, lock
-  lost, signal lost) have no reader at the top level until the register unit exists. An
-  alignment loss retrains the whole link without failing a lane, and a lane-numbering timeout
-  restarts the attempt, so neither gives a reason.
-- After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
-  the pool, not the reset values) a message granted before the reset waits in gys_tx_qos's
-  output stage and holds both message ports.
-- A time-slot change reaches the arbiter one cycle late: a VC may be handed over up to three
-  cycles into the next slot.
+  level (`gys_pkg::*_cfg_default`); error injection, software retrain, the lane controls of
+  gys_train and the PRBS and loopback modes are tied off at the top level (their unit benches
+  exercise them), and the lane failure reasons, retrain cause and fail reports have no reader.
+- Lane failure reason ALIGN is defined but never given: gys_mlane's deskew does not yet name
+  the lanes behind an alignment loss or a watchdog expiry, so an alignment loss retrains the
+  whole link without failing a lane (the naming rule is on the gys_train unit page).
+- Lane failure reason NUM_TIMEOUT (a lane whose far-end numbering is inconsistent when the
+  numbering wait expires) is built but has no bench test: the lane bench cannot alter a TS2
+  field through the scrambler without breaking the block.
+- A far end that turns off every lane this end receives on while this end is up (its link
+  disabled, or every used lane failed there) is not seen by the lane path: no AM arrives, so
+  alignment is never lost; only the link layer's replay timer and replay count retrain.
+- gys_tx_qos: a message returned to its queue at a credit fall (link reset) is granted again
+  and pays its token bucket twice.
 - Not timed: no synthesis has been run. Paths to check first: gys_flit_pack's `o_msg_ready`
   into gys_tx_qos's output-stage enable; the deskew bypass in gys_mlane_deskew (about 25 gate
   levels); the router's commit decision in gys_rx_buf.
-- Benches: tuning values change only under reset; the lane bench does not check lock loss from
-  header errors, elastic-buffer overflow recovery, a second lane failure or a degraded width; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
+- Benches: tuning values change only under reset; the lane bench does not check elastic-buffer
+  overflow recovery; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
   before a framer decision, a replay restart is allowed rather than required.
 - Verilator's covergroups report no coverage to the bench, so the top-level cover points
