@@ -9,3 +9,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gys_pkg.sv" -match "*out_bit*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/gys_c2c.sv" -match "*'o_evt_inj_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/gys_c2c.sv" -match "*'o_retrain_cause'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/gys_c2c.sv" -match "*'o_fail_report_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/gys_c2c.sv" -match "*'o_align_*"

@@ -356,7 +356,10 @@ gys_mlane (lane)
      output logic [NUM_LANES-1:0]                             o_evt_bip_err,
      output logic [NUM_LANES-1:0][3:0]                        o_bip_err_bits,
      output logic [NUM_LANES-1:0]                             o_evt_deskew_ovf,
-     output logic [NUM_LANES:0]                               o_evt_bad_ctrl
+     output logic [NUM_LANES:0]                               o_evt_bad_ctrl,
+     // Lanes named by the deskew for gys_train's alignment failure reason
+     output logic [NUM_LANES:0]                               o_align_bad,
+     output logic [NUM_LANES:0]                               o_align_no_am
    );
 
 * Transmit: each physical lane sends per ``i_tx_mode``: LIDLE, TS1 or TS2 (fields from
@@ -376,6 +379,12 @@ gys_mlane (lane)
   a bit position being errored when the received BIP-8 or its inverted copy disagrees with the
   computed value. Registered; valid in the cycle of ``o_evt_bip_err[l]`` and nonzero exactly
   then (zero in every other cycle). Both leave two lane cycles after the AM check.
+* ``o_align_bad``: with ``o_evt_align_lost`` (registered, same cycle), the physical lanes of
+  the active logical lanes in the minority at the loss: without a good AM (right logical lane
+  and width) when most heads are good AMs, else those showing an AM; none on a tie or a deskew
+  overflow. Zero in every other cycle.
+* ``o_align_no_am``: while hunting, once some active lane has shown an AM at its head since
+  hunting began, the physical lanes of the active lanes that have not; zero otherwise.
 
 gys_pcs (one per physical lane)
 -------------------------------
@@ -476,6 +485,8 @@ gys_train (lane)
      input  logic                                          i_evt_align_lost,
      input  logic [NUM_LANES-1:0]                          i_evt_bip_err,
      input  logic [NUM_LANES-1:0][3:0]                     i_bip_err_bits,
+     input  logic [NUM_LANES:0]                            i_align_bad,
+     input  logic [NUM_LANES:0]                            i_align_no_am,
      // From the link layer
      input  logic                                          i_retrain_req,
      input  logic                                          i_far_reset,
@@ -532,8 +543,9 @@ gys_train (lane)
   3     BIP           errored BIP-8 bits of one AM interval over ``bip_thresh`` while up
   4     LOCK_LOST     block lock lost while ready in an attempt, while draining, aligning or up
   5     SIG_LOST      NO_LOCK or LOCK_LOST with signal detect low in the cycle the lane failed
-  6     ALIGN         named by the deskew at two alignment losses in a row or at the watchdog
-                      (code defined; the deskew does not name lanes yet, so never given)
+  6     ALIGN         named by the deskew (``i_align_bad``) at two alignment losses in a row,
+                      or named as showing no AM while hunting (``i_align_no_am``) at a watchdog
+                      expiry
   7     NUM_TIMEOUT   ready, but its far-end numbering (16 identical TS2) not consistent when
                       the numbering wait expired, while other training lanes remain
   8     SW_FORCE      failed by ``i_force_fail``

@@ -145,6 +145,17 @@ a block, so an alignment there would shift that lane by one block. Skew toleranc
 ``DESKEW_DEPTH - 1`` blocks between the earliest and the latest lane (15 at SOCKET, 3 at
 TESTCHIP), counted at the FIFO inputs, so it includes the lanes' elastic-buffer phases.
 
+Lanes behind an alignment loss (for gys_train's ALIGN reason), registered beside the pop
+logic so they add nothing to the pop path: at a loss with every head valid the deskew counts
+the active lanes and those whose head is a good AM (right logical lane and width). When most
+heads are good AMs the lanes without one are named (a lane late by a block, or with a damaged
+AM); when fewer than half are, the lanes showing an AM are named (a lane early); on a tie, and
+at an overflow, none. The named physical lanes (``o_align_bad``) come in the cycle of
+``o_evt_align_lost``. While hunting, a set of the active lanes that have shown an AM at their
+head since hunting began gives, once it is not empty, the others (``o_align_no_am``), so a
+watchdog expiry can name a lane whose AMs never arrive. gys_train fails a lane only when it is
+named at two losses in a row, so one stray error on a lane costs a retrain, not the lane.
+
 The destriper writes the popped blocks into row block ``(bt mod R)*W + l`` and sends the row
 when its last block time is in (``o_row_valid`` registered, ``o_row_first`` on row 0 of a
 flit). The grid restarts at each AM pop and whenever not aligned; a partial row is dropped.

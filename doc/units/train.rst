@@ -183,9 +183,8 @@ LOCK_LOST    4      lock lost: ready lane in S_SETTLE, S_TS2, S_TS2_DONE; lane i
                     S_ALIGN, S_UP; training lane in S_DRAIN or in S_HOLD, S_LOCK, S_JOIN of a
                     retrain
 SIG_LOST     5      NO_LOCK or LOCK_LOST while the synchronized signal detect is low
-ALIGN        6      a lane in use named by the deskew (``i_align_fail`` of the FSM) at an
-                    alignment loss in S_UP or a watchdog expiry in S_ALIGN; the input is tied
-                    to zero in ``gys_train`` (see Known limitations), so never given yet
+ALIGN        6      a lane in use named by gys_mlane's deskew at two alignment losses in a
+                    row (S_UP), or named at a watchdog expiry in S_ALIGN
 NUM_TIMEOUT  7      S_TS2, numbering wait expired: a ready training lane whose TS2 numbering
                     is not consistent (``o_ts2_ok`` low), provided some training lane is not
                     in that set (otherwise the attempt only restarts)
@@ -201,12 +200,15 @@ than the two stages of the signal-detect synchronizer here; a signal loss is the
 when the lock-loss failure arrives. A signal-detect glitch shorter than the PCS path may still
 be reported as LOCK_LOST.
 
-Naming a lane at an alignment loss (designed, not built): at the loss the deskew sees which
-active lanes show an AM at their FIFO head; the lanes in the minority (an AM where the others
-have data, or data where the others have an AM) are the suspects. A lane named at two
-alignment losses in a row, or named at a watchdog expiry (the active lanes that never showed
-an AM at the head while hunting), fails with ALIGN. The FSM takes the named set; gys_mlane
-does not produce it yet.
+Naming a lane at an alignment loss: at the loss (all heads valid, AMs and data mixed) the
+deskew names the active lanes in the minority: the lanes without a good AM when most heads
+are good AMs (a lane late, or with a damaged AM), else the lanes showing an AM (a lane early);
+none on a tie (so never at x2 with one lane each way, nor at x1) or at an overflow. The named
+physical lanes (``i_align_bad``) come with ``i_evt_align_lost``; ``gys_train`` keeps the set
+of the last loss (cleared at link reset) and fails with ALIGN the lanes named at this loss
+and the last one, through the FSM in S_UP. While hunting, the deskew also gives the active
+lanes that have shown no AM at their head since hunting began, once some lane has
+(``i_align_no_am``); at a watchdog expiry in S_ALIGN those fail with ALIGN.
 
 Software and far-end controls
 -----------------------------
@@ -422,9 +424,9 @@ In every module, inside ``ifndef SYNTHESIS``:
 Known limitations
 -----------------
 
-* ALIGN is never given: gys_mlane's deskew does not name the lanes behind an alignment loss
-  (the FSM input ``i_align_fail`` is zero), so an alignment loss still retrains the whole link
-  without failing a lane.
+* At the top level ``i_align_bad`` and ``i_align_no_am`` are tied to zero (the top-level
+  wiring from gys_mlane is not part of this change), so ALIGN is given only where gys_mlane's
+  naming outputs are connected (the lane bench). The watchdog naming has no bench test.
 * A far end that turns off every lane this end receives on while this end is up (link disabled,
   or every used lane failed at the far end) is not seen here: no AM reaches the deskew, so
   alignment is never lost; only the link layer's replay timer and replay count retrain.

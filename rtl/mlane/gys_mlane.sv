@@ -59,7 +59,10 @@ module gys_mlane #(
     // Errored BIP-8 bits (0 to 8) of the AM checked, per logical lane, with o_evt_bip_err
     output logic               [       NUM_LANES-1:0][                   3:0] o_bip_err_bits,
     output logic               [       NUM_LANES-1:0]                         o_evt_deskew_ovf,
-    output logic               [         NUM_LANES:0]                         o_evt_bad_ctrl
+    output logic               [         NUM_LANES:0]                         o_evt_bad_ctrl,
+    // Lanes named by the deskew for gys_train's alignment failure reason
+    output logic               [         NUM_LANES:0]                         o_align_bad,
+    output logic               [         NUM_LANES:0]                         o_align_no_am
 );
 
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
@@ -157,7 +160,9 @@ module gys_mlane #(
       .o_evt_bip_err   (o_evt_bip_err),
       .o_bip_err_bits  (o_bip_err_bits),
       .o_evt_deskew_ovf(o_evt_deskew_ovf),
-      .o_phy_aligned   (phy_aligned)
+      .o_phy_aligned   (phy_aligned),
+      .o_align_bad     (o_align_bad),
+      .o_align_no_am   (o_align_no_am)
   );
 
   gys_mlane_destripe #(

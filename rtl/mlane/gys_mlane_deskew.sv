@@ -44,7 +44,11 @@ module gys_mlane_deskew #(
     output logic            [NUM_LANES-1:0][                   3:0] o_bip_err_bits,
     output logic            [NUM_LANES-1:0]                         o_evt_deskew_ovf,
     // Physical lanes carrying an active logical lane while aligned
-    output logic            [  NUM_LANES:0]                         o_phy_aligned
+    output logic            [  NUM_LANES:0]                         o_phy_aligned,
+    // Physical lanes named at an alignment loss (with o_evt_align_lost), and the active
+    // lanes that have shown no AM at their head since hunting began (while hunting)
+    output logic            [  NUM_LANES:0]                         o_align_bad,
+    output logic            [  NUM_LANES:0]                         o_align_no_am
 );
 
   import gys_pkg::*;
@@ -127,6 +131,12 @@ module gys_mlane_deskew #(
   logic       [NUM_LANES-1:0][BITS_W-1:0] bip_bits_r;
   logic       [NUM_LANES-1:0]             ovf_r;
   am_blk_t    [NUM_LANES-1:0]             head_am;
+  logic       [NUM_LANES-1:0]             sus_nxt;  // lanes behind an alignment loss
+  logic       [NUM_LANES-1:0]             sus_r;
+  logic       [NUM_LANES-1:0]             seen_am_nxt;  // AM seen at the head while hunting
+  logic       [NUM_LANES-1:0]             seen_am_r;
+  logic       [  LOG_LANES:0]             n_act;
+  logic       [  LOG_LANES:0]             n_am;
 
   if (LOG_LANES < WIDTH_CODES - 1) begin : g_width_clamp
     assign rx_w = (i_rx_width > MAX_WIDTH) ? MAX_WIDTH : i_rx_width;
@@ -283,6 +293,34 @@ module gys_mlane_deskew #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Lanes behind an alignment loss. At a loss with every head valid, the active lanes in the
+  // minority are named: the lanes without a good AM when most heads are good AMs, else the
+  // lanes with an AM (one lane early, the others still on data); none on a tie or an overflow.
+  // While hunting, the lanes that have shown an AM at the head are kept, so a watchdog expiry
+  // can name the others (only while some lane has shown one). Registered, off the pop path.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : c_suspect
+    n_act = '0;
+    n_am  = '0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      n_act += (LOG_LANES + 1)'(act[l]);
+      n_am += (LOG_LANES + 1)'(act[l] && ham[l] && hok[l]);
+    end
+    sus_nxt = '0;
+    if ((state_r == DSK_ALIGNED) && align_lost_nxt && !any_ovf && !flush_r) begin
+      if ({n_am, 1'b0} > {1'b0, n_act}) begin
+        sus_nxt = act & ~(ham & hok);
+      end else if ({n_am, 1'b0} < {1'b0, n_act}) begin
+        sus_nxt = act & ham;
+      end
+    end
+    seen_am_nxt = '0;
+    if (state_r == DSK_HUNT) begin
+      seen_am_nxt = seen_am_r | (act & hv & ham);
+    end
+  end
+
   always_comb begin : c_pop_blk
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       o_pop_blk[l] = hd[l][BLK_W-1:0];
@@ -334,6 +372,8 @@ module gys_mlane_deskew #(
       bip_err_r    <= '0;
       bip_bits_r   <= '0;
       ovf_r        <= '0;
+      sus_r        <= '0;
+      seen_am_r    <= '0;
     end else begin
       state_r      <= state_nxt;
       flush_r      <= flush_nxt;
@@ -343,10 +383,24 @@ module gys_mlane_deskew #(
       bip_err_r    <= bip_err_nxt;
       bip_bits_r   <= bip_bits_nxt;
       ovf_r        <= ovf;
+      sus_r        <= sus_nxt;
+      seen_am_r    <= seen_am_nxt;
     end
   end
 
   assign o_aligned = (state_r == DSK_ALIGNED);
+
+  always_comb begin : c_align_name
+    for (int unsigned p = 0; p < NUM_PHY; p++) begin
+      o_align_bad[p]   = 1'b0;
+      o_align_no_am[p] = 1'b0;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        o_align_bad[p] |= sus_r[l] && (i_rx_map[l] == LANE_ID_W'(p));
+        o_align_no_am[p] |= act[l] && !seen_am_r[l] && ((seen_am_r & act) != '0) &&
+            (state_r == DSK_HUNT) && (i_rx_map[l] == LANE_ID_W'(p));
+      end
+    end
+  end
 
   always_comb begin : c_phy_aligned
     for (int unsigned p = 0; p < NUM_PHY; p++) begin

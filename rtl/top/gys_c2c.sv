@@ -660,6 +660,8 @@ module gys_c2c #(
       .i_evt_align_lost      (evt_align_lost),
       .i_evt_bip_err         (evt_bip_err),
       .i_bip_err_bits        (bip_err_bits),
+      .i_align_bad           ('0),
+      .i_align_no_am         ('0),
       .i_retrain_req         (retrain_req),
       .i_far_reset           (far_reset),
       .i_progress            (rtt_valid),
@@ -724,7 +726,9 @@ module gys_c2c #(
       .o_evt_bip_err   (evt_bip_err),
       .o_bip_err_bits  (bip_err_bits),
       .o_evt_deskew_ovf(evt_deskew_ovf),
-      .o_evt_bad_ctrl  (evt_bad_blk)
+      .o_evt_bad_ctrl  (evt_bad_blk),
+      .o_align_bad     (),
+      .o_align_no_am   ()
   );
 
   // ---------------------------------------------------------------------------------------

@@ -46,6 +46,8 @@ module gys_train #(
     input logic i_evt_align_lost,
     input logic [NUM_LANES-1:0] i_evt_bip_err,
     input logic [NUM_LANES-1:0][3:0] i_bip_err_bits,  // errored BIP-8 bits with the event
+    input logic [NUM_LANES:0] i_align_bad,  // lanes named with i_evt_align_lost
+    input logic [NUM_LANES:0] i_align_no_am,  // lanes without an AM at the head while hunting
     // From the link layer
     input logic i_retrain_req,
     input logic i_far_reset,
@@ -513,10 +515,26 @@ module gys_train #(
   assign o_lane_fail_reason = reason_r;
 
   // ---------------------------------------------------------------------------------------
-  // Fail reports and return to full width. Lanes that break alignment are not yet named by
-  // the deskew, so no lane fails for alignment.
+  // Alignment failures: a lane named at two alignment losses in a row (the state machine
+  // takes it with the loss in the up state), or named by the deskew as never showing an AM
+  // while hunting (the state machine takes it at a watchdog expiry while aligning). The last
+  // named set clears at link reset.
   // ---------------------------------------------------------------------------------------
-  assign align_fail = '0;
+  logic [NUM_PHY-1:0] named_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_link_rst_n) begin
+      named_r <= '0;
+    end else if (i_evt_align_lost) begin
+      named_r <= i_align_bad;
+    end
+  end
+
+  assign align_fail = (i_evt_align_lost ? (i_align_bad & named_r) : '0) | i_align_no_am;
+
+  // ---------------------------------------------------------------------------------------
+  // Fail reports and return to full width
+  // ---------------------------------------------------------------------------------------
 
   gys_train_ctl #(
       .NUM_LANES(NUM_LANES)

@@ -4,7 +4,7 @@
 // bit skew (whole words of delay plus a bit offset, so the receiver sees unaligned words),
 // optionally complemented (inverted pair), with bit errors at a chosen position or at a rate,
 // or replaced by random bits (a dead lane); a burst of bad sync headers (header bit 0 of the
-// next words inverted).
+// next words inverted); one word lost (a slip).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -19,6 +19,7 @@ class lane_chan;
   longint unsigned words_in;
   int unsigned flip_time_wait;  // sender words to wait before the one-shot applies
   int unsigned hdr_burst;  // words left whose sync header is made bad
+  bit slip;  // one-shot: the next word is lost (the lane's blocks move one block earlier)
 
   function new();
     off_bits = 0;
@@ -31,6 +32,7 @@ class lane_chan;
     words_in = 0;
     flip_time_wait = 0;
     hdr_burst = 0;
+    slip = 0;
     sh = '0;
   endfunction
 
@@ -72,6 +74,10 @@ class lane_chan;
       flips++;
     end
     if (invert) w = ~w;
+    if (slip) begin
+      slip = 0;
+      return;
+    end
     q.push_back(w);
   endfunction
 

@@ -15,12 +15,19 @@
 //   time: each gives one done event soon after the request and one header error at B on
 //   that lane (one bad header never drops the lock); the transmit reference check undoes the
 //   flip given with the event. A payload-bit flip gives its event and no header error.
+// * G_ALIGN: a used lane from A to B loses one word (its blocks move one block earlier), so at
+//   the next AM time it shows its AM while the other lanes still show data: B loses alignment
+//   and retrains (cause ALIGN_LOST) without failing a lane. The same again: the deskew names
+//   the minority lane at both losses, so B fails it with reason ALIGN (A finds it not
+//   trained) and the link comes up without it. At TESTCHIP (two lanes) the two heads tie and
+//   no lane is named: two retrains, no failure.
 class lane_test_gap extends lane_test;
 
   typedef enum int {
     G_HDR,
     G_SECOND,
-    G_FLIP
+    G_FLIP,
+    G_ALIGN
   } mode_e;
 
   mode_e            m;
@@ -187,6 +194,41 @@ class lane_test_gap extends lane_test;
         end
         check_failed(0, -1, R_NONE);
         check_failed(1, -1, R_NONE);
+      end
+      G_ALIGN: begin
+        int unsigned n1;
+        start_up();
+        env.sb[0].lossy = 1;
+        env.sb[1].lossy = 1;
+        p = used_lane(-1);
+        for (int k = 0; k < 2; k++) begin
+          lane_log::phase = $sformatf("slip %0d", k);
+          lane_log::note($sformatf("lane %0d from A to B loses a word", p));
+          n1 = env.cnt[1].retrain;
+          env.chan[0][p].slip = 1;
+          while (env.cnt[1].retrain == n1) begin
+            cycles(1);
+            if (env.cnt[1].retrain == n1 && lane_log::cyc > 400000)
+              lane_log::fail("no retrain after the slip");
+          end
+          if (env.out[1].retrain_cause != RC_ALIGN_LOST) begin
+            lane_log::fail($sformatf(
+                           "B retrain cause %0d, expected ALIGN_LOST", env.out[1].retrain_cause));
+          end
+          if (k == 1 && env.nlanes > 2) begin
+            left = en & ~(MAXP'(1) << p);
+            follow_map(left);
+            wait_up(up_timeout);
+            check_failed(1, p, R_ALIGN);
+            check_failed(0, p, R_NO_TRAIN);
+          end else begin
+            follow_map(en);
+            wait_up(up_timeout);
+            check_failed(1, -1, R_NONE);
+            check_failed(0, -1, R_NONE);
+          end
+          traffic_check("after the retrain", 1500);
+        end
       end
       default: lane_log::fail("unknown mode");
     endcase

@@ -130,6 +130,8 @@ module tb_lane #(
     logic                    [       NUM_LANES-1:0][ 3:0] bip_err_bits;
     logic                    [       NUM_LANES-1:0]       evt_deskew_ovf;
     logic                    [         NUM_PHY-1:0]       evt_bad_ctrl;
+    logic                    [         NUM_PHY-1:0]       align_bad;
+    logic                    [         NUM_PHY-1:0]       align_no_am;
     // gys_pcs outputs
     logic                    [         NUM_PHY-1:0][63:0] phy_tx_data;
     gys_pkg::sync_hdr_t      [         NUM_PHY-1:0]       phy_tx_hdr;
@@ -170,6 +172,8 @@ module tb_lane #(
         .i_evt_align_lost      (evt_align_lost),
         .i_evt_bip_err         (evt_bip_err),
         .i_bip_err_bits        (bip_err_bits),
+        .i_align_bad           (align_bad),
+        .i_align_no_am         (align_no_am),
         .i_retrain_req         (1'b0),
         .i_far_reset           (1'b0),
         .i_progress            (progress),
@@ -234,7 +238,9 @@ module tb_lane #(
         .o_evt_bip_err   (evt_bip_err),
         .o_bip_err_bits  (bip_err_bits),
         .o_evt_deskew_ovf(evt_deskew_ovf),
-        .o_evt_bad_ctrl  (evt_bad_ctrl)
+        .o_evt_bad_ctrl  (evt_bad_ctrl),
+        .o_align_bad     (align_bad),
+        .o_align_no_am   (align_no_am)
     );
 
     for (genvar p = 0; p < NUM_PHY; p++) begin : g_pcs
@@ -482,6 +488,7 @@ module tb_lane #(
       "hdr_lock_loss": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_HDR);
       "second_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_SECOND);
       "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
+      "align_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_ALIGN);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin

@@ -126,9 +126,11 @@ figures are on their page (`doc/units/common.rst`).
   level (`gys_pkg::*_cfg_default`); error injection, software retrain, the lane controls of
   gys_train and the PRBS and loopback modes are tied off at the top level (their unit benches
   exercise them), and the lane failure reasons, retrain cause and fail reports have no reader.
-- Lane failure reason ALIGN is defined but never given: gys_mlane's deskew does not yet name
-  the lanes behind an alignment loss or a watchdog expiry, so an alignment loss retrains the
-  whole link without failing a lane (the naming rule is on the gys_train unit page).
+- Lane failure reason ALIGN: gys_mlane names the lanes behind an alignment loss and
+  gys_train fails a lane named twice in a row, but at the top level the naming outputs are not
+  yet wired to gys_train (its inputs are tied to zero), so there an alignment loss still
+  retrains the whole link without failing a lane; the lane bench connects them and tests it.
+  The watchdog naming (a lane that never shows an AM while aligning) has no test.
 - Lane failure reason NUM_TIMEOUT (a lane whose far-end numbering is inconsistent when the
   numbering wait expires) is built but has no bench test: the lane bench cannot alter a TS2
   field through the scrambler without breaking the block.
