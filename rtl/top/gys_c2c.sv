@@ -664,41 +664,43 @@ module gys_c2c #(
   // ---------------------------------------------------------------------------------------
   // Lane domain: training, multi-lane striping and deskew
   // ---------------------------------------------------------------------------------------
-  gys_pkg::ltx_mode_e      [         NUM_LANES:0]                         tx_mode;
-  gys_pkg::width_e                                                        tx_width;
-  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
-  logic                    [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
-  logic                    [gys_pkg::MAX_PHY-1:0]                         tx_ts_rx_good;
-  gys_pkg::width_e                                                        rx_width;
-  logic                    [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
-  logic                                                                   rx_align_en;
-  logic                    [         NUM_LANES:0]                         rx_invert;
-  logic                    [         NUM_LANES:0]                         rx_locked;
-  logic                    [         NUM_LANES:0]                         prbs_locked;
-  logic                    [         NUM_LANES:0]                         rx_ts_valid;
-  gys_pkg::ts_blk_t        [         NUM_LANES:0]                         rx_ts;
-  logic                    [         NUM_LANES:0]                         rx_ts_inv;
-  logic                                                                   rx_aligned;
-  logic                                                                   evt_align_lost;
-  logic                    [       NUM_LANES-1:0]                         evt_bip_err;
-  logic                    [       NUM_LANES-1:0][                   3:0] bip_err_bits;
-  logic                    [       NUM_LANES-1:0]                         evt_deskew_ovf;
-  logic                    [         NUM_LANES:0]                         evt_bad_blk;
-  logic                    [                 3:0]                         train_state;
-  logic                    [         NUM_LANES:0]                         lane_failed;
-  gys_pkg::lane_fail_e     [         NUM_LANES:0]                         lane_fail_reason;
-  logic                                                                   tx_ready_drop_sticky;
-  logic                                                                   link_down_sticky;
-  logic                    [                 2:0]                         evt_train;
-  logic                    [         NUM_LANES:0][                  63:0] tx_blk_data;
-  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         tx_blk_hdr;
-  logic                    [         NUM_LANES:0]                         rx_blk_valid;
-  logic                    [         NUM_LANES:0][                  63:0] rx_blk_data;
-  gys_pkg::sync_hdr_t      [         NUM_LANES:0]                         rx_blk_hdr;
-  logic                    [         NUM_LANES:0][                   6:0] evt_pcs;
-  logic                    [         NUM_LANES:0]                         evt_lock_lost;
-  logic                    [         NUM_LANES:0]                         evt_inj_bit_flip;
-  gys_pkg::retrain_cause_e                                                retrain_cause;
+  gys_pkg::ltx_mode_e [NUM_LANES:0] tx_mode;
+  gys_pkg::width_e tx_width;
+  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] tx_map;
+  logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
+  logic [gys_pkg::MAX_PHY-1:0] tx_ts_rx_good;
+  gys_pkg::width_e rx_width;
+  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] rx_map;
+  logic rx_align_en;
+  logic [NUM_LANES:0] rx_invert;
+  logic [NUM_LANES:0] rx_locked;
+  logic [NUM_LANES:0] prbs_locked;
+  logic [NUM_LANES:0] rx_ts_valid;
+  gys_pkg::ts_blk_t [NUM_LANES:0] rx_ts;
+  logic [NUM_LANES:0] rx_ts_inv;
+  logic rx_aligned;
+  logic evt_align_lost;
+  logic [NUM_LANES:0] align_bad;  // lanes named by an alignment loss
+  logic [NUM_LANES:0] align_no_am;  // lanes without an AM at the watchdog
+  logic [NUM_LANES-1:0] evt_bip_err;
+  logic [NUM_LANES-1:0][3:0] bip_err_bits;
+  logic [NUM_LANES-1:0] evt_deskew_ovf;
+  logic [NUM_LANES:0] evt_bad_blk;
+  logic [3:0] train_state;
+  logic [NUM_LANES:0] lane_failed;
+  gys_pkg::lane_fail_e [NUM_LANES:0] lane_fail_reason;
+  logic tx_ready_drop_sticky;
+  logic link_down_sticky;
+  logic [2:0] evt_train;
+  logic [NUM_LANES:0][63:0] tx_blk_data;
+  gys_pkg::sync_hdr_t [NUM_LANES:0] tx_blk_hdr;
+  logic [NUM_LANES:0] rx_blk_valid;
+  logic [NUM_LANES:0][63:0] rx_blk_data;
+  gys_pkg::sync_hdr_t [NUM_LANES:0] rx_blk_hdr;
+  logic [NUM_LANES:0][6:0] evt_pcs;
+  logic [NUM_LANES:0] evt_lock_lost;
+  logic [NUM_LANES:0] evt_inj_bit_flip;
+  gys_pkg::retrain_cause_e retrain_cause;
 
   gys_train #(
       .NUM_LANES(NUM_LANES),
@@ -724,6 +726,8 @@ module gys_c2c #(
       .i_evt_align_lost      (evt_align_lost),
       .i_evt_bip_err         (evt_bip_err),
       .i_bip_err_bits        (bip_err_bits),
+      .i_align_bad           (align_bad),
+      .i_align_no_am         (align_no_am),
       .i_retrain_req         (retrain_req),
       .i_far_reset           (far_reset),
       .i_progress            (rtt_valid),
@@ -788,7 +792,9 @@ module gys_c2c #(
       .o_evt_bip_err   (evt_bip_err),
       .o_bip_err_bits  (bip_err_bits),
       .o_evt_deskew_ovf(evt_deskew_ovf),
-      .o_evt_bad_ctrl  (evt_bad_blk)
+      .o_evt_bad_ctrl  (evt_bad_blk),
+      .o_align_bad     (align_bad),
+      .o_align_no_am   (align_no_am)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -75,7 +75,12 @@ Each with its own bench and in the top-level tests, both configurations:
   elastic buffer (SKIP insert/delete), near-end loopback through the clock mux; striping at
   every width, AM with BIP-8, SKIP, deskew, destripe; training (TS1/TS2, lane numbering,
   polarity detection, lane failure with its reason, BIP threshold on the errored bits of an
-  AM, the spare lane replacing a failed lane, degraded width).
+  AM, the spare lane replacing a failed lane, degraded width, return to full width when a
+  failed lane comes back, the cause of the last retrain); software and sideband lane controls
+  in gys_train (force fail, clear failed, link disable, far-end repair request, fail report).
+- Error-injection hooks, one-shot pulses with a done event each: flit CRC, SEQ, dropped ACK
+  and dropped NACK (gys_replay), a bit of a lane's transmit word (gys_pcs), poisoned message
+  (gys_tx_qos). They are tied off at the top level until the register unit drives them.
 - Receive: shared buffer of one-row pages on single-port RAM banks, per-VC page lists and
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
@@ -150,21 +155,27 @@ figures are on their page (`doc/units/common.rst`).
   far-end access to the SB block from waiting behind a local window access.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return
   the old value (the snapshot is up to one round trip old).
-- After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
-  the pool, not the reset values) a message granted before the reset waits in gys_tx_qos's
-  output stage and holds both message ports.
 - Debug unit: the trace capture FIFO holds 4 cycles' vectors, so bursts of events above one
   per cycle drop entries (counted in TRACE_DROPPED); with DRAIN_CTRL = 1 the drain makes one
   beat every 3 cycles; DRAIN_SIZE must be a multiple of 16; the timestamp wrap marker and a lane
   block reset alone are not exercised by the bench; the top-level tests do not drive the DBG
   registers or the trace port.
-- A time-slot change reaches the arbiter one cycle late: a VC may be handed over up to three
-  cycles into the next slot.
+- Lane failure reason ALIGN (a lane named by two alignment losses in a row fails) needs
+  three lanes or more: at x2 and x1 the two heads tie and no lane is named. The watchdog naming
+  (a lane that never shows an AM while aligning) has no test.
+- Lane failure reason NUM_TIMEOUT (a lane whose far-end numbering is inconsistent when the
+  numbering wait expires) is built but has no bench test: the lane bench cannot alter a TS2
+  field through the scrambler without breaking the block.
+- A far end that turns off every lane this end receives on while this end is up (its link
+  disabled, or every used lane failed there) is not seen by the lane path: no AM arrives, so
+  alignment is never lost; only the link layer's replay timer and replay count retrain.
+- gys_tx_qos: a message returned to its queue at a credit fall (link reset) is granted again
+  and pays its token bucket twice.
 - Not timed: no synthesis has been run. Paths to check first: gys_flit_pack's `o_msg_ready`
   into gys_tx_qos's output-stage enable; the deskew bypass in gys_mlane_deskew (about 25 gate
   levels); the router's commit decision in gys_rx_buf.
-- Benches: tuning values change only under reset; the lane bench does not check lock loss from
-  header errors, elastic-buffer overflow recovery, a second lane failure or a degraded width; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
+- Benches: tuning values change only under reset; the lane bench does not check elastic-buffer
+  overflow recovery; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
   before a framer decision, a replay restart is allowed rather than required.
 - Verilator's covergroups report no coverage to the bench, so the top-level cover points
