@@ -19,31 +19,41 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # the default keeps illegal encodings safe), so slang's redundant-default note is off.
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean
+# Job slots for make ci (lint, elab, builds, C++ compiles and runs share them): the CPUs
+# this process may use (taskset limits them).
+JOBS ?= $(shell nproc)
+
+.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format elab test clean
 
 all: ci
-ci: lint elab test
+# Every check runs (-k) in one job pool; the test suite is listed first so that its largest
+# builds start at once. Fails if any check fails.
+ci:
+	@t0=$$(date +%s); rc=0; rm -f $(BUILD)/sim/summary; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || rc=$$?; \
+	echo "make ci: $$(( $$(date +%s) - t0 ))s wall, $(JOBS) jobs, $$([ $$rc -eq 0 ] && echo passed || echo FAILED)"; \
+	[ -f $(BUILD)/sim/summary ] && cat $(BUILD)/sim/summary; exit $$rc
+ci-checks: test lint elab
 
 lint: lint-verilator lint-slang lint-format
+lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
+lint-slang: $(addprefix lint-slang-,$(CONFIGS))
+elab: $(addprefix elab-,$(CONFIGS))
 
-lint-verilator:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "verilator -Wall: $$c"; \
-	  verilator --lint-only -Wall -Wno-fatal lint/verilator.vlt -f $(FILELIST) \
-	    --top-module $(TOP) $(CFG_$$c) > $(BUILD)/lint_verilator_$$c.log 2>&1 \
-	    || { cat $(BUILD)/lint_verilator_$$c.log; exit 1; }; \
-	  if grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator_$$c.log; then \
-	    cat $(BUILD)/lint_verilator_$$c.log; exit 1; fi; \
-	done
+lint-verilator-%:
+	@echo "verilator -Wall: $*"; \
+	verilator --lint-only -Wall -Wno-fatal lint/verilator.vlt -f $(FILELIST) \
+	  --top-module $(TOP) $(CFG_$*) > $(BUILD)/lint_verilator_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint_verilator_$*.log; exit 1; }; \
+	if grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator_$*.log; then \
+	  cat $(BUILD)/lint_verilator_$*.log; exit 1; fi
 
-lint-slang:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "slang: $$c"; \
-	  slang -f $(FILELIST) --top $(TOP) $(CFG_$$c) $(SLANG_FLAGS) \
-	    > $(BUILD)/lint_slang_$$c.log 2>&1 || { cat $(BUILD)/lint_slang_$$c.log; exit 1; }; \
-	  if grep -q 'warning:' $(BUILD)/lint_slang_$$c.log; then \
-	    cat $(BUILD)/lint_slang_$$c.log; exit 1; fi; \
-	done
+lint-slang-%:
+	@echo "slang: $*"; \
+	slang -f $(FILELIST) --top $(TOP) $(CFG_$*) $(SLANG_FLAGS) \
+	  > $(BUILD)/lint_slang_$*.log 2>&1 || { cat $(BUILD)/lint_slang_$*.log; exit 1; }; \
+	if grep -q 'warning:' $(BUILD)/lint_slang_$*.log; then \
+	  cat $(BUILD)/lint_slang_$*.log; exit 1; fi
 
 lint-format:
 	@echo "verible format check: $(words $(SV_SOURCES)) files"; bad=0; \
@@ -52,16 +62,15 @@ lint-format:
 	    || { echo "  not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
-elab:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "yosys elaboration: $$c"; \
-	  TMPDIR=/tmp CFG_ARGS="$(CFG_$$c)" yosys -q -l $(BUILD)/elab_$$c.log \
-	    -c lint/elab.tcl > /dev/null 2>&1 || { tail -40 $(BUILD)/elab_$$c.log; exit 1; }; \
-	  grep -q 'ELAB PASSED' $(BUILD)/elab_$$c.log || { tail -40 $(BUILD)/elab_$$c.log; exit 1; }; \
-	done
+elab-%:
+	@echo "yosys elaboration: $*"; \
+	TMPDIR=/tmp CFG_ARGS="$(CFG_$*)" yosys -q -l $(BUILD)/elab_$*.log \
+	  -c lint/elab.tcl > /dev/null 2>&1 || { tail -40 $(BUILD)/elab_$*.log; exit 1; }; \
+	grep -q 'ELAB PASSED' $(BUILD)/elab_$*.log || { tail -40 $(BUILD)/elab_$*.log; exit 1; }
 
+# A recursive recipe (+): under make -jN the test scheduler joins this make's job pool.
 test:
-	@dv/bin/run_tests
+	+@dv/bin/run_tests
 
 clean:
 	rm -rf $(BUILD)
