@@ -166,13 +166,20 @@ class c2c_env;
     end
   endtask
 
+  // Lane cycles in which a link without traffic settles: longer than the replay timer
+  // (replay_timer, 1024 core cycles: 800 lane cycles) by half, so that an expiry the last
+  // flit's ACK should have prevented shows in the counts, and far longer than the credit
+  // timer (64 core cycles) and the ACK coalescing timer (32), so that every credit and ACK is
+  // back.
+  localparam int unsigned QUIET_CYCLES = 1200;
+
   // After the traffic has drained and the link is quiet: counts, credit balance, and the
   // NACK, replay and duplicate counts the model predicts from the errors the test injected.
   // Direction d is sent by end d and received by end 1-d.
   task automatic final_checks();
     logic [gys_pkg::CREDIT_W-1:0] avail[];
     logic [gys_pkg::CREDIT_W-1:0] grant[];
-    lane_cycles(2000);
+    lane_cycles(QUIET_CYCLES);
     model.check_counts();
     avail = new[num_vcs];
     grant = new[num_vcs];
