@@ -6,6 +6,7 @@
 class c2c_test_ber extends c2c_test_base;
   localparam int unsigned BER_PPM = 2;  // bit errors per million bits on each lane
   localparam int unsigned ERROR_CYCLES = 8000;
+  localparam int unsigned MAX_EXTRA_WINDOWS = 16;
 
   function new(c2c_env env);
     super.new(env, "ber");
@@ -13,6 +14,7 @@ class c2c_test_ber extends c2c_test_base;
 
   virtual task body();
     int unsigned num_lanes;
+    int unsigned extra;
     num_lanes = env.num_phy - 1;
     bring_up(1);
     env.model.unpredicted_errors = 1;
@@ -26,6 +28,16 @@ class c2c_test_ber extends c2c_test_base;
       for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = BER_PPM;
     end
     env.lane_cycles(ERROR_CYCLES);
+    // The window holds a few bit errors per direction on average, fewer with two lanes: a
+    // seed may flip no bit in a direction, or only bits of blocks that carry no flit. The
+    // errors go on until the receiver of each direction has seen a CRC error, so that the
+    // replay checks always have an error to answer.
+    extra = 0;
+    while ((extra < MAX_EXTRA_WINDOWS) && ((env.probe[0].n_crc_err == 0) ||
+                                          (env.probe[1].n_crc_err == 0))) begin
+      env.lane_cycles(ERROR_CYCLES / 4);
+      extra++;
+    end
     for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = 0;
     end

@@ -12,14 +12,13 @@ class c2c_test_latency extends c2c_test_base;
   virtual task body();
     real worst;
     bring_up(0);
-    // Each message starts on a quiet link: no credit flit, ACK or replay timer pending.
-    env.lane_cycles(c2c_env::QUIET_CYCLES);
+    env.lane_cycles(3000);
     worst = 0.0;
     for (int i = 0; i < 8; i++) begin
       env.model.latency_max_ps = 0.0;
       env.drv[i%2].push(env.make_msg(i % env.num_vcs, 16 * (1 + (i % 5)), 0));
       env.wait_drained(20_000);
-      env.lane_cycles(c2c_env::QUIET_CYCLES);
+      env.lane_cycles(2000);
       if (env.model.latency_max_ps > worst) worst = env.model.latency_max_ps;
     end
     $display("MEASURED c2c_latency idle_message_core_cycles %0.1f", worst / CORE_PERIOD_PS);
