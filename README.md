@@ -57,6 +57,15 @@ make test        # every self-checking test, fixed seeds, assertions on
 dv/bin/run_tests cmn_   # only the benches whose name matches
 ```
 
+`make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
+process may use, so `taskset -c 0,1 make ci` uses two). The runner builds each (bench, CONFIG)
+once and shares it across that bench's runs; the largest builds start first, each build's C++
+compile takes slots from the same pool, and a bench's runs start as soon as its build is done.
+It uses ccache where installed (the cache is in `build/ccache`). `RUN_TIMEOUT` (seconds,
+default 300) bounds each run; a missing tool, a build failure, a crash or a time-out fails.
+A bench folder may hold a `vflags` file of extra Verilator flags (one flag, or a flag and its
+argument, per line; `#` starts a comment), for example `--coverage-user`.
+
 ## Features that work
 
 Each with its own bench and in the top-level tests, both configurations:
@@ -139,7 +148,15 @@ figures are on their page (`doc/units/common.rst`).
 - Verilator's covergroups report no coverage to the bench, so the top-level cover points
   (VC x size x poison of the delivered messages) are counted by the reference model and printed;
   no line or branch coverage is collected.
-- `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
-  ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
-  (about 190 s to verilate alone).
+- `make ci` (what `.ci/run` calls), from a clean clone pinned to two cores (`taskset -c 0,1`),
+  took 14.6 minutes wall (26 CPU-minutes; 208 runs, every top-level test on three seeds at both
+  configurations), over the ten minutes aimed at. It was measured on a shared 8-core machine
+  whose other jobs kept the load average between 7 and 10: builds ran about twice as slow as on
+  an idle machine (the SOCKET top-level bench's C++ compile took 210 s against 95 s idle). Of
+  the CPU time, the Verilator builds take about three fifths and the runs the rest (the 27
+  SOCKET top-level runs 365 s). Not measured on idle cores.
+- The idle-message latency at SOCKET depends on where the test's messages fall in the lane
+  stream: with 1200 instead of 2000 lane cycles between the latency test's eight messages the
+  worst of them took 60.2 core cycles on every seed tried (1 to 3), over the 60 aimed at (not
+  investigated further; the test keeps its 2000).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
