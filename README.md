@@ -149,9 +149,9 @@ figures are on their page (`doc/units/common.rst`).
   (VC x size x poison of the delivered messages) are counted by the reference model and printed;
   no line or branch coverage is collected.
 - `make ci` (what `.ci/run` calls), from a clean clone pinned to two cores (`taskset -c 0,1`),
-  took 14.6 minutes wall (26 CPU-minutes; 208 runs, every top-level test on three seeds at both
-  configurations), over the ten minutes aimed at. It was measured on a shared 8-core machine
-  whose other jobs kept the load average between 7 and 10: builds ran about twice as slow as on
+  took 14.6 and 15.2 minutes wall in two runs (26 CPU-minutes each; 208 runs, every top-level
+  test on three seeds at both configurations), over the ten minutes aimed at. It was measured
+  on a shared 8-core machine whose other jobs kept the load average between 6 and 12: builds ran about twice as slow as on
   an idle machine (the SOCKET top-level bench's C++ compile took 210 s against 95 s idle). Of
   the CPU time, the Verilator builds take about three fifths and the runs the rest (the 27
   SOCKET top-level runs 365 s). Not measured on idle cores.
