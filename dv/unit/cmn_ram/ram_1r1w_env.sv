@@ -2,10 +2,12 @@
 // random reads and writes in the same cycle at different addresses (a read right after a
 // write of the same address must see the new word); o_rd_data is checked the cycle after each
 // read and checked to hold otherwise. A directed read and write of one address in one cycle,
-// with the cell's collision assertion turned off, checks that the model returns the old word.
+// with the cell's collision assertion turned off, checks that the model returns the old word
+// (OLD_ON_COLLISION) or, for the macro form where that read is undefined, that the write took.
 module ram_1r1w_env #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter bit OLD_ON_COLLISION = 1'b1
 ) (
     input logic i_clk,
     input bit   i_run
@@ -46,6 +48,15 @@ module ram_1r1w_env #(
   int unsigned n_collisions;
   bit directed;  // the collision task drives the ports
 
+  // A random word of WIDTH bits, every bit random.
+  function automatic logic [WIDTH-1:0] rand_word();
+    logic [WIDTH-1:0] w = '0;
+    for (int unsigned i = 0; i < WIDTH; i += 32) begin
+      w = (w << 32) | WIDTH'($urandom());
+    end
+    return w;
+  endfunction
+
   initial begin
     m = new();
     wr_en = 1'b0;
@@ -84,11 +95,11 @@ module ram_1r1w_env #(
     // Read before write: the read of this edge sees the array before this edge's write.
     read_prev = rd_en;
     if (rd_en) begin
-      exp_known = m.defined(rd_addr);
+      exp_known = m.defined(rd_addr) && (OLD_ON_COLLISION || !(wr_en && (wr_addr == rd_addr)));
       if (exp_known) exp_data = WIDTH'(m.read(rd_addr));
       n_reads++;
     end
-    if (wr_en) m.write(wr_addr, 128'(wr_data));
+    if (wr_en) m.write(wr_addr, ram_model::word_t'(wr_data));
     // Next cycle (the directed collision drives the ports itself).
     if (directed) begin
       // ports driven by collision_check
@@ -98,7 +109,7 @@ module ram_1r1w_env #(
     end else if (fill_addr < DEPTH) begin
       wr_en   <= 1'b1;
       wr_addr <= ADDR_W'(fill_addr);
-      wr_data <= WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
+      wr_data <= rand_word();
       rd_en   <= 1'b0;
       fill_addr++;
     end else begin
@@ -115,21 +126,22 @@ module ram_1r1w_env #(
       if (nxt_rd_en && wr_en && (nxt_rd_addr == wr_addr)) n_after_write++;
       wr_en   <= nxt_wr_en;
       wr_addr <= nxt_wr_addr;
-      wr_data <= WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
+      wr_data <= rand_word();
       rd_en   <= nxt_rd_en;
       rd_addr <= nxt_rd_addr;
     end
   end
 
-  // Directed collision with the cell's collision assertion off: the model of this cell returns
-  // the old word (the macro would be undefined; users avoid it). The checks above compare it
-  // with the reference, which reads before it writes.
+  // Directed collision with the cell's collision assertion off: the behavioural model returns
+  // the old word, which the checks above compare with the reference (it reads before it
+  // writes); in the macro form that read is undefined and unchecked (OLD_ON_COLLISION low).
+  // The read of the next cycle checks that the colliding write took.
   task automatic collision_check();
     directed = 1'b1;
     @(negedge i_clk);
     wr_en   = 1'b1;
     wr_addr = '0;
-    wr_data = WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
+    wr_data = rand_word();
     rd_en   = 1'b0;
     @(negedge i_clk);
     $assertoff(0, u_dut);

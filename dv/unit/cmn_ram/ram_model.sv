@@ -1,9 +1,13 @@
 // ram_model: reference array of a RAM test. Words never written are undefined: a read of one
 // gives no expected value.
+// Words up to MAX_W bits.
 class ram_model;
-  local logic [127:0] mem_[int unsigned];
+  localparam int unsigned MAX_W = 1024;
+  typedef logic [MAX_W-1:0] word_t;
 
-  function void write(int unsigned addr, logic [127:0] d);
+  local word_t mem_[int unsigned];
+
+  function void write(int unsigned addr, word_t d);
     mem_[addr] = d;
   endfunction
 
@@ -11,7 +15,7 @@ class ram_model;
     return mem_.exists(addr);
   endfunction
 
-  function logic [127:0] read(int unsigned addr);
+  function word_t read(int unsigned addr);
     return mem_[addr];
   endfunction
 endclass

@@ -40,6 +40,15 @@ module ram_sp_env #(
   int unsigned n_writes;
   int unsigned n_checks;
 
+  // A random word of WIDTH bits, every bit random.
+  function automatic logic [WIDTH-1:0] rand_word();
+    logic [WIDTH-1:0] w = '0;
+    for (int unsigned i = 0; i < WIDTH; i += 32) begin
+      w = (w << 32) | WIDTH'($urandom());
+    end
+    return w;
+  endfunction
+
   initial begin
     m = new();
     req = 1'b0;
@@ -77,7 +86,7 @@ module ram_sp_env #(
       n_reads++;
     end
     if (req && we) begin
-      m.write(addr, 128'(wdata));
+      m.write(addr, ram_model::word_t'(wdata));
       n_writes++;
     end
     // Next request.
@@ -87,13 +96,13 @@ module ram_sp_env #(
       req <= 1'b1;
       we <= 1'b1;
       addr <= ADDR_W'(fill_addr);
-      wdata <= WIDTH'({$urandom(), $urandom(), $urandom()});
+      wdata <= rand_word();
       fill_addr++;
     end else begin
       req <= $urandom_range(9, 0) < 8;
       we <= $urandom_range(1, 0) == 1;
       addr <= ADDR_W'($urandom_range(DEPTH - 1, 0));
-      wdata <= WIDTH'({$urandom(), $urandom(), $urandom()});
+      wdata <= rand_word();
     end
   end
 

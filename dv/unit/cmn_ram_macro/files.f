@@ -1,0 +1,10 @@
++define+GYS_ASAP7_MACROS
+rtl/pkg/gys_cfg_pkg.sv
+rtl/pkg/gys_pkg.sv
+rtl/common/gys_ram_sp.sv
+rtl/common/gys_ram_1r1w.sv
+-f rtl/common/tech/tech.f
+dv/unit/cmn_ram/ram_model.sv
+dv/unit/cmn_ram/ram_sp_env.sv
+dv/unit/cmn_ram/ram_1r1w_env.sv
+dv/unit/cmn_ram_macro/tb_cmn_ram_macro.sv
