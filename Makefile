@@ -3,6 +3,8 @@
 #   make elab   Yosys reads the whole design for both configurations and checks it
 #   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on
 #   make ci     all three
+#   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
+#               of the netlist at the slow corner (not part of make ci)
 SHELL := /bin/bash
 TOP := gys_c2c
 FILELIST := rtl/gys_c2c.f
@@ -19,7 +21,7 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # the default keeps illegal encodings safe), so slang's redundant-default note is off.
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test synth clean
 
 all: ci
 ci: lint elab test
@@ -62,6 +64,30 @@ elab:
 
 test:
 	@dv/bin/run_tests
+
+# Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
+# syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
+# The flow's make is incremental: it synthesizes again when a source, the SDC or a library is
+# newer than its netlist. SYN_VARIANT names the run (the flow's FLOW_VARIANT).
+SYN_VARIANT ?= base
+ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/orfs \
+            FLOW_VARIANT=$(SYN_VARIANT)
+ORFS_OUT = asap7/$(TOP)/$(SYN_VARIANT)
+synth:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@for t in yosys openroad; do \
+	  command -v $$t >/dev/null || { echo "synth: $$t missing"; exit 1; }; done
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth > $(BUILD)/synth_flow.log 2>&1 || \
+	  { tail -30 $(BUILD)/synth_flow.log; exit 1; }
+	GYS_LIBS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-LIB_FILES | \
+	  sed -n 's/^LIB_FILES: //p')" \
+	GYS_LEFS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-TECH_LEF print-SC_LEF \
+	  print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*: //p' | tr '\n' ' ')" \
+	GYS_NETLIST=$(BUILD)/orfs/results/$(ORFS_OUT)/1_2_yosys.v GYS_SDC=syn/gys_c2c.sdc \
+	  openroad -no_init -exit syn/sta.tcl > $(BUILD)/synth_sta.log 2>&1 || \
+	  { tail -30 $(BUILD)/synth_sta.log; exit 1; }
+	syn/report.sh $(BUILD)/synth_sta.log $(BUILD)/orfs/reports/$(ORFS_OUT)/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD)

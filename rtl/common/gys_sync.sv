@@ -38,25 +38,30 @@ module gys_sync #(
   // Synchronizer chain: stage 0 samples the asynchronous input and may go metastable; the
   // following stages give it STAGES-1 cycles to resolve before o_q is used.
   // ---------------------------------------------------------------------------------------
-  logic [STAGES-1:0][WIDTH-1:0] sync_r;
-  logic [STAGES-1:0][WIDTH-1:0] sync_nxt;
+  // meta_r is the stage that samples the other domain: the block's timing constraints find the
+  // crossing by that name.
+  logic [ WIDTH-1:0]            meta_r;
+  logic [STAGES-2:0][WIDTH-1:0] sync_r;  // stages 1 to STAGES-1
+  logic [STAGES-2:0][WIDTH-1:0] sync_nxt;
 
   always_comb begin : c_shift
-    sync_nxt[0] = i_d;
-    for (int unsigned s = 1; s < STAGES; s++) begin
+    sync_nxt[0] = meta_r;
+    for (int unsigned s = 1; s < STAGES - 1; s++) begin
       sync_nxt[s] = sync_r[s-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sync_r <= {STAGES{RESET_VAL}};
+      meta_r <= RESET_VAL;
+      sync_r <= {(STAGES - 1) {RESET_VAL}};
     end else begin
+      meta_r <= i_d;
       sync_r <= sync_nxt;
     end
   end
 
-  assign o_q = sync_r[STAGES-1];
+  assign o_q = sync_r[STAGES-2];
 
   // ---------------------------------------------------------------------------------------
   // Assertions
