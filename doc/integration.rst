@@ -51,3 +51,39 @@ Not yet built
 The sideband, debug and register units are not part of the block yet: their ports are present
 and held inactive (the APB slave answers every access with PSLVERR), and the tuning values are
 the specification's reset values.
+
+Synthesis
+---------
+
+``make synth`` (outside ``make ci``) synthesizes SOCKET, the default parameters, with the
+OpenROAD flow scripts on ASAP7 (``FLOW_HOME``; configuration ``syn/config.mk``: slang front
+end, Yosys ``synth -noabc`` then the flow's abc mapping) and stops after the synthesis step. The
+RAM wrappers are built with ``GYS_ASAP7_MACROS``: every array over 4,096 bits is tiled onto the
+platform's fake RAMs (one-port RAMs for ``gys_ram_sp``, 1R1W register files for
+``gys_ram_1r1w``), choosing the macro of least total area; a hold register keeps the read data
+between reads, which the macros do not. The macros' simulation models are in
+``rtl/common/tech`` and the ``cmn_ram_macro`` bench runs the wrappers in that form. The two
+clock-crossing FIFOs keep flop storage (their read is combinational across the crossing), so the
+flow's flop-array limit is raised to their size (8,576 bits).
+
+``syn/sta.tcl`` then times the netlist with OpenROAD at the slow corner (WC) against
+``syn/gys_c2c.sdc``: the four clock kinds at their frequencies, every domain asynchronous to the
+others, the crossings through the common cells bounded by ``set_max_delay
+-ignore_clock_latency`` (OpenSTA's form of ``-datapath_only``; first synchronizer stage
+``meta_r`` of ``gys_sync``, ``gys_bus_sync`` data register, FIFO and elastic-buffer storage, the
+clock mux's enable synchronizers), and 40% of the period outside the block on every port.
+Before timing, ``repair_design`` builds the buffer trees of the high-fanout nets (the synthesis
+netlist leaves flop outputs with their whole fanout, which placement would buffer); clocks are
+ideal and there are no wires, so the slack is the logic depth against the period, not a
+sign-off. ``syn/report.sh`` prints the worst slack per clock, the worst endpoints, and the cell,
+flop and macro counts.
+
+Measured (SOCKET, WC, before placement): worst setup slack 191.8 ps in the core domain
+(gys_flit_pack), 863.9 ps in the lane domain, 1164.9 to 1248.9 ps in the receive domains,
+1177.0 ps on the bounded crossings; no failing path. 925,793 cells (1,007,823 with the fanout
+buffers), 130,749 flops, 42 RAM macros. The synthesis step took about 70 minutes on a shared
+machine, most of it in abc.
+
+Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
+configured but not timed), TESTCHIP, gate-level simulation. The sideband, debug and register
+units are not built, so their logic is not in the figures.

@@ -12,7 +12,7 @@ for s in summary clocks paths worst_path unconstrained end; do
 done
 grep -q 'Chip area' "$stat" || { echo "report: no area in $stat"; exit 1; }
 val() { awk -v k="$1" '$1 == k {print $2; exit}' "$sta_log"; }
-echo "make synth: SOCKET on ASAP7, slow corner (WC), before placement (ideal clocks, no wires)"
+echo "make synth: SOCKET on ASAP7, slow corner (WC), before placement (ideal clocks, no placement parasitics)"
 echo "  cells $(val GYS_CELLS) ($(val GYS_CELLS_BUFFERED) with fanout buffers)  flops $(val GYS_FLOPS)" \
   " RAM macros $(val GYS_MACROS)  $(grep -m1 'Chip area' "$stat" | sed 's/^ *//')"
 echo "  worst setup slack $(val GYS_WORST_SETUP) ps, total negative slack $(val GYS_TNS) ps" \

@@ -4,7 +4,7 @@
 #   GYS_LIBS     Liberty files of the corner (standard cells and RAM macros)
 #   GYS_NETLIST  netlist from the flow's synthesis step
 #   GYS_SDC      syn/gys_c2c.sdc
-# Before placement: clocks ideal, no wires. The synthesized netlist leaves the flop outputs
+# Before placement: clocks ideal, no placement parasitics (the library's wire-load model). The synthesized netlist leaves the flop outputs
 # with their full fanout (a 16-entry read mux select drives thousands of pins), which the
 # placement steps buffer; repair_design builds those buffer trees here (fanout at most 24),
 # so that the figures are the logic depth against the period. Not a sign-off.
@@ -29,14 +29,24 @@ puts "GYS_CELLS_BUFFERED [llength [get_cells *]]"
 puts "GYS_WORST_SETUP [format %.1f [worst_slack -max]]"
 puts "GYS_TNS [format %.1f [total_negative_slack -max]]"
 
-set clks [lsort [get_full_name [all_clocks]]]
+set clks {}
+foreach clk [all_clocks] {
+  lappend clks [get_name $clk]
+}
+set clks [lsort $clks]
 puts "GYS_SECTION clocks"
 foreach c $clks {
+  # One path per path group (the clock's own and the max-delay group): keep the worst.
   set paths [find_timing_paths -path_delay max -to [get_clocks $c] -group_path_count 1]
   if {[llength $paths] == 0} {
     puts "GYS_CLOCK $c none"
   } else {
     set p [lindex $paths 0]
+    foreach q $paths {
+      if {[get_property $q slack] < [get_property $p slack]} {
+        set p $q
+      }
+    }
     set from [get_full_name [get_property $p startpoint]]
     set to [get_full_name [get_property $p endpoint]]
     puts "GYS_CLOCK $c [format %.1f [get_property $p slack]] $from -> $to"

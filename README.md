@@ -55,7 +55,11 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys reads the whole design for both configurations and checks it
 make test        # every self-checking test, fixed seeds, assertions on
 dv/bin/run_tests cmn_   # only the benches whose name matches
+make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
 ```
+
+`make synth` needs the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD; it is not
+part of `make ci` (about an hour on a loaded machine). See `doc/integration.rst` (synthesis).
 
 ## Features that work
 
@@ -85,7 +89,7 @@ Each with its own bench and in the top-level tests, both configurations:
 ## Measured results
 
 All figures from `make test` (`dv/bin/run_tests`, fixed seeds, assertions on, random initial
-state); the bench that measures each is named. Targets are those of the requirements.
+state) except the two `make synth` rows; the bench that measures each is named. Targets are those of the requirements.
 
 | figure (SOCKET) | measured | target | bench |
 |---|---|---|---|
@@ -100,6 +104,8 @@ state); the bench that measures each is named. Targets are those of the requirem
 | lane path latency, row in to row out | 14 lane cycles | budget 15 | `lane` latency |
 | a lane dies under load: link up again on the spare | 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| `make synth` worst setup slack, slow corner, before placement | core 191.8 ps, lane 863.9 ps, receive 1164.9 to 1248.9 ps, crossings 1177.0 ps; no failing path | >= 0 at 500 / 390.625 MHz | `make synth` |
+| `make synth` size (SOCKET) | 925,793 cells (1,007,823 with fanout buffers), 130,749 flops, 42 RAM macros, 139,257 um2 | -- | `make synth` |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -129,9 +135,19 @@ figures are on their page (`doc/units/common.rst`).
   output stage and holds both message ports.
 - A time-slot change reaches the arbiter one cycle late: a VC may be handed over up to three
   cycles into the next slot.
-- Not timed: no synthesis has been run. Paths to check first: gys_flit_pack's `o_msg_ready`
-  into gys_tx_qos's output-stage enable; the deskew bypass in gys_mlane_deskew (about 25 gate
-  levels); the router's commit decision in gys_rx_buf.
+- `make synth` timing: the worst core path (gys_flit_pack's prefix write, 191.8 ps of slack)
+  is thin for placement and wires; the APB clock has no paths (register unit not built). The
+  RAM macros are 42: 2 one-port 256 x 256 (replay buffer), 36 one-port 128 x 64 (four
+  receive-buffer banks of 128 x 520), 4 register files 128 x 64 (page links 512 x 9).
+- Timing is checked after synthesis only (`make synth`): ideal clocks, no placement
+  parasitics, fanout buffered by `repair_design`, slow corner only, no hold check. Placement,
+  clock tree and routing have not been run, so wire delay and clock skew are not in the slack.
+- The RAM macro wrappers add a hold register per RAM (the fake macros keep no output between
+  reads): 512 flops for the replay buffer, 520 per receive-buffer bank, 9 for the page links.
+- The SOCKET netlist is large (925,793 cells, 130,749 flops); the synthesis step took
+  about 70 minutes on a shared machine, most of it in abc.
+- The clock-crossing FIFOs keep flop storage over the flow's 4,096-bit limit (raised in
+  `syn/config.mk` to 8,576 bits for them); the lane-to-core FIFO is 16 x 536 bits.
 - Benches: tuning values change only under reset; the lane bench does not check lock loss from
   header errors, elastic-buffer overflow recovery, a second lane failure or a degraded width; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
