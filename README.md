@@ -56,6 +56,7 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys reads the whole design for both configurations and checks it
 make test        # every self-checking test, fixed seeds, assertions on
 dv/bin/run_tests cmn_   # only the benches whose name matches
+make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
 ```
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
@@ -66,6 +67,9 @@ It uses ccache where installed (the cache is in `build/ccache`). `RUN_TIMEOUT` (
 default 300) bounds each run; a missing tool, a build failure, a crash or a time-out fails.
 A bench folder may hold a `vflags` file of extra Verilator flags (one flag, or a flag and its
 argument, per line; `#` starts a comment), for example `--coverage-user`.
+
+`make synth` needs the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD; it is not
+part of `make ci` (about an hour on a loaded machine). See `doc/integration.rst` (synthesis).
 
 ## Features that work
 
@@ -126,7 +130,7 @@ Each with its own bench and in the top-level tests, both configurations:
 ## Measured results
 
 All figures from `make test` (`dv/bin/run_tests`, fixed seeds, assertions on, random initial
-state); the bench that measures each is named. Targets are those of the requirements.
+state) except the two `make synth` rows; the bench that measures each is named. Targets are those of the requirements.
 
 | figure (SOCKET) | measured | target | bench |
 |---|---|---|---|
@@ -146,6 +150,8 @@ state); the bench that measures each is named. Targets are those of the requirem
 | sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
+| `make synth` worst setup slack, slow corner, before placement | core 191.8 ps, lane 863.9 ps, receive 1164.9 to 1248.9 ps, crossings 1177.0 ps; no failing path | >= 0 at 500 / 390.625 MHz | `make synth` |
+| `make synth` size (SOCKET) | 925,793 cells (1,007,823 with fanout buffers), 130,749 flops, 42 RAM macros, 139,257 um2 | -- | `make synth` |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -180,11 +186,21 @@ figures are on their page (`doc/units/common.rst`).
   alignment is never lost; only the link layer's replay timer and replay count retrain.
 - gys_tx_qos: a message returned to its queue at a credit fall (link reset) is granted again
   and pays its token bucket twice.
-- Not timed: no synthesis has been run. Paths to check first: gys_flit_pack's `o_msg_ready`
-  into gys_tx_qos's output-stage enable; the deskew bypass in gys_mlane_deskew (about 25 gate
-  levels); the router's commit decision in gys_rx_buf.
 - Benches: tuning values change only under reset; the lane bench does not check elastic-buffer
   overflow recovery; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
+- `make synth` timing: the worst core path (gys_flit_pack's prefix write, 191.8 ps of slack)
+  is thin for placement and wires; the APB clock has no paths (register unit not built). The
+  RAM macros are 42: 2 one-port 256 x 256 (replay buffer), 36 one-port 128 x 64 (four
+  receive-buffer banks of 128 x 520), 4 register files 128 x 64 (page links 512 x 9).
+- Timing is checked after synthesis only (`make synth`): ideal clocks, no placement
+  parasitics, fanout buffered by `repair_design`, slow corner only, no hold check. Placement,
+  clock tree and routing have not been run, so wire delay and clock skew are not in the slack.
+- The RAM macro wrappers add a hold register per RAM (the fake macros keep no output between
+  reads): 512 flops for the replay buffer, 520 per receive-buffer bank, 9 for the page links.
+- The SOCKET netlist is large (925,793 cells, 130,749 flops); the synthesis step took
+  about 70 minutes on a shared machine, most of it in abc.
+- The clock-crossing FIFOs keep flop storage over the flow's 4,096-bit limit (raised in
+  `syn/config.mk` to 8,576 bits for them); the lane-to-core FIFO is 16 x 536 bits.
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
   before a framer decision, a replay restart is allowed rather than required.
 - Verilator's covergroups report no coverage to the bench, so the top-level cover points
