@@ -61,9 +61,9 @@ module gys_train_ctl #(
     for (int p = 0; p < NUM_PHY; p++) begin
       n_en += CNT_W'(i_en_mask[p]);
     end
-    if ((n_en >= CNT_W'(8)) && (NUM_LANES >= 8)) begin
+    if ((int'(n_en) >= 8) && (NUM_LANES >= 8)) begin
       full_w = WIDTH_X8;
-    end else if ((n_en >= CNT_W'(4)) && (NUM_LANES >= 4)) begin
+    end else if ((int'(n_en) >= 4) && (NUM_LANES >= 4)) begin
       full_w = WIDTH_X4;
     end else if (n_en >= CNT_W'(2)) begin
       full_w = WIDTH_X2;
