@@ -15,6 +15,10 @@ class c2c_env;
   int unsigned row_bytes;
   int unsigned deskew_depth;
   longint unsigned next_id;
+  // --- register ports: APB agents with the register models (register verification) ---
+  virtual c2c_apb_if apb[2];
+  c2c_reg_agent regs[2];
+  // --- end register ports ---
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -70,6 +74,7 @@ class c2c_env;
     lane_cycles(cycles);
     model.clear();
     clear_probes();
+    regs_reset();  // register models back to their reset values
     #(RST_SKEW_PS);
     ctrl.rst_n_a = 1'b1;
     ctrl.rst_n_b = 1'b1;
@@ -202,4 +207,22 @@ class c2c_env;
       probe[d].n_retrain = 0;
     end
   endfunction
+
+  // --- register ports (register verification) ---
+  // Connects each end's APB port to its agent; agent d's remote window reaches end 1-d.
+  task automatic connect_regs(virtual c2c_apb_if apb_a, virtual c2c_apb_if apb_b);
+    apb[0] = apb_a;
+    apb[1] = apb_b;
+    regs[0] = new(apb_a, "end A", cfg);
+    regs[1] = new(apb_b, "end B", cfg);
+    regs[0].far_end = regs[1];
+    regs[1].far_end = regs[0];
+    regs[0].run();
+    regs[1].run();
+  endtask
+
+  function void regs_reset();
+    for (int d = 0; d < 2; d++) if (regs[d] != null) regs[d].reset();
+  endfunction
+  // --- end register ports ---
 endclass

@@ -6,6 +6,14 @@ package c2c_env_pkg;
   `include "c2c_ref_model.sv"
   `include "c2c_vc_driver.sv"
   `include "c2c_vc_monitor.sv"
+  // --- register and debug verification ---
+  `include "apb/c2c_apb_xfer.sv"
+  `include "apb/c2c_apb_driver.sv"
+  `include "apb/c2c_apb_monitor.sv"
+  `include "apb/c2c_reg.sv"
+  `include "apb/c2c_reg_model.sv"
+  `include "apb/c2c_reg_agent.sv"
+  // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"
   `include "tests/c2c_test_linkup.sv"
@@ -17,4 +25,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_crc_error.sv"
   `include "tests/c2c_test_ber.sv"
   `include "tests/c2c_test_lane_death.sv"
+  // --- register and debug verification tests ---
+  `include "tests/c2c_test_reg_access.sv"
+  // --- end register and debug verification tests ---
 endpackage

@@ -28,7 +28,10 @@ module c2c_end #(
     output logic                            o_sb_clk,
     output logic                            o_sb_data,
     input  logic                            i_sb_clk,
-    input  logic                            i_sb_data
+    input  logic                            i_sb_data,
+    // --- register, trace and interrupt ports (register and debug verification) ---
+           c2c_apb_if                       apb
+    // --- end register, trace and interrupt ports ---
 );
   localparam int unsigned NUM_VCS = gys_cfg_pkg::NUM_VCS_TAB[CONFIG];
   localparam int unsigned ROW_W = 64 * NUM_LANES;
@@ -93,16 +96,18 @@ module c2c_end #(
       .o_sb_data      (o_sb_data),
       .i_sb_clk       (i_sb_clk),
       .i_sb_data      (i_sb_data),
-      .i_apb_psel     (1'b0),
-      .i_apb_penable  (1'b0),
-      .i_apb_pwrite   (1'b0),
-      .i_apb_paddr    ('0),
-      .i_apb_pwdata   ('0),
-      .i_apb_pstrb    ('0),
-      .i_apb_pprot    ('0),
-      .o_apb_pready   (),
-      .o_apb_prdata   (),
-      .o_apb_pslverr  (),
+      // --- APB agent ---
+      .i_apb_psel     (apb.psel),
+      .i_apb_penable  (apb.penable),
+      .i_apb_pwrite   (apb.pwrite),
+      .i_apb_paddr    (apb.paddr),
+      .i_apb_pwdata   (apb.pwdata),
+      .i_apb_pstrb    (apb.pstrb),
+      .i_apb_pprot    (apb.pprot),
+      .o_apb_pready   (apb.pready),
+      .o_apb_prdata   (apb.prdata),
+      .o_apb_pslverr  (apb.pslverr),
+      // --- end APB agent ---
       .o_axi_awvalid  (),
       .i_axi_awready  (1'b1),
       .o_axi_awid     (),
@@ -121,9 +126,11 @@ module c2c_end #(
       .o_axi_bready   (),
       .i_axi_bid      ('0),
       .i_axi_bresp    ('0),
-      .o_irq_err      (),
-      .o_irq_link     (),
-      .o_irq_dbg      ()
+      // --- interrupts ---
+      .o_irq_err      (apb.irq_err),
+      .o_irq_link     (apb.irq_link),
+      .o_irq_dbg      (apb.irq_dbg)
+      // --- end interrupts ---
   );
 
   // Probes into the design.

@@ -4,6 +4,7 @@ dv/env/c2c_vc_if.sv
 dv/env/c2c_lane_if.sv
 dv/env/c2c_probe_if.sv
 dv/env/c2c_ctrl_if.sv
+dv/env/apb/c2c_apb_if.sv
 dv/env/c2c_lane_channel.sv
 dv/env/c2c_env_pkg.sv
 dv/top/c2c/c2c_end.sv

@@ -34,6 +34,10 @@ module tb_c2c #(
   c2c_probe_if probe_a (.clk_lane(clk_lane_a));
   c2c_probe_if probe_b (.clk_lane(clk_lane_b));
   c2c_ctrl_if ctrl (.clk_lane(clk_lane_a));
+  // --- register ports ---
+  c2c_apb_if apb_a (.clk(clk_apb));
+  c2c_apb_if apb_b (.clk(clk_apb));
+  // --- end register ports ---
 
   // PHY wires of both ends
   logic [NUM_PHY-1:0][63:0] a_tx_data;
@@ -105,7 +109,8 @@ module tb_c2c #(
       .o_sb_clk  (sb_clk_ab),
       .o_sb_data (sb_data_ab),
       .i_sb_clk  (sb_clk_ba),
-      .i_sb_data (sb_data_ba)
+      .i_sb_data (sb_data_ba),
+      .apb       (apb_a)
   );
 
   c2c_end #(
@@ -128,7 +133,8 @@ module tb_c2c #(
       .o_sb_clk  (sb_clk_ba),
       .o_sb_data (sb_data_ba),
       .i_sb_clk  (sb_clk_ab),
-      .i_sb_data (sb_data_ab)
+      .i_sb_data (sb_data_ab),
+      .apb       (apb_b)
   );
 
   // Assertions start once the reset synchronizers of every domain hold their reset: before
@@ -171,6 +177,7 @@ module tb_c2c #(
     lane_ab.tx_ready = 1'b0;
     lane_ba.tx_ready = 1'b0;
     env = new(CONFIG, vif_a, vif_b, lane_ab, lane_ba, probe_a, probe_b, ctrl);
+    env.connect_regs(apb_a, apb_b);  // register ports
     case (test_name)
       "linkup": begin
         c2c_test_linkup t;
@@ -217,6 +224,13 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      // --- register and debug verification tests ---
+      "reg_access": begin
+        c2c_test_reg_access t;
+        t = new(env);
+        test = t;
+      end
+      // --- end register and debug verification tests ---
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();
