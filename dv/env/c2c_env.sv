@@ -18,6 +18,7 @@ class c2c_env;
   // --- register ports: APB agents with the register models (register verification) ---
   virtual c2c_apb_if apb[2];
   c2c_reg_agent regs[2];
+  c2c_cnt_check cnt;  // +counters: the debug unit's counters checked at the end of each test
   // --- end register ports ---
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
@@ -82,6 +83,7 @@ class c2c_env;
     lane_cycles(16);
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
+    cnt_start();  // counters programmed while the link trains
   endtask
 
   // A number below n from the thread's generator. Under Verilator 5.052 the low bits of this
@@ -219,6 +221,24 @@ class c2c_env;
     regs[1].far_end = regs[0];
     regs[0].run();
     regs[1].run();
+    if ($test$plusargs("counters")) cnt = new(cfg);
+  endtask
+
+  // Programs the counters of both ends in the background (the link takes longer to come up
+  // than the writes take); the end check fails if they were not programmed.
+  task automatic cnt_start();
+    if (cnt == null) return;
+    for (int d = 0; d < 2; d++) begin
+      fork
+        automatic int dd = d;
+        cnt.setup(regs[dd], dd);
+      join_none
+    end
+  endtask
+
+  task automatic cnt_end_check(string name);
+    if (cnt == null) return;
+    cnt.check(regs, model, probe, name);
   endtask
 
   function void regs_reset();

@@ -13,6 +13,7 @@ package c2c_env_pkg;
   `include "apb/c2c_reg.sv"
   `include "apb/c2c_reg_model.sv"
   `include "apb/c2c_reg_agent.sv"
+  `include "dbg/c2c_cnt_check.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"
@@ -27,5 +28,12 @@ package c2c_env_pkg;
   `include "tests/c2c_test_lane_death.sv"
   // --- register and debug verification tests ---
   `include "tests/c2c_test_reg_access.sv"
+  `include "tests/c2c_test_reg_base.sv"
+  `include "tests/c2c_test_reg_inject.sv"
+  `include "tests/c2c_test_reg_repair.sv"
+  `include "tests/c2c_test_reg_prbs.sv"
+  `include "tests/c2c_test_reg_flush.sv"
+  `include "tests/c2c_test_reg_qos.sv"
+  `include "tests/c2c_test_reg_timer.sv"
   // --- end register and debug verification tests ---
 endpackage

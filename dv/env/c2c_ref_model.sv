@@ -27,6 +27,17 @@ class c2c_ref_model;
   // Cover points of the delivered traffic, per direction: VC x size in slots x poison. Counted
   // here because Verilator's covergroups report no coverage to the bench.
   longint unsigned cov_msg[2][MAX_VCS][gys_pkg::MSG_MAX_SLOTS+1][2];
+  // --- injections through the INJ registers (register verification) ---
+  // Set by a test that injects through the INJ block: the timer expiries are predicted too.
+  bit inj_predicted;
+  // Per direction: NACKs the receiver suppressed (INJ NACK_DROP), each answered by one
+  // replay-timer expiry at the sender instead; timer expiries predicted in all.
+  int unsigned nack_drops[2];
+  int unsigned pred_timer[2];
+  // Messages of a VC that an INJ POISON may have poisoned on the way (exactly that many must
+  // arrive poisoned although sent clean).
+  int unsigned poison_allow[2][MAX_VCS];
+  // --- end injections ---
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
@@ -55,6 +66,14 @@ class c2c_ref_model;
     episodes[1] = 0;
     unpredicted_errors = 0;
     lane_loss = 0;
+    // --- injections ---
+    inj_predicted = 0;
+    for (int d = 0; d < 2; d++) begin
+      nack_drops[d] = 0;
+      pred_timer[d] = 0;
+      for (int v = 0; v < MAX_VCS; v++) poison_allow[d][v] = 0;
+    end
+    // --- end injections ---
   endfunction
 
   function void sent(int unsigned dir, c2c_msg m);
@@ -72,6 +91,12 @@ class c2c_ref_model;
              m.nbytes);
     end
     e = expected[dir][m.vc].pop_front();
+    // --- injections: a clean message poisoned by INJ POISON counts against the allowance ---
+    if (!e.poison && m.poison && (poison_allow[dir][m.vc] != 0)) begin
+      e.poison = 1;
+      poison_allow[dir][m.vc]--;
+    end
+    // --- end injections ---
     d = e.diff(m);
     if (d != "")
       $fatal(
@@ -166,10 +191,24 @@ class c2c_ref_model;
       end
       return;
     end
-    if (nacks_sent != episodes[dir]) begin
-      $fatal(1, "dir %0d: receiver sent %0d NACKs, the model predicts %0d", dir, nacks_sent,
-             episodes[dir]);
+    // --- injections: a suppressed NACK is not sent; the timer answers it ---
+    if (inj_predicted) begin
+      if (timer_expiries != pred_timer[dir]) begin
+        $fatal(1, "dir %0d: %0d replay-timer expiries, the model predicts %0d", dir,
+               timer_expiries, pred_timer[dir]);
+      end
+      for (int v = 0; v < int'(num_vcs); v++) begin
+        if (poison_allow[dir][v] != 0) begin
+          $fatal(1, "dir %0d vc %0d: %0d injected poisons never seen at the far end", dir, v,
+                 poison_allow[dir][v]);
+        end
+      end
     end
+    if (nacks_sent != episodes[dir] - nack_drops[dir]) begin
+      $fatal(1, "dir %0d: receiver sent %0d NACKs, the model predicts %0d", dir, nacks_sent,
+             episodes[dir] - nack_drops[dir]);
+    end
+    // --- end injections ---
     if (replays != episodes[dir]) begin
       $fatal(1, "dir %0d: sender replayed %0d times, the model predicts %0d", dir, replays,
              episodes[dir]);

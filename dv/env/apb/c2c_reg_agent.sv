@@ -14,6 +14,8 @@ class c2c_reg_agent;
   longint unsigned n_errors_expected;
   longint unsigned n_errors_seen;
   bit random_prot;
+  longint unsigned inj_kinds[16];  // injections requested per kind (single, not repeating)
+  int unsigned inj_repeat;  // repeating injections started
   logic [2:0] last_prot;
   bit last_write;
   bit last_err;
@@ -27,6 +29,8 @@ class c2c_reg_agent;
     n_errors_expected = 0;
     n_errors_seen = 0;
     random_prot = 1;
+    foreach (inj_kinds[k]) inj_kinds[k] = 0;
+    inj_repeat = 0;
     last_prot = 0;
     last_write = 0;
     last_err = 0;
@@ -152,6 +156,8 @@ class c2c_reg_agent;
     check_wr(16'h0600, ctrl);
     check_wr(16'h0608, 32'h1);
     model.regs[16'h060C].mirror++;
+    if (ctrl[31]) inj_repeat++;
+    else inj_kinds[ctrl[3:0]]++;
   endtask
 
   // Scoreboard of the port: every call seen once by the monitor, no more and no less.

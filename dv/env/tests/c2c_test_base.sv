@@ -25,6 +25,7 @@ class c2c_test_base;
     body();
     env.wait_drained(200_000);
     env.final_checks();
+    env.cnt_end_check(name);  // --- counters against the model (+counters) ---
     begin
       int unsigned hit;
       int unsigned all;

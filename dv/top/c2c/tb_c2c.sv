@@ -230,6 +230,36 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "reg_inject": begin
+        c2c_test_reg_inject t;
+        t = new(env);
+        test = t;
+      end
+      "reg_repair": begin
+        c2c_test_reg_repair t;
+        t = new(env);
+        test = t;
+      end
+      "reg_prbs": begin
+        c2c_test_reg_prbs t;
+        t = new(env);
+        test = t;
+      end
+      "reg_flush": begin
+        c2c_test_reg_flush t;
+        t = new(env);
+        test = t;
+      end
+      "reg_qos": begin
+        c2c_test_reg_qos t;
+        t = new(env);
+        test = t;
+      end
+      "reg_timer": begin
+        c2c_test_reg_timer t;
+        t = new(env);
+        test = t;
+      end
       // --- end register and debug verification tests ---
       default: $fatal(1, "unknown test %s", test_name);
     endcase

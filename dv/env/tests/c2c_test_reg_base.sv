@@ -1,0 +1,61 @@
+// c2c_test_reg_base: frame of the tests that drive the design through its registers: tuning
+// values written to the shadows and applied, error injection, commands, and reads of the
+// status block. Every access is checked against the register model of its end.
+class c2c_test_reg_base extends c2c_test_base;
+  function new(c2c_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Writes a tuning shadow at both ends (or one end: d = 0 or 1), then applies.
+  task automatic tune(logic [15:0] addr, logic [31:0] value, int d = -1);
+    int unsigned busy;
+    for (int e = 0; e < 2; e++) begin
+      if ((d >= 0) && (e != d)) continue;
+      env.regs[e].check_wr(addr, value);
+    end
+    for (int e = 0; e < 2; e++) begin
+      if ((d >= 0) && (e != d)) continue;
+      env.regs[e].apply(busy);
+    end
+  endtask
+
+  // One injection of a kind at end d (``inj_kind_e``); lane and bit for the lane kinds, VC for
+  // poison.
+  task automatic inject(int d, gys_reg_pkg::inj_kind_e kind, int unsigned lane = 0,
+                        int unsigned bit_idx = 0, int unsigned vc = 0, bit rpt = 0);
+    logic [31:0] c;
+    c = {rpt, 4'd0, 3'(vc), 1'b0, 7'(bit_idx), 4'd0, 4'(lane), 4'd0, 4'(kind)};
+    env.regs[d].inject(c);
+  endtask
+
+  task automatic inject_stop(int d);
+    env.regs[d].check_wr(16'h0608, 32'h2);
+  endtask
+
+  task automatic cmd(int d, int unsigned bit_idx);
+    env.regs[d].check_wr(16'h0024, 32'd1 << bit_idx);
+  endtask
+
+  task automatic rd(int d, logic [15:0] addr, output logic [31:0] v);
+    env.regs[d].check_rd(addr, v);
+  endtask
+
+  // The IRQ RAW bits of a line must include want; they are cleared afterwards.
+  task automatic expect_irq(int d, logic [15:0] raw_addr, logic [31:0] want, string what);
+    logic [31:0] raw;
+    rd(d, raw_addr, raw);
+    if ((raw & want) != want) begin
+      $fatal(1, "%s: end %0d: IRQ RAW 0x%04h is 0x%08h, %s (0x%08h) missing", name, d, raw_addr,
+             raw, what, want);
+    end
+    env.regs[d].check_wr(raw_addr, raw);
+  endtask
+
+  function void report_regs();
+    for (int d = 0; d < 2; d++) begin
+      env.regs[d].check_counts();
+      $display("%s: end %0d: %0d register accesses, %0d PSLVERR", name, d, env.regs[d].n_calls,
+               env.regs[d].mon.n_errors);
+    end
+  endfunction
+endclass

@@ -1,0 +1,60 @@
+// c2c_test_reg_inject: every link-layer injection kind of the INJ block, at each end in turn,
+// under full load both ways, spaced so that each error episode closes before the next. The
+// model predicts per direction: flit CRC, SEQ and a lane bit flip in a data block's payload
+// each one error episode (one NACK, one replay); a NACK drop at the receiver followed by a
+// flit CRC error at the sender an episode whose NACK is suppressed and answered by one
+// replay-timer expiry; a poison one message of the VC delivered poisoned although sent clean.
+// INJ_COUNT counts the requests; the receivers' IRQ_ERR_RAW shows CRC error and sequence gap,
+// the senders' the timer expiry.
+class c2c_test_reg_inject extends c2c_test_reg_base;
+  localparam int unsigned SPACING = 4000;  // lane cycles between injections
+
+  function new(c2c_env env);
+    super.new(env, "reg_inject");
+  endfunction
+
+  virtual task body();
+    env.model.inj_predicted = 1;
+    bring_up(1);
+    for (int d = 0; d < 2; d++) begin
+      env.regs[d].check_wr(16'h0500, '1);  // clear the bring-up's causes
+    end
+    fork
+      begin : feed
+        env.keep_fed(4, 1, 5, '1, 5);
+      end
+    join_none
+    env.lane_cycles(2000);
+    for (int d = 0; d < 2; d++) begin
+      inject(d, gys_reg_pkg::INJ_FLIT_CRC);
+      env.model.episodes[d]++;
+      env.lane_cycles(SPACING);
+      inject(d, gys_reg_pkg::INJ_SEQ);
+      env.model.episodes[d]++;
+      env.lane_cycles(SPACING);
+      // The far end suppresses its next NACK; this end's next data flit is corrupted.
+      inject(1 - d, gys_reg_pkg::INJ_NACK_DROP);
+      inject(d, gys_reg_pkg::INJ_FLIT_CRC);
+      env.model.episodes[d]++;
+      env.model.nack_drops[d]++;
+      env.model.pred_timer[d]++;
+      env.lane_cycles(SPACING);
+      // Bit 40 of the 66-bit word: payload, in a data block under this load.
+      inject(d, gys_reg_pkg::INJ_BIT_FLIP, env.pick(env.num_phy - 1), 40);
+      env.model.episodes[d]++;
+      env.lane_cycles(SPACING);
+      inject(d, gys_reg_pkg::INJ_POISON, 0, 0, 0);
+      env.model.poison_allow[d][0]++;
+      env.lane_cycles(SPACING);
+    end
+    disable feed;
+    env.wait_drained(200_000);
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] v;
+      rd(d, 16'h060C, v);  // INJ_COUNT: the model's count
+      // Each end received errors (CRC, gap) and had a NACK suppressed (timer expiry).
+      expect_irq(d, 16'h0500, 32'h8003, "CRC error, sequence gap and replay timer expiry");
+    end
+    report_regs();
+  endtask
+endclass
