@@ -60,6 +60,84 @@ lane_death  full load, one active lane of one direction dies            lane cyc
 Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
 README gives them. Runs: ``dv/top/c2c/runs`` (both configurations, fixed seeds).
 
-Not covered here: the sideband, debug and register units (not built), tuning values other than
-the reset values (no register unit to write them), near-end loopback and PRBS modes at the top
-level (the lane bench covers them), a second lane death, and line or branch coverage.
+Register, debug and sideband verification
+-----------------------------------------
+
+Agents (``dv/env/apb``, ``dv/env/axi``, ``dv/env/sb``, ``dv/env/dbg``), written from the register
+map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the units' pages:
+
+* ``c2c_apb_driver`` per end: APB4 requester with random idle cycles and back-to-back transfers,
+  random address and data while PSEL is low; an access that waits too long fails the test.
+* ``c2c_apb_monitor`` per end: APB4 protocol checks (PENABLE only after a setup phase, controls
+  and write data stable while PREADY is low, PSLVERR only with PREADY, known PREADY, PSLVERR and
+  read data at completion, no wait state in the GEN, TUNE, TSTAB and INJ blocks); its transfer
+  and error counts are compared with the driver's.
+* ``c2c_reg_model`` and ``c2c_reg_agent`` per end: every register of the map with reset value,
+  access type and masks for the configuration; predicts every read that is not a live value,
+  PSLVERR on unmapped addresses and RO writes, LAST_ACCESS, APPLY_STATUS and INJ_COUNT; the
+  remote window is checked against the far end's model.
+* ``c2c_axi_mem_slave`` per end: AXI4 write slave with a byte memory on the trace master, random
+  AW, W and B backpressure, SLVERR and DECERR by address range, protocol checks (VALID held with
+  a stable payload, AWSIZE of the 128-bit bus, INCR, 16-byte aligned bursts within 4 KB, WLAST on
+  the AWLEN-th beat, whole-beat WSTRB, data before or after its address) and a log of every
+  burst.
+* ``c2c_sb_channel`` per direction in the bench: board delay, random or one-shot data bit
+  errors, a stuck line.
+* ``c2c_cnt_check`` (``+counters``): after each block reset the counters of both ends are
+  programmed (CNT_SEL) while the link trains; at the end of the test a snapshot (DBG_CMD) is
+  compared with the reference model: messages and slots per VC at the sender, messages per VC at
+  the receiver, replays, NACKs sent and received, timer expiries and injections; data flits sent
+  equal those received in a run without errors; the counts the model does not predict equal the
+  design's own event pulses.
+* ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
+  one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
+
+===========  ==========================================================  =====================
+Test         What                                                        Figure
+===========  ==========================================================  =====================
+reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
+             STATUS, IRQ and INJ blocks; RW with random data and byte
+             strobes (PSTRB zero included); RO writes refused; W1C, WC,
+             WO and W1S; the three interrupt lines bit by bit (SET, EN,
+             STATUS, outputs, W1C); APPLY with BUSY and IGNORED;
+             LAST_ACCESS after random PPROT; a sample of the holes of
+             every block and the first and last word of every block;
+             a block reset restores everything, then traffic
+reg_inject   every link-layer INJ kind at each end under full load: flit  exact NACK, replay
+             CRC, SEQ, NACK drop with a flit CRC error, lane bit flip,    and timer counts
+             poison; INJ_COUNT and the error interrupts
+reg_repair   SW_RETRAIN, FORCE_FAIL (the spare substitutes), then         lane cycles to each
+             CLEAR_FAILED under full load; widths, LANE_FAILED, link      recovery
+             interrupts
+reg_prbs     PRBS-31 on every lane both ways, lock, one injected PRBS     --
+             error counted once in the far end's PRBS_ERR_CNT
+reg_flush    one message at a time with PACK_FLUSH 0 and 400: the         latency growth
+             latency grows by the timeout
+reg_qos      two VCs token-limited by QOS_RATE: slots per core cycle of   slots per core cycle
+             each VC equal the rates, then with the rates swapped
+reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer expiries
+             ACKs dropped: timer expiries, traffic exact
+dbg_drain    trace triggered by an injected CRC error; drain into the     entries held
+             memory from just below a 4 KB boundary; SLVERR and DECERR
+             ranges: stop, address and response logged, resume
+dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
+             the link retrains, the drain stays stopped until resumed     up again
+sb_remote    remote accesses of each register class from both ends at     --
+             once; the far end's link-down in SB_FAR_IRQ_LINK
+sb_errors    sideband bit errors both ways: no remote access lost or      bits flipped, CRC
+             done twice, retries at least the CRC errors                  errors, retries
+sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
+             interrupts, recovery
+sb_repair    a lane death repaired through the sideband request, then     lane cycles to resume
+             with the sideband stuck (in-band); each against 8192         (target 8192)
+===========  ==========================================================  =====================
+
+Runs of ``random``, ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks.
+Until gys_regs, gys_dbg and gys_sb are part of ``gys_c2c`` these tests fail at their first
+register access and are listed in ``dv/known_failures``.
+
+Not covered here: near-end loopback with traffic, the time-slot table at its wrap, the credit
+threshold's effect on the credit-flit count, the sideband CRC injection, the histogram against
+the model's ACK round trips, the trace entries against the monitors' events (the entry format is
+on the debug unit's page), a sideband packet monitor (the packet format is on the sideband's
+page), a second lane death, and line or branch coverage.

@@ -19,6 +19,8 @@ class c2c_env;
   virtual c2c_apb_if apb[2];
   c2c_reg_agent regs[2];
   c2c_cnt_check cnt;  // +counters: the debug unit's counters checked at the end of each test
+  virtual c2c_sb_if sb[2];  // sb[0]: the sideband from A to B; sb[1]: the reverse
+  c2c_axi_mem_slave axi[2];  // trace memory of each end
   // --- end register ports ---
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
@@ -222,6 +224,16 @@ class c2c_env;
     regs[0].run();
     regs[1].run();
     if ($test$plusargs("counters")) cnt = new(cfg);
+  endtask
+
+  task automatic connect_debug(virtual c2c_axi_if axi_a, virtual c2c_axi_if axi_b,
+                               virtual c2c_sb_if sb_ab, virtual c2c_sb_if sb_ba);
+    axi[0] = new(axi_a, "trace memory A");
+    axi[1] = new(axi_b, "trace memory B");
+    axi[0].run();
+    axi[1].run();
+    sb[0] = sb_ab;
+    sb[1] = sb_ba;
   endtask
 
   // Programs the counters of both ends in the background (the link takes longer to come up

@@ -14,6 +14,8 @@ package c2c_env_pkg;
   `include "apb/c2c_reg_model.sv"
   `include "apb/c2c_reg_agent.sv"
   `include "dbg/c2c_cnt_check.sv"
+  `include "axi/c2c_axi_burst.sv"
+  `include "axi/c2c_axi_mem_slave.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"
@@ -35,5 +37,12 @@ package c2c_env_pkg;
   `include "tests/c2c_test_reg_flush.sv"
   `include "tests/c2c_test_reg_qos.sv"
   `include "tests/c2c_test_reg_timer.sv"
+  `include "tests/c2c_test_dbg_base.sv"
+  `include "tests/c2c_test_dbg_drain.sv"
+  `include "tests/c2c_test_dbg_race.sv"
+  `include "tests/c2c_test_sb_remote.sv"
+  `include "tests/c2c_test_sb_errors.sv"
+  `include "tests/c2c_test_sb_stuck.sv"
+  `include "tests/c2c_test_sb_repair.sv"
   // --- end register and debug verification tests ---
 endpackage

@@ -31,9 +31,9 @@ class c2c_reg_agent;
     random_prot = 1;
     foreach (inj_kinds[k]) inj_kinds[k] = 0;
     inj_repeat = 0;
-    last_prot = 0;
+    last_prot  = 0;
     last_write = 0;
-    last_err = 0;
+    last_err   = 0;
   endfunction
 
   task automatic run();

@@ -75,10 +75,11 @@ class c2c_cnt_check;
 
   task automatic setup(c2c_reg_agent ag, int e);
     programmed[e] = 0;
-    for (int c = 0; c < what.size(); c++) ag.check_wr(16'(16'h1100 + 4 * c), 32'h1_0000 | 32'(code[c]));
+    for (int c = 0; c < what.size(); c++)
+      ag.check_wr(16'(16'h1100 + 4 * c), 32'h1_0000 | 32'(code[c]));
     // Clear all counters: nothing may have counted before the enables.
     ag.check_wr(16'h1004, 32'h1);
-    programmed[e] = 1;
+    programmed[e]   = 1;
     t_programmed[e] = $realtime;
   endtask
 
@@ -92,7 +93,7 @@ class c2c_cnt_check;
   function longint unsigned predict(int c, int e, c2c_ref_model m, virtual c2c_probe_if pr[2],
                                     c2c_reg_agent ag, output bit known);
     bit clean;
-    clean  = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0);
+    clean = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0);
     known = 1;
     case (what[c])
       P_MSG_IN:        return m.sent_msgs[e][vc[c]];
@@ -110,7 +111,7 @@ class c2c_cnt_check;
       P_INJ_SEQ:       return ag.inj_kinds[gys_reg_pkg::INJ_SEQ];
       P_INJ_ACK_DROP:  if (ag.inj_repeat == 0) return ag.inj_kinds[gys_reg_pkg::INJ_ACK_DROP];
       P_INJ_NACK_DROP: return ag.inj_kinds[gys_reg_pkg::INJ_NACK_DROP];
-      default: ;
+      default:         ;
     endcase
     known = 0;
     return 0;
@@ -149,8 +150,8 @@ class c2c_cnt_check;
         if (!known) continue;
         n++;
         if (v[e][c] != want) begin
-          $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the model predicts %0d",
-                 name, e, c, what[c].name(), code[c], v[e][c], want);
+          $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the model predicts %0d", name,
+                 e, c, what[c].name(), code[c], v[e][c], want);
         end
       end
       // Data flits: what one end sent the other received, when nothing was lost

@@ -12,8 +12,8 @@ class c2c_test_reg_flush extends c2c_test_reg_base;
   endfunction
 
   task automatic one_at_a_time(output real lat_min);
-    env.model.latency_min_ps = 1.0e30;
-    env.model.latency_max_ps = 0.0;
+    env.model.latency_min_ps  = 1.0e30;
+    env.model.latency_max_ps  = 0.0;
     env.model.latency_samples = 0;
     for (int i = 0; i < int'(N); i++) begin
       env.drv[0].push(env.make_msg(env.pick(env.num_vcs), 16, 0));

@@ -27,8 +27,8 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
     logic [31:0] st;
     rd(d, 16'h0400, st);
     if ((st[7:6] != st[9:8]) || !st[4] || !st[5]) begin
-      $fatal(1, "%s: end %0d after %s: LINK_STATUS 0x%08h: not up at equal widths", name, d,
-             what, st);
+      $fatal(1, "%s: end %0d after %s: LINK_STATUS 0x%08h: not up at equal widths", name, d, what,
+             st);
     end
   endtask
 

@@ -1,6 +1,6 @@
 // c2c_end: one end of the top-level bench: a gys_c2c with its fabric ports on a c2c_vc_if
-// (narrowed to the configuration), the register and trace ports idle, and the probes that the
-// checks read until the debug unit's counters exist.
+// (narrowed to the configuration), the register port on an APB agent's interface, the trace
+// master on a memory slave's interface, and the probes that the checks read.
 `timescale 1ps / 1fs
 module c2c_end #(
     parameter int unsigned CONFIG = gys_cfg_pkg::CFG_SOCKET,
@@ -30,7 +30,8 @@ module c2c_end #(
     input  logic                            i_sb_clk,
     input  logic                            i_sb_data,
     // --- register, trace and interrupt ports (register and debug verification) ---
-           c2c_apb_if                       apb
+           c2c_apb_if                       apb,
+           c2c_axi_if                       axi
     // --- end register, trace and interrupt ports ---
 );
   localparam int unsigned NUM_VCS = gys_cfg_pkg::NUM_VCS_TAB[CONFIG];
@@ -108,24 +109,26 @@ module c2c_end #(
       .o_apb_prdata   (apb.prdata),
       .o_apb_pslverr  (apb.pslverr),
       // --- end APB agent ---
-      .o_axi_awvalid  (),
-      .i_axi_awready  (1'b1),
-      .o_axi_awid     (),
-      .o_axi_awaddr   (),
-      .o_axi_awlen    (),
-      .o_axi_awsize   (),
-      .o_axi_awburst  (),
-      .o_axi_awcache  (),
-      .o_axi_awprot   (),
-      .o_axi_wvalid   (),
-      .i_axi_wready   (1'b1),
-      .o_axi_wdata    (),
-      .o_axi_wstrb    (),
-      .o_axi_wlast    (),
-      .i_axi_bvalid   (1'b0),
-      .o_axi_bready   (),
-      .i_axi_bid      ('0),
-      .i_axi_bresp    ('0),
+      // --- trace-memory agent ---
+      .o_axi_awvalid  (axi.awvalid),
+      .i_axi_awready  (axi.awready),
+      .o_axi_awid     (axi.awid),
+      .o_axi_awaddr   (axi.awaddr),
+      .o_axi_awlen    (axi.awlen),
+      .o_axi_awsize   (axi.awsize),
+      .o_axi_awburst  (axi.awburst),
+      .o_axi_awcache  (axi.awcache),
+      .o_axi_awprot   (axi.awprot),
+      .o_axi_wvalid   (axi.wvalid),
+      .i_axi_wready   (axi.wready),
+      .o_axi_wdata    (axi.wdata),
+      .o_axi_wstrb    (axi.wstrb),
+      .o_axi_wlast    (axi.wlast),
+      .i_axi_bvalid   (axi.bvalid),
+      .o_axi_bready   (axi.bready),
+      .i_axi_bid      (axi.bid),
+      .i_axi_bresp    (axi.bresp),
+      // --- end trace-memory agent ---
       // --- interrupts ---
       .o_irq_err      (apb.irq_err),
       .o_irq_link     (apb.irq_link),

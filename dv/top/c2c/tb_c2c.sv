@@ -37,6 +37,10 @@ module tb_c2c #(
   // --- register ports ---
   c2c_apb_if apb_a (.clk(clk_apb));
   c2c_apb_if apb_b (.clk(clk_apb));
+  c2c_axi_if axi_a (.clk(clk_core_a));
+  c2c_axi_if axi_b (.clk(clk_core_b));
+  c2c_sb_if sb_ab ();
+  c2c_sb_if sb_ba ();
   // --- end register ports ---
 
   // PHY wires of both ends
@@ -58,6 +62,28 @@ module tb_c2c #(
   logic                     sb_data_ab;
   logic                     sb_clk_ba;
   logic                     sb_data_ba;
+  // --- sideband channel model: what each end receives ---
+  logic                     sb_clk_ab_rx;
+  logic                     sb_data_ab_rx;
+  logic                     sb_clk_ba_rx;
+  logic                     sb_data_ba_rx;
+
+  c2c_sb_channel u_sb_ab (
+      .i_clk (sb_clk_ab),
+      .i_data(sb_data_ab),
+      .ctl   (sb_ab),
+      .o_clk (sb_clk_ab_rx),
+      .o_data(sb_data_ab_rx)
+  );
+
+  c2c_sb_channel u_sb_ba (
+      .i_clk (sb_clk_ba),
+      .i_data(sb_data_ba),
+      .ctl   (sb_ba),
+      .o_clk (sb_clk_ba_rx),
+      .o_data(sb_data_ba_rx)
+  );
+  // --- end sideband channel model ---
 
   c2c_lane_channel #(
       .NUM_PHY          (NUM_PHY),
@@ -108,9 +134,10 @@ module tb_c2c #(
       .i_sig_det (a_sig_det),
       .o_sb_clk  (sb_clk_ab),
       .o_sb_data (sb_data_ab),
-      .i_sb_clk  (sb_clk_ba),
-      .i_sb_data (sb_data_ba),
-      .apb       (apb_a)
+      .i_sb_clk  (sb_clk_ba_rx),
+      .i_sb_data (sb_data_ba_rx),
+      .apb       (apb_a),
+      .axi       (axi_a)
   );
 
   c2c_end #(
@@ -132,9 +159,10 @@ module tb_c2c #(
       .i_sig_det (b_sig_det),
       .o_sb_clk  (sb_clk_ba),
       .o_sb_data (sb_data_ba),
-      .i_sb_clk  (sb_clk_ab),
-      .i_sb_data (sb_data_ab),
-      .apb       (apb_b)
+      .i_sb_clk  (sb_clk_ab_rx),
+      .i_sb_data (sb_data_ab_rx),
+      .apb       (apb_b),
+      .axi       (axi_b)
   );
 
   // Assertions start once the reset synchronizers of every domain hold their reset: before
@@ -178,6 +206,7 @@ module tb_c2c #(
     lane_ba.tx_ready = 1'b0;
     env = new(CONFIG, vif_a, vif_b, lane_ab, lane_ba, probe_a, probe_b, ctrl);
     env.connect_regs(apb_a, apb_b);  // register ports
+    env.connect_debug(axi_a, axi_b, sb_ab, sb_ba);  // trace memories and sideband channels
     case (test_name)
       "linkup": begin
         c2c_test_linkup t;
@@ -257,6 +286,36 @@ module tb_c2c #(
       end
       "reg_timer": begin
         c2c_test_reg_timer t;
+        t = new(env);
+        test = t;
+      end
+      "dbg_drain": begin
+        c2c_test_dbg_drain t;
+        t = new(env);
+        test = t;
+      end
+      "dbg_race": begin
+        c2c_test_dbg_race t;
+        t = new(env);
+        test = t;
+      end
+      "sb_remote": begin
+        c2c_test_sb_remote t;
+        t = new(env);
+        test = t;
+      end
+      "sb_errors": begin
+        c2c_test_sb_errors t;
+        t = new(env);
+        test = t;
+      end
+      "sb_stuck": begin
+        c2c_test_sb_stuck t;
+        t = new(env);
+        test = t;
+      end
+      "sb_repair": begin
+        c2c_test_sb_repair t;
         t = new(env);
         test = t;
       end

@@ -1,0 +1,54 @@
+// c2c_test_sb_errors: random bit errors on the sideband data both ways while each end makes a
+// run of remote accesses to the other: writes of INJ_CMD.GO (kind PRBS error with PRBS off, so
+// the request only counts in INJ_COUNT) and SCRATCH writes and reads. No access may be lost
+// or done twice: every one completes without PSLVERR, the far end's INJ_COUNT equals the GOs
+// sent exactly, and each SCRATCH read returns the last value written. Every packet dropped on
+// a CRC error is resent: the retries of both ends are at least their CRC errors, and there
+// are some.
+class c2c_test_sb_errors extends c2c_test_reg_base;
+  localparam int unsigned N = 40;
+
+  function new(c2c_env env);
+    super.new(env, "sb_errors");
+  endfunction
+
+  task automatic accesses(int d);
+    c2c_reg_agent ag;
+    logic [31:0] v;
+    ag = env.regs[d];
+    ag.check_wr(16'h8600, 32'd7);
+    for (int i = 0; i < int'(N); i++) begin
+      ag.check_wr(16'h8608, 32'h1);
+      ag.far_end.model.regs[16'h060C].mirror++;
+      ag.check_wr(16'h800C, $urandom());
+      ag.check_rd(16'h800C, v);
+    end
+    ag.check_rd(16'h860C, v);  // INJ_COUNT of the far end: exactly N more
+  endtask
+
+  virtual task body();
+    logic [31:0] crc[2], rty[2];
+    bring_up(1);
+    env.sb[0].ber_ppm = 3000;
+    env.sb[1].ber_ppm = 3000;
+    fork
+      accesses(0);
+      accesses(1);
+    join
+    env.sb[0].ber_ppm = 0;
+    env.sb[1].ber_ppm = 0;
+    env.lane_cycles(5000);
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] v;
+      rd(d, 16'h2018, crc[d]);
+      rd(d, 16'h201C, rty[d]);
+    end
+    $display("MEASURED %s sideband_bits_flipped %0d %0d crc_errors %0d %0d retries %0d %0d", name,
+             env.sb[0].bits_flipped, env.sb[1].bits_flipped, crc[0], crc[1], rty[0], rty[1]);
+    if ((crc[0] + crc[1]) == 0) $fatal(1, "%s: sideband bit errors but no CRC error", name);
+    if ((rty[0] + rty[1]) < (crc[0] + crc[1])) begin
+      $fatal(1, "%s: %0d retries for %0d CRC errors", name, rty[0] + rty[1], crc[0] + crc[1]);
+    end
+    report_regs();
+  endtask
+endclass

@@ -1,0 +1,76 @@
+// c2c_test_sb_repair: an active lane of direction A to B dies under full load both ways; the
+// receiver asks for the repair over the sideband (SB_REPAIR_CNT: sent at end B, received at
+// end A), the spare substitutes and the link resumes with nothing lost or duplicated. Then
+// the same with the sideband stuck both ways: the repair falls back to the in-band path. Each
+// resume time, from the death to the link up again, is printed and held to the 8192-lane-
+// cycle target. A block reset between the two gives the second death a fresh link and spare.
+class c2c_test_sb_repair extends c2c_test_reg_base;
+  localparam int unsigned TARGET = 8192;
+
+  function new(c2c_env env);
+    super.new(env, "sb_repair");
+  endfunction
+
+  task automatic kill_and_wait(string what);
+    longint unsigned t;
+    int unsigned p;
+    p = env.pick(env.num_phy - 1);
+    env.lane[0].dead[p] = 1'b1;
+    t = 0;
+    while (env.link_up() && (t < 20_000)) begin
+      env.lane_cycles(1);
+      t++;
+    end
+    begin
+      longint unsigned t2;
+      env.wait_link_up(200_000, t2);
+      t += t2;
+    end
+    $display("MEASURED %s %s_resume_lane_cycles %0d target %0d", name, what, t, TARGET);
+    if (t > TARGET)
+      $fatal(1, "%s: %s: resumed after %0d lane cycles, target %0d", name, what, t, TARGET);
+  endtask
+
+  virtual task body();
+    logic [31:0] v0, v1;
+    env.model.unpredicted_errors = 1;
+    env.model.lane_loss = 1;
+    bring_up(1);
+    fork
+      begin : feed
+        env.keep_fed(4, 1, 5, '1, 5);
+      end
+    join_none
+    env.lane_cycles(2000);
+    kill_and_wait("sideband");
+    rd(1, 16'h2038, v1);
+    rd(0, 16'h2038, v0);
+    if ((v1[15:0] == 0) || (v0[31:16] != v1[15:0])) begin
+      $fatal(1, "%s: SB_REPAIR_CNT end B 0x%08h, end A 0x%08h: requests sent and received", name,
+             v1, v0);
+    end
+    env.lane_cycles(3000);
+    disable feed;
+    // Everything of the first part delivered, then a fresh link for the second death.
+    env.wait_drained(200_000);
+    env.model.check_counts();
+    env.lane[0].dead = '0;
+    bring_up(0);
+    env.model.unpredicted_errors = 1;
+    env.model.lane_loss = 1;
+    env.sb[0].stuck = 3;
+    env.sb[1].stuck = 3;
+    fork
+      begin : feed2
+        env.keep_fed(4, 1, 5, '1, 5);
+      end
+    join_none
+    env.lane_cycles(2000);
+    kill_and_wait("inband");
+    env.lane_cycles(3000);
+    disable feed2;
+    env.sb[0].stuck = 0;
+    env.sb[1].stuck = 0;
+    report_regs();
+  endtask
+endclass

@@ -1,0 +1,46 @@
+// c2c_test_sb_stuck: the sideband data from end B to end A stuck at zero. A remote read from
+// end A fails after the remote timeout with PSLVERR; end A's sideband goes down after its
+// retry limit (SB_STICKY down and remote timeout, SB_STATUS not up) with the sideband-down and
+// remote-failure error interrupts. The line is released: the sticky bits clear, the sideband
+// comes up again and remote reads work.
+class c2c_test_sb_stuck extends c2c_test_reg_base;
+  localparam int unsigned RMT_TIMEOUT = 20_000;  // core cycles
+
+  function new(c2c_env env);
+    super.new(env, "sb_stuck");
+  endfunction
+
+  virtual task body();
+    logic [31:0] v;
+    logic err;
+    realtime t0;
+    bring_up(1);
+    env.regs[0].check_wr(16'h203C, RMT_TIMEOUT);
+    env.regs[0].check_wr(16'h0500, '1);
+    env.sb[1].stuck = 1;
+    t0 = $realtime;
+    env.regs[0].rd(16'h8000, v, err);
+    $display("MEASURED %s remote_fail_ns %0.0f", name, ($realtime - t0) / 1000.0);
+    if (err !== 1'b1) $fatal(1, "%s: remote read over a stuck sideband without PSLVERR", name);
+    for (int i = 0; i < 2000; i++) begin
+      env.regs[0].rd(16'h200C, v, err);
+      if (v[0]) break;
+    end
+    if (v[2:0] != 3'b101)
+      $fatal(1, "%s: SB_STICKY 0x%08h: down and remote timeout expected", name, v);
+    env.regs[0].rd(16'h2008, v, err);
+    if (v[0]) $fatal(1, "%s: SB_STATUS 0x%08h: up with the far end silent", name, v);
+    expect_irq(0, 16'h0500, 32'h6000, "sideband down and remote access failed");
+    env.sb[1].stuck = 0;
+    env.regs[0].check_wr(16'h200C, 32'h7);
+    for (int i = 0; i < 5000; i++) begin
+      env.regs[0].rd(16'h2008, v, err);
+      if (v[0]) break;
+    end
+    if (!v[0]) $fatal(1, "%s: sideband not up again after the line was released", name);
+    env.regs[0].check_rd(16'h8000, v);
+    env.regs[1].check_rd(16'h8000, v);
+    env.regs[0].check_wr(16'h203C, 65535);
+    report_regs();
+  endtask
+endclass
