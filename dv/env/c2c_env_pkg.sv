@@ -37,6 +37,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_reg_flush.sv"
   `include "tests/c2c_test_reg_qos.sv"
   `include "tests/c2c_test_reg_timer.sv"
+  `include "tests/c2c_test_reg_tslot.sv"
   `include "tests/c2c_test_dbg_base.sv"
   `include "tests/c2c_test_dbg_drain.sv"
   `include "tests/c2c_test_dbg_race.sv"

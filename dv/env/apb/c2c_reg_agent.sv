@@ -101,12 +101,13 @@ class c2c_reg_agent;
       if (err !== 1'b1) $fatal(1, "%s: read of unmapped 0x%04h without PSLVERR", name, addr);
       return;
     end
-    if (err !== 1'b0) $fatal(1, "%s: read of %s gave PSLVERR", name, r.sprint());
+    if (err !== 1'b0) $fatal(1, "%s: read at 0x%04h (%s) gave PSLVERR", name, addr, r.sprint());
     if ((data & ~r.rmask) != 0) begin
       $fatal(1, "%s: %s reads 0x%08h: bits outside 0x%08h set", name, r.sprint(), data, r.rmask);
     end
     if (!r.live && (data !== want)) begin
-      $fatal(1, "%s: %s reads 0x%08h, the model predicts 0x%08h", name, r.sprint(), data, want);
+      $fatal(1, "%s: read at 0x%04h (%s) gives 0x%08h, the model predicts 0x%08h", name, addr,
+             r.sprint(), data, want);
     end
   endtask
 
@@ -121,8 +122,8 @@ class c2c_reg_agent;
     wr(addr, data, err, strb);
     if (want_err) n_errors_expected++;
     if (err !== want_err) begin
-      $fatal(1, "%s: write 0x%08h strb %b to %s: PSLVERR %b, the model predicts %b", name, data,
-             strb, (r != null) ? r.sprint() : $sformatf("unmapped 0x%04h", addr), err, want_err);
+      $fatal(1, "%s: write 0x%08h strb %b at 0x%04h (%s): PSLVERR %b, the model predicts %b", name,
+             data, strb, addr, (r != null) ? r.sprint() : "unmapped", err, want_err);
     end
     if (r != null && !want_err) r.predict_write(data, strb);
   endtask

@@ -114,7 +114,7 @@ class c2c_test_reg_access extends c2c_test_base;
     };
     foreach (blocks[b]) begin
       ag.model.holes(blocks[b], q);
-      if (q.size() == 0) $fatal(1, "%s: block '%s' has no holes to sample", name, blocks[b]);
+      if (q.size() == 0) continue;  // TSTAB: every word is a table entry
       for (int i = 0; i < int'(holes_per_block); i++) begin
         logic [15:0] a;
         a = q[$urandom()%q.size()];

@@ -1,12 +1,14 @@
-// c2c_test_reg_qos: the token-bucket rates (TUNE QOS_RATE[v], effect refill) with two VCs of
-// end A kept full with four-slot messages and rates low enough that the tokens, not the link,
-// limit them: RATE0 and RATE1 in 1/256 slot per core cycle. The model predicts the delivered
-// slots per core cycle of each VC over a window (rate / 256, within a tenth) and so their
-// shares; then the rates are swapped and the shares follow.
+// c2c_test_reg_qos: the token-bucket reservations (TUNE QOS_RATE[v], effect refill) with
+// every VC of end A kept full of four-slot messages. The arbiter is work-conserving: tokens
+// only order the VCs, and only when the packer is congested (doc/units/tx_qos.rst). In the
+// socket configuration the lanes are the bottleneck: the VC given a reservation of RATE_HI/256
+// slots per core cycle (the others none, depth 0) must get at least nine tenths of it, and more
+// than twice the mean of the others; then another VC likewise. In the test-chip configuration
+// each VC is limited by its own credit and the path is not congested: the shares must stay
+// equal (within a tenth) whatever the reservations.
 class c2c_test_reg_qos extends c2c_test_reg_base;
-  localparam int unsigned RATE_HI = 24;
-  localparam int unsigned RATE_LO = 8;
-  localparam int unsigned WINDOW = 40_000;  // lane cycles
+  localparam int unsigned RATE_HI = 256;
+  localparam int unsigned WINDOW = 20_000;  // lane cycles
   localparam real LANE_PS = 2560.0;
   localparam real CORE_PS = 2000.0;
 
@@ -14,24 +16,36 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     super.new(env, "reg_qos");
   endfunction
 
-  task automatic measure(int unsigned r0, int unsigned r1, string what);
-    longint unsigned d0, d1;
-    real cycles, s0, s1;
-    tune(16'h0160, {4'd0, 12'd64, 16'(r0)}, 0);
-    tune(16'h0164, {4'd0, 12'd64, 16'(r1)}, 0);
-    env.lane_cycles(5000);  // the buckets settle
-    d0 = env.model.delivered[0][0];
-    d1 = env.model.delivered[0][1];
+  task automatic measure(int unsigned hi_vc, bit reserve);
+    longint unsigned d0[gys_cfg_pkg::MAX_VCS];
+    real share[gys_cfg_pkg::MAX_VCS];
+    real cycles, others;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      env.regs[0].check_wr(16'(16'h0160 + 4 * v), (reserve && (v == int'(hi_vc))) ?
+                           {4'd0, 12'd64, 16'(RATE_HI)} : 32'd0);
+    end
+    tune(16'h0160, env.regs[0].model.find(16'h0160).mirror, 0);
+    env.lane_cycles(5000);
+    for (int v = 0; v < int'(env.num_vcs); v++) d0[v] = env.model.delivered[0][v];
     env.lane_cycles(WINDOW);
     cycles = WINDOW * LANE_PS / CORE_PS;
-    s0 = 4.0 * (env.model.delivered[0][0] - d0) / cycles;
-    s1 = 4.0 * (env.model.delivered[0][1] - d1) / cycles;
-    $display("MEASURED %s %s_slots_per_core_cycle %0.4f %0.4f for %0.4f %0.4f", name, what, s0, s1,
-             r0 / 256.0, r1 / 256.0);
-    if ((s0 < 0.9 * r0 / 256.0) || (s0 > 1.1 * r0 / 256.0) || (s1 < 0.9 * r1 / 256.0) ||
-        (s1 > 1.1 * r1 / 256.0)) begin
-      $fatal(1, "%s: %s: VC0 %0.4f and VC1 %0.4f slots per core cycle, rates %0d and %0d /256",
-             name, what, s0, s1, r0, r1);
+    others = 0;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      share[v] = 4.0 * (env.model.delivered[0][v] - d0[v]) / cycles;
+      if (v != int'(hi_vc)) others += share[v] / (env.num_vcs - 1);
+      $display("MEASURED %s vc%0d_slots_per_core_cycle %0.4f reserved %0d/256 (vc %0d)", name, v,
+               share[v], (reserve && (v == int'(hi_vc))) ? RATE_HI : 0, hi_vc);
+    end
+    if (env.cfg == gys_cfg_pkg::CFG_SOCKET) begin
+      if ((share[hi_vc] < 0.9 * RATE_HI / 256.0) || (share[hi_vc] < 2.0 * others)) begin
+        $fatal(1, "%s: VC %0d reserved %0d/256 got %0.4f slots per core cycle, the others %0.4f",
+               name, hi_vc, RATE_HI, share[hi_vc], others);
+      end
+    end else begin
+      if ((share[hi_vc] > 1.1 * others) || (share[hi_vc] < 0.9 * others)) begin
+        $fatal(1, "%s: uncongested: VC %0d got %0.4f slots per core cycle, the others %0.4f", name,
+               hi_vc, share[hi_vc], others);
+      end
     end
   endtask
 
@@ -40,18 +54,20 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     fork
       begin : feed
         forever begin
-          for (int v = 0; v < 2; v++) begin
+          for (int v = 0; v < int'(env.num_vcs); v++) begin
             while (env.drv[0].pending[v].size() < 4) env.drv[0].push(env.make_msg(v, 64, 0));
           end
           env.lane_cycles(1);
         end
       end
     join_none
-    measure(RATE_HI, RATE_LO, "hi_lo");
-    measure(RATE_LO, RATE_HI, "lo_hi");
+    measure(0, 1);
+    measure(1, 1);
     disable feed;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      env.regs[0].check_wr(16'(16'h0160 + 4 * v), {4'd0, 12'd64, 16'd96});
+    end
     tune(16'h0160, {4'd0, 12'd64, 16'd96}, 0);
-    tune(16'h0164, {4'd0, 12'd64, 16'd96}, 0);
     report_regs();
   endtask
 endclass
