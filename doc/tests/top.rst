@@ -113,10 +113,17 @@ reg_prbs     PRBS-31 on every lane both ways, lock, one injected PRBS     --
              error counted once in the far end's PRBS_ERR_CNT
 reg_flush    one message at a time with PACK_FLUSH 0 and 400: the         latency growth
              latency grows by the timeout
-reg_qos      two VCs token-limited by QOS_RATE: slots per core cycle of   slots per core cycle
-             each VC equal the rates, then with the rates swapped
+reg_qos      every VC of end A full; one VC reserved a slot per core      slots per core cycle
+             cycle by QOS_RATE gets at least nine tenths of it and        per VC
+             twice the others' mean (SOCKET, lane-limited); equal
+             shares whatever the reservations (TESTCHIP, credit-limited,
+             the work-conserving arbiter)
+reg_tslot    the time-slot table under traffic on VC0 and VC1: a VC0-     messages per VC in
+             only table takes effect at the wrap (VC1 silent two table    each window
+             periods later), the all-VC table brings VC1 back
 reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer expiries
-             ACKs dropped: timer expiries, traffic exact
+             ACKs dropped and its credit flits held back: timer
+             expiries, traffic exact
 dbg_drain    trace triggered by an injected CRC error; drain into the     entries held
              memory from just below a 4 KB boundary; SLVERR and DECERR
              ranges: stop, address and response logged, resume
@@ -133,10 +140,11 @@ sb_repair    a lane death repaired through the sideband request, then     lane c
 ===========  ==========================================================  =====================
 
 Runs of ``random``, ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks.
-Until gys_regs, gys_dbg and gys_sb are part of ``gys_c2c`` these tests fail at their first
-register access and are listed in ``dv/known_failures``.
+The debug and sideband tests and the counter runs fail at their first access to the DBG or SB
+block until gys_dbg and gys_sb are part of ``gys_c2c``; they and the tests that find a design
+fault are listed in ``dv/known_failures`` with the reason.
 
-Not covered here: near-end loopback with traffic, the time-slot table at its wrap, the credit
+Not covered here: near-end loopback with traffic, the credit
 threshold's effect on the credit-flit count, the sideband CRC injection, the histogram against
 the model's ACK round trips, the trace entries against the monitors' events (the entry format is
 on the debug unit's page), a sideband packet monitor (the packet format is on the sideband's

@@ -67,7 +67,12 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
     env.lane_cycles(2000);
     cmd(0, gys_reg_pkg::CMD_CLEAR_FAILED);
     wait_up_again("clear_failed");
-    rd(0, 16'h0408, v);
+    // The status is a snapshot of the lane domain a few hundred nanoseconds old at most.
+    for (int i = 0; i < 20; i++) begin
+      rd(0, 16'h0408, v);
+      if (v == 0) break;
+      env.lane_cycles(100);
+    end
     if (v != 0) $fatal(1, "%s: LANE_FAILED 0x%08h after CLEAR_FAILED", name, v);
     check_width(0, "clear_failed");
     check_width(1, "clear_failed");
