@@ -106,9 +106,10 @@ reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesse
 reg_inject   every link-layer INJ kind at each end under full load: flit  exact NACK, replay
              CRC, SEQ, NACK drop with a flit CRC error, lane bit flip,    and timer counts
              poison; INJ_COUNT and the error interrupts
-reg_repair   SW_RETRAIN, FORCE_FAIL (the spare substitutes), then         lane cycles to each
-             CLEAR_FAILED under full load; widths, LANE_FAILED, link      recovery
-             interrupts
+reg_repair   SW_RETRAIN, then FORCE_FAIL (the spare substitutes) under    lane cycles to each
+             full load; widths, LANE_FAILED, link interrupts              recovery
+reg_clear_   reg_repair, then CLEAR_FAILED: LANE_FAILED empties, the      lane cycles to link
+failed       link retrains at the widest width                            up again
 reg_prbs     PRBS-31 on every lane both ways, lock, one injected PRBS     --
              error counted once in the far end's PRBS_ERR_CNT
 reg_flush    one message at a time with PACK_FLUSH 0 and 400: the         latency growth

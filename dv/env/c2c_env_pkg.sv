@@ -33,6 +33,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_reg_base.sv"
   `include "tests/c2c_test_reg_inject.sv"
   `include "tests/c2c_test_reg_repair.sv"
+  `include "tests/c2c_test_reg_clear_failed.sv"
   `include "tests/c2c_test_reg_prbs.sv"
   `include "tests/c2c_test_reg_flush.sv"
   `include "tests/c2c_test_reg_qos.sv"

@@ -1,13 +1,16 @@
 // c2c_test_reg_repair: link controls under full load both ways. A software retrain
 // (CMD.SW_RETRAIN) at end A; then a forced failure of an active physical lane of end A
 // (FORCE_FAIL): the spare substitutes, LANE_FAILED shows the lane and the link comes back at
-// full width; then CLEAR_FAILED: the failed set empties and the link retrains at the widest
-// width. Every message is delivered once and in order throughout (the flits lost in each
+// full width; with do_clear (test reg_clear_failed) then CLEAR_FAILED: the failed set empties
+// and the link retrains at the widest width. Every message is delivered once and in order throughout (the flits lost in each
 // retrain come back by the resynchronization's replay); IRQ_LINK_RAW shows the retrains and
 // the lane failure. Each recovery time is printed.
 class c2c_test_reg_repair extends c2c_test_reg_base;
-  function new(c2c_env env);
-    super.new(env, "reg_repair");
+  bit do_clear;
+
+  function new(c2c_env env, string name = "reg_repair");
+    super.new(env, name);
+    do_clear = 0;
   endfunction
 
   task automatic wait_up_again(string what);
@@ -65,6 +68,11 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
              v[7:6], w0[7:6]);
     end
     env.lane_cycles(2000);
+    if (!do_clear) begin
+      disable feed;
+      report_regs();
+      return;
+    end
     cmd(0, gys_reg_pkg::CMD_CLEAR_FAILED);
     wait_up_again("clear_failed");
     // The status is a snapshot of the lane domain a few hundred nanoseconds old at most.

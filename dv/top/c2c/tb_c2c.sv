@@ -324,6 +324,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "reg_clear_failed": begin
+        c2c_test_reg_clear_failed t;
+        t = new(env);
+        test = t;
+      end
       // --- end register and debug verification tests ---
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -143,3 +143,8 @@ figures are on their page (`doc/units/common.rst`).
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
+- Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
+  retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
+  (`reg_clear_failed`); with TS_CTRL.EN set an applied time-slot table never becomes active,
+  the table wrap not being given to gys_tx_qos (`reg_tslot`); the debug and sideband tests and
+  the `+counters` runs fail at the DBG and SB blocks until gys_dbg and gys_sb are in gys_c2c.
