@@ -29,6 +29,7 @@ Benches
    tests/lane
    tests/rx_path
    tests/regs
+   tests/dbg
    tests/top
 
 Not run yet
