@@ -29,5 +29,6 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/credit
    units/regs
    units/dbg
+   units/sb
    integration
    test_plan

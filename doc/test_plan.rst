@@ -30,6 +30,7 @@ Benches
    tests/rx_path
    tests/regs
    tests/dbg
+   tests/sb
    tests/top
 
 Not run yet

@@ -57,6 +57,10 @@ module tb_sb #(
       .i_req              (ea.req),
       .o_rsp_valid        (ea.rsp_valid),
       .o_rsp              (ea.rsp),
+      .i_win_valid        (ea.win_valid),
+      .i_win_req          (ea.win_req),
+      .o_win_rsp_valid    (ea.win_rsp_valid),
+      .o_win_rsp          (ea.win_rsp),
       .o_rmt_req_valid    (ea.rmt_req_valid),
       .i_rmt_req_ready    (ea.rmt_req_ready),
       .o_rmt_req          (ea.rmt_req),
@@ -90,6 +94,10 @@ module tb_sb #(
       .i_req              (eb.req),
       .o_rsp_valid        (eb.rsp_valid),
       .o_rsp              (eb.rsp),
+      .i_win_valid        (eb.win_valid),
+      .i_win_req          (eb.win_req),
+      .o_win_rsp_valid    (eb.win_rsp_valid),
+      .o_win_rsp          (eb.win_rsp),
       .o_rmt_req_valid    (eb.rmt_req_valid),
       .i_rmt_req_ready    (eb.rmt_req_ready),
       .o_rmt_req          (eb.rmt_req),
@@ -114,6 +122,7 @@ module tb_sb #(
     sb_test t;
     string  name;
     if (!$value$plusargs("test=%s", name)) name = "rmt";
+    if (!sb_pkt::self_check()) $fatal(1, "tb_sb: CRC-16 of the bench disagrees with the unit page");
     ea.rst_n = 1'b0;
     eb.rst_n = 1'b0;
     env = new(ea, eb, w_ab, w_ba, NUM_LANES);

@@ -99,6 +99,13 @@ Each with its own bench and in the top-level tests, both configurations:
   2048 / 64-entry timestamped trace with capture mask, pre/post-trigger, trigger by code, counter
   threshold or software, dropped count; AXI4 128-bit drain in INCR bursts split at 4 KB, up to 4
   writes outstanding, SLVERR/DECERR logged with address, stop, resume, abort.
+- Sideband `gys_sb` (its own bench `sb`): forwarded-clock serial link each way (clock divided
+  from the core clock, oversampled through synchronizers), flag and bit stuffing, 64-bit
+  packets with CRC-16-CCITT, a window of four with selective-repeat retry, retry limit, sticky
+  down flag and recovery by SYNC; remote register reads and writes both ways at once, training
+  parameters with the mismatch check, repair requests, interrupt causes of the far end, CRC
+  injection, the SB registers. At the top level it is wired to the register unit, the
+  lane-domain parameters and gys_train's repair ports.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
   block and link resets.
 
@@ -122,6 +129,9 @@ state); the bench that measures each is named. Targets are those of the requirem
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
+| sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
+| sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
+| sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -135,11 +145,6 @@ figures are on their page (`doc/units/common.rst`).
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- Not built: the sideband (gys_sb). Its ports are present and inactive: the sideband outputs
-  are idle. Until it lands, temporary responders in `gys_c2c` answer every access to the SB
-  block (0x2000-0x20FF) and the REMOTE window (0x8000-0xFFFF) with PSLVERR one cycle after the
-  request; no far-end access arrives, the sideband interrupt causes stay zero, and the sideband
-  CRC injection has no hook.
 - The REMOTE window is a separate register bus port of gys_regs (`win_*`), apart from the SB
   block's port, so that gys_sb must answer the two ports independently; this is what keeps a
   far-end access to the SB block from waiting behind a local window access.
@@ -169,6 +174,12 @@ figures are on their page (`doc/units/common.rst`).
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
+- Sideband: the far end's training parameters are only reported (SB registers, mismatch
+  cause); width negotiation stays in-band in gys_train. An access that fails by timeout or
+  down may still have been done at the far end. A far-end raw cause that rises and is cleared
+  between two EVENT packets is not seen. The top level has no sideband test of its own yet
+  (the pins of the two instances are joined in `tb_c2c`). `SB_TIMEOUT` must exceed the round
+  trip, about 350 x H of the far end (the reset value fits H up to 10).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
 - Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
   retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
