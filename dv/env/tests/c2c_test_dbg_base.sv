@@ -71,18 +71,29 @@ class c2c_test_dbg_base extends c2c_test_reg_base;
     rd32(d, 16'h1728, v);
     if (v != s.n_decerr)
       $fatal(1, "%s: DRAIN_DECERR_CNT %0d, the memory gave %0d", name, v, s.n_decerr);
-    // A failed burst may be retried at its own address after a resume.
+    // The bursts continue the ring; after a failure the bursts already issued complete, and
+    // a resume restarts at the first failed burst (doc/units/dbg.rst, drain).
     off = 0;
-    foreach (s.bursts[i]) begin
-      longint unsigned at;
-      at = (s.bursts[i].addr - base) % size;
-      if ((i > 0) && (at != off % size)) begin
-        if (!((s.bursts[i-1].resp != 0) && (s.bursts[i].addr == s.bursts[i-1].addr))) begin
-          $fatal(1, "%s: burst %0d at 0x%012h, the ring continues at 0x%012h", name, i,
-                 s.bursts[i].addr, base + 48'(off % size));
+    begin
+      bit pending_retry;
+      longint unsigned retry_at;
+      pending_retry = 0;
+      foreach (s.bursts[i]) begin
+        longint unsigned at;
+        at = (s.bursts[i].addr - base) % size;
+        if ((i > 0) && (at != off % size)) begin
+          if (!(pending_retry && (at == retry_at))) begin
+            $fatal(1, "%s: burst %0d at 0x%012h, the ring continues at 0x%012h", name, i,
+                   s.bursts[i].addr, base + 48'(off % size));
+          end
+          pending_retry = 0;
         end
+        if ((s.bursts[i].resp != 0) && !pending_retry) begin
+          pending_retry = 1;
+          retry_at = at;
+        end
+        off = at + 16 * (s.bursts[i].len + 1);
       end
-      off = at + 16 * (s.bursts[i].len + 1);
     end
     rd32(d, 16'h1710, v);
     if ((s.bursts.size() != 0) && (v[23:0] != 24'((off) % size))) begin
@@ -108,4 +119,71 @@ class c2c_test_dbg_base extends c2c_test_reg_base;
              hi[15:0], lo, r, f.sprint());
     end
   endtask
+
+  // The drained entries of end d, read back from its memory in ring order from the first
+  // burst: exactly `held` of them (doc/units/dbg.rst, entry format): timestamps in order, one
+  // marker entry (code 0, count 0) with the trigger cause `cause_bit` in its index field,
+  // every other entry a code of the event list with count 1 but for SLOTS_IN (1 to 5), the
+  // lane flag set exactly for lane-domain codes, and the zero fields zero. Returns the codes.
+  task automatic check_entries(int d, logic [47:0] base, int unsigned size, int unsigned held,
+                               int unsigned cause_bit, output logic [8:0] codes[$],
+                               output int marker_at);
+    c2c_axi_mem_slave s;
+    longint unsigned off;
+    logic [31:0] last_ts;
+    int unsigned markers;
+    s = env.axi[d];
+    codes.delete();
+    markers   = 0;
+    marker_at = -1;
+    if (s.bursts.size() == 0) $fatal(1, "%s: no burst drained", name);
+    off = (s.bursts[0].addr - base) % size;
+    for (int i = 0; i < int'(held); i++) begin
+      logic [127:0] e;
+      logic [8:0] code;
+      bit lane_code;
+      e = s.entry(base + 48'((off + 16 * i) % size));
+      if ($isunknown(e)) $fatal(1, "%s: entry %0d of %0d not written to memory", name, i, held);
+      code = e[44:36];
+      if ((i > 0) && !e[32] && (e[31:0] < last_ts)) begin
+        $fatal(1, "%s: entry %0d timestamp %0d before the previous %0d", name, i, e[31:0], last_ts);
+      end
+      last_ts = e[31:0];
+      if ((e[35] != 0) || (e[127:94] != 0)) $fatal(1, "%s: entry %0d zero fields: %h", name, i, e);
+      if (e[33]) begin
+        markers++;
+        marker_at = i;
+        if ((code != 0) || (e[47:45] != 0) || !e[48+cause_bit]) begin
+          $fatal(1, "%s: marker entry %0d: code 0x%03h count %0d causes %b", name, i, code,
+                 e[47:45], e[51:48]);
+        end
+        codes.push_back(9'h000);
+        continue;
+      end
+      lane_code = ((code >= 9'h020) && (code < 9'h040)) || (code >= 9'h100);
+      if (e[34] != lane_code)
+        $fatal(1, "%s: entry %0d code 0x%03h lane flag %b", name, i, code, e[34]);
+      if (!valid_code(code)) $fatal(1, "%s: entry %0d code 0x%03h not an event", name, i, code);
+      if ((code >= 9'h048) && (code < 9'h050)) begin
+        if ((e[47:45] < 1) || (e[47:45] > 5)) $fatal(1, "%s: SLOTS_IN count %0d", name, e[47:45]);
+      end else if (e[47:45] != 1) begin
+        $fatal(1, "%s: entry %0d code 0x%03h count %0d", name, i, code, e[47:45]);
+      end
+      codes.push_back(code);
+    end
+    if (markers != 1) $fatal(1, "%s: %0d marker entries in %0d", name, markers, held);
+  endtask
+
+  // A code of the event list that can fire in this configuration.
+  function bit valid_code(logic [8:0] c);
+    int unsigned vcs, phy;
+    vcs = env.num_vcs;
+    phy = env.num_phy;
+    if ((c >= 9'h001) && (c <= 9'h003)) return 1;
+    if ((c >= 9'h008) && (c <= 9'h012)) return 1;
+    if ((c >= 9'h020) && (c <= 9'h038)) return 1;
+    if ((c >= 9'h040) && (c < 9'h088)) return (c[2:0] < vcs);
+    if ((c >= 9'h100) && (c < 9'h1B0)) return (c[3:0] < phy);
+    return 0;
+  endfunction
 endclass

@@ -2,11 +2,13 @@
 // (TRACE_TRIG on EVT_CRC_ERR) under full load, PRE and POST depths programmed; the trace
 // reaches done with the trigger and done interrupts. The ring is drained into end B's memory
 // model with a base close below a 4 KB boundary (a burst there must split), random
-// backpressure on AW, W and B; the drain registers match the memory's log and every burst
-// continues the ring. A second drain meets SLVERR at one address range: the drain stops on
+// backpressure on AW, W and B; the drain registers match the memory's log, every burst
+// continues the ring, one beat per entry held, and the entries read back from memory follow
+// the entry format with the marker after PRE entries and the CRC error beside it. A second drain meets SLVERR at one address range: the drain stops on
 // the error with the address and response logged and the error interrupt; after the range is
 // cleared the resume finishes it. A third meets DECERR likewise.
 class c2c_test_dbg_drain extends c2c_test_dbg_base;
+  int unsigned held;
   function new(c2c_env env);
     super.new(env, "dbg_drain");
   endfunction
@@ -45,6 +47,8 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
   virtual task body();
     logic [31:0] st;
     int unsigned depth;
+    logic [8:0] codes[$];
+    int marker_at;
     depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
     env.model.inj_predicted = 1;
     bring_up(1);
@@ -60,15 +64,33 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     env.model.episodes[0]++;
     wait_trace_state(1, gys_reg_pkg::TRACE_DONE, st);
     $display("MEASURED %s trace_entries_held %0d", name, st[27:16]);
-    if ((st[27:16] < depth / 4) || (st[27:16] > depth / 2 + 1)) begin
+    // Under full load more than PRE entries precede the trigger: held is PRE + 1 + POST.
+    if (st[27:16] != depth / 2 + 1) begin
       $fatal(1, "%s: %0d entries held for PRE %0d and POST %0d", name, st[27:16], depth / 4,
              depth / 4);
     end
+    held = st[27:16];
     expect_irq(1, 16'h0520, 32'h3, "trace trigger and trace done");
     env.lane_cycles(2000);
     disable feed;
     // Base 64 bytes below a 4 KB page: bursts of up to 16 beats must split there.
     drain_once(RING_BASE + 48'h1000 - 48'h40, 4096, 2'b00);
+    if (env.axi[1].n_beats_okay != held) begin
+      $fatal(1, "%s: %0d beats drained for %0d entries held", name, env.axi[1].n_beats_okay, held);
+    end
+    check_entries(1, RING_BASE + 48'h1000 - 48'h40, 4096, held, 1, codes, marker_at);
+    // The marker is the PRE+1-th entry, and the CRC error that triggered it is next to it.
+    if (marker_at != int'(depth / 4)) begin
+      $fatal(1, "%s: marker at entry %0d, PRE is %0d", name, marker_at, depth / 4);
+    end
+    begin
+      bit seen;
+      seen = 0;
+      for (int i = marker_at - 4; i <= marker_at + 4; i++) begin
+        if ((i >= 0) && (i < codes.size()) && (codes[i] == 9'h02E)) seen = 1;
+      end
+      if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry next to the marker", name);
+    end
     drain_once(RING_BASE, 4096, 2'b10);
     drain_once(RING_BASE, 4096, 2'b11);
     report_regs();

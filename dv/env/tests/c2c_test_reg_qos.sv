@@ -21,8 +21,8 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     real share[gys_cfg_pkg::MAX_VCS];
     real cycles, others;
     for (int v = 0; v < int'(env.num_vcs); v++) begin
-      env.regs[0].check_wr(16'(16'h0160 + 4 * v), (reserve && (v == int'(hi_vc))) ?
-                           {4'd0, 12'd64, 16'(RATE_HI)} : 32'd0);
+      env.regs[0].check_wr(16'(16'h0160 + 4 * v),
+                           (reserve && (v == int'(hi_vc))) ? {4'd0, 12'd64, 16'(RATE_HI)} : 32'd0);
     end
     tune(16'h0160, env.regs[0].model.find(16'h0160).mirror, 0);
     env.lane_cycles(5000);

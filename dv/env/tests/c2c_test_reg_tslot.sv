@@ -44,7 +44,8 @@ class c2c_test_reg_tslot extends c2c_test_reg_base;
     tune(16'h013C, 32'h1_0000 | PERIOD, 0);
     window(n0, n1);
     $display("MEASURED %s all_vcs_table vc0 %0d vc1 %0d", name, n0, n1);
-    if ((n0 == 0) || (n1 == 0)) $fatal(1, "%s: all-VC table: VC0 %0d, VC1 %0d messages", name, n0, n1);
+    if ((n0 == 0) || (n1 == 0))
+      $fatal(1, "%s: all-VC table: VC0 %0d, VC1 %0d messages", name, n0, n1);
     table_all(32'h1);
     tune(16'h0200, 32'h1, 0);
     window(n0, n1);
