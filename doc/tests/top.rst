@@ -82,7 +82,11 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   the AWLEN-th beat, whole-beat WSTRB, data before or after its address) and a log of every
   burst.
 * ``c2c_sb_channel`` per direction in the bench: board delay, random or one-shot data bit
-  errors, a stuck line.
+  errors (a whole bit, between two falling edges of the forwarded clock), a stuck line.
+* ``c2c_sb_monitor`` per direction, on the wires as sent and as received: the receiver rules of
+  the sideband's page (flag, bit stuffing, abort on six 1s, 64 bits) and its own bit-serial
+  CRC-16-CCITT, checked at start against the page's check values; the sideband tests compare
+  SB_TX_PKTS, SB_RX_PKTS and SB_CRC_ERRS with the frames it decoded.
 * ``c2c_cnt_check`` (``+counters``): after each block reset the counters of both ends are
   programmed (CNT_SEL) while the link trains; at the end of the test a snapshot (DBG_CMD) is
   compared with the reference model: messages and slots per VC at the sender, messages per VC at

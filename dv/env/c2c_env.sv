@@ -21,6 +21,8 @@ class c2c_env;
   c2c_cnt_check cnt;  // +counters: the debug unit's counters checked at the end of each test
   virtual c2c_sb_if sb[2];  // sb[0]: the sideband from A to B; sb[1]: the reverse
   c2c_axi_mem_slave axi[2];  // trace memory of each end
+  c2c_sb_monitor sbmon_tx[2];  // sideband packets of direction d as end d sends them
+  c2c_sb_monitor sbmon_rx[2];  // and as end 1-d receives them
   // --- end register ports ---
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
@@ -234,6 +236,12 @@ class c2c_env;
     axi[1].run();
     sb[0] = sb_ab;
     sb[1] = sb_ba;
+    for (int d = 0; d < 2; d++) begin
+      sbmon_tx[d] = new(sb[d], $sformatf("sideband %0d sent", d), 0);
+      sbmon_rx[d] = new(sb[d], $sformatf("sideband %0d received", d), 1);
+      sbmon_tx[d].run();
+      sbmon_rx[d].run();
+    end
   endtask
 
   // Programs the counters of both ends in the background (the link takes longer to come up

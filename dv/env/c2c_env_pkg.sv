@@ -16,6 +16,7 @@ package c2c_env_pkg;
   `include "dbg/c2c_cnt_check.sv"
   `include "axi/c2c_axi_burst.sv"
   `include "axi/c2c_axi_mem_slave.sv"
+  `include "sb/c2c_sb_monitor.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"

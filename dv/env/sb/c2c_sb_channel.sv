@@ -1,8 +1,9 @@
 // c2c_sb_channel: the sideband wires of one direction between the two dies: a board delay on
 // the forwarded clock and the data alike, random or one-shot data bit errors (the data
-// inverted for one bit period, from one rising edge of the forwarded clock to the next), and
-// a stuck line. The two ends' core clocks differ (the bench's clocks), so the forwarded clock
-// is asynchronous to the receiver.
+// inverted for one bit period, between two falling edges of the forwarded clock), and a stuck
+// line. The wires before and after the channel are copied to the control interface for the
+// packet monitors. The two ends' core clocks differ (the bench's clocks), so the forwarded
+// clock is asynchronous to the receiver.
 `timescale 1ps / 1fs
 module c2c_sb_channel #(
     parameter int unsigned DELAY_PS = 1500
@@ -26,8 +27,9 @@ module c2c_sb_channel #(
   always @(i_clk) clk_d <= #(DELAY_PS) i_clk;
   always @(i_data) data_d <= #(DELAY_PS) i_data;
 
-  // A bit error lasts one period of the forwarded clock, from a rising edge at the sender.
-  always @(posedge i_clk) begin
+  // A bit error lasts one bit: from the falling edge of the forwarded clock, where the sender
+  // changes its data, to the next one; the receiver takes the bit at the rising edge between.
+  always @(negedge i_clk) begin
     if (ctl.flip_req != 0) begin
       flip <= 1'b1;
       ctl.flip_req--;
@@ -45,6 +47,11 @@ module c2c_sb_channel #(
   always @(flip) flip_d <= #(DELAY_PS) flip;
 
   always @(posedge clk_d) ctl.clk_edges++;
+
+  assign ctl.tx_clk  = i_clk;
+  assign ctl.tx_data = i_data;
+  assign ctl.rx_clk  = o_clk;
+  assign ctl.rx_data = o_data;
 
   always_comb begin
     case (ctl.stuck)

@@ -58,4 +58,30 @@ class c2c_test_reg_base extends c2c_test_base;
                env.regs[d].mon.n_errors);
     end
   endfunction
+
+  // The sideband counters of both ends against the packet monitors: packets sent (resends
+  // included) against the frames on the sender's wires, CRC-good packets received and CRC
+  // errors against the receiver's wires. The sideband never rests (keepalives), so a packet
+  // may be in flight while the counters are read: each count may differ by one.
+  task automatic check_sb_counts();
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] tx, rx, ce;
+      longint unsigned m_tx, m_rx, m_ce;
+      logic err;
+      env.regs[d].rd(16'h2010, tx, err);
+      env.regs[1-d].rd(16'h2014, rx, err);
+      env.regs[1-d].rd(16'h2018, ce, err);
+      m_tx = env.sbmon_tx[d].n_good + env.sbmon_tx[d].n_bad;
+      m_rx = env.sbmon_rx[d].n_good;
+      m_ce = env.sbmon_rx[d].n_bad;
+      $display("MEASURED %s sideband_%0d_packets sent %0d (wire %0d) received %0d (wire %0d) %s",
+               name, d, tx, m_tx, rx, m_rx, $sformatf("crc_errors %0d (wire %0d)", ce, m_ce));
+      if ((tx > m_tx + 1) || (m_tx > tx + 1) || (rx > m_rx + 1) || (m_rx > rx + 1) ||
+          (ce > m_ce + 1) || (m_ce > ce + 1)) begin
+        $fatal(1, "%s: sideband %0d: SB_TX_PKTS %0d, SB_RX_PKTS %0d, SB_CRC_ERRS %0d; %s", name, d,
+               tx, rx, ce, $sformatf("the wires carried %0d frames, %0d good, %0d failed", m_tx,
+                                     m_rx, m_ce));
+      end
+    end
+  endtask
 endclass

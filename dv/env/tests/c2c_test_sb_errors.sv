@@ -4,7 +4,7 @@
 // or done twice: every one completes without PSLVERR, the far end's INJ_COUNT equals the GOs
 // sent exactly, and each SCRATCH read returns the last value written. Every packet dropped on
 // a CRC error is resent: the retries of both ends are at least their CRC errors, and there
-// are some.
+// are some; the packet counts match what the monitors decoded on the wires.
 class c2c_test_sb_errors extends c2c_test_reg_base;
   localparam int unsigned N = 40;
 
@@ -49,6 +49,7 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
     if ((rty[0] + rty[1]) < (crc[0] + crc[1])) begin
       $fatal(1, "%s: %0d retries for %0d CRC errors", name, rty[0] + rty[1], crc[0] + crc[1]);
     end
+    check_sb_counts();
     report_regs();
   endtask
 endclass

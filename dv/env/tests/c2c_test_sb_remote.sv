@@ -60,6 +60,7 @@ class c2c_test_sb_remote extends c2c_test_reg_base;
       env.regs[d].check_rd(16'h000C, v);
       env.regs[d].check_rd(16'h0018, v);  // LAST_ACCESS: the local access before, not a remote one
     end
+    check_sb_counts();
     // The far end's link interrupt
     for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h0510, '1);
     env.regs[1].check_wr(16'h0020, 32'h1);
