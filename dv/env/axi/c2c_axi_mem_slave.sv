@@ -209,6 +209,10 @@ class c2c_axi_mem_slave;
     return v;
   endfunction
 
+  function void dump();
+    foreach (bursts[i]) $display("%s: %0d: %s", name, i, bursts[i].sprint());
+  endfunction
+
   // Every burst fully answered: nothing waits for data or a response.
   function void check_idle();
     if ((aw_q.size() != 0) || (b_q.size() != 0) || (w_data_q.size() != 0)) begin

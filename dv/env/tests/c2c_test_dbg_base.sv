@@ -83,6 +83,7 @@ class c2c_test_dbg_base extends c2c_test_reg_base;
         at = (s.bursts[i].addr - base) % size;
         if ((i > 0) && (at != off % size)) begin
           if (!(pending_retry && (at == retry_at))) begin
+            s.dump();
             $fatal(1, "%s: burst %0d at 0x%012h, the ring continues at 0x%012h", name, i,
                    s.bursts[i].addr, base + 48'(off % size));
           end

@@ -50,8 +50,9 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     logic [8:0] codes[$];
     int marker_at;
     depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
-    env.model.inj_predicted = 1;
     bring_up(1);
+    // After the bring-up: the block reset clears the model.
+    env.model.inj_predicted = 1;
     env.regs[1].check_wr(16'h0520, '1);
     fork
       begin : feed

@@ -1,7 +1,7 @@
 // c2c_test_dbg_race: the race of the requirements. End B's trace is drained into memory that
 // answers SLVERR on one range while software retrains the link (CMD SW_RETRAIN at end B) under
-// traffic. The error is logged once with its address (one SLVERR, DRAIN_ERR_ADDR, the error
-// interrupt); the link retrains and carries traffic with nothing lost or duplicated; the drain
+// traffic. The error is logged once with its address (DRAIN_ERR_ADDR of the first failed
+// burst, the error interrupt; DRAIN_SLVERR_CNT counts the responses of the bursts in flight); the link retrains and carries traffic with nothing lost or duplicated; the drain
 // stays stopped, with no burst issued, until software resumes it, and then finishes.
 class c2c_test_dbg_race extends c2c_test_dbg_base;
   function new(c2c_env env);
@@ -14,9 +14,10 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
     c2c_axi_mem_slave s;
     s = env.axi[1];
     depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
+    bring_up(1);
+    // After the bring-up: the block reset clears the model.
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
-    bring_up(1);
     env.regs[1].check_wr(16'h0500, '1);
     fork
       begin : feed
@@ -53,10 +54,16 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
       $fatal(1, "%s: drain moved without a resume: DRAIN_STATUS 0x%08h, %0d bursts, %0d before",
              name, st, s.bursts.size(), nb);
     end
-    if (s.n_slverr != 1) $fatal(1, "%s: %0d SLVERR responses, one expected", name, s.n_slverr);
+    // The bursts already issued (four at most) are answered, SLVERR in the range too; the
+    // first failure alone is logged (DRAIN_ERR_*), and DRAIN_SLVERR_CNT counts every response.
+    if ((s.n_slverr == 0) || (s.n_slverr > 4)) begin
+      $fatal(1, "%s: %0d SLVERR responses: one to four expected", name, s.n_slverr);
+    end
     check_drain_err(1);
     rd32(1, 16'h1724, st);
-    if (st != 1) $fatal(1, "%s: DRAIN_SLVERR_CNT %0d, the error was logged once", name, st);
+    if (st != s.n_slverr) begin
+      $fatal(1, "%s: DRAIN_SLVERR_CNT %0d, the memory gave %0d", name, st, s.n_slverr);
+    end
     expect_irq(1, 16'h0500, 32'h800, "trace master SLVERR");
     s.slverr_lo = '1;
     s.slverr_hi = '1;

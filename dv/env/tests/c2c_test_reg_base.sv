@@ -51,6 +51,22 @@ class c2c_test_reg_base extends c2c_test_base;
     env.regs[d].check_wr(raw_addr, raw);
   endtask
 
+  // Both ends' SB_STATUS.UP: after a block reset the sideband resynchronizes (SYNC every
+  // SB_TIMEOUT core cycles until answered) before remote accesses can succeed.
+  task automatic wait_sb_up();
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] v;
+      logic err;
+      int unsigned n;
+      n = 0;
+      do begin
+        env.regs[d].rd(16'h2008, v, err);
+        n++;
+        if (n > 5000) $fatal(1, "%s: end %0d sideband not up: SB_STATUS 0x%08h", name, d, v);
+      end while (err || !v[0]);
+    end
+  endtask
+
   function void report_regs();
     for (int d = 0; d < 2; d++) begin
       env.regs[d].check_counts();

@@ -14,14 +14,16 @@ class c2c_test_reg_inject extends c2c_test_reg_base;
   endfunction
 
   virtual task body();
-    env.model.inj_predicted = 1;
     bring_up(1);
+    // After the bring-up: the block reset clears the model.
+    env.model.inj_predicted = 1;
     for (int d = 0; d < 2; d++) begin
       env.regs[d].check_wr(16'h0500, '1);  // clear the bring-up's causes
     end
     fork
       begin : feed
-        env.keep_fed(4, 1, 5, '1, 5);
+        // No poison from the driver: the injected one must be the only poisoned message.
+        env.keep_fed(4, 1, 5, '1, 0);
       end
     join_none
     env.lane_cycles(2000);

@@ -38,9 +38,10 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] v, w0;
     int unsigned lane;
+    bring_up(1);
+    // After the bring-up: the block reset clears the model.
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
-    bring_up(1);
     for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h0510, '1);
     rd(0, 16'h0400, w0);
     fork

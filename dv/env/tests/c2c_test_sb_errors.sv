@@ -29,6 +29,7 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] crc[2], rty[2];
     bring_up(1);
+    wait_sb_up();
     env.sb[0].ber_ppm = 3000;
     env.sb[1].ber_ppm = 3000;
     fork

@@ -50,6 +50,7 @@ class c2c_test_sb_remote extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] v;
     bring_up(1);
+    wait_sb_up();
     // Both ends reach each other at the same time.
     fork
       classes(0);

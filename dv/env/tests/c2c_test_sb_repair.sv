@@ -33,9 +33,11 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
 
   virtual task body();
     logic [31:0] v0, v1;
+    bring_up(1);
+    wait_sb_up();
+    // After the bring-up: the block reset clears the model.
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
-    bring_up(1);
     fork
       begin : feed
         env.keep_fed(4, 1, 5, '1, 5);
@@ -56,6 +58,7 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     env.model.check_counts();
     env.lane[0].dead = '0;
     bring_up(0);
+    wait_sb_up();
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
     env.sb[0].stuck = 3;

@@ -15,6 +15,7 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
     logic err;
     realtime t0;
     bring_up(1);
+    wait_sb_up();
     env.regs[0].check_wr(16'h203C, RMT_TIMEOUT);
     env.regs[0].check_wr(16'h0500, '1);
     env.sb[1].stuck = 1;
