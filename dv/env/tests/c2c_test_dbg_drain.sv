@@ -49,6 +49,7 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     int unsigned depth;
     logic [8:0] codes[$];
     int marker_at;
+    int unsigned ring;
     depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
     bring_up(1);
     // After the bring-up: the block reset clears the model.
@@ -74,12 +75,15 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     expect_irq(1, 16'h0520, 32'h3, "trace trigger and trace done");
     env.lane_cycles(2000);
     disable feed;
-    // Base 64 bytes below a 4 KB page: bursts of up to 16 beats must split there.
-    drain_once(RING_BASE + 48'h1000 - 48'h40, 4096, 2'b00);
+    // Base 64 bytes below a 4 KB page: bursts of up to 16 beats must split there. The ring
+    // holds every entry (a power of two of at least 4 KB).
+    ring = 4096;
+    while (ring < 16 * held) ring *= 2;
+    drain_once(RING_BASE + 48'h1000 - 48'h40, ring, 2'b00);
     if (env.axi[1].n_beats_okay != held) begin
       $fatal(1, "%s: %0d beats drained for %0d entries held", name, env.axi[1].n_beats_okay, held);
     end
-    check_entries(1, RING_BASE + 48'h1000 - 48'h40, 4096, held, 1, codes, marker_at);
+    check_entries(1, RING_BASE + 48'h1000 - 48'h40, ring, held, 1, codes, marker_at);
     // The marker is the PRE+1-th entry, and the CRC error that triggered it is next to it.
     if (marker_at != int'(depth / 4)) begin
       $fatal(1, "%s: marker at entry %0d, PRE is %0d", name, marker_at, depth / 4);
@@ -92,8 +96,8 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
       end
       if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry next to the marker", name);
     end
-    drain_once(RING_BASE, 4096, 2'b10);
-    drain_once(RING_BASE, 4096, 2'b11);
+    drain_once(RING_BASE, ring, 2'b10);
+    drain_once(RING_BASE, ring, 2'b11);
     report_regs();
   endtask
 endclass

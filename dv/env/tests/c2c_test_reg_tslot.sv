@@ -5,7 +5,7 @@
 // VC0 goes on. Then the all-VC table again: after two table periods VC1 delivers again.
 // Traffic is exact throughout.
 class c2c_test_reg_tslot extends c2c_test_reg_base;
-  localparam int unsigned PERIOD = 32;  // core cycles per slot
+  localparam int unsigned PERIOD = 16;  // core cycles per slot
   localparam real LANE_PS = 2560.0;
   localparam real CORE_PS = 2000.0;
 
@@ -20,10 +20,10 @@ class c2c_test_reg_tslot extends c2c_test_reg_base;
   // Deliveries of VC0 and VC1 over a window after two table periods.
   task automatic window(output longint unsigned n0, output longint unsigned n1);
     longint unsigned a0, a1;
-    env.lane_cycles(longint'(2.0 * 64 * PERIOD * CORE_PS / LANE_PS) + 2000);
+    env.lane_cycles(longint'(2.0 * 64 * PERIOD * CORE_PS / LANE_PS) + 500);
     a0 = env.model.delivered[0][0];
     a1 = env.model.delivered[0][1];
-    env.lane_cycles(10_000);
+    env.lane_cycles(4000);
     n0 = env.model.delivered[0][0] - a0;
     n1 = env.model.delivered[0][1] - a1;
   endtask
