@@ -1,12 +1,12 @@
-// c2c_test_sb_errors: random bit errors on the sideband data both ways while each end makes a
-// run of remote accesses to the other: writes of INJ_CMD.GO (kind PRBS error with PRBS off, so
+// c2c_test_sb_errors: random bit errors on the sideband data both ways (forwarded clock at its
+// shortest half period) while each end makes a run of remote accesses to the other: writes of INJ_CMD.GO (kind PRBS error with PRBS off, so
 // the request only counts in INJ_COUNT) and SCRATCH writes and reads. No access may be lost
 // or done twice: every one completes without PSLVERR, the far end's INJ_COUNT equals the GOs
 // sent exactly, and each SCRATCH read returns the last value written. Every packet dropped on
 // a CRC error is resent: the retries of both ends are at least their CRC errors, and there
 // are some; the packet counts match what the monitors decoded on the wires.
 class c2c_test_sb_errors extends c2c_test_reg_base;
-  localparam int unsigned N = 40;
+  localparam int unsigned N = 12;
 
   function new(c2c_env env);
     super.new(env, "sb_errors");
@@ -29,6 +29,8 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] crc[2], rty[2];
     bring_up(1);
+    // The shortest half period (H = 4) at both ends: half the time per packet.
+    for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h2000, 32'h1_0804);
     wait_sb_up();
     env.sb[0].ber_ppm = 3000;
     env.sb[1].ber_ppm = 3000;

@@ -48,8 +48,11 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     rd(1, 16'h2038, v1);
     rd(0, 16'h2038, v0);
     if ((v1[15:0] == 0) || (v0[31:16] != v1[15:0])) begin
-      $fatal(1, "%s: SB_REPAIR_CNT end B 0x%08h, end A 0x%08h: requests sent and received", name,
-             v1, v0);
+      logic [31:0] f0, f1;
+      rd(0, 16'h0408, f0);
+      rd(1, 16'h0408, f1);
+      $fatal(1, "%s: SB_REPAIR_CNT end B 0x%08h, end A 0x%08h (LANE_FAILED A 0x%0h, B 0x%0h): %s",
+             name, v1, v0, f0, f1, "end B's receiver failed a lane, its request must reach A");
     end
     env.lane_cycles(3000);
     disable feed;

@@ -27,8 +27,10 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
       env.regs[0].rd(16'h200C, v, err);
       if (v[0]) break;
     end
-    if (v[2:0] != 3'b101)
+    // A line stuck at zero may fail one CRC as well (SB_STICKY.CRC).
+    if ((v[2:0] & 3'b101) != 3'b101) begin
       $fatal(1, "%s: SB_STICKY 0x%08h: down and remote timeout expected", name, v);
+    end
     env.regs[0].rd(16'h2008, v, err);
     if (v[0]) $fatal(1, "%s: SB_STATUS 0x%08h: up with the far end silent", name, v);
     expect_irq(0, 16'h0500, 32'h6000, "sideband down and remote access failed");
