@@ -183,6 +183,5 @@ figures are on their page (`doc/units/common.rst`).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
 - Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
   retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
-  (`reg_clear_failed`); with TS_CTRL.EN set an applied time-slot table never becomes active,
-  the table wrap not being given to gys_tx_qos (`reg_tslot`); the debug and sideband tests and
-  the `+counters` runs fail at the DBG and SB blocks until gys_dbg and gys_sb are in gys_c2c.
+  (`reg_clear_failed`); a lane death with the sideband up is repaired in-band but no REPAIR
+  request goes over the sideband (SB_REPAIR_CNT stays zero, `sb_repair`).
