@@ -262,7 +262,11 @@ class c2c_env;
   endtask
 
   function void regs_reset();
-    for (int d = 0; d < 2; d++) if (regs[d] != null) regs[d].reset();
+    for (int d = 0; d < 2; d++) begin
+      if (regs[d] != null) regs[d].reset();
+      if (sbmon_tx[d] != null) sbmon_tx[d].clear();
+      if (sbmon_rx[d] != null) sbmon_rx[d].clear();
+    end
   endfunction
   // --- end register ports ---
 endclass

@@ -1,5 +1,5 @@
 // c2c_axi_if: the AXI4 write-master port of one gys_c2c (trace drain) in that end's core
-// clock. Clocking block cb samples one step before the clock edge; the slave model drives its
+// clock, with the end's block reset. Clocking block cb samples one step before the clock edge; the slave model drives its
 // READY and B signals with nonblocking assignments right after the edge.
 `timescale 1ps / 1fs
 interface c2c_axi_if (
@@ -23,6 +23,7 @@ interface c2c_axi_if (
   logic         bready;
   logic [  3:0] bid;
   logic [  1:0] bresp;
+  logic         rst_n;  // the end's block reset: the slave ignores the port while it is low
 
   clocking cb @(posedge clk);
     default input #1step;

@@ -8,6 +8,9 @@
 // within one 4 KB page and its address on a 16-byte boundary; WLAST on the AWLEN-th beat and
 // no other; WSTRB of whole beats (all ones: the drain writes whole entries); BREADY answered
 // in order. Every burst is logged for the scoreboard, which compares counts as well as data.
+// While the end's block reset is low (and for a few cycles after it, until the design's reset
+// synchronizer lets go) the port is ignored and every burst in progress is forgotten: VALIDs
+// of the master hold power-up values until the reset reaches them.
 class c2c_axi_mem_slave;
   virtual c2c_axi_if vif;
   string name;
@@ -39,6 +42,28 @@ class c2c_axi_mem_slave;
     n_slverr = 0;
     n_decerr = 0;
     n_beats_okay = 0;
+    quiet = RESET_CYCLES;
+  endfunction
+
+  localparam int unsigned RESET_CYCLES = 8;
+  int unsigned quiet;  // cycles left to ignore after a reset
+
+  // True while the port is to be ignored; forgets the bursts in progress.
+  function bit in_reset();
+    if (vif.rst_n !== 1'b1) begin
+      quiet = RESET_CYCLES;
+      aw_q.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      b_q.delete();
+      return 1;
+    end
+    if (quiet != 0) begin
+      quiet--;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void clear();
@@ -77,6 +102,11 @@ class c2c_axi_mem_slave;
     vif.awready <= 1'b0;
     forever begin
       @(vif.cb);
+      if (in_reset()) begin
+        held = 0;
+        vif.awready <= 1'b0;
+        continue;
+      end
       if (vif.cb.awvalid === 1'b1) begin
         if (held && ((vif.cb.awaddr !== h_addr) || (vif.cb.awlen !== h_len))) begin
           $fatal(1, "%s: AW changed while waiting for AWREADY: 0x%012h len %0d, was 0x%012h", name,
@@ -122,6 +152,11 @@ class c2c_axi_mem_slave;
     vif.wready <= 1'b0;
     forever begin
       @(vif.cb);
+      if (quiet != 0 || vif.rst_n !== 1'b1) begin
+        held = 0;
+        vif.wready <= 1'b0;
+        continue;
+      end
       if (vif.cb.wvalid === 1'b1) begin
         if (held && ((vif.cb.wdata !== h_data) || (vif.cb.wstrb !== h_strb) ||
                      (vif.cb.wlast !== h_last))) begin
@@ -181,13 +216,17 @@ class c2c_axi_mem_slave;
     forever begin
       c2c_axi_burst b;
       @(vif.cb);
-      if (b_q.size() == 0) continue;
+      if ((b_q.size() == 0) || (quiet != 0) || (vif.rst_n !== 1'b1)) continue;
       repeat ($urandom() % (b_delay_max + 1)) @(vif.cb);
       b = b_q.pop_front();
       vif.bvalid <= 1'b1;
       vif.bid <= b.id;
       vif.bresp <= b.resp;
-      do @(vif.cb); while (vif.cb.bready !== 1'b1);
+      do @(vif.cb); while ((vif.cb.bready !== 1'b1) && (vif.rst_n === 1'b1));
+      if (vif.rst_n !== 1'b1) begin
+        vif.bvalid <= 1'b0;
+        continue;
+      end
       vif.bvalid <= 1'b0;
       b.t_b = $realtime;
       case (b.resp)

@@ -5,7 +5,8 @@
 // 64 kept bits the frame ends and its CRC-16-CCITT (polynomial 0x1021, preset 0xFFFF, no
 // reflection, no final XOR, run over all 64 bits) must leave a zero remainder. It counts the
 // CRC-good packets per type and the frames that fail (bad CRC or aborted), which the tests
-// compare with the design's SB_TX_PKTS, SB_RX_PKTS and SB_CRC_ERRS.
+// compare with the design's SB_TX_PKTS, SB_RX_PKTS and SB_CRC_ERRS. The environment clears it
+// at every block reset, with the design's counters.
 class c2c_sb_monitor;
   virtual c2c_sb_if vif;
   string name;
@@ -14,6 +15,7 @@ class c2c_sb_monitor;
   longint unsigned n_bad;
   longint unsigned n_type[16];
   logic [63:0] last_pkt;
+  bit in_frame;
 
   function new(virtual c2c_sb_if vif, string name, bit rx_side);
     this.vif = vif;
@@ -23,9 +25,11 @@ class c2c_sb_monitor;
     self_check();
   endfunction
 
+  // Also drops a frame in progress (a block reset of the ends).
   function void clear();
+    in_frame = 0;
     n_good = 0;
-    n_bad  = 0;
+    n_bad = 0;
     foreach (n_type[t]) n_type[t] = 0;
   endfunction
 
@@ -62,7 +66,6 @@ class c2c_sb_monitor;
 
   task automatic watch();
     logic [7:0] last8;
-    bit in_frame;
     int unsigned ones;
     int unsigned kept;
     logic [63:0] pkt;

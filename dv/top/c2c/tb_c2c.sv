@@ -39,6 +39,8 @@ module tb_c2c #(
   c2c_apb_if apb_b (.clk(clk_apb));
   c2c_axi_if axi_a (.clk(clk_core_a));
   c2c_axi_if axi_b (.clk(clk_core_b));
+  assign axi_a.rst_n = ctrl.rst_n_a;
+  assign axi_b.rst_n = ctrl.rst_n_b;
   c2c_sb_if sb_ab ();
   c2c_sb_if sb_ba ();
   // --- end register ports ---
