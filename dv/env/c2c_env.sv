@@ -256,6 +256,12 @@ class c2c_env;
     end
   endtask
 
+  // Traffic must not start before the counters count: waits for both ends' programming.
+  task automatic cnt_wait();
+    if (cnt == null) return;
+    while (!cnt.programmed[0] || !cnt.programmed[1]) lane_cycles(1);
+  endtask
+
   task automatic cnt_end_check(string name);
     if (cnt == null) return;
     cnt.check(regs, model, probe, name);

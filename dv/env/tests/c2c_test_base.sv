@@ -18,6 +18,7 @@ class c2c_test_base;
     env.reset_both();
     env.wait_link_up(200_000, link_up_cycles);
     $display("MEASURED %s link_up_lane_cycles %0d", name, link_up_cycles);
+    env.cnt_wait();  // --- counters programmed before traffic (+counters) ---
   endtask
 
   virtual task run();
