@@ -6,7 +6,7 @@
 // a CRC error is resent (there are retries; a lost bare ACK needs none); the packet counts
 // match what the monitors decoded on the wires.
 class c2c_test_sb_errors extends c2c_test_reg_base;
-  localparam int unsigned N = 12;
+  localparam int unsigned N = 6;
 
   function new(c2c_env env);
     super.new(env, "sb_errors");

@@ -184,4 +184,6 @@ figures are on their page (`doc/units/common.rst`).
 - Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
   retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
   (`reg_clear_failed`); a lane death with the sideband up is repaired in-band but no REPAIR
-  request goes over the sideband (SB_REPAIR_CNT stays zero, `sb_repair`).
+  request goes over the sideband (SB_REPAIR_CNT stays zero, `sb_repair`); PRBS-31 applied to
+  all nine lanes of both ends with the link up loses a lane-failure report at the crossing to
+  the sideband (assertion `a_fail_report_kept`, `reg_prbs` at SOCKET).
