@@ -139,9 +139,9 @@ dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane c
              the link retrains, the drain stays stopped until resumed     up again
 sb_remote    remote accesses of each register class from both ends at     --
              once; the far end's link-down in SB_FAR_IRQ_LINK
-sb_errors    sideband bit errors both ways: no remote access lost or      bits flipped, CRC
-             done twice, retries at least the CRC errors, packet counts   errors, retries,
-             against the monitors                                         packets
+sb_errors    sideband bit errors both ways (TESTCHIP): no remote access   bits flipped, CRC
+             lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and      errors, retries,
+             SB_CRC_ERRS against the packet monitors                      packets
 sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
              interrupts, recovery
 sb_repair    a lane death repaired through the sideband request, then     lane cycles to resume
