@@ -133,7 +133,7 @@ dbg_drain    trace triggered by an injected CRC error, PRE + 1 + POST     entrie
              entries held; drain into the memory from just below a 4 KB
              boundary, one beat per entry, the entries read back in the
              entry format with the marker after PRE entries and the CRC
-             error beside it; SLVERR and DECERR ranges: stop, address
+             error just before it; SLVERR and DECERR ranges: stop, address
              and response logged, resume
 dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
              the link retrains, the drain stays stopped until resumed     up again

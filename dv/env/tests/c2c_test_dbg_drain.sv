@@ -84,17 +84,20 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
       $fatal(1, "%s: %0d beats drained for %0d entries held", name, env.axi[1].n_beats_okay, held);
     end
     check_entries(1, RING_BASE + 48'h1000 - 48'h40, ring, held, 1, codes, marker_at);
-    // The marker is the PRE+1-th entry, and the CRC error that triggered it is next to it.
+    // The marker is the PRE+1-th entry. The CRC error that triggered it came in a vector of
+    // the capture FIFO before the marker's (the cause marks the next vector to enter), and a
+    // vector holds up to one entry per code of a cycle: the error is among the entries just
+    // before the marker (or, if the marker's vector is the same cycle's, just after it).
     if (marker_at != int'(depth / 4)) begin
       $fatal(1, "%s: marker at entry %0d, PRE is %0d", name, marker_at, depth / 4);
     end
     begin
       bit seen;
       seen = 0;
-      for (int i = marker_at - 4; i <= marker_at + 4; i++) begin
+      for (int i = marker_at - 64; i <= marker_at + 8; i++) begin
         if ((i >= 0) && (i < codes.size()) && (codes[i] == 9'h02E)) seen = 1;
       end
-      if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry next to the marker", name);
+      if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry in the 64 before the marker", name);
     end
     drain_once(RING_BASE, ring, 2'b10);
     drain_once(RING_BASE, ring, 2'b11);
