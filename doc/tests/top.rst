@@ -129,11 +129,11 @@ reg_tslot    the time-slot table under traffic on VC0 and VC1: a VC0-     messag
 reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer expiries
              ACKs dropped and its credit flits held back: timer
              expiries, traffic exact
-dbg_drain    trace triggered by an injected CRC error, PRE + 1 + POST     entries held
-             entries held; drain into the memory from just below a 4 KB
+dbg_drain    trace of the receive check's group triggered by an injected  entries held
+             CRC error, PRE + 1 + POST entries held, none dropped; drain into the memory from just below a 4 KB
              boundary, one beat per entry, the entries read back in the
-             entry format with the marker after PRE entries and the CRC
-             error just before it; SLVERR and DECERR ranges: stop, address
+             entry format, group 3 codes only, the marker after PRE
+             entries and the CRC error beside it; SLVERR and DECERR ranges: stop, address
              and response logged, resume
 dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
              the link retrains, the drain stays stopped until resumed     up again

@@ -60,6 +60,9 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
         env.keep_fed(4, 1, 5, '1, 5);
       end
     join_none
+    // Capture only trace group 3 (the receive check's events, 0x02C-0x034): few enough for
+    // the capture FIFO never to drop one, so the triggering CRC error is in the ring.
+    env.regs[1].check_wr(16'h1608, 32'h8);
     trace_arm_on_code(1, 9'h02E, depth / 4, depth / 4);
     env.lane_cycles(2000);
     inject(0, gys_reg_pkg::INJ_FLIT_CRC);
@@ -84,20 +87,25 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
       $fatal(1, "%s: %0d beats drained for %0d entries held", name, env.axi[1].n_beats_okay, held);
     end
     check_entries(1, RING_BASE + 48'h1000 - 48'h40, ring, held, 1, codes, marker_at);
-    // The marker is the PRE+1-th entry. The CRC error that triggered it came in a vector of
-    // the capture FIFO before the marker's (the cause marks the next vector to enter), and a
-    // vector holds up to one entry per code of a cycle: the error is among the entries just
-    // before the marker (or, if the marker's vector is the same cycle's, just after it).
+    // The marker is the PRE+1-th entry; the CRC error that triggered it is beside it (the
+    // cause marks the next vector to enter the capture FIFO). Only group 3 codes are held.
     if (marker_at != int'(depth / 4)) begin
       $fatal(1, "%s: marker at entry %0d, PRE is %0d", name, marker_at, depth / 4);
+    end
+    rd32(1, 16'h1620, st);
+    if (st != 0) $fatal(1, "%s: TRACE_DROPPED %0d with one group captured", name, st);
+    foreach (codes[i]) begin
+      if ((i != marker_at) && ((codes[i] < 9'h02C) || (codes[i] > 9'h034))) begin
+        $fatal(1, "%s: entry %0d code 0x%03h outside trace group 3", name, i, codes[i]);
+      end
     end
     begin
       bit seen;
       seen = 0;
-      for (int i = marker_at - 64; i <= marker_at + 8; i++) begin
+      for (int i = marker_at - 4; i <= marker_at + 4; i++) begin
         if ((i >= 0) && (i < codes.size()) && (codes[i] == 9'h02E)) seen = 1;
       end
-      if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry in the 64 before the marker", name);
+      if (!seen) $fatal(1, "%s: no EVT_CRC_ERR entry beside the marker", name);
     end
     drain_once(RING_BASE, ring, 2'b10);
     drain_once(RING_BASE, ring, 2'b11);
