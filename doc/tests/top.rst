@@ -130,11 +130,12 @@ reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer 
              ACKs dropped and its credit flits held back: timer
              expiries, traffic exact
 dbg_drain    trace of the receive check's group triggered by an injected  entries held
-             CRC error, PRE + 1 + POST entries held, none dropped; drain into the memory from just below a 4 KB
-             boundary, one beat per entry, the entries read back in the
-             entry format, group 3 codes only, the marker after PRE
-             entries and the CRC error beside it; SLVERR and DECERR ranges: stop, address
-             and response logged, resume
+             CRC error: PRE + 1 + POST entries held, none dropped;
+             drain into the memory from just below a 4 KB boundary,
+             one beat per entry; the entries read back in the entry
+             format, group 3 codes only, the marker after PRE entries
+             and the CRC error beside it; SLVERR and DECERR ranges:
+             stop, address and response logged, resume
 dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
              the link retrains, the drain stays stopped until resumed     up again
 sb_remote    remote accesses of each register class from both ends at     --

@@ -64,7 +64,7 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     // the capture FIFO never to drop one, so the triggering CRC error is in the ring.
     env.regs[1].check_wr(16'h1608, 32'h8);
     trace_arm_on_code(1, 9'h02E, depth / 4, depth / 4);
-    env.lane_cycles(2000);
+    env.lane_cycles(4000);  // more than PRE entries of the group before the trigger
     inject(0, gys_reg_pkg::INJ_FLIT_CRC);
     env.model.episodes[0]++;
     wait_trace_state(1, gys_reg_pkg::TRACE_DONE, st);
