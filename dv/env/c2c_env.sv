@@ -15,6 +15,15 @@ class c2c_env;
   int unsigned row_bytes;
   int unsigned deskew_depth;
   longint unsigned next_id;
+  // --- register ports: APB agents with the register models (register verification) ---
+  virtual c2c_apb_if apb[2];
+  c2c_reg_agent regs[2];
+  c2c_cnt_check cnt;  // +counters: the debug unit's counters checked at the end of each test
+  virtual c2c_sb_if sb[2];  // sb[0]: the sideband from A to B; sb[1]: the reverse
+  c2c_axi_mem_slave axi[2];  // trace memory of each end
+  c2c_sb_monitor sbmon_tx[2];  // sideband packets of direction d as end d sends them
+  c2c_sb_monitor sbmon_rx[2];  // and as end 1-d receives them
+  // --- end register ports ---
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -70,6 +79,7 @@ class c2c_env;
     lane_cycles(cycles);
     model.clear();
     clear_probes();
+    regs_reset();  // register models back to their reset values
     #(RST_SKEW_PS);
     ctrl.rst_n_a = 1'b1;
     ctrl.rst_n_b = 1'b1;
@@ -77,6 +87,7 @@ class c2c_env;
     lane_cycles(16);
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
+    cnt_start();  // counters programmed while the link trains
   endtask
 
   // A number below n from the thread's generator. Under Verilator 5.052 the low bits of this
@@ -209,4 +220,66 @@ class c2c_env;
       probe[d].n_retrain = 0;
     end
   endfunction
+
+  // --- register ports (register verification) ---
+  // Connects each end's APB port to its agent; agent d's remote window reaches end 1-d.
+  task automatic connect_regs(virtual c2c_apb_if apb_a, virtual c2c_apb_if apb_b);
+    apb[0] = apb_a;
+    apb[1] = apb_b;
+    regs[0] = new(apb_a, "end A", cfg);
+    regs[1] = new(apb_b, "end B", cfg);
+    regs[0].far_end = regs[1];
+    regs[1].far_end = regs[0];
+    regs[0].run();
+    regs[1].run();
+    if ($test$plusargs("counters")) cnt = new(cfg);
+  endtask
+
+  task automatic connect_debug(virtual c2c_axi_if axi_a, virtual c2c_axi_if axi_b,
+                               virtual c2c_sb_if sb_ab, virtual c2c_sb_if sb_ba);
+    axi[0] = new(axi_a, "trace memory A");
+    axi[1] = new(axi_b, "trace memory B");
+    axi[0].run();
+    axi[1].run();
+    sb[0] = sb_ab;
+    sb[1] = sb_ba;
+    for (int d = 0; d < 2; d++) begin
+      sbmon_tx[d] = new(sb[d], $sformatf("sideband %0d sent", d), 0);
+      sbmon_rx[d] = new(sb[d], $sformatf("sideband %0d received", d), 1);
+      sbmon_tx[d].run();
+      sbmon_rx[d].run();
+    end
+  endtask
+
+  // Programs the counters of both ends in the background (the link takes longer to come up
+  // than the writes take); the end check fails if they were not programmed.
+  task automatic cnt_start();
+    if (cnt == null) return;
+    for (int d = 0; d < 2; d++) begin
+      fork
+        automatic int dd = d;
+        cnt.setup(regs[dd], dd);
+      join_none
+    end
+  endtask
+
+  // Traffic must not start before the counters count: waits for both ends' programming.
+  task automatic cnt_wait();
+    if (cnt == null) return;
+    while (!cnt.programmed[0] || !cnt.programmed[1]) lane_cycles(1);
+  endtask
+
+  task automatic cnt_end_check(string name);
+    if (cnt == null) return;
+    cnt.check(regs, model, probe, name);
+  endtask
+
+  function void regs_reset();
+    for (int d = 0; d < 2; d++) begin
+      if (regs[d] != null) regs[d].reset();
+      if (sbmon_tx[d] != null) sbmon_tx[d].clear();
+      if (sbmon_rx[d] != null) sbmon_rx[d].clear();
+    end
+  endfunction
+  // --- end register ports ---
 endclass

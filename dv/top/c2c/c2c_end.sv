@@ -1,6 +1,6 @@
 // c2c_end: one end of the top-level bench: a gys_c2c with its fabric ports on a c2c_vc_if
-// (narrowed to the configuration), the register and trace ports idle, and the probes that the
-// checks read until the debug unit's counters exist.
+// (narrowed to the configuration), the register port on an APB agent's interface, the trace
+// master on a memory slave's interface, and the probes that the checks read.
 `timescale 1ps / 1fs
 module c2c_end #(
     parameter int unsigned CONFIG = gys_cfg_pkg::CFG_SOCKET,
@@ -28,7 +28,11 @@ module c2c_end #(
     output logic                            o_sb_clk,
     output logic                            o_sb_data,
     input  logic                            i_sb_clk,
-    input  logic                            i_sb_data
+    input  logic                            i_sb_data,
+    // --- register, trace and interrupt ports (register and debug verification) ---
+           c2c_apb_if                       apb,
+           c2c_axi_if                       axi
+    // --- end register, trace and interrupt ports ---
 );
   localparam int unsigned NUM_VCS = gys_cfg_pkg::NUM_VCS_TAB[CONFIG];
   localparam int unsigned ROW_W = 64 * NUM_LANES;
@@ -93,37 +97,43 @@ module c2c_end #(
       .o_sb_data      (o_sb_data),
       .i_sb_clk       (i_sb_clk),
       .i_sb_data      (i_sb_data),
-      .i_apb_psel     (1'b0),
-      .i_apb_penable  (1'b0),
-      .i_apb_pwrite   (1'b0),
-      .i_apb_paddr    ('0),
-      .i_apb_pwdata   ('0),
-      .i_apb_pstrb    ('0),
-      .i_apb_pprot    ('0),
-      .o_apb_pready   (),
-      .o_apb_prdata   (),
-      .o_apb_pslverr  (),
-      .o_axi_awvalid  (),
-      .i_axi_awready  (1'b1),
-      .o_axi_awid     (),
-      .o_axi_awaddr   (),
-      .o_axi_awlen    (),
-      .o_axi_awsize   (),
-      .o_axi_awburst  (),
-      .o_axi_awcache  (),
-      .o_axi_awprot   (),
-      .o_axi_wvalid   (),
-      .i_axi_wready   (1'b1),
-      .o_axi_wdata    (),
-      .o_axi_wstrb    (),
-      .o_axi_wlast    (),
-      .i_axi_bvalid   (1'b0),
-      .o_axi_bready   (),
-      .i_axi_bid      ('0),
-      .i_axi_bresp    ('0),
-      .o_irq_err      (),
-      .o_irq_link     (),
-      .o_irq_dbg      ()
+      // --- APB agent ---
+      .i_apb_psel     (apb.psel),
+      .i_apb_penable  (apb.penable),
+      .i_apb_pwrite   (apb.pwrite),
+      .i_apb_paddr    (apb.paddr),
+      .i_apb_pwdata   (apb.pwdata),
+      .i_apb_pstrb    (apb.pstrb),
+      .i_apb_pprot    (apb.pprot),
+      .o_apb_pready   (apb.pready),
+      .o_apb_prdata   (apb.prdata),
+      .o_apb_pslverr  (apb.pslverr),
+      // --- end APB agent ---
+      // --- trace-memory agent ---
+      .o_axi_awvalid  (axi.awvalid),
+      .i_axi_awready  (axi.awready),
+      .o_axi_awid     (axi.awid),
+      .o_axi_awaddr   (axi.awaddr),
+      .o_axi_awlen    (axi.awlen),
+      .o_axi_awsize   (axi.awsize),
+      .o_axi_awburst  (axi.awburst),
+      .o_axi_awcache  (axi.awcache),
+      .o_axi_awprot   (axi.awprot),
+      .o_axi_wvalid   (axi.wvalid),
+      .i_axi_wready   (axi.wready),
+      .o_axi_wdata    (axi.wdata),
+      .o_axi_wstrb    (axi.wstrb),
+      .o_axi_wlast    (axi.wlast),
+      .i_axi_bvalid   (axi.bvalid),
+      .o_axi_bready   (axi.bready),
+      .i_axi_bid      (axi.bid),
+      .i_axi_bresp    (axi.bresp),
+      // --- end trace-memory agent ---
+      // --- interrupts ---
+      .o_irq_err      (apb.irq_err),
+      .o_irq_link     (apb.irq_link),
+      .o_irq_dbg      (apb.irq_dbg)
+      // --- end interrupts ---
   );
 
   // Probes into the design.

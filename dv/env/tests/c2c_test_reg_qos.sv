@@ -1,0 +1,73 @@
+// c2c_test_reg_qos: the token-bucket reservations (TUNE QOS_RATE[v], effect refill) with
+// every VC of end A kept full of four-slot messages. The arbiter is work-conserving: tokens
+// only order the VCs, and only when the packer is congested (doc/units/tx_qos.rst). In the
+// socket configuration the lanes are the bottleneck: the VC given a reservation of RATE_HI/256
+// slots per core cycle (the others none, depth 0) must get at least nine tenths of it, and more
+// than twice the mean of the others; then another VC likewise. In the test-chip configuration
+// each VC is limited by its own credit and the path is not congested: the shares must stay
+// equal (within a tenth) whatever the reservations.
+class c2c_test_reg_qos extends c2c_test_reg_base;
+  localparam int unsigned RATE_HI = 256;
+  localparam int unsigned WINDOW = 20_000;  // lane cycles
+  localparam real LANE_PS = 2560.0;
+  localparam real CORE_PS = 2000.0;
+
+  function new(c2c_env env);
+    super.new(env, "reg_qos");
+  endfunction
+
+  task automatic measure(int unsigned hi_vc, bit reserve);
+    longint unsigned d0[gys_cfg_pkg::MAX_VCS];
+    real share[gys_cfg_pkg::MAX_VCS];
+    real cycles, others;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      env.regs[0].check_wr(16'(16'h0160 + 4 * v),
+                           (reserve && (v == int'(hi_vc))) ? {4'd0, 12'd64, 16'(RATE_HI)} : 32'd0);
+    end
+    tune(16'h0160, env.regs[0].model.find(16'h0160).mirror, 0);
+    env.lane_cycles(5000);
+    for (int v = 0; v < int'(env.num_vcs); v++) d0[v] = env.model.delivered[0][v];
+    env.lane_cycles(WINDOW);
+    cycles = WINDOW * LANE_PS / CORE_PS;
+    others = 0;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      share[v] = 4.0 * (env.model.delivered[0][v] - d0[v]) / cycles;
+      if (v != int'(hi_vc)) others += share[v] / (env.num_vcs - 1);
+      $display("MEASURED %s vc%0d_slots_per_core_cycle %0.4f reserved %0d/256 (vc %0d)", name, v,
+               share[v], (reserve && (v == int'(hi_vc))) ? RATE_HI : 0, hi_vc);
+    end
+    if (env.cfg == gys_cfg_pkg::CFG_SOCKET) begin
+      if ((share[hi_vc] < 0.9 * RATE_HI / 256.0) || (share[hi_vc] < 2.0 * others)) begin
+        $fatal(1, "%s: VC %0d reserved %0d/256 got %0.4f slots per core cycle, the others %0.4f",
+               name, hi_vc, RATE_HI, share[hi_vc], others);
+      end
+    end else begin
+      if ((share[hi_vc] > 1.1 * others) || (share[hi_vc] < 0.9 * others)) begin
+        $fatal(1, "%s: uncongested: VC %0d got %0.4f slots per core cycle, the others %0.4f", name,
+               hi_vc, share[hi_vc], others);
+      end
+    end
+  endtask
+
+  virtual task body();
+    bring_up(1);
+    fork
+      begin : feed
+        forever begin
+          for (int v = 0; v < int'(env.num_vcs); v++) begin
+            while (env.drv[0].pending[v].size() < 4) env.drv[0].push(env.make_msg(v, 64, 0));
+          end
+          env.lane_cycles(1);
+        end
+      end
+    join_none
+    measure(0, 1);
+    measure(1, 1);
+    disable feed;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      env.regs[0].check_wr(16'(16'h0160 + 4 * v), {4'd0, 12'd64, 16'd96});
+    end
+    tune(16'h0160, {4'd0, 12'd64, 16'd96}, 0);
+    report_regs();
+  endtask
+endclass

@@ -124,6 +124,20 @@ Each with its own bench and in the top-level tests, both configurations:
   and the remote path independent (no deadlock when both dies use each other's window).
 - Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver
   `sw/gys_c2c_drv.c` on an integrator's register access hook, compiled by `make lint`.
+- Debug unit `gys_dbg` (bench `dbg`, wired at the top level on the DBG block and the AXI4
+  trace port): 64 / 8 selectable 48-bit counters on any event of either domain (several per
+  cycle, lane events crossed whole through one async FIFO), consistent snapshot, overflow
+  stickies; 16-bin ACK round-trip histogram (uniform or thresholds, min, max, last, sum);
+  2048 / 64-entry timestamped trace with capture mask, pre/post-trigger, trigger by code, counter
+  threshold or software, dropped count; AXI4 128-bit drain in INCR bursts split at 4 KB, up to 4
+  writes outstanding, SLVERR/DECERR logged with address, stop, resume, abort.
+- Sideband `gys_sb` (its own bench `sb`): forwarded-clock serial link each way (clock divided
+  from the core clock, oversampled through synchronizers), flag and bit stuffing, 64-bit
+  packets with CRC-16-CCITT, a window of four with selective-repeat retry, retry limit, sticky
+  down flag and recovery by SYNC; remote register reads and writes both ways at once, training
+  parameters with the mismatch check, repair requests, interrupt causes of the far end, CRC
+  injection, the SB registers. At the top level it is wired to the register unit, the
+  lane-domain parameters and gys_train's repair ports.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
   block and link resets.
 
@@ -152,6 +166,11 @@ state) except the two `make synth` rows; the bench that measures each is named. 
 | counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
 | `make synth` worst setup slack, slow corner, before placement | core 191.8 ps, lane 863.9 ps, receive 1164.9 to 1248.9 ps, crossings 1177.0 ps; no failing path | >= 0 at 500 / 390.625 MHz | `make synth` |
 | `make synth` size (SOCKET) | 925,793 cells (1,007,823 with fanout buffers), 130,749 flops, 42 RAM macros, 139,257 um2 | -- | `make synth` |
+| trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
+| sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
+| sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
+| sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -170,6 +189,11 @@ figures are on their page (`doc/units/common.rst`).
   far-end access to the SB block from waiting behind a local window access.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return
   the old value (the snapshot is up to one round trip old).
+  the old value (the snapshot is up to one round trip old). The top-level tests do not access
+  the registers yet (the APB agent and register tests come with their own bench).
+- After a link reset that leaves a VC with no credit at all (a reserve of zero and no share of
+  the pool, not the reset values) a message granted before the reset waits in gys_tx_qos's
+  output stage and holds both message ports.
 - Debug unit: the trace capture FIFO holds 4 cycles' vectors, so bursts of events above one
   per cycle drop entries (counted in TRACE_DROPPED); with DRAIN_CTRL = 1 the drain makes one
   beat every 3 cycles; DRAIN_SIZE must be a multiple of 16; the timestamp wrap marker and a lane
@@ -224,3 +248,9 @@ figures are on their page (`doc/units/common.rst`).
   (the pins of the two instances are joined in `tb_c2c`). `SB_TIMEOUT` must exceed the round
   trip, about 350 x H of the far end (the reset value fits H up to 10).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
+- Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
+  retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
+  (`reg_clear_failed`); a lane death with the sideband up is repaired in-band but no REPAIR
+  request goes over the sideband (SB_REPAIR_CNT stays zero, `sb_repair`); PRBS-31 applied to
+  all nine lanes of both ends with the link up loses a lane-failure report at the crossing to
+  the sideband (assertion `a_fail_report_kept`, `reg_prbs` at SOCKET).
