@@ -16,6 +16,7 @@ module c2c_end #(
     // Fabric side and probes
            c2c_vc_if                        vif,
            c2c_probe_if                     probe,
+           c2c_tune_if                      tune,
     // PHY
     output logic        [NUM_PHY-1:0][63:0] o_tx_data,
     output logic        [NUM_PHY-1:0][ 1:0] o_tx_hdr,
@@ -144,6 +145,38 @@ module c2c_end #(
       assign probe.credit_avail[v] = '0;
       assign probe.grant_cum[v] = '0;
     end
+  end
+
+  // ---- Lane repair and link-layer race probes ----
+  assign probe.tx_width = u_dut.tx_width;
+  assign probe.rx_width = u_dut.rx_width;
+  assign probe.lane_failed = gys_pkg::MAX_PHY'(u_dut.lane_failed);
+  assign probe.train_state = u_dut.train_state;
+  assign probe.evt_nack_rcvd = u_dut.evt_replay[6];
+  assign probe.evt_tx_data = u_dut.evt_replay[0];
+  assign probe.replay_active = u_dut.u_replay.replay_active_r;
+  assign probe.ack_seq = u_dut.u_replay.ack_r;
+  assign probe.next_seq = u_dut.u_replay.sent_r;
+  for (genvar p = 0; p < gys_pkg::MAX_PHY; p++) begin : g_skip_del
+    if (p < NUM_PHY) begin : g_on
+      assign probe.skip_del[p] = u_dut.g_pcs[p].u_pcs.u_eb.o_wr_skip_del;
+      // Counted in the lane's receive clock, where the elastic buffer deletes the SKIP.
+      always @(posedge i_rx_clk[p]) begin
+        if (probe.skip_del[p] === 1'b1) probe.n_skip_del[p]++;
+      end
+    end else begin : g_off
+      assign probe.skip_del[p] = 1'b0;
+    end
+  end
+
+  // Lane tuning values other than the reset values (no register unit yet): forced while the
+  // test sets them, before the block reset.
+  initial begin
+    wait (tune.en === 1'b1);
+    force u_dut.lane_cfg.am_interval = tune.am_interval;
+    force u_dut.lane_cfg.skip_interval = tune.skip_interval;
+    force u_dut.lane_cfg.join_hold = tune.join_hold;
+    force u_dut.lane_cfg.watchdog = tune.watchdog;
   end
 
 endmodule

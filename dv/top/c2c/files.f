@@ -4,6 +4,9 @@ dv/env/c2c_vc_if.sv
 dv/env/c2c_lane_if.sv
 dv/env/c2c_probe_if.sv
 dv/env/c2c_ctrl_if.sv
+dv/env/c2c_tune_if.sv
+dv/env/c2c_cov_pkg.sv
+dv/env/c2c_cov_if.sv
 dv/env/c2c_lane_channel.sv
 dv/env/c2c_env_pkg.sv
 dv/top/c2c/c2c_end.sv
