@@ -15,6 +15,11 @@ class c2c_env;
   int unsigned row_bytes;
   int unsigned deskew_depth;
   longint unsigned next_id;
+  // ---- Lane repair and link-layer races ----
+  virtual c2c_tune_if tune;  // set by the bench after construction
+  c2c_coverage cov;
+  localparam longint unsigned RESUME_TARGET = 8192;  // lane cycles, lane death to link up
+  // ---- end ----
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -41,6 +46,11 @@ class c2c_env;
       mon[d] = new(vif[1-d], model, d, num_vcs, row_bytes);
     end
     next_id = 1;
+    feed_epoch = 0;
+    // ---- Lane repair and link-layer races ----
+    model.credit_limit = gys_cfg_pkg::RXBUF_BYTES_TAB[cfg] / 16;
+    if (model.credit_limit > 1023) model.credit_limit = 1023;
+    // ---- end ----
   endfunction
 
   task automatic lane_cycles(longint unsigned n);
@@ -52,6 +62,9 @@ class c2c_env;
       drv[d].run();
       mon[d].run();
     end
+    fork
+      watch_cover();
+    join_none
   endtask
 
   // Block reset of both ends, with the PHYs' transmit ready raised after it. The monitors
@@ -134,11 +147,22 @@ class c2c_env;
     end
   endfunction
 
+  // Feeders run until stop_feeding(): each keeps the epoch it started in. (A flag and not
+  // "disable" of the feeding block: the simulator cannot build a disable of a fork block in a
+  // package that also has randomize() or covergroups.)
+  int unsigned feed_epoch;
+
+  function void stop_feeding();
+    feed_epoch++;
+  endfunction
+
   // Keeps every driver's backlog at per_vc messages per VC or more, with random sizes from
-  // min_slots to max_slots on the VCs of vc_mask; runs until the caller disables it.
+  // min_slots to max_slots on the VCs of vc_mask; runs until stop_feeding().
   task automatic keep_fed(int unsigned per_vc, int unsigned min_slots, int unsigned max_slots,
                           int unsigned vc_mask, int unsigned poison_pct);
-    forever begin
+    int unsigned epoch;
+    epoch = feed_epoch;
+    while (epoch == feed_epoch) begin
       for (int d = 0; d < 2; d++) begin
         while (drv[d].backlog() < per_vc * num_vcs) begin
           send_random(d, 1, min_slots, max_slots, vc_mask, poison_pct);
@@ -200,6 +224,211 @@ class c2c_env;
       probe[d].n_crc_err = 0;
       probe[d].n_dup = 0;
       probe[d].n_retrain = 0;
+      probe[d].n_nack_rcvd = 0;
+      probe[d].n_nack_in_replay = 0;
+      probe[d].n_replay_wrap = 0;
+      probe[d].n_tx_data = 0;
     end
   endfunction
+
+  // ---- Lane repair and link-layer races ----
+
+  // Connects the covergroups (an interface of the bench) to the environment and the model.
+  function void connect_cover(virtual c2c_cov_if cov_vif);
+    cov = new(cov_vif);
+    model.cov = cov;
+  endfunction
+
+  // Every lane cycle while the link is up: no sender holds more credit for a VC than the far
+  // buffer holds (the model's bound).
+  function void check_credit_bound();
+    if (!link_up()) return;
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < int'(num_vcs); v++) begin
+        model.check_credit_bound(d, v, longint'(probe[d].credit_avail[v]));
+      end
+    end
+  endfunction
+
+  // Samples the flit, replay-cause and race cover points from the lane model's and the
+  // probes' counts, once per lane cycle (a flit header comes at most every four), and checks
+  // the credit bound.
+  task automatic watch_cover();
+    longint unsigned flits[2];
+    longint unsigned nacks[2];
+    longint unsigned timers[2];
+    longint unsigned retrains[2];
+    longint unsigned in_replay[2];
+    longint unsigned wraps[2];
+    longint unsigned skip_am;
+    for (int d = 0; d < 2; d++) begin
+      flits[d] = lane[d].flits_seen;
+      nacks[d] = 0;
+      timers[d] = 0;
+      retrains[d] = 0;
+      in_replay[d] = 0;
+      wraps[d] = 0;
+    end
+    skip_am = 0;
+    forever begin
+      longint unsigned n;
+      lane_cycles(1);
+      check_credit_bound();
+      for (int d = 0; d < 2; d++) begin
+        if (lane[d].flits_seen != flits[d]) begin
+          flits[d] = lane[d].flits_seen;
+          cov.sample_flit(lane[d].last_flit_type);
+        end
+        // Probe counts restart at a block reset: a count below the last one starts over.
+        if (probe[d].n_nack_rcvd < nacks[d]) nacks[d] = 0;
+        if (probe[d].n_timer < timers[d]) timers[d] = 0;
+        if (probe[d].n_retrain < retrains[d]) retrains[d] = 0;
+        while (probe[d].n_nack_rcvd > nacks[d]) begin
+          nacks[d]++;
+          cov.sample_cause(CAUSE_NACK);
+        end
+        while (probe[d].n_timer > timers[d]) begin
+          timers[d]++;
+          cov.sample_cause(CAUSE_TIMER);
+        end
+        while (probe[d].n_retrain > retrains[d]) begin
+          retrains[d]++;
+          cov.sample_cause(CAUSE_RETRAIN);
+        end
+        while (probe[d].n_nack_in_replay > in_replay[d]) begin
+          in_replay[d]++;
+          cov.sample_race(RACE_NACK_IN_REPLAY);
+        end
+        while (probe[d].n_replay_wrap > wraps[d]) begin
+          wraps[d]++;
+          cov.sample_race(RACE_REPLAY_ACROSS_WRAP);
+        end
+      end
+      n = skip_at_am_deleted(0) + skip_at_am_deleted(1);
+      while (n > skip_am) begin
+        skip_am++;
+        cov.sample_race(RACE_SKIP_AT_AM);
+      end
+    end
+  endtask
+
+  // SKIP blocks of direction dir that left in another lane's AM block time and that the
+  // receiving elastic buffer deleted.
+  function longint unsigned skip_at_am_deleted(int unsigned dir);
+    longint unsigned n;
+    n = 0;
+    for (int p = 0; p < int'(num_phy); p++) n += lane[dir].skip_del_at_am[p];
+    return n;
+  endfunction
+
+  // The width code both ends send at (the failed set is common to both directions).
+  function bit width_is(int unsigned code);
+    return (probe[0].tx_width == 2'(code)) && (probe[1].tx_width == 2'(code));
+  endfunction
+
+  // Lanes of direction dir that the lane model keeps alive.
+  function int unsigned good_lanes(int unsigned dir);
+    int unsigned n;
+    n = 0;
+    for (int p = 0; p < int'(num_phy); p++) if (!lane[dir].dead[p]) n++;
+    return n;
+  endfunction
+
+  // The i-th lane of direction dir that is not dead, in physical order: logical lane i sits
+  // there after a retrain (the spare being the last physical lane).
+  function int unsigned used_lane(int unsigned dir, int unsigned i);
+    int unsigned n;
+    n = 0;
+    for (int p = 0; p < int'(num_phy); p++) begin
+      if (!lane[dir].dead[p]) begin
+        if (n == i) return p;
+        n++;
+      end
+    end
+    $fatal(1, "direction %0d has no %0d-th live lane", dir, i);
+    return 0;
+  endfunction
+
+  // The widest width code the live lanes allow: the largest power of two not above their
+  // number, at most the configuration's lanes.
+  function int unsigned expected_width(int unsigned n);
+    int unsigned w;
+    w = 0;
+    while (((2 << w) <= n) && ((2 << w) <= int'(num_phy - 1))) w++;
+    return w;
+  endfunction
+
+  // From a lane event at the current time: waits for the link to go down (within down_max
+  // cycles; it may stay up when the event needs no retrain) and up again. took counts from the
+  // call.
+  task automatic wait_relink(longint unsigned down_max, longint unsigned up_max,
+                             output longint unsigned took, output bit went_down);
+    longint unsigned t;
+    t = 0;
+    went_down = 0;
+    while (t < down_max) begin
+      lane_cycles(1);
+      t++;
+      if (!link_up()) begin
+        went_down = 1;
+        break;
+      end
+    end
+    wait_link_up(up_max, took);
+    took += t;
+  endtask
+
+  // Keeps every driver's backlog at per_vc messages per VC or more from constrained-random
+  // streams (one randomize() per stream); each stream also sets the driver's valid gaps.
+  // Runs until the caller disables it.
+
+  task automatic keep_fed_streams(int unsigned per_vc, int unsigned max_gap_pct);
+    c2c_msg_stream st[2];
+    for (int d = 0; d < 2; d++) st[d] = new(num_vcs, max_gap_pct);
+    forever begin
+      for (int d = 0; d < 2; d++) begin
+        if (drv[d].backlog() < per_vc * num_vcs) begin
+          if (!st[d].draw()) $fatal(1, "message stream: randomize() failed");
+          drv[d].gap_pct = st[d].gap_pct;
+          for (int i = 0; i < int'(st[d].n_msgs); i++) begin
+            drv[d].push(make_msg(st[d].msg_vc[i], 16 * st[d].msg_slots[i], st[d].msg_poison[i]));
+          end
+        end
+      end
+      lane_cycles(1);
+    end
+  endtask
+
+  // Queues one constrained-random stream at the driver of direction dir (one randomize()).
+  function void send_stream(int unsigned dir, int unsigned max_gap_pct);
+    c2c_msg_stream st;
+    st = new(num_vcs, max_gap_pct);
+    if (!st.draw()) $fatal(1, "message stream: randomize() failed");
+    $display("direction %0d stream: %s", dir, st.sprint());
+    drv[dir].gap_pct = st.gap_pct;
+    for (int i = 0; i < int'(st.n_msgs); i++) begin
+      drv[dir].push(make_msg(st.msg_vc[i], 16 * st.msg_slots[i], st.msg_poison[i]));
+    end
+  endfunction
+
+  // Traffic resumes: the delivered count of both directions grows within max_cycles.
+  task automatic check_traffic_resumes(string what, longint unsigned max_cycles);
+    longint unsigned n0;
+    longint unsigned n1;
+    longint unsigned t;
+    n0 = model.total_delivered(0);
+    n1 = model.total_delivered(1);
+    t  = 0;
+    while ((model.total_delivered(
+        0
+    ) == n0) || (model.total_delivered(
+        1
+    ) == n1)) begin
+      lane_cycles(1);
+      t++;
+      if (t > max_cycles)
+        $fatal(1, "%s: no traffic delivered %0d lane cycles after link up", what, max_cycles);
+    end
+  endtask
+  // ---- end ----
 endclass

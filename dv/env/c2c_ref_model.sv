@@ -27,9 +27,18 @@ class c2c_ref_model;
   // Cover points of the delivered traffic, per direction: VC x size in slots x poison. Counted
   // here because Verilator's covergroups report no coverage to the bench.
   longint unsigned cov_msg[2][MAX_VCS][gys_pkg::MSG_MAX_SLOTS+1][2];
+  // ---- Lane repair and link-layer races ----
+  // Replay-timer expiries the test causes per direction (a lost NACK, or a corrupted first
+  // replayed flit that keeps the episode open): each is one more replay run.
+  int unsigned timer_episodes[2];
+  // Most credit a sender may hold for one VC: what the far receive buffer holds, in slots, and
+  // at most 1023 (the cumulative counts are modulo 2048).
+  int unsigned credit_limit;
+  c2c_coverage cov;  // covergroups of the delivered traffic, set by the environment
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
+    credit_limit = 1023;
     quiet = 1;
     clear();
   endfunction
@@ -53,6 +62,8 @@ class c2c_ref_model;
     latency_samples = 0;
     episodes[0] = 0;
     episodes[1] = 0;
+    timer_episodes[0] = 0;
+    timer_episodes[1] = 0;
     unpredicted_errors = 0;
     lane_loss = 0;
   endfunction
@@ -79,6 +90,7 @@ class c2c_ref_model;
       );
     delivered[dir][m.vc]++;
     cov_msg[dir][m.vc][m.slots()][m.poison]++;
+    if (cov != null) cov.sample_msg(dir, m.vc, m.slots(), m.poison);
     if (m.t_valid > e.t_accept) begin
       real lat;
       lat = m.t_valid - e.t_accept;
@@ -145,6 +157,15 @@ class c2c_ref_model;
       end
     end
   endfunction
+  // The sender's available credit of a VC never exceeds what the far buffer holds: called
+  // every lane cycle while the link runs.
+  function void check_credit_bound(int unsigned dir, int unsigned vc, longint unsigned avail);
+    if (avail > credit_limit) begin
+      $fatal(1, "dir %0d vc %0d: sender holds %0d slots of credit, beyond the %0d the far %s", dir,
+             vc, avail, credit_limit, "buffer can hold");
+    end
+  endfunction
+
   // Go-back-N prediction per direction: each episode is one NACK from the receiver and one
   // replay run at the sender; with no errors, no NACK, no replay and no duplicate flit.
   function void check_replays(int unsigned dir, longint unsigned nacks_sent,
@@ -170,9 +191,15 @@ class c2c_ref_model;
       $fatal(1, "dir %0d: receiver sent %0d NACKs, the model predicts %0d", dir, nacks_sent,
              episodes[dir]);
     end
-    if (replays != episodes[dir]) begin
+    // A NACK or a timer expiry starts a replay run; a NACK during a run restarts it, which
+    // is a run of its own.
+    if (replays != episodes[dir] + timer_episodes[dir]) begin
       $fatal(1, "dir %0d: sender replayed %0d times, the model predicts %0d", dir, replays,
-             episodes[dir]);
+             episodes[dir] + timer_episodes[dir]);
+    end
+    if (timer_expiries != timer_episodes[dir]) begin
+      $fatal(1, "dir %0d: %0d replay-timer expiries, the model predicts %0d", dir, timer_expiries,
+             timer_episodes[dir]);
     end
     if ((episodes[dir] == 0) && (dups != 0)) begin
       $fatal(1, "dir %0d: %0d duplicate flits in a run without errors", dir, dups);

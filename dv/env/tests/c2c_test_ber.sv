@@ -17,7 +17,7 @@ class c2c_test_ber extends c2c_test_base;
     bring_up(1);
     env.model.unpredicted_errors = 1;
     fork
-      begin : feed
+      begin
         env.keep_fed(4, 1, 5, '1, 5);
       end
     join_none
@@ -29,7 +29,7 @@ class c2c_test_ber extends c2c_test_base;
     for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = 0;
     end
-    disable feed;
+    env.stop_feeding();
     for (int d = 0; d < 2; d++) begin
       longint unsigned flipped;
       flipped = 0;

@@ -15,7 +15,7 @@ class c2c_test_crc_error extends c2c_test_base;
     num_lanes = env.num_phy - 1;
     bring_up(1);
     fork
-      begin : feed
+      begin
         env.keep_fed(4, 1, 5, '1, 5);
       end
     join_none
@@ -28,6 +28,6 @@ class c2c_test_crc_error extends c2c_test_base;
       end
       env.lane_cycles(SPACING);
     end
-    disable feed;
+    env.stop_feeding();
   endtask
 endclass

@@ -17,7 +17,7 @@ class c2c_test_lane_death extends c2c_test_base;
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
     fork
-      begin : feed
+      begin
         env.keep_fed(4, 1, 5, '1, 5);
       end
     join_none
@@ -31,7 +31,7 @@ class c2c_test_lane_death extends c2c_test_base;
     env.wait_link_up(RECOVER_CYCLES, took);
     $display("MEASURED %s lane_%0d_dead_to_link_up_lane_cycles %0d", name, victim, took + 200);
     env.lane_cycles(3000);
-    disable feed;
+    env.stop_feeding();
     if ((env.probe[0].n_retrain == 0) && (env.probe[1].n_retrain == 0)) begin
       $fatal(1, "lane %0d died and no end retrained", victim);
     end

@@ -14,8 +14,10 @@ class c2c_test_one_vc extends c2c_test_base;
   task automatic measure(int unsigned slots, output real rate);
     longint unsigned start;
     fork
-      begin : feed
-        forever begin
+      begin
+        int unsigned epoch;
+        epoch = env.feed_epoch;
+        while (epoch == env.feed_epoch) begin
           while (env.drv[0].backlog() < 16) env.send_random(0, 1, slots, slots, 1, 0);
           env.lane_cycles(1);
         end
@@ -24,7 +26,7 @@ class c2c_test_one_vc extends c2c_test_base;
     env.lane_cycles(WARMUP);
     start = env.model.total_delivered(0);
     env.lane_cycles(WINDOW);
-    disable feed;
+    env.stop_feeding();
     rate = real'(env.model.total_delivered(0) - start) / real'(WINDOW);
     env.wait_drained(50_000);
   endtask

@@ -15,14 +15,14 @@ class c2c_test_throughput extends c2c_test_base;
     real rate[2];
     bring_up(1);
     fork
-      begin : feed
+      begin
         env.keep_fed(8, 5, 5, '1, 0);
       end
     join_none
     env.lane_cycles(WARMUP);
     for (int d = 0; d < 2; d++) start[d] = env.model.total_delivered(d);
     env.lane_cycles(WINDOW);
-    disable feed;
+    env.stop_feeding();
     for (int d = 0; d < 2; d++) begin
       rate[d] = real'(env.model.total_delivered(d) - start[d]) / real'(WINDOW);
       $display("MEASURED c2c_throughput dir%0d_msgs_per_lane_cycle %0.3f", d, rate[d]);
