@@ -34,6 +34,8 @@ module tb_c2c #(
   c2c_probe_if probe_a (.clk_lane(clk_lane_a));
   c2c_probe_if probe_b (.clk_lane(clk_lane_b));
   c2c_ctrl_if ctrl (.clk_lane(clk_lane_a));
+  c2c_tune_if tune ();
+  c2c_cov_if cov_if ();
 
   // PHY wires of both ends
   logic [NUM_PHY-1:0][63:0] a_tx_data;
@@ -95,6 +97,7 @@ module tb_c2c #(
       .i_tx_ready(lane_ab.tx_ready),
       .vif       (vif_a),
       .probe     (probe_a),
+      .tune      (tune),
       .o_tx_data (a_tx_data),
       .o_tx_hdr  (a_tx_hdr),
       .i_rx_clk  (a_rx_clk),
@@ -118,6 +121,7 @@ module tb_c2c #(
       .i_tx_ready(lane_ba.tx_ready),
       .vif       (vif_b),
       .probe     (probe_b),
+      .tune      (tune),
       .o_tx_data (b_tx_data),
       .o_tx_hdr  (b_tx_hdr),
       .i_rx_clk  (b_rx_clk),
@@ -130,6 +134,28 @@ module tb_c2c #(
       .i_sb_clk  (sb_clk_ab),
       .i_sb_data (sb_data_ab)
   );
+
+  // ---- SKIP race: a SKIP deleted by a receiving elastic buffer that left the channel in the
+  // block time of another lane's AM. The deletion follows the SKIP's exit by the receive
+  // front end's few cycles; SKIPs are hundreds of blocks apart, so a window of 64 cycles
+  // names the SKIP without doubt. ----
+  localparam longint unsigned SKIP_DEL_WINDOW = 64;
+  for (genvar p = 0; p < NUM_PHY; p++) begin : g_skip_race
+    always @(posedge b_rx_clk[p]) begin
+      if ((probe_b.skip_del[p] === 1'b1) && (lane_ab.last_skip[p] != 0) &&
+          (lane_ab.last_skip[p] == lane_ab.last_skip_at_am[p]) &&
+          (lane_ab.cycle - lane_ab.last_skip[p] < SKIP_DEL_WINDOW)) begin
+        lane_ab.skip_del_at_am[p]++;
+      end
+    end
+    always @(posedge a_rx_clk[p]) begin
+      if ((probe_a.skip_del[p] === 1'b1) && (lane_ba.last_skip[p] != 0) &&
+          (lane_ba.last_skip[p] == lane_ba.last_skip_at_am[p]) &&
+          (lane_ba.cycle - lane_ba.last_skip[p] < SKIP_DEL_WINDOW)) begin
+        lane_ba.skip_del_at_am[p]++;
+      end
+    end
+  end
 
   // Assertions start once the reset synchronizers of every domain hold their reset: before
   // that the flops hold the random values of power-up.
@@ -171,6 +197,8 @@ module tb_c2c #(
     lane_ab.tx_ready = 1'b0;
     lane_ba.tx_ready = 1'b0;
     env = new(CONFIG, vif_a, vif_b, lane_ab, lane_ba, probe_a, probe_b, ctrl);
+    env.tune = tune;
+    env.connect_cover(cov_if);
     case (test_name)
       "linkup": begin
         c2c_test_linkup t;
@@ -217,6 +245,48 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      // ---- Lane repair and link-layer races ----
+      "degrade": begin
+        c2c_test_degrade t;
+        t = new(env);
+        test = t;
+      end
+      "width_return": begin
+        c2c_test_width_return t;
+        t = new(env);
+        test = t;
+      end
+      "join_late_within", "join_late_beyond": begin
+        c2c_test_join_late t;
+        t = new(env, test_name == "join_late_beyond");
+        test = t;
+      end
+      "am_watchdog", "am_watchdog_stuck": begin
+        c2c_test_am_watchdog t;
+        t = new(env, test_name == "am_watchdog_stuck");
+        test = t;
+      end
+      "nack_in_replay": begin
+        c2c_test_nack_in_replay t;
+        t = new(env);
+        test = t;
+      end
+      "death_in_replay": begin
+        c2c_test_death_in_replay t;
+        t = new(env);
+        test = t;
+      end
+      "seq_wrap": begin
+        c2c_test_seq_wrap t;
+        t = new(env);
+        test = t;
+      end
+      "skip_at_am": begin
+        c2c_test_skip_at_am t;
+        t = new(env);
+        test = t;
+      end
+      // ---- end ----
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();
