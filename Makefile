@@ -1,7 +1,9 @@
 # Geyser-C2C: lint, elaboration and tests. Run from the project root.
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check
 #   make elab   Yosys reads the whole design for both configurations and checks it
-#   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on
+#   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on; then
+#               the deliberate test bugs of dv/planted (each must be caught) and the top-level
+#               covergroup report
 #   make ci     all three
 SHELL := /bin/bash
 TOP := gys_c2c
@@ -62,6 +64,8 @@ elab:
 
 test:
 	@dv/bin/run_tests
+	@dv/planted/run_planted
+	@dv/bin/cover_report
 
 clean:
 	rm -rf $(BUILD)
