@@ -30,8 +30,38 @@ Benches
    tests/rx_path
    tests/top
 
+Deliberate test bugs
+--------------------
+
+``make test`` then runs ``dv/planted/run_planted``: each deliberate test bug of
+``dv/planted/bugs.tsv`` is applied to a copy of the sources under ``build/planted``, the
+top-level bench is built against the copy and one test is run; it must fail, for the reason
+given. The script fails when a planted bug is not caught or is caught for another reason.
+
+========================  ============================  ============================  ============
+File                      Old text                      New text                      Test
+========================  ============================  ============================  ============
+rtl/replay/gys_replay.sv  ``replay_req_nxt    =         ``replay_req_nxt    =         top
+                          replay_want;``                replay_want || start_new;``   ``linkup``,
+                                                                                      TESTCHIP
+========================  ============================  ============================  ============
+
+The bug replays after every new data flit, so every flit is sent at least twice; the data
+delivered stays right, and only the scoreboard's replay and duplicate counts catch it: the log
+must show "sender replayed N times, the model predicts 0" or "duplicate flits in a run without
+errors".
+
+Top-level cover points
+----------------------
+
+The top-level covergroups (``dv/env/c2c_cov_if.sv``; the bench page lists them) are counted into
+each run's coverage file; ``make test`` ends with ``dv/bin/cover_report``, which merges the files
+with ``verilator_coverage``, lists every bin with its count and fails when there is no coverage
+file or a covergroup has no bins (the bench must be built with ``--coverage-user``, from
+``dv/top/c2c/vflags``). Bins not hit are listed, not failed.
+
 Not run yet
 -----------
 
-Coverage (line and branch with the test plan's cover points), formal proofs of the small
-control blocks, the mutant campaign, synthesis and layout are not part of the checks yet.
+Line and branch coverage, formal proofs of the small control blocks, the mutant campaign,
+synthesis and layout are not part of the checks yet.

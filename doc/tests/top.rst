@@ -37,29 +37,100 @@ Checks in every test:
 * all RTL assertions (enabled once every domain's reset synchronizer holds its reset);
 * a cycle watchdog.
 
-==========  ==========================================================  ======================
-Test        What                                                        Figure
-==========  ==========================================================  ======================
-linkup      link up from reset, random skew, one inverted pair per      lane cycles to link up
-            direction, 200 ppm; traffic both ways
-latency     one message at a time on an idle, zero-delay link, eight    at most 60 core cycles
-            messages, both directions                                   (SOCKET)
-throughput  both directions, all VCs, 80-byte messages, saturated       at least 0.68 msg per
-                                                                        lane cycle (SOCKET)
-one_vc      one VC, 160-lane-cycle round trip, 64-byte then 80-byte     0.68 (SOCKET), and
-            messages                                                    against 0.64
-random      random traffic, sizes, poison, gaps and backpressure        --
-reset       block reset of both ends under traffic, then exact traffic  --
-crc_error   full load, four payload bit flips per direction, spaced     exact NACK and replay
-            so each opens its own episode                               counts
-ber         full load, random bit errors on every active lane           bits flipped
-lane_death  full load, one active lane of one direction dies            lane cycles to link up
-                                                                        again
-==========  ==========================================================  ======================
+==================  ========================================================  ======================
+Test                What                                                      Figure
+==================  ========================================================  ======================
+linkup              link up from reset, random skew, one inverted pair per    lane cycles to link up
+                    direction, 200 ppm; traffic both ways
+latency             one message at a time on an idle, zero-delay link, eight  at most 60 core cycles
+                    messages, both directions                                 (SOCKET)
+throughput          both directions, all VCs, 80-byte messages, saturated     at least 0.68 msg per
+                                                                              lane cycle (SOCKET)
+one_vc              one VC, 160-lane-cycle round trip, 64-byte then 80-byte   0.68 (SOCKET), and
+                    messages                                                  against 0.64
+random              random traffic, sizes, poison, gaps and backpressure      --
+reset               block reset of both ends under traffic, then exact        --
+                    traffic
+crc_error           full load, four payload bit flips per direction, spaced   exact NACK and replay
+                    so each opens its own episode                             counts
+ber                 full load, random bit errors on every active lane         bits flipped
+lane_death          full load, one active lane of one direction dies          lane cycles to link up
+                                                                              again
+degrade             full load; lanes of one direction die step by step:       lane cycles from each
+                    SOCKET x8 on the spare, x4, x2, x1; TESTCHIP x2 on the    death to link up,
+                    spare, x1; both ends' width checked at each step          against 8192
+width_return        two lanes die (spare, then a narrower width), then heal:  lane cycles from the
+                    the link must return to full width by itself              heal to full width
+join_late_within    a lane's signal and lock arrive 1500 lane cycles after    lane cycles to link up
+                    reset, within the join hold: full width, no lane failed
+join_late_beyond    the same at 6500 lane cycles, beyond the join hold: link  lane cycles to link up
+                    up on the spare, the late lane failed at the receiver
+am_watchdog         every AM of one lane corrupted until the alignment        lane cycles to link up
+                    watchdog restarts the lanes, then good: full width
+am_watchdog_stuck   every AM of one lane corrupted for good: link up without  lane cycles to link up
+                    that lane, on the spare
+nack_in_replay      per direction: SEQ S lost twice (replay timer), then the  NACKs received during
+                    replayed S+1 corrupted: its NACK arrives during the       a replay run
+                    timer's replay; exact NACK, expiry and replay counts
+death_in_replay     a data flit corrupted, then a lane in use dies inside     lane cycles to link up
+                    the replay run that answers it
+seq_wrap            over 2048 data flits per direction, flits corrupted mid-  data flits, replay
+                    period and just before each SEQ wrap; exact NACK and      runs across a wrap
+                    replay counts and credit balance
+skip_at_am          AM interval 32 (forced), whole-block lane skews; SKIPs    SKIPs in another
+                    deleted by the elastic buffer in another lane's AM block  lane's AM block,
+                    time are counted, at least one                            deleted
+==================  ========================================================  ======================
+
+The lane model descrambles each lane's stream as it enters (the far end's transmit words are
+block-aligned), so it can corrupt every AM of a lane, the data flit of a given SEQ in its
+original and in its replays, or a NACK flit, always in a single block (scrambled payload bit 0
+or 5: the descrambler's copies fall 39 and 58 bits later in the same block). It also marks the
+AM and SKIP blocks as they leave, so the bench counts the SKIPs that leave in another lane's AM
+block time and that the receiving elastic buffer then deletes.
+
+The join hold and the alignment watchdog are those of OpenFibre: User Guide (SpaceFibre node
+core), section 10, as the training page of the specification restates them.
+
+Tuning values other than the reset values (AM interval 32 in ``skip_at_am``, a watchdog of 8192
+at SOCKET in ``am_watchdog``) are forced onto both ends' lane tuning values by the bench
+(``c2c_tune_if``) until the register unit can write them. The join hold (4096) and the watchdog
+at TESTCHIP (65536) are the reset values.
+
+Checks added with these tests:
+
+* the model predicts replay-timer expiries where the test causes them (``nack_in_replay``):
+  replay runs = NACKs + expiries, each exact;
+* every lane cycle, no sender holds more credit for a VC than the far receive buffer holds (in
+  slots, at most 1023): ``check_credit_bound`` of the model, in every test;
+* each lane step: both ends at the widest width the live lanes allow, link up again within the
+  8192-lane-cycle target, and traffic delivered after it;
+* the race tests fail when the race did not happen (no NACK received during a replay run, fewer
+  than two replay runs across a SEQ wrap, the replay run over before the lane died, no SKIP
+  deleted in another lane's AM block time).
+
+Stimulus: ``c2c_msg_stream`` draws a stream's length, size range, VC mix, poison rate and valid
+gaps with ``randomize()`` under constraints, and its messages with ``$urandom`` in
+``post_randomize`` (one ``randomize()`` per stream). The traffic queued before link up in
+``join_late_*`` and ``am_watchdog*`` comes from such streams; the long tests keep the plain
+random feeder (``keep_fed``), whose cost per message is lower.
+
+Coverage: the covergroups of ``c2c_cov_if`` (sampled by ``c2c_coverage``): delivered messages
+(direction, VC, size in slots, poison, and the cross VC x size x poison), flit types on logical
+lane 0 (data flits by slots used, each control-flit kind), replay causes (NACK, timer,
+retrain), lane events with the width after them (death, spare in use, degrade, return to full
+width, late join, late lane missed, watchdog) and the races (NACK in replay, replay across a
+SEQ wrap, death in replay, SKIP deleted at an AM). The bench is built with
+``--coverage-user`` (``dv/top/c2c/vflags``); each run writes its coverage file
+(``+verilator+coverage+file+`` in the ``runs`` lines) and ``dv/bin/cover_report`` merges them
+with ``verilator_coverage`` and lists every bin with its count, failing when a file or a
+covergroup's bins are missing. The model's own count of VC x size x poison stays as a
+cross-check (``cover_bins_vc_size_poison``).
 
 Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
 README gives them. Runs: ``dv/top/c2c/runs`` (both configurations, fixed seeds).
 
 Not covered here: the sideband, debug and register units (not built), tuning values other than
-the reset values (no register unit to write them), near-end loopback and PRBS modes at the top
-level (the lane bench covers them), a second lane death, and line or branch coverage.
+the reset values beyond the two forced ones above (no register unit to write them), the return
+to full width through the registers (software clearing the failed set), near-end loopback and
+PRBS modes at the top level (the lane bench covers them), and line or branch coverage.
