@@ -77,9 +77,9 @@ death_in_replay     a data flit corrupted, then a lane in use dies inside     la
 seq_wrap            over 2048 data flits per direction, flits corrupted mid-  data flits, replay
                     period and just before each SEQ wrap; exact NACK and      runs across a wrap
                     replay counts and credit balance
-skip_at_am          AM interval 32 (forced), whole-block lane skews; SKIPs    SKIPs in another
-                    deleted by the elastic buffer in another lane's AM block  lane's AM block,
-                    time are counted, at least one                            deleted
+skip_at_am          AM and SKIP intervals 32 (forced), whole-block lane skews;  SKIPs in another
+                    SKIPs deleted by the elastic buffer in another lane's AM  lane's AM block,
+                    block time are counted, at least one                      deleted
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are
@@ -92,7 +92,8 @@ block time and that the receiving elastic buffer then deletes.
 The join hold and the alignment watchdog are those of OpenFibre: User Guide (SpaceFibre node
 core), section 10, as the training page of the specification restates them.
 
-Tuning values other than the reset values (AM interval 32 in ``skip_at_am``, a watchdog of 8192
+Tuning values other than the reset values (AM and SKIP intervals 32 in ``skip_at_am``, which
+put every SKIP in the block time right after an AM; a watchdog of 8192
 at SOCKET in ``am_watchdog``) are forced onto both ends' lane tuning values by the bench
 (``c2c_tune_if``) until the register unit can write them. The join hold (4096) and the watchdog
 at TESTCHIP (65536) are the reset values.

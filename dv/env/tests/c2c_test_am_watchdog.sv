@@ -1,7 +1,7 @@
 // c2c_test_am_watchdog: alignment watchdog. The lane model corrupts every AM of one lane of
 // direction A to B from reset, so B's deskew never aligns; traffic is queued at both ends
-// before link up. The watchdog (its reset value, 65536 lane cycles; 8192 forced at SOCKET to
-// keep the run short) must restart the lanes. In the first variant the lane's AMs are good
+// before link up. The watchdog (its reset value, 65536 lane cycles; 8192 forced at SOCKET and in
+// the second variant to keep the run short) must restart the lanes. In the first variant the lane's AMs are good
 // again after the restart and the link comes up at full width; in the second they stay bad and
 // the link must come up without that lane, on the spare. Every message is delivered exactly
 // once.
@@ -31,7 +31,9 @@ class c2c_test_am_watchdog extends c2c_test_base;
     env.lane_cycles(1);
     full = env.expected_width(env.num_phy - 1);
     wd   = 65536;
-    if (env.num_phy - 1 == 8) begin
+    // The stuck variant forces 8192 at both configurations too: it waits for several watchdog
+    // periods.
+    if ((env.num_phy - 1 == 8) || stuck) begin
       wd = 8192;
       env.tune.watchdog = 20'(wd);
       env.tune.en = 1'b1;

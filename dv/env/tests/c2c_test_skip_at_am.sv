@@ -1,8 +1,10 @@
 // c2c_test_skip_at_am: SKIP removal on one lane in the block where another lane carries an AM.
-// Direction A to B runs 200 ppm fast into B's elastic buffers, which delete SKIPs. With the AM
-// interval at 32 data blocks (forced: the register unit is not there yet) and the lanes of that
-// direction skewed by whole blocks, 0, 1, 2, ... blocks, many SKIPs leave the lane model in the
-// block time of another lane's AM. The bench counts the SKIPs that B's elastic buffers delete
+// Direction A to B runs 200 ppm fast into B's elastic buffers, which delete SKIPs. The AM
+// interval is 32 data blocks and the SKIP interval 32 blocks (forced: the register unit is not
+// there yet): a SKIP period one block shorter than the AM period, so the SKIP drifts onto the AM
+// and then stays in the block time right after it on every lane. With the lanes of that
+// direction skewed by whole blocks, 0, 1, 2, ... blocks, lane p's SKIP leaves the lane model in
+// the block time of lane p + 1's AM. The bench counts the SKIPs that B's elastic buffers delete
 // among them; the test fails if there is none. Under load both ways every message must be
 // delivered exactly once with no replay (the deletion changes nothing downstream).
 class c2c_test_skip_at_am extends c2c_test_base;
@@ -19,6 +21,7 @@ class c2c_test_skip_at_am extends c2c_test_base;
     // test's settings come after them.
     env.lane_cycles(1);
     env.tune.am_interval = 16'd32;
+    env.tune.skip_interval = 16'd32;
     env.tune.en = 1'b1;
     // Whole-block skews within the deskew FIFO (less one block for the elastic-buffer phases).
     spread = (env.deskew_depth > 4) ? env.num_phy : 3;
@@ -26,7 +29,7 @@ class c2c_test_skip_at_am extends c2c_test_base;
       for (int p = 0; p < int'(env.num_phy); p++) env.lane[d].skew_bits[p] = 66 * (p % spread);
       env.lane[d].invert = '0;
     end
-    cycles = (env.num_phy - 1 == 8) ? 30_000 : 60_000;
+    cycles = (env.num_phy - 1 == 8) ? 10_000 : 20_000;
     bring_up(0);
     fork
       begin

@@ -15,6 +15,7 @@ class c2c_test_width_return extends c2c_test_base;
     int unsigned full;
     longint unsigned took;
     bit down;
+    logic [3:0] st[2];
     bring_up(1);
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;
@@ -35,12 +36,21 @@ class c2c_test_width_return extends c2c_test_base;
     if (env.width_is(full)) $fatal(1, "two lanes died and the width did not degrade");
     for (int i = 0; i < 2; i++) env.lane[0].dead[victim[i]] = 1'b0;
     $display("[%0t] lanes %0d and %0d of direction 0 heal", $time, victim[0], victim[1]);
-    took = 0;
+    took  = 0;
+    st[0] = 4'hF;
+    st[1] = 4'hF;
     while (!(env.link_up() && env.width_is(
         full
     ))) begin
       env.lane_cycles(1);
       took++;
+      for (int e = 0; e < 2; e++) begin
+        if (env.probe[e].train_state != st[e]) begin
+          st[e] = env.probe[e].train_state;
+          $display("[%0t] end %s: training state %0d, failed %b, width code %0d", $time,
+                   e ? "B" : "A", st[e], env.probe[e].lane_failed, env.probe[e].tx_width);
+        end
+      end
       if (took > RETURN_CYCLES) begin
         $fatal(1, "no return to full width %0d lane cycles after the lanes healed (codes %0d/%0d)",
                RETURN_CYCLES, env.probe[0].tx_width, env.probe[1].tx_width);
