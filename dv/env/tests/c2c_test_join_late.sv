@@ -70,7 +70,8 @@ class c2c_test_join_late extends c2c_test_base;
       if (!env.probe[1].lane_failed[late]) $fatal(1, "late lane %0d not failed at B", late);
       // The lane comes later, while traffic runs: it stays out until a link reset (or is
       // taken in by a return to full width, where the design has one).
-      env.lane_cycles(LATE_BEYOND);
+      while (env.lane[0].dead[late]) env.lane_cycles(1);
+      env.lane_cycles(2000);
       env.cov.sample_lane(LANE_LATE_MISSED, full);
     end else begin
       if ((env.probe[0].lane_failed | env.probe[1].lane_failed) != '0) begin

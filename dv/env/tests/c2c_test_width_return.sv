@@ -4,7 +4,7 @@
 // to the widest width the good lanes allow (full width) and deliver every message exactly
 // once. Software clearing the failed set through the registers is not covered here.
 class c2c_test_width_return extends c2c_test_base;
-  localparam longint unsigned RETURN_CYCLES = 60_000;  // lane cycles allowed for the return
+  localparam longint unsigned RETURN_CYCLES = 20_000;  // lane cycles allowed for the return
 
   function new(c2c_env env);
     super.new(env, "width_return");

@@ -136,9 +136,20 @@ figures are on their page (`doc/units/common.rst`).
   header errors, elastic-buffer overflow recovery, a second lane failure or a degraded width; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
   before a framer decision, a replay restart is allowed rather than required.
-- Verilator's covergroups report no coverage to the bench, so the top-level cover points
-  (VC x size x poison of the delivered messages) are counted by the reference model and printed;
-  no line or branch coverage is collected.
+- Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`) counted into each run's
+  coverage file and listed by `dv/bin/cover_report`; the bench needs `--coverage-user` from
+  `dv/top/c2c/vflags`, which `dv/bin/run_tests` does not read yet, so until it does the report
+  finds no coverage file and `make test` fails at that step. No line or branch coverage.
+- Return to full width (top `width_return`, both configurations): each end returns its healed
+  lanes on its own; the far end still has them failed, sends nothing on them, and the returning
+  end fails them again as silent lanes at the join end. Each lane returns once, so the link
+  stays at the degraded width.
+- A lane whose AMs stay bad (top `am_watchdog_stuck`, TESTCHIP): no lane fails for alignment,
+  so the watchdog restarts the lanes forever and the link never comes up.
+- Retrains at widths below x8 at SOCKET (top `degrade` from x2 to x1, `width_return` at x4):
+  gys_replay_tx's `a_row_hold` assertion fires (a row offered and not yet taken is dropped or
+  changed as the retrain stops the framer); x8 on the spare, x4 and x2 resume within about 404
+  lane cycles.
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
