@@ -385,27 +385,6 @@ class c2c_env;
     took += t;
   endtask
 
-  // Keeps every driver's backlog at per_vc messages per VC or more from constrained-random
-  // streams (one randomize() per stream); each stream also sets the driver's valid gaps.
-  // Runs until the caller disables it.
-
-  task automatic keep_fed_streams(int unsigned per_vc, int unsigned max_gap_pct);
-    c2c_msg_stream st[2];
-    for (int d = 0; d < 2; d++) st[d] = new(num_vcs, max_gap_pct);
-    forever begin
-      for (int d = 0; d < 2; d++) begin
-        if (drv[d].backlog() < per_vc * num_vcs) begin
-          if (!st[d].draw()) $fatal(1, "message stream: randomize() failed");
-          drv[d].gap_pct = st[d].gap_pct;
-          for (int i = 0; i < int'(st[d].n_msgs); i++) begin
-            drv[d].push(make_msg(st[d].msg_vc[i], 16 * st[d].msg_slots[i], st[d].msg_poison[i]));
-          end
-        end
-      end
-      lane_cycles(1);
-    end
-  endtask
-
   // Queues one constrained-random stream at the driver of direction dir (one randomize()).
   function void send_stream(int unsigned dir, int unsigned max_gap_pct);
     c2c_msg_stream st;

@@ -136,10 +136,9 @@ figures are on their page (`doc/units/common.rst`).
   header errors, elastic-buffer overflow recovery, a second lane failure or a degraded width; at TESTCHIP the lane bench's SKIP/AM race is hit only on some seeds (seed 1
   in the runs file hits it); where the link bench cannot see on the wire whether a NACK came
   before a framer decision, a replay restart is allowed rather than required.
-- Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`) counted into each run's
-  coverage file and listed by `dv/bin/cover_report`; the bench needs `--coverage-user` from
-  `dv/top/c2c/vflags`, which `dv/bin/run_tests` does not read yet, so until it does the report
-  finds no coverage file and `make test` fails at that step. No line or branch coverage.
+- Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`, built with `--coverage-user`
+  from `dv/top/c2c/vflags`) counted into each run's coverage file and listed by
+  `dv/bin/cover_report`; bins not hit are listed, not failed. No line or branch coverage.
 - Return to full width (top `width_return`, both configurations): each end returns its healed
   lanes on its own; the far end still has them failed, sends nothing on them, and the returning
   end fails them again as silent lanes at the join end. Each lane returns once, so the link
