@@ -12,7 +12,8 @@ detect). The PHY's transmit ready is driven per direction.
 Environment (``dv/env``, plain classes):
 
 * ``c2c_vc_driver`` per end: ingress, one process per VC, random valid gaps, sizes 16 to 80
-  bytes, poison; a message is handed to the model when its last beat is accepted.
+  bytes, poison; a message is handed to the model when its last beat is accepted. Messages come
+  from the plain random feeder or from constrained-random streams (``c2c_msg_stream``).
 * ``c2c_vc_monitor`` per end: egress with random TREADY per VC; checks the beat rules (full
   beats but the last, TKEEP in whole 16-byte groups from byte 0, TUSER only with TLAST) and
   rebuilds each message.
@@ -48,7 +49,8 @@ throughput          both directions, all VCs, 80-byte messages, saturated     at
                                                                               lane cycle (SOCKET)
 one_vc              one VC, 160-lane-cycle round trip, 64-byte then 80-byte   0.68 (SOCKET), and
                     messages                                                  against 0.64
-random              random traffic, sizes, poison, gaps and backpressure      --
+random              constrained-random streams (sizes, VC mix, poison, gaps)  --
+                    and random backpressure
 reset               block reset of both ends under traffic, then exact        --
                     traffic
 crc_error           full load, four payload bit flips per direction, spaced   exact NACK and replay
@@ -77,7 +79,7 @@ death_in_replay     a data flit corrupted, then a lane in use dies inside     la
 seq_wrap            over 2048 data flits per direction, flits corrupted mid-  data flits, replay
                     period and just before each SEQ wrap; exact NACK and      runs across a wrap
                     replay counts and credit balance
-skip_at_am          AM and SKIP intervals 32 (forced), whole-block lane skews;  SKIPs in another
+skip_at_am          AM and SKIP intervals 32 (forced), whole-block skews;     SKIPs in another
                     SKIPs deleted by the elastic buffer in another lane's AM  lane's AM block,
                     block time are counted, at least one                      deleted
 ==================  ========================================================  ======================
@@ -112,9 +114,9 @@ Checks added with these tests:
 
 Stimulus: ``c2c_msg_stream`` draws a stream's length, size range, VC mix, poison rate and valid
 gaps with ``randomize()`` under constraints, and its messages with ``$urandom`` in
-``post_randomize`` (one ``randomize()`` per stream). The traffic queued before link up in
-``join_late_*`` and ``am_watchdog*`` comes from such streams; the long tests keep the plain
-random feeder (``keep_fed``), whose cost per message is lower.
+``post_randomize`` (one ``randomize()`` per stream). The ``random`` test and the traffic queued
+before link up in ``join_late_*`` and ``am_watchdog*`` come from such streams; the long tests
+keep the plain random feeder (``keep_fed``), whose cost per message is lower.
 
 Coverage: the covergroups of ``c2c_cov_if`` (sampled by ``c2c_coverage``): delivered messages
 (direction, VC, size in slots, poison, and the cross VC x size x poison), flit types on logical

@@ -145,6 +145,10 @@ figures are on their page (`doc/units/common.rst`).
   stays at the degraded width.
 - A lane whose AMs stay bad (top `am_watchdog_stuck`, TESTCHIP): no lane fails for alignment,
   so the watchdog restarts the lanes forever and the link never comes up.
+- Latency at SOCKET (top `latency`, seeds 1 to 3): 60.2 core cycles against the 60 target
+  with the 1200-lane-cycle quiet wait between messages; the same design measures 56.0 with the
+  former 2000-cycle wait, so the figure depends on where the message falls against the link's
+  periodic traffic (cause not found).
 - Retrains at widths below x8 at SOCKET (top `degrade` from x2 to x1, `width_return` at x4):
   gys_replay_tx's `a_row_hold` assertion fires (a row offered and not yet taken is dropped or
   changed as the retrain stops the framer); x8 on the spare, x4 and x2 resume within about 404
