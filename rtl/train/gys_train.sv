@@ -46,6 +46,8 @@ module gys_train #(
     input logic i_evt_align_lost,
     input logic [NUM_LANES-1:0] i_evt_bip_err,
     input logic [NUM_LANES-1:0][3:0] i_bip_err_bits,  // errored BIP-8 bits with the event
+    input logic [NUM_LANES:0] i_align_bad,  // lanes named with i_evt_align_lost
+    input logic [NUM_LANES:0] i_align_no_am,  // lanes without an AM at the head while hunting
     // From the link layer
     input logic i_retrain_req,
     input logic i_far_reset,
@@ -329,7 +331,9 @@ module gys_train #(
   logic [NUM_PHY-1:0] fail_num;
   logic [NUM_PHY-1:0] fail_align;
   logic [NUM_PHY-1:0] failed_nxt;
-  logic [NUM_PHY-1:0] ret_lanes;
+  logic ret_now;
+  logic [NUM_PHY-1:0] ret_set;
+  logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
 
   gys_train_fsm #(
@@ -366,7 +370,8 @@ module gys_train #(
       .i_force_fail          (i_force_fail),
       .i_far_fail            (far_fail),
       .i_rx_used             (rx_used_r),
-      .i_return              (ret_lanes),
+      .i_return_now          (ret_now),
+      .i_return_set          (ret_set),
       .i_cause_code          (cause_code),
       .i_ts2_ok              (lane_ts2_ok & trainable),
       .i_align_fail          (align_fail),
@@ -394,6 +399,7 @@ module gys_train #(
       .o_fail_num            (fail_num),
       .o_fail_align          (fail_align),
       .o_failed_nxt          (failed_nxt),
+      .o_returned            (returned),
       .o_retrain_cause       (o_retrain_cause),
       .o_tx_ready_drop_sticky(o_tx_ready_drop_sticky),
       .o_link_down_sticky    (o_link_down_sticky),
@@ -509,10 +515,26 @@ module gys_train #(
   assign o_lane_fail_reason = reason_r;
 
   // ---------------------------------------------------------------------------------------
-  // Fail reports and return to full width. Lanes that break alignment are not yet named by
-  // the deskew, so no lane fails for alignment.
+  // Alignment failures: a lane named at two alignment losses in a row (the state machine
+  // takes it with the loss in the up state), or named by the deskew as never showing an AM
+  // while hunting (the state machine takes it at a watchdog expiry while aligning). The last
+  // named set clears at link reset.
   // ---------------------------------------------------------------------------------------
-  assign align_fail = '0;
+  logic [NUM_PHY-1:0] named_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_link_rst_n) begin
+      named_r <= '0;
+    end else if (i_evt_align_lost) begin
+      named_r <= i_align_bad;
+    end
+  end
+
+  assign align_fail = (i_evt_align_lost ? (i_align_bad & named_r) : '0) | i_align_no_am;
+
+  // ---------------------------------------------------------------------------------------
+  // Fail reports and return to full width
+  // ---------------------------------------------------------------------------------------
 
   gys_train_ctl #(
       .NUM_LANES(NUM_LANES)
@@ -529,7 +551,9 @@ module gys_train #(
       .i_clear            (i_clear_failed || !o_link_rst_n),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
-      .o_return           (ret_lanes),
+      .i_returned         (returned),
+      .o_return_now       (ret_now),
+      .o_return_set       (ret_set),
       .o_fail_report_valid(o_fail_report_valid),
       .o_fail_report_lane (o_fail_report_lane)
   );
