@@ -26,6 +26,7 @@ class c2c_test_am_watchdog extends c2c_test_base;
     longint unsigned wd;
     bit seen_align;
     bit restarted;
+    logic [3:0] st[2];
     // The lane model's and the tuning interface's initial values are set at time 0: the
     // test's settings come after them.
     env.lane_cycles(1);
@@ -46,11 +47,20 @@ class c2c_test_am_watchdog extends c2c_test_base;
     env.reset_both();
     for (int d = 0; d < 2; d++) env.send_stream(d, 20);
     took = 0;
+    st[0] = 4'hF;
+    st[1] = 4'hF;
     seen_align = 0;
     restarted = 0;
     while (!env.link_up()) begin
       env.lane_cycles(1);
       took++;
+      for (int e = 0; e < 2; e++) begin
+        if (env.probe[e].train_state != st[e]) begin
+          st[e] = env.probe[e].train_state;
+          $display("[%0t] end %s: training state %0d, failed %b", $time, e ? "B" : "A", st[e],
+                   env.probe[e].lane_failed);
+        end
+      end
       if (env.probe[1].train_state == 4'(S_ALIGN)) seen_align = 1;
       else if (seen_align && !restarted) begin
         restarted = 1;

@@ -105,6 +105,9 @@ state); the bench that measures each is named. Targets are those of the requirem
 | lane path latency, row in to row out | 14 lane cycles | budget 15 | `lane` latency |
 | a lane dies under load: link up again on the spare | 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| lane deaths under load: x8 on the spare, x4, x2 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
+| a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
+| a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -149,16 +152,17 @@ figures are on their page (`doc/units/common.rst`).
 - Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`, built with `--coverage-user`
   from `dv/top/c2c/vflags`) counted into each run's coverage file and listed by
   `dv/bin/cover_report`; bins not hit are listed, not failed. No line or branch coverage.
-- Return to full width (top `width_return`, both configurations): each end returns its healed
-  lanes on its own; the far end still has them failed, sends nothing on them, and the returning
-  end fails them again as silent lanes at the join end. Each lane returns once, so the link
-  stays at the degraded width.
-- A lane whose AMs stay bad (top `am_watchdog_stuck`, TESTCHIP): no lane fails for alignment,
-  so the watchdog restarts the lanes forever and the link never comes up.
+- A lane whose AMs stay bad (top `am_watchdog_stuck`, TESTCHIP): the receiver drops every AM
+  of that lane as a bad control block, and the lane is never failed for alignment (the failure
+  reason ALIGN is not given to it), so the watchdog restarts the lanes every period and the link
+  never comes up.
 - Retrains at widths below x8 at SOCKET (top `degrade` from x2 to x1, `width_return` at x4):
-  gys_replay_tx's `a_row_hold` assertion fires (a row offered and not yet taken is dropped or
-  changed as the retrain stops the framer); x8 on the spare, x4 and x2 resume within about 404
-  lane cycles.
+  gys_replay_tx's `a_row_hold` assertion fires. The unit drops, as its header says, a first row
+  offered and not yet taken when the retrain stops it at a flit boundary; the assertion as
+  written does not except a stop or drop that starts in the next cycle, the likely cause (not
+  confirmed on a waveform). At x8 a row waits only in AM and SKIP block times, so the window is
+  hit at narrower widths. x8 on the spare, x4 and x2 resume within 402 to 404 lane cycles; the return to full
+  width passes at TESTCHIP (2457 lane cycles from the heal).
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
