@@ -4,7 +4,8 @@
 // bit skew (whole words of delay plus a bit offset, so the receiver sees unaligned words),
 // optionally complemented (inverted pair), with bit errors at a chosen position or at a rate,
 // or replaced by random bits (a dead lane); a burst of bad sync headers (header bit 0 of the
-// next words inverted); one word lost (a slip).
+// next words inverted); one word lost (a slip); every alignment marker made unrecognizable
+// (am_drop: the sender marks the words that carry an AM block).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -20,6 +21,8 @@ class lane_chan;
   int unsigned flip_time_wait;  // sender words to wait before the one-shot applies
   int unsigned hdr_burst;  // words left whose sync header is made bad
   bit slip;  // one-shot: the next word is lost (the lane's blocks move one block earlier)
+  bit am_drop;  // every AM word gets payload bit 0 inverted: the receiver never sees an AM
+  longint unsigned am_dropped;  // AM words spoiled so far
 
   function new();
     off_bits = 0;
@@ -33,6 +36,8 @@ class lane_chan;
     flip_time_wait = 0;
     hdr_burst = 0;
     slip = 0;
+    am_drop = 0;
+    am_dropped = 0;
     sh = '0;
   endfunction
 
@@ -47,12 +52,20 @@ class lane_chan;
     return {lane_log::next(), 2'(lane_log::next())};
   endfunction
 
-  // Sender side: the pre-edge PHY word of the sender's lane clock cycle.
-  function void push(bit [1:0] hdr, bit [63:0] data);
+  // Sender side: the pre-edge PHY word of the sender's lane clock cycle; is_am when the word
+  // carries an AM block.
+  function void push(bit [1:0] hdr, bit [63:0] data, bit is_am = 0);
     bit [65:0] w;
     w = {data, hdr};
     words_in++;
     if (dead) w = rnd66();
+    // One scrambled payload bit inverted descrambles to three bit errors inside the block
+    // (stream positions 0, 39 and 58): the block type and the AM pattern no longer match, so
+    // the receiver takes the block as a bad control block.
+    if (am_drop && is_am) begin
+      w[2] = ~w[2];
+      am_dropped++;
+    end
     if (flip_bit >= 0 && flip_time_wait == 0) begin
       // Headers are sent unscrambled, so the block class is visible on the wire.
       if ((flip_kind == 0 && hdr == H_DATA) || (flip_kind == 1 && hdr == H_CTRL) ||

@@ -21,14 +21,23 @@
 //   the minority lane at both losses, so B fails it with reason ALIGN (A finds it not
 //   trained) and the link comes up without it. At TESTCHIP (two lanes) the two heads tie and
 //   no lane is named: two retrains, no failure.
+// * G_WATCHDOG: every AM of a used lane from A to B is spoiled from reset, so B never aligns
+//   in its first training. The other lanes show their AMs while hunting, so at the alignment
+//   watchdog expiry (watchdog set to WD_CYCLES at both ends) B names that lane: B fails it
+//   with reason ALIGN, A finds it not trained, and the link comes up on the lanes left (the
+//   spare takes its place) with traffic both ways. This holds at two lanes as well: the
+//   naming looks for a lane with no AM at all, not for a minority.
 class lane_test_gap extends lane_test;
 
   typedef enum int {
     G_HDR,
     G_SECOND,
     G_FLIP,
-    G_ALIGN
+    G_ALIGN,
+    G_WATCHDOG
   } mode_e;
+
+  localparam int unsigned WD_CYCLES = 4096;
 
   mode_e            m;
   bit    [MAXP-1:0] en;
@@ -229,6 +238,44 @@ class lane_test_gap extends lane_test;
           end
           traffic_check("after the retrain", 1500);
         end
+      end
+      G_WATCHDOG: begin
+        longint unsigned t0;
+        en = '0;
+        for (int q = 0; q < int'(env.nphy); q++) en[q] = 1;
+        set_lanes(en, 256, 1024);
+        set_skew((env.deskew >= 8) ? env.deskew - 4 : 1);
+        for (int e = 0; e < 2; e++) env.inp[e].cfg.watchdog = 20'(WD_CYCLES);
+        // The expected map is that of all lanes until the lane fails: a used lane of it.
+        p = env.tap[0].em[lane_log::rnd(env.tap[0].width)];
+        lane_log::note($sformatf("every AM of lane %0d from A to B spoiled", p));
+        env.chan[0][p].am_drop = 1;
+        env.sb[0].lossy = 1;
+        env.sb[1].lossy = 1;
+        reset_ends();
+        env.src[0].mode = lane_flit_src::SRC_RANDOM;
+        env.src[1].mode = lane_flit_src::SRC_RANDOM;
+        t0 = lane_log::cyc;
+        lane_log::phase = "hunting";
+        wait_failed(1, p, 4 * WD_CYCLES + up_timeout);
+        if (lane_log::cyc - t0 < WD_CYCLES) begin
+          lane_log::fail(
+              $sformatf(
+              "lane %0d failed %0d cycles after reset, before the watchdog", p, lane_log::cyc - t0
+              ));
+        end
+        if (env.out[1].retrain_cause != RC_WATCHDOG) begin
+          lane_log::fail($sformatf(
+                         "B restart cause %0d, expected WATCHDOG", env.out[1].retrain_cause));
+        end
+        if (env.chan[0][p].am_dropped == 0) lane_log::fail("no AM was spoiled");
+        left = en & ~(MAXP'(1) << p);
+        follow_map(left);
+        wait_up(up_timeout);
+        check_trained(left);
+        check_failed(1, p, R_ALIGN);
+        check_failed(0, p, R_NO_TRAIN);
+        traffic_check("without the lane", 2000);
       end
       default: lane_log::fail("unknown mode");
     endcase

@@ -298,6 +298,10 @@ module tb_lane #(
     // Block reset from time 0, before the first edge of the lane clock.
     initial rst_n = 1'b0;
 
+    // Blocks given to gys_pcs in the previous cycle that were AMs: gys_pcs puts a block on
+    // its PHY word one lane cycle after it takes it, so these mark this cycle's AM words.
+    bit [NUM_PHY-1:0] tx_am_prev;
+
     // Sampling, lane model input and the inputs for the next cycle.
     always @(posedge clk[e]) begin
       end_out_t s;
@@ -359,7 +363,8 @@ module tb_lane #(
           s.lane_failed[p] = lane_failed[p];
           s.lane_fail_reason[p] = lane_fail_reason[p];
           s.evt_inj_bit_flip[p] = evt_inj_bit_flip[p];
-          env.chan[e][p].push(phy_tx_hdr[p], phy_tx_data[p]);
+          env.chan[e][p].push(phy_tx_hdr[p], phy_tx_data[p], tx_am_prev[p]);
+          tx_am_prev[p] = (tx_blk_hdr[p] == H_CTRL) && (tx_blk_data[p][7:0] == T_AM);
         end
         env.tick(e, s, $realtime);
         in = env.inp[e];
@@ -489,6 +494,7 @@ module tb_lane #(
       "second_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_SECOND);
       "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
       "align_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_ALIGN);
+      "align_watchdog": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_WATCHDOG);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
