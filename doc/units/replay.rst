@@ -255,4 +255,6 @@ AXI hold on the body port; stage never overflows nor underflows; a flit starts o
 complete; row reservation equals the rows held; CRC pipeline in step with the row delay. In
 ``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows held and
 never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the row
-port; drain only inside a new flit; replayed rows known.
+port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a
+flit boundary, which below full width can find a first row waiting for its pull); drain only
+inside a new flit; replayed rows known.

@@ -444,11 +444,17 @@ module gys_replay_tx #(
       (out_row_r != '0) && !i_stop && !i_drop |-> o_row_valid)
   else $error("gys_replay_tx: gap inside a flit on the row output");
 
+  // An offered row not taken stays offered with the same data until it is taken or a flush
+  // discards it. A stop may rise while a first row waits: below full width gys_mlane pulls a
+  // row only every few block times (it is still sending the last row of the flit before), so
+  // the stop finds the output at a flit boundary with row 0 of the next flit offered, and the
+  // flush of that cycle drops it (a new flit is replayed after the retrain). Mid-flit a stop
+  // does not flush, so the row must hold then too.
   a_row_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_row_valid && !i_row_ready && !i_stop && !i_drop |=> o_row_valid && $stable(
+      o_row_valid && !i_row_ready |=> flush || (o_row_valid && $stable(
       o_row_data
-  ))
+  )))
   else $error("gys_replay_tx: row dropped or changed before it was taken");
 
   // The CRC fix is loaded before the last row of its flit reaches the send stage.

@@ -137,7 +137,8 @@ state); the bench that measures each is named. Targets are those of the requirem
 | sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `doc/units/dbg.rst` |
-| lane deaths under load: x8 on the spare, x4, x2 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
+| lane deaths under load: x8 on the spare, x4, x2, x1 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
+| return to full width after a heal (SOCKET and TESTCHIP) | 2,457 lane cycles from the heal | -- | `c2c` width_return |
 | a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 
@@ -188,13 +189,6 @@ figures are on their page (`doc/units/common.rst`).
   of that lane as a bad control block, and the lane is never failed for alignment (the failure
   reason ALIGN is not given to it), so the watchdog restarts the lanes every period and the link
   never comes up.
-- Retrains at widths below x8 at SOCKET (top `degrade` from x2 to x1, `width_return` at x4):
-  gys_replay_tx's `a_row_hold` assertion fires. The unit drops, as its header says, a first row
-  offered and not yet taken when the retrain stops it at a flit boundary; the assertion as
-  written does not except a stop or drop that starts in the next cycle, the likely cause (not
-  confirmed on a waveform). At x8 a row waits only in AM and SKIP block times, so the window is
-  hit at narrower widths. x8 on the spare, x4 and x2 resume within 402 to 404 lane cycles; the return to full
-  width passes at TESTCHIP (2457 lane cycles from the heal).
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
