@@ -61,9 +61,10 @@ module gys_train_ctl #(
     for (int p = 0; p < NUM_PHY; p++) begin
       n_en += CNT_W'(i_en_mask[p]);
     end
-    if ((n_en >= CNT_W'(8)) && (NUM_LANES >= 8)) begin
+    // Compared at 32 bits: at a narrow configuration CNT_W cannot hold 4 or 8.
+    if ((32'(n_en) >= 32'd8) && (NUM_LANES >= 8)) begin
       full_w = WIDTH_X8;
-    end else if ((n_en >= CNT_W'(4)) && (NUM_LANES >= 4)) begin
+    end else if ((32'(n_en) >= 32'd4) && (NUM_LANES >= 4)) begin
       full_w = WIDTH_X4;
     end else if (n_en >= CNT_W'(2)) begin
       full_w = WIDTH_X2;
