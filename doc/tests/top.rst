@@ -70,7 +70,8 @@ join_late_beyond    the same at 6500 lane cycles, beyond the join hold: link  la
 am_watchdog         every AM of one lane corrupted until the alignment        lane cycles to link up
                     watchdog restarts the lanes, then good: full width
 am_watchdog_stuck   every AM of one lane corrupted for good: link up without  lane cycles to link up
-                    that lane, on the spare
+                    that lane, on the spare, the lane failed at the receiver
+                    with reason ALIGN (named by the watchdog)
 nack_in_replay      per direction: SEQ S lost twice (replay timer), then the  NACKs received during
                     replayed S+1 corrupted: its NACK arrives during the       a replay run
                     timer's replay; exact NACK, expiry and replay counts

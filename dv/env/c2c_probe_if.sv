@@ -23,6 +23,7 @@ interface c2c_probe_if (
   logic [1:0] tx_width;  // width code this end sends
   logic [1:0] rx_width;
   logic [gys_pkg::MAX_PHY-1:0] lane_failed;
+  logic [gys_pkg::MAX_PHY-1:0][3:0] lane_fail_reason;  // gys_pkg::lane_fail_e per lane
   logic [gys_pkg::MAX_PHY-1:0] skip_del;  // receive SKIP deleted, per lane
   logic [3:0] train_state;
   logic evt_nack_rcvd;

@@ -1,13 +1,14 @@
 // c2c_test_am_watchdog: alignment watchdog. The lane model corrupts every AM of one lane of
 // direction A to B from reset, so B's deskew never aligns; traffic is queued at both ends
-// before link up. The watchdog (its reset value, 65536 lane cycles; 8192 forced at SOCKET and in
-// the second variant to keep the run short) must restart the lanes. In the first variant the lane's AMs are good
-// again after the restart and the link comes up at full width; in the second they stay bad and
-// the link must come up without that lane, on the spare. Every message is delivered exactly
-// once.
+// before link up. The watchdog (its reset value, 65536 lane cycles; 8192 forced at SOCKET and
+// in the second variant to keep the run short) must restart the lanes. In the first variant
+// the lane's AMs are good again after the restart and the link comes up at full width; in the
+// second they stay bad and the link must come up without that lane, on the spare, the lane
+// failed at B with reason ALIGN. Every message is delivered exactly once.
 class c2c_test_am_watchdog extends c2c_test_base;
   bit stuck;
   localparam int unsigned S_ALIGN = 7;  // gys_train state code (the unit page's state table)
+  localparam int unsigned R_ALIGN = 6;  // lane failure reason ALIGN (the unit page's table)
 
   static function string variant_name(bit stuck);
     if (stuck) return "am_watchdog_stuck";
@@ -81,6 +82,12 @@ class c2c_test_am_watchdog extends c2c_test_base;
     end
     if (stuck && !env.probe[1].lane_failed[bad]) begin
       $fatal(1, "lane %0d with bad AMs still in use at B", bad);
+    end
+    // The watchdog names the lane that never showed an AM while the others did (gys_train
+    // unit page, failure reasons): B fails it for alignment.
+    if (stuck && (env.probe[1].lane_fail_reason[bad] != 4'(R_ALIGN))) begin
+      $fatal(1, "lane %0d with bad AMs failed at B with reason %0d, expected ALIGN (%0d)", bad,
+             env.probe[1].lane_fail_reason[bad], R_ALIGN);
     end
     env.lane[0].am_corrupt[bad] = 1'b0;
     for (int d = 0; d < 2; d++) env.send_random(d, 60, 1, 5, '1, 5);

@@ -151,6 +151,13 @@ module c2c_end #(
   assign probe.tx_width = u_dut.tx_width;
   assign probe.rx_width = u_dut.rx_width;
   assign probe.lane_failed = gys_pkg::MAX_PHY'(u_dut.lane_failed);
+  for (genvar p = 0; p < gys_pkg::MAX_PHY; p++) begin : g_fail_reason
+    if (p < NUM_PHY) begin : g_on
+      assign probe.lane_fail_reason[p] = 4'(u_dut.lane_fail_reason[p]);
+    end else begin : g_off
+      assign probe.lane_fail_reason[p] = 4'd0;
+    end
+  end
   assign probe.train_state = u_dut.train_state;
   assign probe.evt_nack_rcvd = u_dut.evt_replay[6];
   assign probe.evt_tx_data = u_dut.evt_replay[0];

@@ -166,7 +166,8 @@ figures are on their page (`doc/units/common.rst`).
   registers or the trace port.
 - Lane failure reason ALIGN (a lane named by two alignment losses in a row fails) needs
   three lanes or more: at x2 and x1 the two heads tie and no lane is named. The watchdog naming
-  (a lane that never shows an AM while aligning) has no test.
+  (a lane that never shows an AM while another does) works at every width (lane test
+  `align_watchdog`, top `am_watchdog_stuck`).
 - Lane failure reason NUM_TIMEOUT (a lane whose far-end numbering is inconsistent when the
   numbering wait expires) is built but has no bench test: the lane bench cannot alter a TS2
   field through the scrambler without breaking the block.
@@ -185,10 +186,6 @@ figures are on their page (`doc/units/common.rst`).
 - Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`, built with `--coverage-user`
   from `dv/top/c2c/vflags`) counted into each run's coverage file and listed by
   `dv/bin/cover_report`; bins not hit are listed, not failed. No line or branch coverage.
-- A lane whose AMs stay bad (top `am_watchdog_stuck`, TESTCHIP): the receiver drops every AM
-  of that lane as a bad control block, and the lane is never failed for alignment (the failure
-  reason ALIGN is not given to it), so the watchdog restarts the lanes every period and the link
-  never comes up.
 - `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
   ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
   (about 190 s to verilate alone).
