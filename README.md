@@ -171,6 +171,10 @@ state) except the two `make synth` rows; the bench that measures each is named. 
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | sideband stuck line released to both ends up (H = 4) | 1,479 to 2,015 core cycles | -- | `sb` stuck |
+| lane deaths under load: x8 on the spare, x4, x2, x1 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
+| return to full width after a heal (SOCKET and TESTCHIP) | 2,457 lane cycles from the heal | -- | `c2c` width_return |
+| a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
+| a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, a lane death under traffic (retrain onto the spare, 405 lane
@@ -201,7 +205,8 @@ figures are on their page (`doc/units/common.rst`).
   registers or the trace port.
 - Lane failure reason ALIGN (a lane named by two alignment losses in a row fails) needs
   three lanes or more: at x2 and x1 the two heads tie and no lane is named. The watchdog naming
-  (a lane that never shows an AM while aligning) has no test.
+  (a lane that never shows an AM while another does) works at every width (lane test
+  `align_watchdog`, top `am_watchdog_stuck`).
 - Lane failure reason NUM_TIMEOUT (a lane whose far-end numbering is inconsistent when the
   numbering wait expires) is built but has no bench test: the lane bench cannot alter a TS2
   field through the scrambler without breaking the block.
@@ -241,6 +246,12 @@ figures are on their page (`doc/units/common.rst`).
   stream: with 1200 instead of 2000 lane cycles between the latency test's eight messages the
   worst of them took 60.2 core cycles on every seed tried (1 to 3), over the 60 aimed at (not
   investigated further; the test keeps its 2000).
+- Top-level cover points are covergroups (`dv/env/c2c_cov_if.sv`, built with `--coverage-user`
+  from `dv/top/c2c/vflags`) counted into each run's coverage file and listed by
+  `dv/bin/cover_report`; bins not hit are listed, not failed. No line or branch coverage.
+- `make ci` (what `.ci/run` calls) took 15.5 minutes from a clean clone on two cores, over the
+  ten minutes aimed at; most of it is Verilator builds, the SOCKET top-level bench the largest
+  (about 190 s to verilate alone).
 - Sideband: the far end's training parameters are only reported (SB registers, mismatch
   cause); width negotiation stays in-band in gys_train. An access that fails by timeout or
   down may still have been done at the far end. A far-end raw cause that rises and is cleared
