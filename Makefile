@@ -2,7 +2,9 @@
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check, and the
 #               C header and driver of sw/ compiled with gcc -Werror
 #   make elab   Yosys reads the whole design for both configurations and checks it
-#   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on
+#   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on; then
+#               the deliberate test bugs of dv/planted (each must be caught) and the top-level
+#               covergroup report
 #   make ci     all three
 #   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
 #               of the netlist at the slow corner (not part of make ci)
@@ -81,6 +83,8 @@ elab-%:
 # A recursive recipe (+): under make -jN the test scheduler joins this make's job pool.
 test:
 	+@dv/bin/run_tests
+	@dv/planted/run_planted
+	@dv/bin/cover_report
 
 # Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
 # syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
