@@ -10,7 +10,7 @@ class c2c_apb_driver;
   int unsigned back_to_back_pct;  // chance of no idle cycle at all
   int unsigned max_waits;  // an access that waits longer fails the test
   longint unsigned n_xfers;
-  semaphore lock;
+  bit busy;  // a transfer is in progress (callers take turns at the clock edge)
 
   function new(virtual c2c_apb_if vif, string name);
     this.vif = vif;
@@ -21,7 +21,7 @@ class c2c_apb_driver;
     // reset, about 13,000 APB cycles); twice that is a hung slave.
     max_waits = 30_000;
     n_xfers = 0;
-    lock = new(1);
+    busy = 1'b0;
   endfunction
 
   task automatic idle_signals();
@@ -41,7 +41,10 @@ class c2c_apb_driver;
   // (from another clock's process) away from what the design samples at that edge.
   task automatic xfer(c2c_apb_xfer x);
     int unsigned idle;
-    lock.get();
+    // Processes run one at a time, so the first to find the bus free takes it before another
+    // checks; the others look again at the next edge.
+    while (busy) @(vif.cb);
+    busy = 1'b1;
     idle = 0;
     if (($urandom() % 100) >= back_to_back_pct) idle = 1 + ($urandom() % (idle_max + 1));
     if (idle != 0) begin
@@ -76,7 +79,7 @@ class c2c_apb_driver;
     vif.penable <= 1'b0;
     vif.psel    <= 1'b0;
     n_xfers++;
-    lock.put();
+    busy = 1'b0;
   endtask
 
   task automatic write(logic [15:0] addr, logic [31:0] data, output logic slverr,

@@ -77,7 +77,7 @@ class c2c_test_dbg_drain extends c2c_test_dbg_base;
     held = st[27:16];
     expect_irq(1, 16'h0520, 32'h3, "trace trigger and trace done");
     env.lane_cycles(2000);
-    disable feed;
+    env.stop_feeding();
     // Base 64 bytes below a 4 KB page: bursts of up to 16 beats must split there. The ring
     // holds every entry (a power of two of at least 4 KB).
     ring = 4096;

@@ -71,7 +71,7 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
     wait_drain(1, st);
     if (!st[2] || st[1]) $fatal(1, "%s: drain not done after the resume: 0x%08h", name, st);
     check_drain_regs(1, RING_BASE, 8192);
-    disable feed;
+    env.stop_feeding();
     report_regs();
   endtask
 endclass

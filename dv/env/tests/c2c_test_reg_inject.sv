@@ -49,7 +49,7 @@ class c2c_test_reg_inject extends c2c_test_reg_base;
       env.model.poison_allow[d][0]++;
       env.lane_cycles(SPACING);
     end
-    disable feed;
+    env.stop_feeding();
     env.wait_drained(200_000);
     for (int d = 0; d < 2; d++) begin
       logic [31:0] v;

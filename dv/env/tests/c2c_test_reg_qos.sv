@@ -53,7 +53,8 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     bring_up(1);
     fork
       begin : feed
-        forever begin
+        int unsigned feed_ep = env.feed_epoch;
+        while (env.feed_epoch == feed_ep) begin
           for (int v = 0; v < int'(env.num_vcs); v++) begin
             while (env.drv[0].pending[v].size() < 4) env.drv[0].push(env.make_msg(v, 64, 0));
           end
@@ -63,7 +64,7 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     join_none
     measure(0, 1);
     measure(1, 1);
-    disable feed;
+    env.stop_feeding();
     for (int v = 0; v < int'(env.num_vcs); v++) begin
       env.regs[0].check_wr(16'(16'h0160 + 4 * v), {4'd0, 12'd64, 16'd96});
     end

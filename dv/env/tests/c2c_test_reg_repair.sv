@@ -70,7 +70,7 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
     end
     env.lane_cycles(2000);
     if (!do_clear) begin
-      disable feed;
+      env.stop_feeding();
       report_regs();
       return;
     end
@@ -86,7 +86,7 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
     check_width(0, "clear_failed");
     check_width(1, "clear_failed");
     env.lane_cycles(2000);
-    disable feed;
+    env.stop_feeding();
     report_regs();
   endtask
 endclass

@@ -33,7 +33,8 @@ class c2c_test_reg_tslot extends c2c_test_reg_base;
     bring_up(1);
     fork
       begin : feed
-        forever begin
+        int unsigned feed_ep = env.feed_epoch;
+        while (env.feed_epoch == feed_ep) begin
           for (int v = 0; v < 2; v++) begin
             while (env.drv[0].pending[v].size() < 4) env.drv[0].push(env.make_msg(v, 64, 0));
           end
@@ -59,7 +60,7 @@ class c2c_test_reg_tslot extends c2c_test_reg_base;
     window(n0, n1);
     $display("MEASURED %s all_vcs_again vc0 %0d vc1 %0d", name, n0, n1);
     if ((n0 == 0) || (n1 == 0)) $fatal(1, "%s: all-VC table again: VC0 %0d, VC1 %0d", name, n0, n1);
-    disable feed;
+    env.stop_feeding();
     tune(16'h013C, 64, 0);
     report_regs();
   endtask

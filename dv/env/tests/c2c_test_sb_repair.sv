@@ -55,7 +55,7 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
              name, v1, v0, f0, f1, "end B's receiver failed a lane, its request must reach A");
     end
     env.lane_cycles(3000);
-    disable feed;
+    env.stop_feeding();
     // Everything of the first part delivered, then a fresh link for the second death.
     env.wait_drained(200_000);
     env.model.check_counts();
@@ -74,7 +74,7 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     env.lane_cycles(2000);
     kill_and_wait("inband");
     env.lane_cycles(3000);
-    disable feed2;
+    env.stop_feeding();
     env.sb[0].stuck = 0;
     env.sb[1].stuck = 0;
     report_regs();
