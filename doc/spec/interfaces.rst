@@ -517,6 +517,7 @@ gys_train (lane)
      // Repair request to the far end (sideband): the far end's transmit lane that failed here
      output logic                                          o_fail_report_valid,
      output logic [gys_pkg::LANE_ID_W-1:0]                 o_fail_report_lane,
+     input  logic                                          i_fail_report_ready,
      output logic                                          o_tx_ready_drop_sticky,
      output logic                                          o_link_down_sticky,
      output logic                                          o_evt_retrain,
@@ -576,8 +577,11 @@ gys_train (lane)
   * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
     reason other than FAR_REQ (so that a request never bounces back); the lane number is the
     far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it
-    since the block reset, or this end's lane number if none was received. One report per
-    cycle, lowest physical lane first; a lane failing again after a clear is reported again.
+    since the block reset, or this end's lane number if none was received. One report at a
+    time, lowest physical lane first, while ``i_fail_report_ready`` (level: the crossing to the
+    sideband has room) is high and no report was given in the cycle before; the others wait
+    in the pending set, so none is lost however many lanes fail together. A lane failing
+    again after a clear is reported again.
 * Return to full width: while the up state holds at a width below the widest the enabled lanes
   allow, each failed enabled lane (not failed by software) with signal detect and block lock
   counts its stable lane cycles (the count restarts when either drops or the link leaves the up

@@ -225,8 +225,11 @@ Software and far-end controls
   enabled lanes); ``o_link_rst_n`` is low from the cycle after S_RESET. The failed set clears
   as at any link reset. No sticky flag is set (a transmit ready drop still sets its own).
 * Fail reports (``gys_train_ctl``): a lane whose failed bit rises with a reason other than
-  FAR_REQ is queued; one report per cycle, lowest lane first, one cycle after the lane is
-  queued. The lane number reported is the last TS ``phy_lane`` received on that wire since the
+  FAR_REQ is queued in a pending set; one report at a time, lowest lane first, one cycle
+  after the lane is queued, and only while ``i_fail_report_ready`` is high and no report left
+  in the cycle before (the report register writes the crossing one cycle after the choice, so
+  the room seen then is still there). Lanes failing together wait in the set: no report is
+  lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). The lane number reported is the last TS ``phy_lane`` received on that wire since the
   block reset (the trackers' value is kept past their clear at each attempt start), or this
   end's number if none. A far-end request never produces a report, so a request cannot bounce
   between the ends.

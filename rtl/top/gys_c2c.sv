@@ -749,6 +749,7 @@ module gys_c2c #(
       .o_retrain_cause       (retrain_cause),
       .o_fail_report_valid   (fail_report_valid),
       .o_fail_report_lane    (fail_report_lane),
+      .i_fail_report_ready   (fail_rep_wr_ready),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
       .o_evt_retrain         (evt_train[0]),
@@ -1165,7 +1166,9 @@ module gys_c2c #(
   );
 
   // Lane numbers of failed lanes, lane to core (this end's receiver) and core to lane (the far
-  // end's): small FIFOs, so that two failures close together are both carried.
+  // end's): small FIFOs, so that two failures close together are both carried. gys_train
+  // holds further reports in its pending set while the lane-to-core FIFO is full (its write
+  // ready), so lanes failing together are all carried.
   gys_async_fifo #(
       .WIDTH(gys_pkg::LANE_ID_W),
       .DEPTH(4)
@@ -1247,7 +1250,7 @@ module gys_c2c #(
   // Sideband outputs with no user yet (the far end's parameters and raw causes are read in
   // the SB registers only) and the levels and ready of its crossings (checked by assertions).
   assign unused_regs = ^{sb_far_param, sb_far_param_valid, sb_far_irq_raw, sb_param_src_ready,
-                         sb_param_dst_valid, fail_rep_wr_ready, fail_rep_wr_level,
+                         sb_param_dst_valid, fail_rep_wr_level,
                          fail_rep_rd_level, far_fail_wr_ready, far_fail_wr_level,
                          far_fail_rd_level};
 

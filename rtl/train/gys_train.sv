@@ -15,7 +15,8 @@
 //           DRAIN_CYCLES; a transmit ready drop reaches o_link_rst_n in two cycles.
 // Handshakes: none; i_sw_retrain acts on its rising edge, i_link_disable is a level; the other
 //           inputs (software and far-end lane controls, i_evt_*) are single-cycle strobes, as
-//           are o_evt_* and o_fail_report_valid. Software, sideband and return-to-width
+//           are o_evt_* and o_fail_report_valid; i_fail_report_ready is a level (a report
+//           leaves only while it is high). Software, sideband and return-to-width
 //           controls, fail reports and the retrain cause: unit page (train).
 module gys_train #(
     parameter int unsigned NUM_LANES = 8,
@@ -74,6 +75,7 @@ module gys_train #(
     // Repair request to the far end (sideband): the far end's transmit lane that failed here
     output logic o_fail_report_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane,
+    input logic i_fail_report_ready,  // the report crossing has room (level)
     output logic o_tx_ready_drop_sticky,
     output logic o_link_down_sticky,
     output logic o_evt_retrain,
@@ -552,6 +554,7 @@ module gys_train #(
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
       .i_returned         (returned),
+      .i_report_ready     (i_fail_report_ready),
       .o_return_now       (ret_now),
       .o_return_set       (ret_set),
       .o_fail_report_valid(o_fail_report_valid),

@@ -1,8 +1,9 @@
 // gys_train_ctl: lane repair reports and return to full width for gys_train (lane clock).
 //
 // Function:   Fail reports: each lane that newly fails for a reason seen at this end's
-//             receiver (every reason but LANE_FAIL_FAR_REQ) is queued; one report per cycle
-//             goes out, lowest physical lane first, naming the far end's transmit physical
+//             receiver (every reason but LANE_FAIL_FAR_REQ) is queued; one report at a time
+//             goes out while i_report_ready (at most every second cycle), lowest physical
+//             lane first, naming the far end's transmit physical
 //             lane on that wire (the last TS phy_lane seen on it since the block reset, or
 //             this end's lane number if none was seen). Return to width: while the link is up
 //             at a width below the widest its enabled lanes allow, each failed enabled lane
@@ -12,8 +13,12 @@
 //             from the up state. A lane
 //             returns at most once until the next link reset or software clear (the hold-off
 //             against a flapping lane).
-// Latency:    a report leaves one cycle after the lane is queued; o_return_now is registered.
-// Handshakes: none; o_fail_report_valid and o_return_now are single-cycle pulses.
+// Latency:    a report leaves one cycle after the lane is queued (with i_report_ready high);
+//             o_return_now is registered.
+// Handshakes: i_report_ready is the room of the crossing that takes o_fail_report_*: a
+//             report is selected only with it high and none in flight, so o_fail_report_valid
+//             is only high when that room is still there. o_fail_report_valid and
+//             o_return_now are single-cycle pulses.
 module gys_train_ctl #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -32,6 +37,8 @@ module gys_train_ctl #(
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
     input logic [NUM_LANES:0] i_returned,
+    // The fail report crossing has room for a report (the sideband FIFO is not full)
+    input logic i_report_ready,
     // Return to full width, to the state machine
     output logic o_return_now,
     output logic [NUM_LANES:0] o_return_set,
@@ -142,12 +149,19 @@ module gys_train_ctl #(
     end
   end
 
-  // Lowest pending lane first.
+  // Lowest pending lane first. A report leaves only when the crossing has room and no report
+  // is on its way to it: the report register writes one cycle after the select, and only a
+  // write can take the room seen at the select (a read only frees room). Lanes failing
+  // together wait in pend_r, so no report is lost however many lanes fail at once.
+  logic rep_ok;
+
+  assign rep_ok = i_report_ready && !rep_valid_r;
+
   always_comb begin : c_sel
     sel      = '0;
     rep_lane = '0;
     for (int p = NUM_PHY - 1; p >= 0; p--) begin
-      if (pend_r[p]) begin
+      if (pend_r[p] && rep_ok) begin
         sel      = NUM_PHY'(1) << p;
         rep_lane = (32'(last_far_r[p]) <= NUM_LANES) ? last_far_r[p] : lane_id_t'(p);
       end

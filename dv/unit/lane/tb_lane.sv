@@ -195,6 +195,7 @@ module tb_lane #(
         .o_retrain_cause       (retrain_cause),
         .o_fail_report_valid   (fail_report_valid),
         .o_fail_report_lane    (fail_report_lane),
+        .i_fail_report_ready   (1'b1),
         .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
         .o_link_down_sticky    (link_down_sticky),
         .o_evt_retrain         (evt_retrain),
