@@ -145,8 +145,10 @@ sb_errors    sideband bit errors both ways (TESTCHIP): no remote access   bits f
              SB_CRC_ERRS against the packet monitors                      packets
 sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
              interrupts, recovery
-sb_repair    a lane death repaired through the sideband request, then     lane cycles to resume
-             with the sideband stuck (in-band); each against 8192         (target 8192)
+sb_repair    a lane death repaired through the sideband request (its      lane cycles to resume
+             SB_REPAIR_CNT at both ends within 8192 lane cycles of the    (target 8192)
+             resume), then with the sideband stuck (in-band); each
+             against 8192
 ===========  ==========================================================  =====================
 
 Runs of ``random``, ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks.

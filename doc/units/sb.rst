@@ -200,7 +200,11 @@ Parameters, events, repair (gys_sb_msg)
   cycle later (``sb_repair_rx``, ``SB_REPAIR_CNT[31:16]``) and is answered by REPAIR_ACK (two
   answers close together may merge into one; the REPAIR_ACK is informational, the sequence
   acknowledge already confirms delivery). A report while the sideband is down is dropped: the
-  in-band retrain of gys_train repairs the lane.
+  in-band retrain of gys_train repairs the lane. A REPAIR shares the window and the line with
+  the other messages, in order: at the reset divider (H = 8) a packet takes about 2.7 us on
+  the line, so a request queued behind a full window reaches the far end up to about 14 us
+  after the report, normally after the in-band retrain (about 1 us) has already taken the
+  lane out at both ends; the far end then finds the lane failed and nothing changes.
 
 Figures
 -------

@@ -1,11 +1,14 @@
 // c2c_test_sb_repair: an active lane of direction A to B dies under full load both ways; the
 // receiver asks for the repair over the sideband (SB_REPAIR_CNT: sent at end B, received at
-// end A), the spare substitutes and the link resumes with nothing lost or duplicated. Then
-// the same with the sideband stuck both ways: the repair falls back to the in-band path. Each
-// resume time, from the death to the link up again, is printed and held to the 8192-lane-
-// cycle target. A block reset between the two gives the second death a fresh link and spare.
+// end A, within REPAIR_WAIT lane cycles of the resume: the sideband is slower than the
+// in-band retrain), the spare substitutes and the link resumes with nothing lost or
+// duplicated. Then the same with the sideband stuck both ways: the repair falls back to the
+// in-band path. Each resume time, from the death to the link up again, is printed and held to
+// the 8192-lane-cycle target. A block reset between the two gives the second death a fresh
+// link and spare.
 class c2c_test_sb_repair extends c2c_test_reg_base;
   localparam int unsigned TARGET = 8192;
+  localparam int unsigned REPAIR_WAIT = 8192;  // lane cycles for the request's delivery
 
   function new(c2c_env env);
     super.new(env, "sb_repair");
@@ -45,8 +48,17 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     join_none
     env.lane_cycles(2000);
     kill_and_wait("sideband");
-    rd(1, 16'h2038, v1);
-    rd(0, 16'h2038, v0);
+    // The in-band retrain resumes within about 400 lane cycles, before the sideband can carry
+    // one packet (at the reset divider H = 8 a packet is about 85 periods of 16 core cycles,
+    // 2.7 us), and the request waits for a window slot behind up to WIN = 4 packets. So the
+    // counts are polled for REPAIR_WAIT lane cycles (about 21 us: the window, the packet on
+    // the line and the request itself, with margin), not read once at the resume.
+    for (int unsigned i = 0; i <= REPAIR_WAIT / 100; i++) begin
+      rd(1, 16'h2038, v1);
+      rd(0, 16'h2038, v0);
+      if ((v1[15:0] != 0) && (v0[31:16] == v1[15:0])) break;
+      env.lane_cycles(100);
+    end
     if ((v1[15:0] == 0) || (v0[31:16] != v1[15:0])) begin
       logic [31:0] f0, f1;
       rd(0, 16'h0408, f0);
