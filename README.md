@@ -250,7 +250,5 @@ figures are on their page (`doc/units/common.rst`).
 - Not run: coverage closure, formal proofs, a mutant campaign, synthesis, layout.
 - Top-level register tests (`dv/top/c2c`, listed in `dv/known_failures`): CMD.CLEAR_FAILED
   retrains the link but leaves the lane failed by FORCE_FAIL in LANE_FAILED
-  (`reg_clear_failed`); a lane death with the sideband up is repaired in-band but no REPAIR
-  request goes over the sideband (SB_REPAIR_CNT stays zero, `sb_repair`); PRBS-31 applied to
-  all nine lanes of both ends with the link up loses a lane-failure report at the crossing to
-  the sideband (assertion `a_fail_report_kept`, `reg_prbs` at SOCKET).
+  (`reg_clear_failed`): the far end still has the lane failed (it failed it in-band when this
+  end took it out) and does not train it, so this end's retrain fails it again.
