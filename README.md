@@ -188,6 +188,14 @@ Missed targets and open items:
 
 Design weaknesses:
 
+- CMD.CLEAR_FAILED retrains the link but the lane failed by FORCE_FAIL stays failed
+  (`reg_clear_failed`, in `dv/known_failures`): the far end failed the same lane in-band when
+  this end stopped driving it, still holds it failed and sends no TS on it, so this end's retrain
+  fails it again. Clearing both ends' sets (in-band: a failed lane whose far end trains again
+  leaves the set at a retrain) is not built.
+- A sideband repair request waits behind the sideband packets already in its window (about
+  2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
+  has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
 - Lane failure reason ALIGN by two alignment losses in a row needs three lanes or more (at x2
   and x1 the heads tie); the watchdog naming works at every width. NUM_TIMEOUT is built but has
   no bench test (a TS2 field cannot be altered through the scrambler without breaking the block).
