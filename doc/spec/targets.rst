@@ -20,7 +20,7 @@ One VC alone with a 160-lane-cycle round trip: at least     top-level test (``ma
 80-byte messages are bounded by the port at 0.64            the port bound of 0.64
 A lane dying under load: traffic resumes on the spare       lane-path bench and top-level
 within 8192 lane cycles, with nothing lost or duplicated    test (``make test``)
-Reference flow: ASAP7, core 500 MHz, lanes 390.625 MHz,     ``make synth`` (not yet built)
+Reference flow: ASAP7, core 500 MHz, lanes 390.625 MHz,     ``make synth`` (before placement)
 APB 100 MHz
 ==========================================================  =================================
 

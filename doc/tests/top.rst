@@ -98,7 +98,7 @@ core), section 10, as the training page of the specification restates them.
 Tuning values other than the reset values (AM and SKIP intervals 32 in ``skip_at_am``, which
 put every SKIP in the block time right after an AM; a watchdog of 8192
 at SOCKET in ``am_watchdog``) are forced onto both ends' lane tuning values by the bench
-(``c2c_tune_if``) until the register unit can write them. The join hold (4096) and the watchdog
+(``c2c_tune_if``), not written through the registers. The join hold (4096) and the watchdog
 at TESTCHIP (65536) are the reset values.
 
 Checks added with these tests:

@@ -2,8 +2,8 @@
 //
 // Function: fabric-side AXI4-Stream ports per VC, the link layer and the lane path per
 //           direction, the sideband, the APB4 register slave, the trace AXI4 write master and
-//           three level interrupts. Units not yet part of the block have no instance; their
-//           outputs here are held inactive (listed in the README's known issues).
+//           three level interrupts: every unit of the block, the crossings between their
+//           domains through the common cells, and the gathering of their events.
 // Latency:  see doc/architecture.rst (latency budget) and each unit's page.
 // Handshakes: AXI4-Stream valid/ready on the fabric ports, APB4 on the register port, AXI4 on
 //           the trace port. The PHY transmit block has no handshake: one block per lane clock.
@@ -846,7 +846,7 @@ module gys_c2c #(
   // ---------------------------------------------------------------------------------------
   // Event gathering: every unit's events into one struct per domain (gys_evt_pkg), and the
   // trace context. Consumers: gys_dbg (counters, trace) and gys_regs (interrupt causes).
-  // Fields of absent VCs and lanes stay zero; events of units not yet in the block are zero.
+  // Fields of absent VCs and lanes stay zero.
   // ---------------------------------------------------------------------------------------
   gys_evt_pkg::evt_core_t       evt_core;
   gys_evt_pkg::evt_lane_t       evt_lane;
