@@ -164,7 +164,9 @@ counts predicted by the model), a NACK during a replay, replays across SEQ wraps
 bound checked every lane cycle, SKIP deletion in another lane's AM block, a retrain while the
 trace drains into SLVERR, sideband bit errors and a stuck sideband, and a block reset under
 traffic; every message is checked delivered exactly once and in order, and the credit balance
-at the end. CI_TIME_LINE
+at the end. `make ci` from a clean clone took 563 s wall with 8 job slots on a shared 8-core
+machine: 345 runs, 343 passed, 2 known failures, the planted bug caught, every covergroup bin
+hit (`dv/bin/cover_report`).
 
 ## Known issues
 
