@@ -84,12 +84,13 @@ ideal and there are no wires, so the slack is the logic depth against the period
 sign-off. ``syn/report.sh`` prints the worst slack per clock, the worst endpoints, and the cell,
 flop and macro counts.
 
-Measured (SOCKET, WC, before placement): worst setup slack 191.8 ps in the core domain
-(gys_flit_pack), 863.9 ps in the lane domain, 1164.9 to 1248.9 ps in the receive domains,
-1177.0 ps on the bounded crossings; no failing path. 925,793 cells (1,007,823 with the fanout
-buffers), 130,749 flops, 42 RAM macros. The synthesis step took about 70 minutes on a shared
-machine, most of it in abc.
+Measured (SOCKET, the whole block, WC, before placement): worst setup slack -21.6 ps in the
+core domain (TNS -54 ps) on one path, from the trace master's B-channel input to the drain's
+beat counter; 686.2 ps in the lane domain, 926.3 ps in the receive domains, 1091.5 ps in the APB
+domain; 1,165,348 cells (1,275,199 with the fanout buffers), 168,354 flops, 50 RAM macros. The B
+channel has since been registered at the port; the block has not been synthesized again, so
+that fix is not measured. The synthesis step takes over an hour on a shared machine, most of it
+in abc.
 
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
-configured but not timed), TESTCHIP, gate-level simulation. These figures are of the design before the
-register, debug and sideband units were added.
+configured but not timed), TESTCHIP, gate-level simulation.

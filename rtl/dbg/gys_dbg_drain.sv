@@ -166,6 +166,8 @@ module gys_dbg_drain #(
   idx_t                               rd_idx_r;
   logic                               rd_en_r;
   logic                               rd_go;
+  logic                               bvalid_r;  // B handshake of the cycle before
+  logic      [                   1:0] bresp_r;  // its response
   logic                               b_fire;
   logic                               b_err;
   off_t                               wptr_r;
@@ -186,8 +188,25 @@ module gys_dbg_drain #(
   // ---------------------------------------------------------------------------------------
   // Drain state
   // ---------------------------------------------------------------------------------------
-  assign b_fire = i_bvalid;  // o_bready is always high
-  assign b_err  = b_fire && i_bresp[1];
+  // The B channel is registered at the port (o_bready is always high, so nothing waits on
+  // it): the response is acted on one cycle after the handshake, and the counters, the
+  // outstanding queue and the state see a flop instead of the input port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+    end else begin
+      bvalid_r <= i_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bvalid) begin
+      bresp_r <= i_bresp;
+    end
+  end
+
+  assign b_fire = bvalid_r;
+  assign b_err  = b_fire && bresp_r[1];
 
   always_comb begin : c_state
     state_nxt = state_r;
@@ -430,16 +449,16 @@ module gys_dbg_drain #(
       end else if (state_r == DR_STOPPED && state_nxt == DR_RUN) begin
         err_seen_r <= 1'b0;
       end else if (b_fire) begin
-        if (!i_bresp[1]) begin
+        if (!bresp_r[1]) begin
           beats_r <= beats_r + 32'(ob_head.len);
           if (!err_seen_r) wptr_r <= ob_head.off_end;
         end else begin
-          if (i_bresp == RESP_SLVERR) slverr_r <= slverr_r + 32'd1;
-          if (i_bresp == RESP_DECERR) decerr_r <= decerr_r + 32'd1;
+          if (bresp_r == RESP_SLVERR) slverr_r <= slverr_r + 32'd1;
+          if (bresp_r == RESP_DECERR) decerr_r <= decerr_r + 32'd1;
           if (!err_valid_r) begin
             err_valid_r <= 1'b1;
             err_addr_r  <= ob_head.addr;
-            err_resp_r  <= i_bresp;
+            err_resp_r  <= bresp_r;
           end
           if (!err_seen_r) begin
             err_seen_r <= 1'b1;

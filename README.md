@@ -154,8 +154,8 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
-| worst setup slack, slow corner, before placement | core 191.8 ps, lane 863.9 ps, receive 1164.9 to 1248.9 ps; no failing path | >= 0 at 500 / 390.625 MHz | `make synth` (without gys_regs, gys_dbg, gys_sb) |
-| size | 925,793 cells, 130,749 flops, 42 RAM macros | -- | `make synth` (without gys_regs, gys_dbg, gys_sb) |
+| worst setup slack, slow corner, before placement | core -21.6 ps (trace master B input to the drain's beat counter; TNS -54 ps), lane 686.2 ps, receive 926.3 ps, APB 1091.5 ps | >= 0 at 500 / 390.625 / 100 MHz (not met) | `make synth` |
+| size | 1,165,348 cells (1,275,199 with fanout buffers), 168,354 flops, 50 RAM macros | -- | `make synth` |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -176,10 +176,12 @@ Missed targets and open items:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` figures are of the design before the register, debug and sideband units were
-  added, and before placement (ideal clocks, no wires, slow corner only, no hold check); the
-  core margin (191.8 ps in gys_flit_pack) is thin for placement. The whole block has not been
-  synthesized; layout (`make pnr`) has not been run. Synthesis takes over an hour, mostly abc.
+- `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires,
+  no hold check) missed the core clock by 21.6 ps (TNS 54 ps) on one path, from the trace
+  master's B-channel input (40 % of the period of input delay) to the drain's beat counter.
+  The B channel is now registered at the port; the block has not been synthesized again since
+  (synthesis takes over an hour, mostly abc), so the fix is not measured. Layout (`make pnr`)
+  has not been run; the core margins elsewhere are thin for placement.
 - CI time: `make ci` on two cores (`taskset -c 0,1`) took 14.6 to 15.2 minutes before the
   register, debug, sideband and repair tests were added, over the ten minutes aimed at; the
   suite is larger now and was not timed on two cores. The longest runs are the SOCKET sideband
