@@ -175,8 +175,8 @@ beats to the ring end)`` (DRAIN_CTRL 0 acts as 1, above 16 as 16); the issue, wh
 AW register, a W burst-length FIFO and the outstanding-burst FIFO (at most 4 bursts, each with
 its address, ring offsets, RAM index and entries left). The RAM is read one entry per cycle for
 beats of issued bursts only, into a 4-deep W FIFO; W beats go as soon as data and a length are
-there, before, with or after their AW. BREADY is always high; B responses are in order (one ID) and are registered at the port:
-each is acted on one cycle after its handshake.
+there, before, with or after their AW. BREADY is always high; B responses are in order (one
+ID) and are registered at the port: each is acted on one cycle after its handshake.
 
 * OKAY: DRAIN_BEATS counts the burst's beats; DRAIN_WPTR moves to the burst's end (ring offset,
   wrapping at DRAIN_SIZE) unless an earlier burst of this run failed.
