@@ -14,7 +14,9 @@ elastic buffer overflow or underflow            count, restart that buffer; the 
                                                 recovers the flits
 BIP error                                       count per lane; over ``bip_thresh`` in an AM
                                                 interval marks the lane failing
-alignment lost                                  count, realign; the watchdog restarts lanes
+alignment lost (AMs out of step, deskew          count, realign; the watchdog restarts lanes
+overflow, no block or no AM for the lane
+format page's bounds)
 CRC error, sequence gap                         count, error episode, one NACK
 duplicate flit                                  count, discard
 replay timer expiry                             count, go-back-N

@@ -376,6 +376,9 @@ gys_mlane (lane)
 * Receive: logical lane *l* is taken from physical lane ``i_rx_map[l]``; SKIP is dropped before
   the deskew FIFOs; with ``i_rx_align_en`` the lanes deskew on AMs and check every later AM;
   ``o_rx_aligned`` is the alignment state; rows go out with ``o_row_first`` at each flit start.
+  ``o_evt_align_lost`` marks every loss: AMs out of step, a deskew overflow, or the timeouts of
+  the lane format page (no block popped for 128 lane cycles, no AM for twice ``am_interval``
+  plus 64 data blocks), so a far end silent on every lane is seen here.
   TS blocks are decoded on every physical lane whatever the map, with ``o_rx_ts_inv`` when the
   block arrives inverted (header SH_DATA and complemented payload). BIP errors per logical lane,
   one event per AM with a mismatch.
@@ -384,9 +387,11 @@ gys_mlane (lane)
   computed value. Registered; valid in the cycle of ``o_evt_bip_err[l]`` and nonzero exactly
   then (zero in every other cycle). Both leave two lane cycles after the AM check.
 * ``o_align_bad``: with ``o_evt_align_lost`` (registered, same cycle), the physical lanes of
-  the active logical lanes in the minority at the loss: without a good AM (right logical lane
-  and width) when most heads are good AMs, else those showing an AM; none on a tie or a deskew
-  overflow. Zero in every other cycle.
+  the active logical lanes behind the loss. Once an AM interval has been seen since alignment,
+  the AM position is known: at it, the lanes without a good AM (right logical lane and width);
+  before it, the lanes showing an AM. Otherwise the minority: without a good AM when most heads
+  are good AMs, else those showing an AM; none on a tie. None at a deskew overflow or a
+  timeout. Zero in every other cycle.
 * ``o_align_no_am``: while hunting, once some active lane has shown an AM at its head since
   hunting began, the physical lanes of the active lanes that have not; zero otherwise.
 

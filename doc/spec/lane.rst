@@ -104,6 +104,14 @@ AMs in the same pop, with the right logical lane numbers and width; otherwise al
 counted, and re-acquired at the next AMs. A FIFO that fills before alignment marks the skew too
 large for that lane.
 
+An aligned receiver also loses alignment when the far end goes silent on every lane it uses: no
+block popped for 128 lane cycles (nothing but SKIP, LIDLE or TS arrives, or receive valid is
+low), or more than twice ``am_interval`` plus 64 data blocks since the last AM (data arrives but
+no AM). Both ends use the same ``am_interval``; ``am_interval = 0`` turns the second check off.
+A healthy link pops every lane cycle but for SKIP block times and elastic-buffer phase steps,
+and sends an AM at most 31 data blocks past ``am_interval``, so neither check fires on it at any
+legal interval or clock offset.
+
 Block lock
 ----------
 

@@ -135,7 +135,8 @@ DSK_ALIGNED  all active heads valid and data: all pop, BIP-8 accumulates. All he
              right fields: all pop, BIP-8 compared per lane (``o_evt_bip_err`` and
              ``o_bip_err_bits``, see BIP check), accumulators clear, the grid restarts. Any other
              mix with all heads valid: ``o_evt_align_lost``, back to hunting on the heads as they
-             are. Some head empty: wait
+             are. Some head empty: wait. A timeout (see Alignment timeouts) comes before all of
+             these but an overflow: ``o_evt_align_lost``, back to hunting, nothing pops
 ===========  ====================================================================================
 
 A write into a full FIFO pulses ``o_evt_deskew_ovf[l]``, flushes all FIFOs the next cycle and
@@ -145,16 +146,64 @@ a block, so an alignment there would shift that lane by one block. Skew toleranc
 ``DESKEW_DEPTH - 1`` blocks between the earliest and the latest lane (15 at SOCKET, 3 at
 TESTCHIP), counted at the FIFO inputs, so it includes the lanes' elastic-buffer phases.
 
-Lanes behind an alignment loss (for gys_train's ALIGN reason), registered beside the pop
-logic so they add nothing to the pop path: at a loss with every head valid the deskew counts
-the active lanes and those whose head is a good AM (right logical lane and width). When most
-heads are good AMs the lanes without one are named (a lane late by a block, or with a damaged
-AM); when fewer than half are, the lanes showing an AM are named (a lane early); on a tie, and
-at an overflow, none. The named physical lanes (``o_align_bad``) come in the cycle of
-``o_evt_align_lost``. While hunting, a set of the active lanes that have shown an AM at their
-head since hunting began gives, once it is not empty, the others (``o_align_no_am``), so a
-watchdog expiry can name a lane whose AMs never arrive. gys_train fails a lane only when it is
-named at two losses in a row, so one stray error on a lane costs a retrain, not the lane.
+Alignment timeouts
+~~~~~~~~~~~~~~~~~~
+
+A far end that stops sending on every lane this end receives on (its link disabled or reset,
+every used lane failed at its end, a PHY that drops receive valid or delivers a constant word)
+leaves the heads empty, or full of data without AMs; neither is a mix of AMs and data, so the
+rules above would wait for ever. Two counters, cleared whenever the deskew is not aligned, turn
+that into an alignment loss, so gys_train retrains (``i_evt_align_lost`` in S_UP):
+
+* Stall: lane cycles in DSK_ALIGNED without a pop. At ``STALL_CYCLES`` = 128 alignment is lost.
+  A healthy aligned link pops in every lane cycle but SKIP block times (one in
+  ``skip_interval``, at least every other cycle), SKIP repetitions and deletions of the elastic
+  buffers (one lane cycle each) and the far end's valid-low cycles, a few cycles in a row at
+  most. The far end's own retrain sends TS1, which retrains this end within its decode time;
+  this end's drain (64 cycles in S_DRAIN) ends before the stall count could fire.
+* AM timeout: data pops since the last AM pop. At ``2 * am_interval + AM_MARGIN`` (64) with
+  ``am_interval`` this end's tuning value, not zero, alignment is lost. The far end sends an AM
+  after ``am_interval`` data block times rounded up to a flit boundary, at most 31 more, so the
+  count reaches at most ``am_interval + 31`` on a healthy link. It counts data blocks, not lane
+  cycles: no SKIP rate and no clock offset moves it. Both ends must use the same AM interval
+  (``AM_INTERVAL`` takes effect at link reset); a far end with more than twice this end's
+  interval would be taken as silent. ``am_interval = 0`` disables the check.
+
+Detection: a silent far end is seen ``STALL_CYCLES`` lane cycles after the last block it sent
+left the lane skew, elastic buffer and receive stages (about 10 to 25 cycles), plus the event
+register; a far end sending data without AMs between ``am_interval + 64`` and
+``2 * am_interval + 64`` data blocks after it stopped the AMs. The lane bench measures both
+(``far_mute``, ``far_stuck``). The two counts (8 and 18 bits) and their compares are registers
+off the pop path: the timeout flags enter the pop decision as registers, one cycle late, which
+the margins cover. A timeout names no lane (``o_align_bad`` zero): when every lane stops, the
+far end, not a lane, is at fault.
+
+Lanes behind an alignment loss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For gys_train's ALIGN reason, registered beside the pop logic so they add nothing to the pop
+path. While aligned the deskew counts the data pops since the last AM pop; at each AM check
+that count is the AM spacing (``gap_r``), the position at which the next AMs are due. At a loss
+with every head valid, once a spacing has been measured since alignment:
+
+* at the AM position (count equal to the spacing) the lanes without a good AM (right logical
+  lane and width) are named: a lane late by a block, or with a damaged or lost AM;
+* before it, the lanes showing an AM are named: a lane early, that lost blocks (a word lost on
+  the line, an elastic-buffer overflow);
+* past it (every lane missed the AM position, so none is singled out) the rule below applies.
+
+This works at every width: at x2 one head is an AM and the other data, and the AM position
+tells which of the two moved. Before the first AM check after alignment (within one AM interval
+of it) no spacing is known and the minority is named instead: when most heads are good AMs the
+lanes without one, when fewer than half are the lanes showing an AM, on a tie (always at x2
+with one lane each way) none. At an overflow and at a timeout none is named. The named physical
+lanes (``o_align_bad``) come in the cycle of ``o_evt_align_lost``. While hunting, a set of the
+active lanes that have shown an AM at their head since hunting began gives, once it is not
+empty, the others (``o_align_no_am``), so a watchdog expiry can name a lane whose AMs never
+arrive. gys_train fails a lane only when it is named at two losses in a row, so one stray error
+on a lane costs a retrain, not the lane. At x1 a single lane cannot be out of step with
+another: it loses alignment only on an AM with wrong fields at the AM position (named) or by a
+timeout.
 
 The destriper writes the popped blocks into row block ``(bt mod R)*W + l`` and sends the row
 when its last block time is in (``o_row_valid`` registered, ``o_row_first`` on row 0 of a
@@ -201,7 +250,8 @@ Assertions
   exactly on flit boundaries, rows pulled only in data block times, AM only at flit boundaries.
 * Classification: TS and bad control blocks never kept, TS reported with the right pattern.
 * Deskew: state legal, no pop from an empty FIFO, active lanes pop together, data and AM pops
-  exclusive, overflow followed by a flush, no pop in a flush cycle, a waiting bypassed block
+  exclusive, overflow followed by a flush, no pop in a flush cycle, timeouts only while aligned
+  and with no pop, stall count within its bound, a waiting bypassed block
   always written, FIFO levels within depth, no write to inactive lanes, BIP errored bit count
   at most 8 and nonzero exactly with the lane's BIP event,
   receive width within the configuration, receive map in range and unique over active lanes
@@ -219,6 +269,12 @@ Choices where the specification is silent
   BIP-8 field or its complement field disagrees with the computed value.
 * Acquisition needs the right logical lane numbers and width in the AMs, not only AMs at every
   head.
-* ``am_interval = 0`` and ``skip_interval = 0`` disable the periodic AM and SKIP.
+* ``am_interval = 0`` and ``skip_interval = 0`` disable the periodic AM and SKIP; the AM
+  timeout is off with ``am_interval = 0``, the stall timeout stays on.
+* Alignment timeouts (no pop for 128 lane cycles, no AM for ``2 * am_interval + 64`` data
+  blocks) for a far end silent on every lane; the AM timeout takes this end's AM interval as
+  the far end's.
+* The lane named at an alignment loss is found from the AM position measured at the previous
+  AM check, the majority only before the first check.
 * A width change while in data mode is not supported (asserted); leaving data mode and entering
   again restarts with an AM.

@@ -146,6 +146,7 @@ module gys_mlane #(
   ) u_deskew (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_am_interval   (i_cfg.am_interval),
       .i_rx_width      (i_rx_width),
       .i_rx_map        (i_rx_map),
       .i_rx_align_en   (i_rx_align_en),

@@ -9,9 +9,9 @@
 //           the AM check (BIP-8 compared per lane, the flit grid restarts); any other mix loses
 //           alignment and hunting resumes on the heads as they are. A write into a full FIFO is
 //           a deskew overflow: the FIFOs are flushed and hunting restarts at the next AMs.
-//           A lane whose FIFO is empty offers the block arriving in this cycle as its head
-//           (bypass), so the latest lane never waits a cycle in its FIFO: the FIFOs absorb up to
-//           DESKEW_DEPTH - 1 blocks between the earliest and the latest lane.
+//           Aligned, STALL_CYCLES cycles without a pop or 2 x i_am_interval + AM_MARGIN data
+//           pops without an AM also lose alignment. A lane whose FIFO is empty offers the
+//           arriving block as its head (bypass): the FIFOs absorb DESKEW_DEPTH - 1 blocks of skew.
 // Latency:  a block arriving at an empty FIFO pops in the same lane cycle at the earliest; pop
 //           outputs are combinational (o_pop_*). The BIP result of an AM check leaves two
 //           cycles after the AM pop: mismatch register, then popcount register.
@@ -25,6 +25,8 @@ module gys_mlane_deskew #(
     // Clock and reset, lane clock
     input  logic                                                    i_clk,
     input  logic                                                    i_rst_n,
+    // AM interval in data blocks per lane (tuning value, stable while aligned; 0: no check)
+    input  logic            [         15:0]                         i_am_interval,
     // Lane control from gys_train
     input  gys_pkg::width_e                                         i_rx_width,
     input  logic            [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
@@ -62,6 +64,15 @@ module gys_mlane_deskew #(
   localparam int unsigned LVL_W = $clog2(DESKEW_DEPTH + 1);
   localparam int unsigned WIDTH_CODES = 4;
   localparam width_e MAX_WIDTH = width_e'(LOG_LANES);
+  // Alignment timeouts. A healthy aligned link pops every lane cycle but for SKIP block times
+  // and elastic-buffer phase steps (a few cycles), so STALL_CYCLES without a pop means the far
+  // end sends no data or AM on any lane. AMs come every am_interval data blocks rounded up to
+  // a flit boundary (at most 31 more), so 2 x am_interval + AM_MARGIN data pops without an AM
+  // never happen on a healthy link; both count data blocks, so no ppm offset moves them.
+  localparam int unsigned STALL_CYCLES = 128;
+  localparam int unsigned STALL_W = $clog2(STALL_CYCLES + 1);
+  localparam int unsigned AM_MARGIN = 64;
+  localparam int unsigned POPS_W = 18;  // holds 2 x 65535 + AM_MARGIN
 
   typedef logic [BLK_W-1:0] blk_t;
 
@@ -137,6 +148,19 @@ module gys_mlane_deskew #(
   logic       [NUM_LANES-1:0]             seen_am_r;
   logic       [  LOG_LANES:0]             n_act;
   logic       [  LOG_LANES:0]             n_am;
+  logic       [  STALL_W-1:0]             stall_r;  // aligned lane cycles without a pop
+  logic       [  STALL_W-1:0]             stall_nxt;
+  logic       [   POPS_W-1:0]             pops_r;  // data pops since the last AM pop
+  logic       [   POPS_W-1:0]             pops_nxt;
+  logic       [   POPS_W-1:0]             gap_r;  // data pops between the last two AMs
+  logic       [   POPS_W-1:0]             gap_nxt;
+  logic                                   gap_v_r;  // gap_r measured since alignment
+  logic                                   gap_v_nxt;
+  logic       [   POPS_W-1:0]             am_limit;
+  logic                                   am_tmo_r;  // no AM for the AM timeout
+  logic                                   am_tmo_nxt;
+  logic                                   stall_tmo;
+  logic                                   tmo_lost;  // alignment lost by a timeout
 
   if (LOG_LANES < WIDTH_CODES - 1) begin : g_width_clamp
     assign rx_w = (i_rx_width > MAX_WIDTH) ? MAX_WIDTH : i_rx_width;
@@ -241,6 +265,7 @@ module gys_mlane_deskew #(
     o_pop_data     = 1'b0;
     o_pop_am       = 1'b0;
     align_lost_nxt = 1'b0;
+    tmo_lost       = 1'b0;
     bip_chk        = 1'b0;
     flush_nxt      = !i_rx_align_en;
     if (!i_rx_align_en) begin
@@ -274,6 +299,11 @@ module gys_mlane_deskew #(
             flush_nxt = 1'b1;
             state_nxt = DSK_HUNT;
             align_lost_nxt = 1'b1;
+          end else if (stall_tmo || am_tmo_r) begin
+            // Hunting resumes on the heads as they are, as at any other loss.
+            state_nxt = DSK_HUNT;
+            align_lost_nxt = 1'b1;
+            tmo_lost = 1'b1;
           end else if (all_v && !any_am) begin
             pop        = act;
             o_pop_data = 1'b1;
@@ -294,9 +324,40 @@ module gys_mlane_deskew #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Lanes behind an alignment loss. At a loss with every head valid, the active lanes in the
-  // minority are named: the lanes without a good AM when most heads are good AMs, else the
-  // lanes with an AM (one lane early, the others still on data); none on a tie or an overflow.
+  // Alignment timeouts and AM spacing, from registers only: the timeout flags enter the pop
+  // decision as registers. pops_r counts the data pops since the last AM pop; at each AM check
+  // gap_r takes it, so gap_r is the position at which the next AMs are due.
+  // ---------------------------------------------------------------------------------------
+  assign am_limit  = {1'b0, i_am_interval, 1'b0} + POPS_W'(AM_MARGIN);
+  assign stall_tmo = (stall_r == STALL_W'(STALL_CYCLES));
+
+  always_comb begin : c_timeout
+    stall_nxt  = '0;
+    pops_nxt   = '0;
+    gap_nxt    = gap_r;
+    gap_v_nxt  = 1'b0;
+    am_tmo_nxt = 1'b0;
+    if ((state_r == DSK_ALIGNED) && (state_nxt == DSK_ALIGNED)) begin
+      stall_nxt  = (o_pop_data || o_pop_am) ? '0 : stall_r + STALL_W'(1);
+      pops_nxt   = pops_r;
+      gap_v_nxt  = gap_v_r;
+      am_tmo_nxt = (i_am_interval != '0) && (pops_r >= am_limit);
+      if (o_pop_am) begin
+        pops_nxt  = '0;
+        gap_nxt   = pops_r;
+        gap_v_nxt = 1'b1;
+      end else if (o_pop_data && (pops_r != '1)) begin
+        pops_nxt = pops_r + POPS_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Lanes behind an alignment loss (every head valid, AMs and data mixed; none at an overflow
+  // or a timeout). Once the AM position is known (gap_v_r): at it, the lanes without a good AM
+  // are named (late, or a damaged AM); before it, the lanes showing an AM (early: a block
+  // lost). This works at two lanes and one. Otherwise the minority is named: the lanes without
+  // a good AM when most heads are good AMs, else the lanes with an AM; none on a tie.
   // While hunting, the lanes that have shown an AM at the head are kept, so a watchdog expiry
   // can name the others (only while some lane has shown one). Registered, off the pop path.
   // ---------------------------------------------------------------------------------------
@@ -308,8 +369,12 @@ module gys_mlane_deskew #(
       n_am += (LOG_LANES + 1)'(act[l] && ham[l] && hok[l]);
     end
     sus_nxt = '0;
-    if ((state_r == DSK_ALIGNED) && align_lost_nxt && !any_ovf && !flush_r) begin
-      if ({n_am, 1'b0} > {1'b0, n_act}) begin
+    if ((state_r == DSK_ALIGNED) && align_lost_nxt && !any_ovf && !flush_r && !tmo_lost) begin
+      if (gap_v_r && (pops_r == gap_r)) begin
+        sus_nxt = act & ~(ham & hok);
+      end else if (gap_v_r && (pops_r < gap_r)) begin
+        sus_nxt = act & ham;
+      end else if ({n_am, 1'b0} > {1'b0, n_act}) begin
         sus_nxt = act & ~(ham & hok);
       end else if ({n_am, 1'b0} < {1'b0, n_act}) begin
         sus_nxt = act & ham;
@@ -374,6 +439,10 @@ module gys_mlane_deskew #(
       ovf_r        <= '0;
       sus_r        <= '0;
       seen_am_r    <= '0;
+      stall_r      <= '0;
+      pops_r       <= '0;
+      gap_v_r      <= 1'b0;
+      am_tmo_r     <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       flush_r      <= flush_nxt;
@@ -385,6 +454,17 @@ module gys_mlane_deskew #(
       ovf_r        <= ovf;
       sus_r        <= sus_nxt;
       seen_am_r    <= seen_am_nxt;
+      stall_r      <= stall_nxt;
+      pops_r       <= pops_nxt;
+      gap_v_r      <= gap_v_nxt;
+      am_tmo_r     <= am_tmo_nxt;
+    end
+  end
+
+  // AM spacing, a datapath register: taken at each AM check, read only with gap_v_r.
+  always_ff @(posedge i_clk) begin
+    if (o_pop_am) begin
+      gap_r <= gap_nxt;
     end
   end
 
@@ -445,6 +525,17 @@ module gys_mlane_deskew #(
   a_pop_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pop_data && o_pop_am))
   else $error("gys_mlane_deskew: data and AM pop in one cycle");
+
+  // A timeout loses alignment only while aligned, and the stall count never passes its bound.
+  a_tmo_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tmo_lost |-> (state_r == DSK_ALIGNED))
+  else $error("gys_mlane_deskew: alignment timeout while not aligned");
+  a_stall_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r <= STALL_W'(STALL_CYCLES))
+  else $error("gys_mlane_deskew: stall count past its bound");
+  a_tmo_no_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tmo_lost |-> (pop == '0))
+  else $error("gys_mlane_deskew: pop in the cycle of an alignment timeout");
 
   a_no_write_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_ovf |=> flush_r)
