@@ -387,11 +387,12 @@ gys_mlane (lane)
   computed value. Registered; valid in the cycle of ``o_evt_bip_err[l]`` and nonzero exactly
   then (zero in every other cycle). Both leave two lane cycles after the AM check.
 * ``o_align_bad``: with ``o_evt_align_lost`` (registered, same cycle), the physical lanes of
-  the active logical lanes behind the loss. Once an AM interval has been seen since alignment,
-  the AM position is known: at it, the lanes without a good AM (right logical lane and width);
-  before it, the lanes showing an AM. Otherwise the minority: without a good AM when most heads
-  are good AMs, else those showing an AM; none on a tie. None at a deskew overflow or a
-  timeout. Zero in every other cycle.
+  the active logical lanes behind the loss, from the AM position (the spacing of the last two
+  AMs, this end's ``am_interval`` before the first AM check): at it, the lanes without a good
+  AM (right logical lane and width); before it, the lanes showing an AM. Past it, or with
+  ``am_interval = 0``, the minority: without a good AM when most heads are good AMs, else those
+  showing an AM; none on a tie. None at a deskew overflow or a timeout. Zero in every other
+  cycle.
 * ``o_align_no_am``: while hunting, once some active lane has shown an AM at its head since
   hunting began, the physical lanes of the active lanes that have not; zero otherwise.
 

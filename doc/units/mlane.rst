@@ -183,8 +183,9 @@ Lanes behind an alignment loss
 
 For gys_train's ALIGN reason, registered beside the pop logic so they add nothing to the pop
 path. While aligned the deskew counts the data pops since the last AM pop; at each AM check
-that count is the AM spacing (``gap_r``), the position at which the next AMs are due. At a loss
-with every head valid, once a spacing has been measured since alignment:
+that count is the AM spacing (``gap_r``), the position at which the next AMs are due. At the
+acquisition no spacing has been measured yet, and this end's ``am_interval`` rounded up to a
+flit boundary (as the transmitter places the AM) stands in. At a loss with every head valid:
 
 * at the AM position (count equal to the spacing) the lanes without a good AM (right logical
   lane and width) are named: a lane late by a block, or with a damaged or lost AM;
@@ -193,10 +194,13 @@ with every head valid, once a spacing has been measured since alignment:
 * past it (every lane missed the AM position, so none is singled out) the rule below applies.
 
 This works at every width: at x2 one head is an AM and the other data, and the AM position
-tells which of the two moved. Before the first AM check after alignment (within one AM interval
-of it) no spacing is known and the minority is named instead: when most heads are good AMs the
-lanes without one, when fewer than half are the lanes showing an AM, on a tie (always at x2
-with one lane each way) none. At an overflow and at a timeout none is named. The named physical
+tells which of the two moved. With ``am_interval = 0`` (no position known) the minority is named
+instead: when most heads are good AMs the lanes without one, when fewer than half are the lanes
+showing an AM, on a tie (always at x2 with one lane each way) none. A far end with another AM
+interval is seen at its first AM (all heads AMs, not at the expected count): the AM check
+passes and the measured spacing replaces the stand-in, so only a loss within that first
+interval could name the wrong lane, and one naming fails no lane. At an overflow and at a
+timeout none is named. The named physical
 lanes (``o_align_bad``) come in the cycle of ``o_evt_align_lost``. While hunting, a set of the
 active lanes that have shown an AM at their head since hunting began gives, once it is not
 empty, the others (``o_align_no_am``), so a watchdog expiry can name a lane whose AMs never
@@ -274,7 +278,8 @@ Choices where the specification is silent
 * Alignment timeouts (no pop for 128 lane cycles, no AM for ``2 * am_interval + 64`` data
   blocks) for a far end silent on every lane; the AM timeout takes this end's AM interval as
   the far end's.
-* The lane named at an alignment loss is found from the AM position measured at the previous
-  AM check, the majority only before the first check.
+* The lane named at an alignment loss is found from the AM position (measured at the previous
+  AM check, this end's AM interval before the first one), the majority only with
+  ``am_interval = 0``.
 * A width change while in data mode is not supported (asserted); leaving data mode and entering
   again restarts with an AM.

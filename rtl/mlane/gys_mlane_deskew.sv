@@ -154,9 +154,11 @@ module gys_mlane_deskew #(
   logic       [   POPS_W-1:0]             pops_nxt;
   logic       [   POPS_W-1:0]             gap_r;  // data pops between the last two AMs
   logic       [   POPS_W-1:0]             gap_nxt;
-  logic                                   gap_v_r;  // gap_r measured since alignment
+  logic                                   gap_v_r;  // gap_r holds the AM position
   logic                                   gap_v_nxt;
   logic       [   POPS_W-1:0]             am_limit;
+  logic       [   POPS_W-1:0]             am_first;  // AM interval up to a flit boundary
+  logic       [          4:0]             flit_mask;  // block times per flit, minus one
   logic                                   am_tmo_r;  // no AM for the AM timeout
   logic                                   am_tmo_nxt;
   logic                                   stall_tmo;
@@ -326,9 +328,12 @@ module gys_mlane_deskew #(
   // ---------------------------------------------------------------------------------------
   // Alignment timeouts and AM spacing, from registers only: the timeout flags enter the pop
   // decision as registers. pops_r counts the data pops since the last AM pop; at each AM check
-  // gap_r takes it, so gap_r is the position at which the next AMs are due.
+  // gap_r takes it, so gap_r is the position at which the next AMs are due (at the acquisition
+  // this end's AM interval stands in).
   // ---------------------------------------------------------------------------------------
   assign am_limit  = {1'b0, i_am_interval, 1'b0} + POPS_W'(AM_MARGIN);
+  assign flit_mask = 5'h1F >> rx_w;
+  assign am_first  = (POPS_W'(i_am_interval) + POPS_W'(flit_mask)) & ~POPS_W'(flit_mask);
   assign stall_tmo = (stall_r == STALL_W'(STALL_CYCLES));
 
   always_comb begin : c_timeout
@@ -349,15 +354,21 @@ module gys_mlane_deskew #(
       end else if (o_pop_data && (pops_r != '1)) begin
         pops_nxt = pops_r + POPS_W'(1);
       end
+    end else if ((state_r == DSK_HUNT) && (state_nxt == DSK_ALIGNED)) begin
+      // Until the first AM check the next AMs are due after this end's AM interval, rounded
+      // up to a flit boundary as the far end's transmitter does.
+      gap_nxt   = am_first;
+      gap_v_nxt = (i_am_interval != '0);
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Lanes behind an alignment loss (every head valid, AMs and data mixed; none at an overflow
-  // or a timeout). Once the AM position is known (gap_v_r): at it, the lanes without a good AM
+  // or a timeout). With the AM position known (gap_v_r): at it, the lanes without a good AM
   // are named (late, or a damaged AM); before it, the lanes showing an AM (early: a block
-  // lost). This works at two lanes and one. Otherwise the minority is named: the lanes without
-  // a good AM when most heads are good AMs, else the lanes with an AM; none on a tie.
+  // lost). This works at two lanes and one. Past it, or with am_interval 0, the minority: the
+  // lanes without a good AM when most heads are good AMs, else the lanes with an AM; none on a
+  // tie.
   // While hunting, the lanes that have shown an AM at the head are kept, so a watchdog expiry
   // can name the others (only while some lane has shown one). Registered, off the pop path.
   // ---------------------------------------------------------------------------------------
