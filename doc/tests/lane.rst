@@ -174,6 +174,46 @@ Tests
        within 4 cycles, lanes down, sticky set; it stays set after the link comes back up and
        data flows again. At both link-ups no lane failed and every reason zero.
 
+   * - ``far_mute``, ``far_stuck``
+     - All lanes, AM every 256 data blocks, SKIP every 1,024, skew as ``bip``, random traffic
+       both ways. Then every lane from A to B stops carrying A's blocks for 2,000 cycles: the
+       lane model delivers nothing, receive valid low and the words lost (``far_mute``), or
+       every word one constant data block with a valid header (``far_stuck``).
+     - B loses alignment 128 to 168 cycles after the stop (``far_mute``: the deskew's stall
+       bound of 128 plus the blocks in flight) or 312 to 624 (``far_stuck``: the AM timeout of
+       2 x 256 + 64 data blocks after the last AM); printed as ``MEASURED ... mute_to_align_lost``
+       and ``stuck_to_align_lost``. B retrains with cause ALIGN_LOST; once the lane model
+       carries A's blocks again both ends come up at the full width with no lane failed. Flits
+       lost or corrupted at B at most those A sent from the stop until A left data mode plus
+       16; at A at most 16. Once each end has a new data flit the scoreboards are strict: every
+       flit sent afterwards arrives once and bit-exact.
+   * - ``eb_overflow``, ``eb_underflow``
+     - All lanes, B's lane clock 2,000 ppm faster than A's, AM and SKIP every 256 blocks, skew
+       up to 4 blocks (SOCKET) or none (TESTCHIP), random traffic both ways. Then B
+       (``eb_overflow``) or A (``eb_underflow``) stops sending SKIPs until the first
+       elastic-buffer error at the other end; then SKIPs again.
+     - The buffer error (``o_evt_eb_err``) comes at the receiving end (A fills: overflow; B
+       drains: underflow) within 20,000 cycles, never at the other end (cycles printed as
+       ``MEASURED ... skips_off_to_overflow`` and ``skips_off_to_underflow``). After an overflow
+       the receiving end retrains with cause ALIGN_LOST (the lane dropped blocks); after an
+       underflow it retrains only if the lane's delay of a few blocks overflows the deskew.
+       No lane failed. Flits lost or corrupted at the receiving end at most those sent from
+       the error until the sender left data mode plus the blocks in flight; none without a
+       retrain. Then strict scoreboards and 8,000 cycles with no receive error of any kind
+       (buffer, lock, header, bad control, BIP, deskew, alignment, retrain): the buffers
+       restarted and SKIP deletion or repetition holds them.
+   * - ``align_fail``
+     - All lanes, AM every 256 blocks, traffic both ways; twice, after the link is up again,
+       one used lane from A to B loses a word on the line (its blocks move one block earlier).
+     - Each time B loses alignment and retrains with cause ALIGN_LOST; the first time no lane
+       fails; the second time B fails that lane with reason ALIGN (it showed its AM before the
+       AM position both times), A fails it with NO_TRAIN, and the link comes up without it. At
+       TESTCHIP (x2) as at SOCKET.
+   * - ``link_disable``
+     - A's spare failed by software, then A's link disabled for 20,000 cycles, then released.
+     - A in link reset with every lane off throughout; B, receiving no block, loses alignment
+       and is not up at the end; both come up on all lanes after the release.
+
 Measured figures
 ----------------
 
@@ -220,8 +260,9 @@ Not checked
 -----------
 
 * Block-lock loss by 16 bad headers in a 64-word window, and header-error counts while locked.
-* Elastic-buffer overflow and underflow (``o_evt_eb_err``) and their restart: the tests only
-  require that they do not happen.
+* Elastic-buffer overflow and underflow with a lane kept locked but its buffer repeatedly
+  failing (a clock offset beyond what SKIP can correct, for long): ``eb_overflow`` and
+  ``eb_underflow`` end the fault at the first error.
 * Degradation to a narrower width after a lane failure (all lanes are enabled in the failure
   tests, so the spare always takes the failed lane's place), a second lane failure, retrain
   causes other than lock loss, BIP, alignment loss and transmit ready (software, far-end

@@ -161,6 +161,25 @@ The read side runs between levels 2 and 5 in steady state, so one SKIP per 1,024
 a 200 ppm offset (one slip per 5,000 blocks) with margin on both sides; the smoke bench measures
 one deletion or repetition per lane per about 5,500 blocks at 195 ppm, without errors.
 
+What an overflow or underflow does downstream (lane bench, ``eb_overflow`` and
+``eb_underflow``, with the far end's SKIPs stopped at a 2,000 ppm offset until the first error):
+
+* Overflow: the lane drops the blocks written while it recentres (about 8), so its blocks move
+  earlier than the other lanes'. Every lane of a direction runs on the same two clocks, so the
+  other lanes' buffers are near full too and often overflow within a few cycles. Lanes that
+  dropped different counts lose alignment at the next AM (gys_train retrains); lanes in use
+  that dropped the same count stay aligned and each shows a BIP error at the next AM, which over
+  ``bip_thresh`` fails the lane although the clock, not the lane, was at fault. After the
+  retrain the restarted buffer sits at ``MID_LVL`` while a lane that did not overflow stays near
+  full until SKIP deletion recentres it (one block per SKIP): up to 8 blocks of extra skew
+  between lanes for a few thousand cycles. The 16-block deskew at SOCKET absorbs it (error to
+  both ends up 602 and 647 lane cycles, seeds 1 and 2); the 4-block deskew at TESTCHIP may not,
+  and the receiving end stays in training, its deskew overflowing, until the levels meet (2,031
+  cycles, seed 1), while the far end is already up and its flits are lost.
+* Underflow: the buffer restarts at ``START_LVL`` and loses nothing; the lane falls behind by
+  those blocks, which the deskew absorbs when the lane skew leaves room, else alignment is lost
+  and the link retrains.
+
 Receive reset and loopback switch
 ---------------------------------
 

@@ -5,7 +5,9 @@
 // optionally complemented (inverted pair), with bit errors at a chosen position or at a rate,
 // or replaced by random bits (a dead lane); a burst of bad sync headers (header bit 0 of the
 // next words inverted); one word lost (a slip); every alignment marker made unrecognizable
-// (am_drop: the sender marks the words that carry an AM block).
+// (am_drop: the sender marks the words that carry an AM block); a silent far end: nothing
+// delivered, receive valid low and the words of that time lost (mute), or every word a
+// constant data block (stuck).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -23,6 +25,8 @@ class lane_chan;
   bit slip;  // one-shot: the next word is lost (the lane's blocks move one block earlier)
   bit am_drop;  // every AM word gets payload bit 0 inverted: the receiver never sees an AM
   longint unsigned am_dropped;  // AM words spoiled so far
+  bit mute;  // the receiver gets no word (receive valid low); the words in flight are lost
+  bit stuck;  // every word sent is the same data block (valid header, constant payload)
 
   function new();
     off_bits = 0;
@@ -38,6 +42,8 @@ class lane_chan;
     slip = 0;
     am_drop = 0;
     am_dropped = 0;
+    mute = 0;
+    stuck = 0;
     sh = '0;
   endfunction
 
@@ -59,6 +65,7 @@ class lane_chan;
     w = {data, hdr};
     words_in++;
     if (dead) w = rnd66();
+    if (stuck) w = {64'h0123_4567_89AB_CDEF, H_DATA};
     // One scrambled payload bit inverted descrambles to three bit errors inside the block
     // (stream positions 0, 39 and 58): the block type and the AM pattern no longer match, so
     // the receiver takes the block as a bad control block.
@@ -97,7 +104,9 @@ class lane_chan;
   // Receiver side: returns 0 when nothing is in flight yet.
   function bit pop(output bit [1:0] hdr, output bit [63:0] data);
     bit [65:0] o;
-    if (q.size() == 0) begin
+    if (q.size() == 0 || mute) begin
+      // Muted: the word due now is lost, so the lane keeps its delay.
+      if (q.size() != 0) void'(q.pop_front());
       hdr  = '0;
       data = '0;
       return 0;

@@ -238,5 +238,7 @@ package lane_tb_pkg;
   `include "lane_test_fail.svh"
   `include "lane_test_ctl.svh"
   `include "lane_test_gap.svh"
+  `include "lane_test_silent.svh"
+  `include "lane_test_eb.svh"
 
 endpackage

@@ -9,7 +9,8 @@
 //   once, both retrain (cause CLEAR_FAILED) and the link is back at full width on all lanes.
 // * M_DISABLE: A's link disabled for 20,000 cycles after the spare was failed by software:
 //   link reset asserted and every lane off at A throughout (cause LINK_DISABLE), its failed
-//   set clear; on release both train from the start and come up on all lanes.
+//   set clear; B, receiving no block, loses alignment and is not up at the end; on release
+//   both train from the start and come up on all lanes.
 // * M_FAR: a repair request with a lane number out of range is ignored; one for a used lane p
 //   fails it at B with reason FAR_REQ and B retrains at once (cause FAR_REQ) without reporting
 //   it; A fails p as not trained and reports it.
@@ -258,9 +259,11 @@ class lane_test_ctl extends lane_test;
           end
         end
         check_cause(0, RC_LINK_DISABLE);
+        // No block reaches B while A is off: B's deskew times out, B retrains and waits in
+        // training for A.
+        if (env.out[1].lanes_up) lane_log::fail("B still up with every lane of A off");
         env.expect_map(en);
-        // B stays up while A is off (no marker reaches it: only the link layer's replay timer
-        // would notice), so what B sent meanwhile is lost: A's scoreboard starts again.
+        // What B sent before it saw the loss is lost: A's scoreboard starts again.
         env.tap[1].log.delete();
         env.tap[1].log_t.delete();
         env.tap[1].log_in_t.delete();

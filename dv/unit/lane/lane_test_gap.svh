@@ -18,9 +18,9 @@
 // * G_ALIGN: a used lane from A to B loses one word (its blocks move one block earlier), so at
 //   the next AM time it shows its AM while the other lanes still show data: B loses alignment
 //   and retrains (cause ALIGN_LOST) without failing a lane. The same again: the deskew names
-//   the minority lane at both losses, so B fails it with reason ALIGN (A finds it not
-//   trained) and the link comes up without it. At TESTCHIP (two lanes) the two heads tie and
-//   no lane is named: two retrains, no failure.
+//   the lane that shows its AM before the AM position at both losses, so B fails it with
+//   reason ALIGN (A finds it not trained) and the link comes up without it. This holds at two
+//   lanes as well (the AM position, not a majority, picks the lane).
 // * G_WATCHDOG: every AM of a used lane from A to B is spoiled from reset, so B never aligns
 //   in its first training. The other lanes show their AMs while hunting, so at the alignment
 //   watchdog expiry (watchdog set to WD_CYCLES at both ends) B names that lane: B fails it
@@ -224,7 +224,7 @@ class lane_test_gap extends lane_test;
             lane_log::fail($sformatf(
                            "B retrain cause %0d, expected ALIGN_LOST", env.out[1].retrain_cause));
           end
-          if (k == 1 && env.nlanes > 2) begin
+          if (k == 1) begin
             left = en & ~(MAXP'(1) << p);
             follow_map(left);
             wait_up(up_timeout);

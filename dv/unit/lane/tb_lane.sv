@@ -496,6 +496,10 @@ module tb_lane #(
       "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
       "align_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_ALIGN);
       "align_watchdog": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_WATCHDOG);
+      "far_mute": t = lane_test_silent::new(env, clk_if, name, lane_test_silent::S_MUTE);
+      "far_stuck": t = lane_test_silent::new(env, clk_if, name, lane_test_silent::S_STUCK);
+      "eb_overflow": t = lane_test_eb::new(env, clk_if, name, lane_test_eb::E_OVF);
+      "eb_underflow": t = lane_test_eb::new(env, clk_if, name, lane_test_eb::E_UNF);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
