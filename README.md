@@ -200,12 +200,19 @@ Design weaknesses:
 - A sideband repair request waits behind the sideband packets already in its window (about
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
-- Lane failure reason ALIGN by two alignment losses in a row needs three lanes or more (at x2
-  and x1 the heads tie); the watchdog naming works at every width. NUM_TIMEOUT is built but has
-  no bench test (a TS2 field cannot be altered through the scrambler without breaking the block).
-- A far end that turns off every lane this end receives on while this end is up is not seen by
-  the lane path (no AM arrives, so alignment is never lost); only the replay timer and count
-  retrain.
+- NUM_TIMEOUT is built but has no bench test (a TS2 field cannot be altered through the
+  scrambler without breaking the block).
+- The deskew takes this end's AM interval as the far end's: for its AM timeout (no AM for twice
+  the interval plus 64 data blocks), so a far end set to more than twice this end's interval is
+  taken as silent and the link retrains at every interval; and for the AM position before the
+  first AM check, so a loss in that interval may name the wrong lane (one naming fails none).
+  With `am_interval` 0 the lane behind an alignment loss is found by majority, none at x2.
+- Elastic-buffer overflow: every lane of a direction shares the two clocks, so several buffers
+  overflow together. Lanes that dropped the same number of blocks stay aligned and show BIP
+  errors, which over `bip_thresh` fail a good lane. After the retrain the restarted buffer and
+  a lane still near full differ by up to 8 blocks until SKIP deletion recentres them: at
+  TESTCHIP (4-block deskew) the receiving end took 2,031 lane cycles to come up (`eb_overflow`,
+  seed 1; about 600 at SOCKET) while the far end was up and sending.
 - gys_tx_qos: a message returned to its queue at a credit fall (link reset) pays its token
   bucket twice.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
@@ -227,7 +234,6 @@ Verification gaps:
 - Not tested at the top level: near-end loopback with traffic, the credit-flit count against a
   credit threshold, the sideband CRC injection, the histogram against the model's ACK round
   trips, trace entries one by one against the monitors' events; counters are compared with the
-  model only in the `+counters` runs. The lane bench does not check elastic-buffer overflow
-  recovery.
+  model only in the `+counters` runs.
 - Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
   branch coverage is collected. Not run: coverage closure, formal proofs, a mutant campaign.
