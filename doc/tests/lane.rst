@@ -244,8 +244,20 @@ SKIP/AM race                  1          1,085 deletions and 4 repetitions in th
                                          457 and 484 (``lane_dead``), 438 and 446 (``sig_lost``),
                                          seeds 1 and 2; target 8192
 ``lane_death_to_up``          1          429 and 432 (``lane_dead``), 414 and 416 (``sig_lost``)
-Run time                      0 and 1    the 53 runs take about 136 s of CPU; the longest run
-                                         (``skip_ppm``, CONFIG 0) about 19 s
+Far end silent                0 and 1    alignment lost 139 cycles after the stop
+                                         (``far_mute``, seed 1, both configurations), 428 and
+                                         437 (``far_stuck``, CONFIG 0 and 1, seed 1)
+Buffer overflow recovery      0          overflow 3,642 to 3,695 cycles after the far end's last
+                                         SKIP at 2,000 ppm; error to both ends up 602 and 647
+                                         (``eb_overflow``, seeds 1 and 2)
+Buffer overflow recovery      1          overflow after 3,771 cycles; error to both ends up 2,031
+                                         (seed 1: the 4-block deskew overflows until the lanes'
+                                         buffer levels meet); seed 2 stays aligned (BIP errors)
+Buffer underflow              0 and 1    underflow 990 and 1,052 cycles after the far end's last
+                                         SKIP (seed 1); CONFIG 1 retrains (error to up 386)
+Run time                      0 and 1    the 96 runs take about 250 s in all (run times summed,
+                                         two at a time on a loaded machine, builds excluded);
+                                         the longest (``skip_am_race``, CONFIG 0) 18 s
 ============================  =========  ========================================================
 
 Known failures
