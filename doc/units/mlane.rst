@@ -174,8 +174,9 @@ left the lane skew, elastic buffer and receive stages (about 10 to 25 cycles), p
 register; a far end sending data without AMs between ``am_interval + 64`` and
 ``2 * am_interval + 64`` data blocks after it stopped the AMs. The lane bench measures both
 (``far_mute``, ``far_stuck``). The two counts (8 and 18 bits) and their compares are registers
-off the pop path: the timeout flags enter the pop decision as registers, one cycle late, which
-the margins cover. A timeout names no lane (``o_align_bad`` zero): when every lane stops, the
+off the pop path: the timeout flags enter the pop decision early, from registers (the stall
+count's compare with a constant, and the AM timeout flag registered one cycle late, which the
+margin covers). A timeout names no lane (``o_align_bad`` zero): when every lane stops, the
 far end, not a lane, is at fault.
 
 Lanes behind an alignment loss
