@@ -138,11 +138,14 @@ Tests
        LIDLE on it, B fails it again with NO_TRAIN (2) and the link comes up and carries data.
    * - ``skip_ppm``
      - All lanes, B's lane clock 200 ppm faster (``+ppm=N``), every receive clock at its
-       sender's frequency; default intervals (1,024); random traffic both ways for 40,000
-       cycles (``+cycles=N``).
+       sender's frequency; default intervals (1,024; ``+am_interval=N``); random traffic both
+       ways for 40,000 cycles (``+cycles=N``). One run (CONFIG 1, seed 3) with the largest AM
+       interval, 65,504, for 140,000 cycles.
      - Per lane, SKIPs deleted minus repeated equal the predicted slips (cycles x ppm / 10^6)
        within 3: A deletes, B repeats; every flit once and bit-exact; no buffer error, no
-       receive error.
+       receive error. With the largest AM interval this shows the deskew's alignment timeouts
+       quiet on a healthy link at the largest offset (also run once at CONFIG 0, 38 s, not in
+       the suite).
    * - ``skip_am_race``
      - AM and SKIP intervals 256 (every SKIP right after an AM); lane p skewed by p blocks
        (p mod 2 at TESTCHIP) plus random bits, so one lane's SKIP arrives in the block time of

@@ -1,7 +1,9 @@
 // lane_test_skip: elastic-buffer SKIP insertion and deletion with the two lane clocks
 // +ppm apart (+ppm=N, default 200: end B faster than A). Every receive clock runs at the
 // sending end's frequency, so A's buffers fill (A deletes SKIPs) and B's drain (B repeats
-// SKIPs). Default intervals (AM and SKIP every 1024 blocks), random traffic both ways. The
+// SKIPs). AM every 1024 data blocks (+am_interval=N) and SKIP every 1024 blocks, random
+// traffic both ways; with the largest AM interval the run shows that the deskew's AM timeout
+// stays quiet on a healthy link at the largest offset. The
 // predicted slips per lane are cycles x ppm / 10^6; each end must show its buffers corrected
 // by that many SKIPs net (deletions minus repetitions, within 3), no buffer error, and every
 // flit received exactly once.
@@ -18,6 +20,7 @@ class lane_test_skip extends lane_test;
     real slips;
     int net;
     int sgn;
+    int unsigned am;
     en = '0;
     for (int q = 0; q < int'(env.nphy); q++) en[q] = 1;
     ppm = 200;
@@ -25,7 +28,9 @@ class lane_test_skip extends lane_test;
     n = 40000;
     void'($value$plusargs("cycles=%d", n));
     env.period[1] = env.period[0] / (1.0 + real'(ppm) * 1.0e-6);
-    set_lanes(en, 1024, 1024);
+    am = 1024;
+    void'($value$plusargs("am_interval=%d", am));
+    set_lanes(en, am, 1024);
     set_skew((env.deskew >= 8) ? env.deskew - 4 : 1);
     reset_ends();
     wait_up(up_timeout);
