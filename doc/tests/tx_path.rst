@@ -11,7 +11,7 @@ header, slot rules, POISON). The units are black boxes; only their ports are use
 Runs: seeds 1 to 5 at CONFIG 0 (SOCKET: 8 VCs, 512-bit rows) and seeds 1 to 4 at CONFIG 1
 (TESTCHIP: 2 VCs, 128-bit rows). Each run executes every test below in order for its seed;
 ``+test=NAME`` runs the latency test and then only NAME (rates, framing, prio, tokens, rr, ts,
-random, reset, events). A run takes about 11 s of CPU at SOCKET and 6 s at TESTCHIP; the nine
+random, reset, events, qos, token_return). A run takes about 11 s of CPU at SOCKET and 6 s at TESTCHIP; the nine
 runs together about 80 s.
 
 Verdict: the last line is ``TEST PASSED`` only when every test of the seed has passed. Every
@@ -181,6 +181,24 @@ Tests
    every VC backlogged, even VCs with a bucket of depth 0, odd VCs with one never paid; over
    2,000 cycles every VC stalls in every cycle and gets no grant, even VCs are token-empty in
    every cycle, odd VCs in none.
+``qos``
+   ``zero_credit`` (a VC's credit gone at a link reset with its messages in both stages; the
+   others keep the row output), ``ts_exact`` (grant windows against the time-slot table, exact
+   for a one-cycle window) and ``poison`` (injections against the scoreboard's model).
+``token_return``
+   One VC *a* served on its tokens alone: a rate of a third of its round-robin share, bucket
+   depth 16 slots, 64-byte messages; every other VC with unlimited tokens and one-beat messages
+   of a row of slots (they always request, and under congestion the second grant never goes to
+   a lower class); equal priorities; rows taken at 70 %. Whenever a message of *a* waits in the
+   output stage (offered, not taken) and 120 cycles have passed since the last one, a link
+   reset of 3 cycles takes every credit away, so the flush returns that granted and paid
+   message. *a*'s credit comes back 40 cycles after the others' (rows held meanwhile), so the
+   others fill the empty packer first and the path is congested again when *a* competes.
+   Over 12,000 cycles (36,000 at TESTCHIP) *a*'s handed-over slots must equal the model's
+   reserved share, rate times cycles over 256 (``tx_qos_model::reserved_slots``), within the
+   bucket depth plus two messages; at least 20 link resets must have returned a message. With
+   the refund at the flush taken out of the unit the test fails at both configurations
+   (0.0890 [0.1083] slots per cycle against 0.1094, ``+test=token_return`` seed 1).
 
 Cover points
 ------------
@@ -220,6 +238,9 @@ Printed as ``MEASURED tx_path <name> <value>``:
 * ``rr_max_wait_grants_pass0``/``pass1``.
 * ``ts_grant_after_slot_end_ready_cycles`` (bound LW) and ``ts_grant_after_slot_end_cycles``.
 * ``credit_stall_cycles_serial``: total of the exact stall counts of the events test.
+* ``token_return_share`` (the reserved share within the bucket depth and two messages over the
+  window) and ``token_return_returned_msgs`` (at least 20): 0.1093 [0.1094] slots per cycle for
+  0.1094 reserved, 60 [36] returns at seed 1 (every seed within 0.0001 of the reservation).
 * ``tready_low_min_queued_msgs``: measured 4 in every run (the unit's queue depth).
 
 Interpretations where the specification is silent

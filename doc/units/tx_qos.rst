@@ -192,8 +192,17 @@ after, a VC requests its head message again only with credit for it. A VC left w
 at all (a reserve of zero and no share of the pool) holds nothing but its own queue, so the
 other VCs keep both message ports; the credit count is exact since a returned message is
 reported only at its hand-over. The flush is taken from a registered flag, so it adds nothing
-to the ``i_msg_ready`` paths. Tokens are paid at the grant and not refunded at a flush: a
-returned message pays its bucket again when it is granted again.
+to the ``i_msg_ready`` paths.
+
+Tokens are paid at the grant and refunded at a flush, so a message pays its bucket once however
+often it is granted and returned. Each VC keeps what each of its grants in flight paid
+(at most two, the grant and the output stage, handed over oldest first): a grant pays
+min(min(B + ``tb_rate``, D), cost), the bucket before paying or the whole cost, selected by the
+sign bits the bucket update already computes (no adder after the late grant). In the flush
+cycle the bucket becomes min(B + ``tb_rate`` + refund, D), the refund being the sum of what the
+returned messages paid; all operands are registers, so the path is the refund add and one
+three-operand sum, apart from the grant paths. With a constant rate this is exactly the bucket
+had the returned grants not been made (the gains capped at the depth in between).
 
 Events
 ------
@@ -218,9 +227,10 @@ Assertions
   index in range; an error event only at a
   TLAST beat and never with a push.
 * ``gys_tx_qos_vc``: a grant only of a queued message and only with a registered request;
-  descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over; hand-over report never above the slots in flight; at most
-  ten slots in flight; a request never without credit for its message; granted length legal;
-  bucket never above its depth.
+  descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over; hand-over
+  report never above the slots in flight; at most ten slots in flight; at most two messages in
+  flight and a refund never above their cost; a request never without credit for its message;
+  granted length legal; bucket never above its depth.
 * ``gys_tx_qos_pick``: grants one-hot per port and disjoint; port 1 only with port 0; grants
   only to requesters; work conservation (a request with the grant stage free gives a grant);
   two requests with pairing open give two grants; port 0 never of a lower class than port 1.
@@ -254,6 +264,10 @@ one VC, 80-byte messages, from a full queue (9 cycles)         3.89 slots/cycle 
 half the VCs without credit, the others backlogged             3.75 slots/cycle to the others
 one VC's credit gone at a link reset with its messages in      3.75 slots/cycle [0.94] to the
 both stages, the others backlogged                             others (``zero_credit``)
+one VC on its tokens alone (a third of its round-robin share),  0.1093 slots/cycle [0.1094] for
+a link reset while its message waits in the output stage       a reservation of 0.1094
+(60 [36] returns over 12,000 [36,000] cycles)                  (``token_return``; with no
+                                                               refund 0.0890 [0.1083])
 =============================================================  ===============================
 
 The time-slot check of ``ts_exact`` finds the grant cycle of each hand-over from the ports
@@ -291,7 +305,6 @@ Choices where the specification is silent
 Known limitations
 -----------------
 
-* A flush does not refund the tokens its messages paid at their grants.
 * ``i_msg_ready`` comes from registers of gys_flit_pack through its placement arithmetic
   (no path from the packer's inputs) and gates the hand-over, the grant enable and, through the
   grants, the next-request and bucket logic here: one register-to-register path through both

@@ -10,10 +10,12 @@
 //             is exact for grants in flight although the pick is one cycle behind the state.
 //             Credit: a request needs i_credit_avail >= in flight + head slots. i_credit_avail
 //             reflects consumption up to the previous cycle; credit rises later only help.
-//             Bucket: B' = max(min(B + tb_rate, 256 * tb_depth) - 256 * granted slots, 0).
+//             Bucket: B' = max(min(B + tb_rate, 256 * tb_depth) - 256 * granted slots, 0);
+//             what each grant in flight paid is kept and refunded at a flush.
 //             o_req_big: the requested message has BIG_SLOTS slots or more. i_flush (the
 //             owner empties its grant and output stages) returns every message granted and not
-//             handed over to the head: nothing is in flight and no request is made that cycle.
+//             handed over to the head: nothing is in flight, the bucket gets back what those
+//             messages paid (capped at its depth) and no request is made that cycle.
 // Latency:    a message pushed in cycle t is requested from cycle t+2, a returned one two
 //             cycles after the flush.
 // Handshakes: i_grant in the cycle the arbiter grants this VC's head message (o_head_slots);
@@ -59,6 +61,9 @@ module gys_tx_qos_vc #(
   localparam int unsigned TOK_FRAC = 8;  // tokens count 1/256 slot
   localparam int unsigned TOK_W = 12 + TOK_FRAC;  // bucket depth 12-bit slots
   localparam int unsigned CRD_W = CREDIT_W + 1;  // room for a sum above the credit range
+  // What one grant pays: at most the cost of a five-slot message, 5 * 256.
+  localparam int unsigned PAID_W = TOK_FRAC + 3;
+  localparam int unsigned NIF = 2;  // messages in flight: grant stage and output stage
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -69,12 +74,16 @@ module gys_tx_qos_vc #(
   typedef logic [TOK_X_W-1:0] tok_x_t;
   typedef logic [CRD_W-1:0] crd_t;
   typedef logic [MSG_SLOTS_W-1:0] mslots_t;
+  typedef logic [PAID_W-1:0] paid_t;
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
   if (!((QDEPTH >= 2) && (QDEPTH <= 8))) begin : g_bad_param
     $error("gys_tx_qos_vc: QDEPTH must lie in 2..8");
+  end
+  if ((MSG_MAX_SLOTS << TOK_FRAC) >= (1 << PAID_W)) begin : g_bad_paid_w
+    $error("gys_tx_qos_vc: PAID_W too narrow for the cost of a message");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -127,6 +136,17 @@ module gys_tx_qos_vc #(
   tok_t                 tok_paid;  // bucket after paying for the head
   logic                 tok0_ok;
   logic                 tok1_ok;
+  // Refund: what the messages in flight paid, oldest first
+  paid_t   [   NIF-1:0] pd_r;  // datapath, valid below the count in flight
+  paid_t   [   NIF-1:0] pd_nxt;
+  logic    [   NIF-1:0] pd_en;
+  cnt_t                 nif;  // messages granted and not yet handed over
+  paid_t                paid;  // what a grant of the head pays this cycle
+  logic                 pd_at1;  // a grant this cycle is the second message in flight
+  tok_t                 refund;  // what the messages in flight paid, in total
+  tok_t                 gain_rf;  // G + refund
+  tok_x_t               dep_rf;  // D - G - refund (signed)
+  tok_t                 tok_flush;  // bucket after a flush: min(G + refund, D)
 
   // ---------------------------------------------------------------------------------------
   // Descriptors: written in queue order; a descriptor is overwritten only after the queue
@@ -199,10 +219,63 @@ module gys_tx_qos_vc #(
     end else begin
       tok_paid = gain_c0[TOK_X_W-1] ? '0 : tok_t'(gain_c0);
     end
-    tok_nxt = i_grant ? tok_paid : tok_cap;
+    if (i_flush) begin
+      tok_nxt = tok_flush;
+    end else begin
+      tok_nxt = i_grant ? tok_paid : tok_cap;
+    end
     // min(G, D) >= c is G >= c and D >= c.
     tok0_ok = !gain_c0[TOK_X_W-1] && !dep_c0[TOK_X_W-1];
     tok1_ok = !gain_c1[TOK_X_W-1] && !dep_c1[TOK_X_W-1];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Refund at a flush. A grant pays min(min(G, D), cost), the bucket before paying or the
+  // whole cost, selected by the sign bits of the bucket sums above; it is kept per message in
+  // flight (at most two, the grant and the output stage, handed over oldest first) and given
+  // back when a flush returns the messages, so a message pays its bucket once however often it
+  // is granted and returned. The paid amount is only selected in the grant cycle (no adder
+  // after the late grant); the refund sum is taken in the flush cycle, from registers only.
+  // min(G + refund, D) equals the bucket had the returned grants not been made, gains capped
+  // at the depth in between.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : c_paid
+    if (tok_over) begin
+      paid = dep_c0[TOK_X_W-1] ? paid_t'(tok_depth) : paid_t'(cost0);
+    end else begin
+      paid = gain_c0[TOK_X_W-1] ? paid_t'(tok_gain) : paid_t'(cost0);
+    end
+    nif    = qn_r - num_r;
+    // With a hand-over in the same cycle the oldest leaves and the second moves down.
+    pd_at1 = hand ? (nif == cnt_t'(NIF)) : (nif != '0);
+    pd_nxt = pd_r;
+    pd_en  = '0;
+    if (hand) begin
+      pd_nxt[0] = pd_r[1];
+      pd_en[0]  = 1'b1;
+    end
+    if (i_grant) begin
+      pd_nxt[pd_at1] = paid;
+      pd_en[pd_at1]  = 1'b1;
+    end
+  end
+
+  always_comb begin : c_refund
+    refund = '0;
+    for (int i = 0; i < NIF; i++) begin
+      if (nif > cnt_t'(i)) refund = refund + tok_t'(pd_r[i]);
+    end
+    gain_rf   = tok_r + tok_t'(i_tb_rate) + refund;
+    dep_rf    = tok_depth - tok_x_t'(tok_r) - tok_x_t'(i_tb_rate) - tok_x_t'(refund);
+    tok_flush = dep_rf[TOK_X_W-1] ? tok_t'(tok_depth) : gain_rf;
+  end
+
+  for (genvar i = 0; i < NIF; i++) begin : g_pd
+    always_ff @(posedge i_clk) begin
+      if (pd_en[i]) begin
+        pd_r[i] <= pd_nxt[i];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -312,6 +385,16 @@ module gys_tx_qos_vc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant |-> (s0 >= mslots_t'(MSG_MIN_SLOTS)) && (s0 <= mslots_t'(MSG_MAX_SLOTS)))
   else $error("gys_tx_qos_vc: granted message length out of range");
+
+  // At most one message per stage in flight; the refund never exceeds their cost.
+  a_nif_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nif <= cnt_t'(NIF))
+  else $error("gys_tx_qos_vc: more than two messages in flight");
+
+  a_refund_cost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tok_x_t'(refund) <= tok_x_t'({infl_r, TOK_FRAC'(0)}))
+  else $error("gys_tx_qos_vc: refund above the cost of the slots in flight");
 
   // Bucket within its depth.
   a_tok_depth :

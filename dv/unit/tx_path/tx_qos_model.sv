@@ -12,7 +12,10 @@
 // rate times the window. Checks, evaluated LW+1 cycles late so the future part is known:
 // precedence (priority, then reservation), work conservation, the time-slot mask, round-robin
 // bounded waiting among equals, and that the stall and token-empty events do not fire when
-// credit or tokens are certainly there.
+// credit or tokens are certainly there. A message pays its bucket once, at its handover here:
+// one returned to its queue at a credit fall and granted again is paid for once
+// (interfaces page, gys_tx_qos: credit rule; unit page, Credit fall). reserved_slots() gives
+// the share of a VC served on its tokens alone.
 class tx_qos_model;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned H = 2048;  // history ring, cycles
@@ -268,6 +271,19 @@ class tx_qos_model;
     if (h_tlo[it][w] - margin(w, t, c_lo) < longint'(comp_n[w][k]) * TOK_ONE) return 1'b0;
     if (h_thi[it][v] + margin(v, t, c_lo) >= longint'(h_hslots[it][v]) * TOK_ONE) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // Slots the bucket of VC v earns in ncyc cycles at its rate (tb_rate / 256 slot a cycle). A
+  // VC that is always backlogged with credit and is served only on its tokens (every other VC
+  // ahead of it whenever it lacks them) and whose bucket never reaches its depth hands over this
+  // share, within the bucket depth plus the two messages that may be paid and not yet handed
+  // over at either end of the window (share_tol).
+  function real reserved_slots(int unsigned v, longint ncyc);
+    return real'(cfg.tb_rate[v]) * real'(ncyc) / real'(TOK_ONE);
+  endfunction
+
+  function real share_tol(int unsigned v);
+    return real'(cfg.tb_depth[v]) + 2.0 * real'(gys_pkg::MSG_MAX_SLOTS);
   endfunction
 
   function void judge(longint t);

@@ -10,6 +10,15 @@
 //   L < t in which that stage moved (empty or handed over, visible at the ports), and granted
 //   in [L', L - 1], L' the stage's move before L. The table must allow its VC in some cycle of
 //   that window; when L' = L - 1 the window is the grant cycle itself, an exact check.
+// * token_return: VC a has a small token rate and every other VC tokens without limit, all at
+//   one priority; a sends 64-byte messages, the others one-beat messages of a row of slots,
+//   one per cycle each (a beat or more each, so under congestion the second grant never goes
+//   to a lower class, and the others always request): a is served on its tokens only. Many times over a long
+//   window, a link reset takes the credit away while a message of a waits in the output stage
+//   (granted, paid, not handed over), so the flush returns it and it is granted again (a's
+//   credit comes back a little after the others', once the packer is full again). a's
+//   handed-over slots over the window must match the model's reserved share (rate times
+//   cycles), within the bucket depth and two messages: a message returned pays once.
 // * poison: poison injections at random times on random VCs under random traffic: the
 //   scoreboard's model poisons the next good message of the VC whose TLAST beat follows the
 //   request, checks it at the port, and the done events must equal the injections it made.
@@ -152,6 +161,100 @@ class tx_qos_test extends tx_test_base;
   function bit vif_valid0();
     return env.vif.msg_valid[0] === 1'b1;
   endfunction
+
+  task token_return();
+    longint win;  // window: held messages of a are rarer at TESTCHIP, so it is longer there
+    localparam longint GAP = 120;  // cycles at least between two link resets
+    localparam int unsigned A_HOLD = 40;  // cycles of the others' credit before a's
+    gys_pkg::qos_cfg_t c;
+    int unsigned a;
+    int unsigned rate;
+    longint t0;
+    longint s0;
+    longint last_rst;
+    longint n_ret;
+    longint got;
+    real exp_slots;
+    real tol;
+    quiet_drivers();
+    win = (num_vcs > 2) ? 12000 : 36000;
+    a = urand(num_vcs);
+    // Rows taken at random (70 %), so that the packer also holds a message just loaded into
+    // the output stage. a's share is a third of what round-robin among all VCs would give it,
+    // so its tokens alone limit it.
+    rate = int'(row_slot_max * 0.7 * 256.0 / real'(3 * num_vcs));
+    c = flat_qos(16'hFFFF, 64);
+    c.tb_rate[a] = 16'(rate);
+    c.tb_depth[a] = 12'd16;
+    env.set_qos(c);
+    env.pcfg = gys_pkg::pack_cfg_default();
+    env.block_reset(4);
+    env.run(2);
+    env.phase_begin();
+    env.row_ready_pct = 70;
+    // The others send one-beat messages of a row of slots, one per cycle per VC, so that they
+    // always request, also through the packer's bursts of hand-overs; a sends 64 bytes.
+    for (int v = 0; v < num_vcs; v++) begin
+      env.drv[v].enabled = 1'b1;
+      if (v == int'(a)) env.drv[v].set_sizes(4, 4);
+      else env.drv[v].set_sizes(spr, spr);
+      env.cm.mode[v] = tx_credit_model::CM_PLENTY;
+    end
+    env.run(500);
+    t0 = env.cyc;
+    s0 = env.hand_slots_vc[a];
+    last_rst = t0;
+    n_ret = 0;
+    while (env.cyc < t0 + win) begin
+      bit held_a;
+      env.run(1);
+      // A message of a in the output stage and not taken this cycle is still there in the
+      // next one, when the link reset takes the credit: the flush returns it.
+      held_a = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (env.vif.msg_valid[p] === 1'b1 && env.vif.msg_vc[p] == gys_pkg::vc_t'(a)) held_a = 1'b1;
+      end
+      held_a &= env.vif.msg_ready !== 1'b1;
+      if (held_a && env.cyc - last_rst >= GAP && env.cyc + 10 + A_HOLD < t0 + win) begin
+        n_ret++;
+        // a's credit comes back A_HOLD cycles after the others', rows held meanwhile: by then
+        // the others have filled the packer's flit buffers and the path is congested, so a is not
+        // served beyond its tokens by the pairing rule's uncongested case. Its bucket gains
+        // meanwhile and stays below its depth.
+        env.cm.mode[a] = tx_credit_model::CM_NONE;
+        env.row_ready_pct = 0;
+        env.link_reset(3);
+        env.run(A_HOLD);
+        env.cm.mode[a] = tx_credit_model::CM_PLENTY;
+        env.row_ready_pct = 70;
+        last_rst = env.cyc;
+      end
+    end
+    got = env.hand_slots_vc[a] - s0;
+    exp_slots = env.qm.reserved_slots(a, env.cyc - t0);
+    tol = env.qm.share_tol(a);
+    measured("token_return_share", real'(got) / real'(env.cyc - t0), "slots/cycle", $sformatf(
+             "%0.4f +- %0.4f", exp_slots / real'(env.cyc - t0), tol / real'(env.cyc - t0)));
+    measured("token_return_returned_msgs", real'(n_ret), "link resets", ">= 20");
+    if (n_ret < 20)
+      tx_log::fail($sformatf(
+                   "token_return: only %0d link resets with a message of VC %0d held", n_ret, a));
+    if (real'(got) < exp_slots - tol || real'(got) > exp_slots + tol)
+      tx_log::fail($sformatf(
+                   "token_return: VC %0d handed over %0d slots in %0d cycles, reserved %0.1f +- %0.1f",
+                   a,
+                   got,
+                   env.cyc - t0,
+                   exp_slots,
+                   tol
+                   ));
+    env.drain("token_return");
+    env.phase_end("token_return", 1'b1);
+    env.set_qos(gys_pkg::qos_cfg_default());
+    env.block_reset(4);
+    env.run(2);
+    env.phase_begin();
+  endtask
 
   task poison();
     longint n_req;

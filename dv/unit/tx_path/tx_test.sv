@@ -509,6 +509,7 @@ class tx_test extends tx_test_base;
     if (sel("reset")) for (int i = 0; i < 3; i++) t_reset();
     if (sel("events")) events.run();
     if (sel("qos")) qos.run();
+    if (sel("token_return")) qos.token_return();
     if (env.n_tready_low > 0)
       measured("tready_low_min_queued_msgs", real'(env.tready_low_min_q), "messages", $sformatf(
                ">= 1, over %0d cycles with TREADY low", env.n_tready_low));

@@ -206,8 +206,6 @@ Design weaknesses:
 - A far end that turns off every lane this end receives on while this end is up is not seen by
   the lane path (no AM arrives, so alignment is never lost); only the replay timer and count
   retrain.
-- gys_tx_qos: a message returned to its queue at a credit fall (link reset) pays its token
-  bucket twice.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
 - Debug unit: the trace capture FIFO holds 4 cycles of events, so bursts above one event per
