@@ -262,8 +262,9 @@ offset  name                access  reset     fields
 0x1700  DRAIN_BASE_LO/HI    RW      0         48-bit byte address of the ring in memory,
                                               16-byte aligned: [31:4] at 0x1700, [15:0] at
                                               0x1704
-0x1708  DRAIN_SIZE          RW      0x1000    [23:0] ring size in bytes, a power of two of
-                                              at least 256
+0x1708  DRAIN_SIZE          RW      0x1000    [23:4] ring size in bytes, whole 16-byte
+                                              beats ([3:0] read as zero, so a written
+                                              size is rounded down); 0 acts as 16
 0x170C  DRAIN_CTRL          RW      16        [4:0] burst length in beats, 1..16
 0x1710  DRAIN_WPTR          RO      0         [23:0] byte offset of the next write in the ring
 0x1714  DRAIN_STATUS        RO      0         [0] busy, [1] stopped on an error, [2] done,

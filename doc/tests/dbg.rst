@@ -51,8 +51,9 @@ Tests
 ===============  ==============================================================================
 Test             Checks
 ===============  ==============================================================================
-regs             reset values of the DBG block; RW fields and byte enables; RO writes and
-                 unmapped offsets answer err; DBG_CMD reads 0
+regs             reset values of the DBG block; RW fields and byte enables; DRAIN_SIZE rounded
+                 to whole beats (0xFFFFFFFF reads 0xFFFFF0, 0x109 reads 0x100, 0xF reads 0);
+                 RO writes and unmapped offsets answer err; DBG_CMD reads 0
 counters         5 rounds of random selects on every counter (round 0: one code of each class:
                  core singleton, sideband, per-VC, SLOTS_IN, lane singleton, per physical lane,
                  per logical lane), some disabled; dense traffic in both domains (one round
@@ -75,9 +76,22 @@ trace_wrap       PRE = depth-1 for 40 x depth cycles: wrapped bit, held while ar
                  entries before the marker
 trace_clamp      TRACE_PRE 0xFFFF with POST 5, then PRE 0 with POST 0xFFFF: the effective values
                  (depth-1 before and none after; none before and depth-1 after), held = depth
-trace_drop       a dense burst into the capture FIFO: entries dropped, held + TRACE_DROPPED =
-                 events offered exactly, entries an ordered subsequence; an arm clears the count
-drain_split      a reference drain (no back-pressure: the throughput figure), then 8 rings of
+trace_drop       a dense random burst of both domains (SOCKET), then an exact burst of two core
+                 events a cycle for three times the guaranteed burst length (both): entries
+                 dropped, held + TRACE_DROPPED = events offered exactly, the first guaranteed
+                 cycles kept whole (held at least their events), entries an ordered
+                 subsequence; an arm clears the count
+trace_burst      the unit page's burst guarantee: ``CAP_DEPTH + 1`` cycles in a row (17 at
+                 SOCKET, 9 at TESTCHIP; the bench takes the rule, an eighth of the ring and at
+                 most 16, from the page), each with k random core codes (48 at SOCKET, 6 at
+                 TESTCHIP, as many as the ring holds), from an idle capture: TRACE_DROPPED 0,
+                 every event held, entries exactly the model's events (contiguous). With the
+                 former 4-vector FIFO it drops 18 events at TESTCHIP
+drain_split      a reference drain (no back-pressure: the throughput figure), a drain of
+                 one-beat bursts (DRAIN_CTRL 1), no back-pressure: at least 95 beats per 100 cycles
+                 (33 with the former sequencer), entries equal; two rings of DRAIN_SIZE
+                 written 0x1F8 (a ring of 0x1F0, 31 beats) and 7 (one beat), two drains each
+                 against the drain rules at the rounded size; then 8 rings of
                  random size and base near the top of a 4 KB page and of the 47-bit space,
                  burst lengths 0 (acts as 1), 31 (acts as 16) and random, random back-pressure
                  and B delay, two drains per ring (the offset carries on and wraps): bursts
@@ -95,8 +109,9 @@ retrain          dense lane traffic with retrain and link-down events and the la
 ===============  ==============================================================================
 
 Runs: every test in one run per configuration with seeds 1 and 2, and single tests with other
-seeds (``dv/unit/dbg/runs``). Figure: ``MEASURED dbg drain_beats_per_cycle_x100`` (bursts of 16,
-no back-pressure): 100.
+seeds (``dv/unit/dbg/runs``). Figures: ``MEASURED dbg drain_beats_per_cycle_x100`` (bursts of 16,
+no back-pressure): 100; ``drain_beats_per_cycle_blen1_x100`` (one-beat bursts): 100;
+``trace_burst_cycles`` 17 [9] with 48 [6] events a cycle, none dropped.
 
 Not covered
 -----------
@@ -104,5 +119,6 @@ Not covered
 * The timestamp wrap marker (2^32 cycles) is not reached.
 * A lane block reset on its own, with the core side running, is not run: both resets come
   from one block reset, and the lane FIFO assumes it.
-* DRAIN_SIZE values that are not powers of two, and DRAIN_BASE or DRAIN_SIZE written during a
-  drain.
+* DRAIN_BASE or DRAIN_SIZE written during a drain.
+* B responses later than about 8 cycles at full rate with one-beat bursts (the rate then falls
+  to 8 bursts per B round trip; the random B delays of drain_split cover correctness only).

@@ -99,11 +99,27 @@ Capture
 T1 registers the event vector ANDed with the capture mask (the codes of the enabled trace
 groups), the code-trigger compare ``|(events & ((code ^ TRIG.code) & TRIG.mask) == 0)``, the
 timestamp and the contexts. A vector with a captured event, or with the trigger marker, goes
-into a 4-deep FIFO of vectors. Bit 0 of the vector (code EVT_NONE, never an event) is the
-trigger marker. A vector meeting a full FIFO is dropped: its events are added to
-TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while armed
-(software, code match, counter threshold) sets the marker of the next vector that enters the
-FIFO; while the FIFO is full the cause waits.
+into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 16
+(16 at SOCKET, 8 at TESTCHIP). Bit 0 of the vector (code EVT_NONE, never an event) is the
+trigger marker. A FIFO entry keeps only the codes that can fire in the configuration and the
+marker (a constant selection of the vector's bits, wiring only: 209 of the 512 bits at SOCKET,
+89 at TESTCHIP), with the slot counts, both contexts and the timestamp: an entry is 406 bits at
+SOCKET (6,496 flops for the FIFO, 2,836 before with 4 full vectors) and 286 at TESTCHIP
+(2,288 flops). A vector meeting a full FIFO is dropped: its events are
+added to TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while
+armed (software, code match, counter threshold) sets the marker of the next vector that enters
+the FIFO; while the FIFO is full the cause waits.
+
+Burst guarantee: the events of one cycle can be many (every enabled trace group may fire in the
+same cycle: the per-VC transmit groups alone give up to 48 events a cycle at SOCKET, and a lane
+word can carry the per-lane groups of all nine lanes), while the serializer writes one entry per
+cycle. Any ``CAP_DEPTH + 1`` consecutive cycles with captured events (17 at SOCKET, 9 at
+TESTCHIP), however many events each, are captured without a drop, starting from an empty FIFO
+and serializer: the serializer holds the first vector and the FIFO the others. The entries then
+leave at one per cycle; the next burst is safe once as many cycles have passed as the first had
+events. Beyond that, a cycle that meets a full FIFO loses its whole vector, and its events are
+counted in TRACE_DROPPED; one event per cycle on average never drops. A burst the FIFO absorbs
+also fits the ring at the largest useful density (``CAP_DEPTH`` is at most an eighth of it).
 
 The serializer holds the head vector and writes one entry per cycle, lowest code first (so the
 marker leads its cycle's events). The find is two-level (first nonzero chunk of 16, first bit in
@@ -168,15 +184,24 @@ Drain
 -----
 
 A start (taken while the trace is idle or done) loads the issue position from TRACE_START_IDX,
-the held count and DRAIN_WPTR, and clears the error log and counts. The burst sequencer takes
-3 cycles per burst: the low 24 bits of ``DRAIN_BASE + offset`` and the bytes to the ring end;
-the high half and the length ``min(DRAIN_CTRL, entries left, beats to the 4 KB boundary,
-beats to the ring end)`` (DRAIN_CTRL 0 acts as 1, above 16 as 16); the issue, which loads the
-AW register, a W burst-length FIFO and the outstanding-burst FIFO (at most 4 bursts, each with
-its address, ring offsets, RAM index and entries left). The RAM is read one entry per cycle for
-beats of issued bursts only, into a 4-deep W FIFO; W beats go as soon as data and a length are
-there, before, with or after their AW. BREADY is always high; B responses are in order (one
-ID) and are registered at the port: each is acted on one cycle after its handshake.
+the held count and DRAIN_WPTR, and clears the error log and counts; a resume loads it from the
+failed burst. The burst sequencer then sets up in 3 cycles: the low 24 bits of
+``DRAIN_BASE + offset`` and the beats to the ring end; the high half; the number of the 4 KB
+page after the address. From then on it issues one burst per cycle while the AW queue (2
+deep), the W burst-length FIFO and the outstanding-burst FIFO (at most 8 bursts, each with its
+address, ring offsets, RAM index and entries left) have room. The length of a burst is
+``min(DRAIN_CTRL, entries left, beats to the 4 KB boundary, beats to the ring end)``
+(DRAIN_CTRL 0 acts as 1, above 16 as 16): each term is cut to 16 beats from a register (a few
+gates) before three 5-bit compares. The next burst's position follows from the length by
+short sums only: the address moves within its page by an 8-bit sum of bits [11:4], or to the
+next page from the page-number register (whose own increment runs on registers beside it),
+and returns to DRAIN_BASE at the ring end; the beats to the ring end and the entries left
+count down; the ring offset adds the length (its 20-bit sum is the longest). No step of the
+loop is a one-request-at-a-time wait: neither the issue nor the sequencer waits on AWREADY
+(the AW queue's ready is registered). The RAM is read one entry per cycle for beats of issued
+bursts only, into a 4-deep W FIFO; W beats go as soon as data and a length are there, before,
+with or after their AW. BREADY is always high; B responses are in order (one ID) and are
+registered at the port: each is acted on one cycle after its handshake.
 
 * OKAY: DRAIN_BEATS counts the burst's beats; DRAIN_WPTR moves to the burst's end (ring offset,
   wrapping at DRAIN_SIZE) unless an earlier burst of this run failed.
@@ -186,11 +211,15 @@ ID) and are registered at the port: each is acted on one cycle after its handsha
   stopped stays). RESUME restarts at the failed burst (its offset, RAM index and entries left);
   ABORT ends the drain (idle, not done) after the outstanding bursts.
 
-Writing DRAIN_BASE or DRAIN_SIZE (while no drain runs) sets DRAIN_WPTR to 0; otherwise a new drain
-continues the memory ring where the last one ended. DRAIN_SIZE must be a multiple of 16 (the
-register map asks for a power of two of at least 256). Throughput: one beat per cycle with
-bursts of 16 beats and no back-pressure (measured: 1.00 beats per cycle); with DRAIN_CTRL = 1
-the sequencer limits it to one beat every 3 cycles.
+Writing DRAIN_BASE or DRAIN_SIZE (while no drain runs) sets DRAIN_WPTR to 0; otherwise a new
+drain continues the memory ring where the last one ended. DRAIN_SIZE holds whole beats: its
+bits [3:0] read as zero, so a written size is rounded down to a multiple of 16 bytes, and a
+size of zero acts as one beat (a ring of 16 bytes). The ring may have any such size; its end
+need not be a 4 KB boundary (both splits apply). Throughput: one beat per cycle at every burst
+length while AWREADY and WREADY stay high and each B comes within about 8 cycles of its AW
+(a one-beat burst is held 6 cycles from its issue to its B at the bench's fastest memory, so
+8 outstanding keep one burst per cycle); measured 1.00 beats per cycle with bursts of 16 and
+with DRAIN_CTRL = 1 (``dbg`` drain_split). Start to the first AW: 5 cycles.
 
 Hazards and ordering
 --------------------

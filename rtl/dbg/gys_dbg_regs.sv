@@ -265,8 +265,10 @@ module gys_dbg_regs #(
             ptr_reset_nxt = 1'b1;
           end
           R_DRAIN_SIZE: begin
+            // Whole beats only: bits [3:0] read as zero (the size is rounded down to 16
+            // bytes); a size of zero acts as one beat in the drain.
             m = merge(rdata, wd, i_req.wstrb);
-            cfg_nxt.drain_size = m[23:0];
+            cfg_nxt.drain_size = {m[23:4], 4'd0};
             ptr_reset_nxt = 1'b1;
           end
           R_DRAIN_CTRL: begin
@@ -367,6 +369,11 @@ module gys_dbg_regs #(
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // One request at a time: none while one is in the response pipeline.
+  // The ring size holds whole beats.
+  a_drain_size_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.drain_size[3:0] == '0)
+  else $error("gys_dbg_regs: DRAIN_SIZE not a multiple of 16 bytes");
+
   a_one_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !r1_valid_r)
   else $error("gys_dbg_regs: request while one is outstanding");

@@ -14,7 +14,9 @@
 // Handshakes: commands are single-cycle pulses; the RAM write port takes every write.
 module gys_dbg_trace #(
     parameter int unsigned TRACE_DEPTH = 2048,
-    parameter int unsigned CAP_DEPTH = 4,
+    parameter int unsigned CAP_DEPTH = 16,
+    parameter int unsigned NUM_VCS = 8,
+    parameter int unsigned NUM_LANES = 8,
     localparam int unsigned IDX_W = $clog2(TRACE_DEPTH)
 ) (
     // Clock and reset, core domain
@@ -71,7 +73,52 @@ module gys_dbg_trace #(
   typedef logic [3:0] bit_idx_t;
   typedef logic [4:0] chunk_idx_t;
 
-  // A vector waiting in the capture FIFO.
+  // The codes that can fire in this configuration, and bit 0 for the trigger marker: the
+  // capture FIFO stores only these bits of a vector (a constant selection, wiring only), about
+  // 210 of the 512 at eight VCs and eight lanes.
+  function automatic ev_vec_t cap_live();
+    ev_vec_t v;
+    v    = ev_vec('1, '1, NUM_VCS, NUM_LANES);
+    v[0] = 1'b1;
+    return v;
+  endfunction
+
+  localparam ev_vec_t CAP_LIVE = cap_live();
+  localparam int unsigned CAP_N = $countones(CAP_LIVE);
+
+  typedef logic [CAP_N-1:0] cap_bits_t;
+  typedef logic [CAP_N-1:0][EVT_CODE_W-1:0] cap_tab_t;
+
+  function automatic cap_tab_t cap_table();
+    cap_tab_t    t;
+    int unsigned n;
+    t = '0;
+    n = 0;
+    for (int c = 0; c < EV_N; c++) begin
+      if (CAP_LIVE[c]) begin
+        t[n] = EVT_CODE_W'(c);
+        n++;
+      end
+    end
+    return t;
+  endfunction
+
+  localparam cap_tab_t CAP_TAB = cap_table();
+
+  function automatic cap_bits_t cap_pack(ev_vec_t v);
+    cap_bits_t r;
+    for (int i = 0; i < CAP_N; i++) r[i] = v[CAP_TAB[i]];
+    return r;
+  endfunction
+
+  function automatic ev_vec_t cap_unpack(cap_bits_t r);
+    ev_vec_t v;
+    v = '0;
+    for (int i = 0; i < CAP_N; i++) v[CAP_TAB[i]] = r[i];
+    return v;
+  endfunction
+
+  // The vector the serializer works on.
   typedef struct packed {
     ev_vec_t          bits;      // bit 0: trigger marker
     ev_slots_t        slots;
@@ -81,6 +128,17 @@ module gys_dbg_trace #(
     logic [TS_W-1:0]  ts;
     logic [2:0]       cause;     // trigger causes (TC_*) of the marker
   } vec_t;
+
+  // A vector waiting in the capture FIFO: the same with the live codes only.
+  typedef struct packed {
+    cap_bits_t        bits;
+    ev_slots_t        slots;
+    trace_ctx_lane_t  ctx_lane;
+    trace_ctx_core_t  ctx_core;
+    logic [TSH_W-1:0] ts_hi;
+    logic [TS_W-1:0]  ts;
+    logic [2:0]       cause;
+  } cap_vec_t;
 
   localparam held_t DEPTH_M1 = held_t'(TRACE_DEPTH - 1);
 
@@ -172,13 +230,14 @@ module gys_dbg_trace #(
   logic [2:0] pend_cause_nxt;
   logic marker_sent_r;
   logic marker_sent_nxt;
-  vec_t push_vec;
+  cap_vec_t push_vec;
   logic push_want;
   logic fifo_ready;
   logic fifo_valid;
   logic fifo_pop;
   logic fifo_flush;
-  vec_t fifo_head;
+  cap_vec_t fifo_head;
+  vec_t fifo_head_vec;  // the head with the full code vector
   logic drop;
   logic [EV_CHUNKS-1:0][CHUNK_CNT_W-1:0] drop_cnt_r;
   logic [9:0] drop_sum_r;
@@ -274,8 +333,7 @@ module gys_dbg_trace #(
 
   always_comb begin : c_push
     push_vec          = '0;
-    push_vec.bits     = t1_cap_r;
-    push_vec.bits[0]  = trig_now;
+    push_vec.bits     = cap_pack({t1_cap_r[EV_N-1:1], trig_now});
     push_vec.slots    = t1_slots_r;
     push_vec.ctx_lane = t1_ctx_lane_r;
     push_vec.ctx_core = t1_ctx_core_r;
@@ -310,7 +368,7 @@ module gys_dbg_trace #(
   assign fifo_flush = i_arm || !capturing;
 
   gys_fifo #(
-      .WIDTH($bits(vec_t)),
+      .WIDTH($bits(cap_vec_t)),
       .DEPTH(CAP_DEPTH)
   ) u_cap_fifo (
       .i_clk     (i_clk),
@@ -380,6 +438,17 @@ module gys_dbg_trace #(
     emit_marker = emit && (emit_code == EVT_NONE);
   end
 
+  always_comb begin : c_head
+    fifo_head_vec          = '0;
+    fifo_head_vec.bits     = cap_unpack(fifo_head.bits);
+    fifo_head_vec.slots    = fifo_head.slots;
+    fifo_head_vec.ctx_lane = fifo_head.ctx_lane;
+    fifo_head_vec.ctx_core = fifo_head.ctx_core;
+    fifo_head_vec.ts_hi    = fifo_head.ts_hi;
+    fifo_head_vec.ts       = fifo_head.ts;
+    fifo_head_vec.cause    = fifo_head.cause;
+  end
+
   always_comb begin : c_cur
     cur_nxt       = cur_r;
     cur_valid_nxt = cur_valid_r;
@@ -389,7 +458,7 @@ module gys_dbg_trace #(
     end else if (!cur_valid_r || emit) begin
       fifo_pop      = fifo_valid;
       cur_valid_nxt = fifo_valid;
-      cur_nxt       = fifo_head;
+      cur_nxt       = fifo_head_vec;
     end
     if (i_arm || !capturing || (state_nxt == TRACE_DONE)) cur_valid_nxt = 1'b0;
   end

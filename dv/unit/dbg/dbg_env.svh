@@ -95,6 +95,13 @@ class dbg_env;
     regs.wr(R_TRACE_MASK, 32'(mask));
   endtask
 
+  // Cycles in a row of captured events, however many per cycle, that the capture takes without
+  // a drop (unit page: a capture FIFO of an eighth of the ring, at most 16 vectors, and the
+  // vector in the serializer).
+  function int unsigned cap_burst();
+    return ((depth / 8 < 16) ? depth / 8 : 16) + 1;
+  endfunction
+
   task trace_status(output int unsigned state, output int unsigned held, output bit wrapped);
     bit [31:0] d;
     regs.rd(R_TRACE_STATUS, d);
@@ -123,6 +130,14 @@ class dbg_env;
     regs.wr(R_DRAIN_SIZE, size);
     regs.wr(R_DRAIN_CTRL, blen);
   endtask
+
+  // The ring size a DRAIN_SIZE write gives (register map): whole 16-byte beats, bits [3:0]
+  // read as zero; a size of zero acts as one beat.
+  function int unsigned drain_size_of(int unsigned written);
+    int unsigned s;
+    s = written & 32'h00FF_FFF0;
+    return (s == 0) ? 16 : s;
+  endfunction
 
   task drain_status(output bit busy, output bit stopped, output bit done);
     bit [31:0] d;

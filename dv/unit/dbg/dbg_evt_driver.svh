@@ -2,7 +2,8 @@
 //
 // Function: each falling edge of a domain's clock drives the next cycle's events. Dense mode:
 //           every enabled code fires with probability 2^-density each cycle (several per
-//           cycle, every cycle at density 0). Sparse mode: with probability sparse_pct a cycle
+//           cycle, every cycle at density 0). Burst: core_burst cycles in a row with every
+//           enabled core code firing, whatever the mode. Sparse mode: with probability sparse_pct a cycle
 //           gets one enabled code, sometimes two or three. SLOTS_IN comes with MSG_IN of its
 //           VC (1..5 slots). The core context (credit per VC) is random each cycle; the lane
 //           context carries the lane cycle number in its top 30 bits (a tag that ties a trace
@@ -21,10 +22,11 @@ class dbg_evt_driver;
   bit                 dense;
   int unsigned        density;
   int unsigned        sparse_pct;
+  int unsigned        core_burst;  // coming core cycles in which every code of the set fires
   codes_t             core_set;
   codes_t             lane_set;
-  int unsigned        core_list                                       [$];
-  int unsigned        lane_list                                       [$];
+  int unsigned        core_list                                                              [$];
+  int unsigned        lane_list                                                              [$];
   int unsigned        rtt_pct;
   int unsigned        rtt_lo;
   int unsigned        rtt_hi;
@@ -152,6 +154,10 @@ class dbg_evt_driver;
       b = '0;
       slots = '0;
       if (core_on) b = rand_bits(core_set, core_list);
+      if (core_burst != 0) begin
+        b = core_set;
+        core_burst--;
+      end
       for (int v = 0; v < model.vcs; v++) begin
         credit[v] = 11'($urandom);
         if (b[vc_code(0, v)]) begin

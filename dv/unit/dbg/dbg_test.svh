@@ -1,7 +1,8 @@
 // dbg_test: the tests of the debug-unit bench, selected by +test=<name> (all when absent).
 //
 // Function: regs, counters, snapshot, overflow, hist, trace_sw, trace_code, trace_cnt,
-//           trace_wrap, trace_clamp, trace_drop, drain_split, drain_err, retrain; each is
+//           trace_wrap, trace_clamp, trace_drop, trace_burst, drain_split, drain_err, retrain;
+//           each is
 //           written from the register map and the event table and checks against the model
 //           (test page: doc/tests/dbg.rst).
 // Latency:  none.
@@ -55,6 +56,14 @@ class dbg_test;
     regs.wr(R_TRACE_TRIG, 0);
     regs.wr(R_DRAIN_BASE_LO, 32'hFFFF_FFFF);
     regs.rd_check(R_DRAIN_BASE_LO, 32'hFFFF_FFF0, "DRAIN_BASE_LO alignment");
+    // DRAIN_SIZE holds whole beats: [3:0] read as zero, above [23] nothing.
+    regs.wr(R_DRAIN_SIZE, 32'hFFFF_FFFF);
+    regs.rd_check(R_DRAIN_SIZE, 32'h00FF_FFF0, "DRAIN_SIZE rounded to whole beats");
+    regs.wr(R_DRAIN_SIZE, 32'h0000_0109);
+    regs.rd_check(R_DRAIN_SIZE, 32'h0000_0100, "DRAIN_SIZE 0x109 rounded");
+    regs.wr(R_DRAIN_SIZE, 32'h0000_000F);
+    regs.rd_check(R_DRAIN_SIZE, 32'h0000_0000, "DRAIN_SIZE below one beat");
+    regs.wr(R_DRAIN_SIZE, 32'h1000);
     regs.wr(R_CNT_SEL0 + 4 * (env.num_counters - 1), 32'hFFFF_FFFF);
     regs.rd_check(R_CNT_SEL0 + 4 * (env.num_counters - 1), 32'h0001_01FF, "CNT_SEL fields");
     regs.wr(R_CNT_SEL0 + 4 * (env.num_counters - 1), 0);
@@ -450,48 +459,135 @@ class dbg_test;
     end
   endtask
 
-  // FIFO overflow: a dense burst; every offered event is either held or counted as dropped.
+  // k core codes at random (no MSG_IN: it brings SLOTS_IN along).
+  function codes_t pick_core_codes(int unsigned k);
+    codes_t v, set;
+    int unsigned q[$];
+    v   = valid_codes(env.num_vcs, env.num_lanes);
+    set = '0;
+    for (int c = 1; c < NCODES; c++) begin
+      if (v[c] && !is_lane(c) && !is_slots(c) && !(c >= 'h040 && c < 'h048)) q.push_back(c);
+    end
+    q.shuffle();
+    for (int i = 0; i < k && i < q.size(); i++) set[q[i]] = 1;
+    return set;
+  endfunction
+
+  // nb cycles in a row with the k codes of set each, from an idle capture; returns the events
+  // offered, the entries held (the marker not counted) and TRACE_DROPPED after the trigger.
+  task exact_burst(codes_t set, int unsigned nb, output longint unsigned offered,
+                   output int unsigned held, output bit [31:0] dropped);
+    int unsigned st, h;
+    bit wr;
+    longint unsigned n0;
+    env.trace_setup(env.depth - 1, 0, 10'h3FF);
+    evt.quiesce();
+    evt.set_codes(set);
+    regs.cmd(DC_TRACE_ARM);
+    env.wait_core(20);
+    n0 = evt.n_core_events + evt.n_lane_events;
+    evt.core_burst = nb;
+    env.wait_core(nb + 4);
+    evt.quiesce();
+    offered = evt.n_core_events + evt.n_lane_events - n0;
+    regs.cmd(DC_TRACE_TRIGGER);
+    env.wait_trace_state(3, 20000);
+    env.trace_status(st, h, wr);
+    held = h - 1;
+    regs.rd(R_TRACE_DROPPED, dropped);
+  endtask
+
+  // FIFO overflow: every offered event is either held or counted as dropped. A dense random
+  // burst of both domains (SOCKET), and an exact one of two core events per cycle for three
+  // times the guaranteed burst (both configurations): the first cap_burst() cycles are kept
+  // whole, and some vectors after them are dropped.
   task t_trace_drop();
     entry_t e[$];
     int unsigned st, held;
     bit wr;
     bit [31:0] dropped;
-    longint unsigned n0, n1;
+    longint unsigned n0, n1, offered;
     longint unsigned base;
-    env.trace_setup(env.depth - 1, 0, 10'h3FF);
-    evt.quiesce();
-    regs.cmd(DC_TRACE_ARM);
-    env.wait_core(20);
-    n0 = evt.n_core_events + evt.n_lane_events;
-    evt.set_codes('1);
-    evt.dense   = 1;
-    evt.density = (env.depth > 256) ? 1 : 4;
-    evt.core_on = 1;
-    evt.lane_on = 1;
-    env.wait_core((env.depth > 256) ? 20 : 8);
-    evt.quiesce();
-    n1 = evt.n_core_events + evt.n_lane_events;
-    regs.cmd(DC_TRACE_TRIGGER);
-    env.wait_trace_state(3, 1000);
-    env.trace_status(st, held, wr);
-    regs.rd(R_TRACE_DROPPED, dropped);
-    $display("trace_drop: %0d offered, %0d held, %0d dropped", n1 - n0, held - 1, dropped);
-    if (dropped == 0) fail("trace_drop: no entry dropped by the burst");
-    if (held >= env.depth) fail("trace_drop: ring full, the count check cannot hold");
-    if (longint'(held - 1) + dropped != n1 - n0)
-      fail($sformatf("trace_drop: %0d held + %0d dropped != %0d offered", held - 1, dropped, n1 - n0
+    if (env.depth > 256) begin
+      env.trace_setup(env.depth - 1, 0, 10'h3FF);
+      evt.quiesce();
+      regs.cmd(DC_TRACE_ARM);
+      env.wait_core(20);
+      n0 = evt.n_core_events + evt.n_lane_events;
+      evt.set_codes('1);
+      evt.dense   = 1;
+      evt.density = 1;
+      evt.core_on = 1;
+      evt.lane_on = 1;
+      env.wait_core(20);
+      evt.quiesce();
+      n1 = evt.n_core_events + evt.n_lane_events;
+      regs.cmd(DC_TRACE_TRIGGER);
+      // The FIFO's vectors (up to about 1,700 entries) are written first, one per cycle.
+      env.wait_trace_state(3, 20000);
+      env.trace_status(st, held, wr);
+      regs.rd(R_TRACE_DROPPED, dropped);
+      $display("trace_drop: %0d offered, %0d held, %0d dropped", n1 - n0, held - 1, dropped);
+      if (dropped == 0) fail("trace_drop: no entry dropped by the burst");
+      if (held >= env.depth) fail("trace_drop: ring full, the count check cannot hold");
+      if (longint'(held - 1) + dropped != n1 - n0)
+        fail($sformatf(
+             "trace_drop: %0d held + %0d dropped != %0d offered", held - 1, dropped, n1 - n0));
+      base = 64'h2000;
+      env.drain_setup(base, 65536, 16);
+      env.drain(base, 65536, 16, held, e);
+      void'(env.tchk.check(e, 10'h3FF, 0, "trace_drop"));
+    end
+    exact_burst(pick_core_codes(2), 3 * env.cap_burst(), offered, held, dropped);
+    $display("trace_drop: exact burst of %0d cycles: %0d offered, %0d held, %0d dropped",
+             3 * env.cap_burst(), offered, held, dropped);
+    if (offered != 2 * 3 * env.cap_burst()) fail("trace_drop: exact burst not as driven");
+    if (dropped == 0) fail("trace_drop: no entry dropped by the exact burst");
+    if (held + 1 >= env.depth) fail("trace_drop: ring full, the count check cannot hold");
+    if (held + dropped != offered)
+      fail($sformatf("trace_drop: %0d held + %0d dropped != %0d offered", held, dropped, offered));
+    if (held < 2 * env.cap_burst())
+      fail($sformatf(
+           "trace_drop: %0d held, the first %0d cycles give %0d",
+           held,
+           env.cap_burst(),
+           2 * env.cap_burst()
            ));
     base = 64'h2000;
     env.drain_setup(base, 65536, 16);
-    env.drain(base, 65536, 16, held, e);
-    void'(env.tchk.check(e, 10'h3FF, 0, "trace_drop"));
+    env.drain(base, 65536, 16, held + 1, e);
+    void'(env.tchk.check(e, 10'h3FF, 0, "trace_drop exact"));
     regs.cmd(DC_TRACE_ARM);
     regs.rd_check(R_TRACE_DROPPED, 0, "TRACE_DROPPED after the arm");
     regs.cmd(DC_TRACE_STOP);
   endtask
 
+  // Capture burst (unit page): cap_burst() cycles in a row of many core events each, from an
+  // idle capture: nothing dropped, every event held, the entries exactly the model's events.
+  task t_trace_burst();
+    entry_t e[$];
+    int unsigned held, k;
+    bit [31:0] dropped;
+    longint unsigned offered;
+    longint unsigned base;
+    k = (env.depth - 2) / env.cap_burst();
+    if (k > 48) k = 48;
+    exact_burst(pick_core_codes(k), env.cap_burst(), offered, held, dropped);
+    $display("MEASURED dbg trace_burst_cycles %0d events_per_cycle %0d dropped %0d",
+             env.cap_burst(), k, dropped);
+    if (offered != longint'(k) * env.cap_burst()) fail("trace_burst: burst not as driven");
+    if (dropped != 0) fail($sformatf("trace_burst: %0d events dropped", dropped));
+    if (held != offered) fail($sformatf("trace_burst: %0d held of %0d offered", held, offered));
+    base = 64'h6000;
+    env.drain_setup(base, 65536, 16);
+    env.drain(base, 65536, 16, held + 1, e);
+    void'(env.tchk.check(e, 10'h3FF, 1, "trace_burst"));
+    regs.cmd(DC_TRACE_STOP);
+  endtask
+
   // ---------------------------------------------------------------------------------------
-  // Drain: 4 KB split, ring wrap, burst lengths, back-pressure; throughput figure.
+  // Drain: 4 KB split, ring wrap, burst lengths, back-pressure; throughput figures at 16-beat and
+  // one-beat bursts; ring sizes that are not a multiple of 16.
   task make_trace(int unsigned n, output int unsigned held);
     int unsigned st;
     bit wr;
@@ -508,7 +604,8 @@ class dbg_test;
 
   task t_drain_split();
     entry_t e0[$], e[$];
-    int unsigned held;
+    int unsigned held, rate1;
+    bit [31:0] blen_rd;
     longint unsigned base;
     make_trace(env.depth, held);
     base = 64'h4000_0000;
@@ -520,6 +617,31 @@ class dbg_test;
     void'(env.tchk.check(e0, 10'h3FF, 1, "drain reference"));
     $display("MEASURED dbg drain_beats_per_cycle_x100 %0d (target 100)",
              100 * env.mem.beats / (env.mem.last_beat_cyc - env.mem.first_beat_cyc + 1));
+    // One-beat bursts (DRAIN_CTRL = 1), no back-pressure: one AW and one beat per cycle.
+    env.mem.beats = 0;
+    env.drain_setup(base, 65536, 1);
+    env.drain(base, 65536, 1, held, e);
+    foreach (e[i]) if (e[i] != e0[i]) fail($sformatf("one-beat drain: entry %0d differs", i));
+    rate1 = 100 * env.mem.beats / (env.mem.last_beat_cyc - env.mem.first_beat_cyc + 1);
+    $display("MEASURED dbg drain_beats_per_cycle_blen1_x100 %0d (target >= 95)", rate1);
+    if (rate1 < 95) fail($sformatf("one-beat drain: %0d beats per 100 cycles", rate1));
+    // DRAIN_SIZE not a multiple of 16: the ring is the size rounded down to whole beats (not
+    // a power of two here, so the ring end is not a 4 KB boundary), and a size below one beat
+    // acts as one beat.
+    for (int r = 0; r < 2; r++) begin
+      int unsigned raw, size;
+      raw = (r == 0) ? 32'h0000_01F8 : 32'h0000_0007;
+      size = env.drain_size_of(raw);
+      base = 64'h5000_0000 - 16 * $urandom_range(20);
+      env.mem.ready_pct = $urandom_range(100, 50);
+      env.mem.b_delay_max = $urandom_range(10);
+      env.drain_setup(base, raw, 1 + $urandom_range(15));
+      regs.rd_check(R_DRAIN_SIZE, raw & 32'h00FF_FFF0, "DRAIN_SIZE read back");
+      regs.rd(R_DRAIN_CTRL, blen_rd);
+      for (int k = 0; k < 2; k++) env.drain(base, size, blen_rd, held, e);
+    end
+    env.mem.ready_pct = 100;
+    env.mem.b_delay_max = 0;
     env.mem.beats = 0;
     for (int r = 0; r < 8; r++) begin
       int unsigned size, blen;
@@ -663,6 +785,7 @@ class dbg_test;
     if (all || name == "trace_wrap") t_trace_wrap();
     if (all || name == "trace_clamp") t_trace_clamp();
     if (all || name == "trace_drop") t_trace_drop();
+    if (all || name == "trace_burst") t_trace_burst();
     if (all || name == "drain_split") t_drain_split();
     if (all || name == "drain_err") t_drain_err();
     if (all || name == "retrain") t_retrain();

@@ -208,10 +208,11 @@ Design weaknesses:
   retrain.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
-- Debug unit: the trace capture FIFO holds 4 cycles of events, so bursts above one event per
-  cycle drop entries (counted in TRACE_DROPPED); with DRAIN_CTRL = 1 the drain makes one beat
-  every 3 cycles; DRAIN_SIZE must be a multiple of 16 (not checked); lane events are stamped at
-  the core cycle they leave the crossing.
+- Debug unit: the trace captures any 17 (TESTCHIP 9) consecutive cycles of events without a
+  drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
+  (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
+  crossing. The drain streams one-beat bursts at one per cycle only while each B returns within
+  about 8 cycles (8 bursts outstanding).
 - Sideband: the far end's training parameters are only reported (width negotiation stays
   in-band); an access that fails by timeout may still have been done at the far end; a far-end
   cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
