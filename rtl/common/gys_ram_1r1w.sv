@@ -36,39 +36,15 @@ module gys_ram_1r1w #(
 
   // ---------------------------------------------------------------------------------------
   // Macro table: the platform's 1R1W fake register files (bit write mask), words x bits
-  // and area in thousandths of a square micron.
+  // and area in thousandths of a square micron; the choice is gys_ram_pkg::macro_pick.
   // ---------------------------------------------------------------------------------------
   localparam int unsigned NUM_MACROS = 3;
 
-  typedef int unsigned macro_tab_t[NUM_MACROS];
+  typedef gys_ram_pkg::macro_tab_t macro_tab_t;
 
-  localparam macro_tab_t MACRO_D = '{128, 64, 32};
-  localparam macro_tab_t MACRO_W = '{64, 64, 46};
-  localparam macro_tab_t MACRO_AREA = '{275188, 229324, 82413};
-
-  // Macro of least total area for a WIDTH x DEPTH array; on a tie, the fewer macros.
-  function automatic int unsigned macro_pick(int unsigned width, int unsigned depth);
-    longint unsigned best_area;
-    int unsigned best_cnt;
-    int unsigned best;
-    best_area = 0;
-    best_cnt = 0;  // none yet
-    best = 0;
-    for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      int unsigned cnt;
-      longint unsigned area;
-      cnt  = ((width + MACRO_W[m] - 1) / MACRO_W[m]) * ((depth + MACRO_D[m] - 1) / MACRO_D[m]);
-      area = longint'(cnt) * longint'(MACRO_AREA[m]);
-      // Areas within 0.1% count as equal (the table's areas are rounded).
-      if ((best_cnt == 0) || (area * 1000 < best_area * 999) ||
-          ((area * 1000 <= best_area * 1001) && (cnt < best_cnt))) begin
-        best_area = area;
-        best_cnt = cnt;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
+  localparam macro_tab_t MACRO_D = '{0: 128, 1: 64, 2: 32, default: 0};
+  localparam macro_tab_t MACRO_W = '{0: 64, 1: 64, 2: 46, default: 0};
+  localparam macro_tab_t MACRO_AREA = '{0: 275188, 1: 229324, 2: 82413, default: 0};
 
 `ifdef GYS_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;  // the flow's limit for a flop array
@@ -76,7 +52,9 @@ module gys_ram_1r1w #(
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-  localparam int unsigned MACRO = macro_pick(WIDTH, DEPTH);
+  localparam int unsigned MACRO = gys_ram_pkg::macro_pick(
+      NUM_MACROS, MACRO_D, MACRO_W, MACRO_AREA, WIDTH, DEPTH
+  );
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks

@@ -32,39 +32,22 @@ module gys_ram_sp #(
 
   // ---------------------------------------------------------------------------------------
   // Macro table: the platform's one-port fake RAMs (no write mask), words x bits and area
-  // in thousandths of a square micron.
+  // in thousandths of a square micron; the choice is gys_ram_pkg::macro_pick.
   // ---------------------------------------------------------------------------------------
   localparam int unsigned NUM_MACROS = 5;
 
-  typedef int unsigned macro_tab_t[NUM_MACROS];
+  typedef gys_ram_pkg::macro_tab_t macro_tab_t;
 
-  localparam macro_tab_t MACRO_D = '{256, 2048, 256, 256, 128};
-  localparam macro_tab_t MACRO_W = '{256, 39, 128, 64, 64};
-  localparam macro_tab_t MACRO_AREA = '{2751883, 3353857, 1375941, 687971, 343985};
-
-  // Macro of least total area for a WIDTH x DEPTH array; on a tie, the fewer macros.
-  function automatic int unsigned macro_pick(int unsigned width, int unsigned depth);
-    longint unsigned best_area;
-    int unsigned best_cnt;
-    int unsigned best;
-    best_area = 0;
-    best_cnt = 0;  // none yet
-    best = 0;
-    for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      int unsigned cnt;
-      longint unsigned area;
-      cnt  = ((width + MACRO_W[m] - 1) / MACRO_W[m]) * ((depth + MACRO_D[m] - 1) / MACRO_D[m]);
-      area = longint'(cnt) * longint'(MACRO_AREA[m]);
-      // Areas within 0.1% count as equal (the table's areas are rounded).
-      if ((best_cnt == 0) || (area * 1000 < best_area * 999) ||
-          ((area * 1000 <= best_area * 1001) && (cnt < best_cnt))) begin
-        best_area = area;
-        best_cnt = cnt;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
+  localparam macro_tab_t MACRO_D = '{0: 256, 1: 2048, 2: 256, 3: 256, 4: 128, default: 0};
+  localparam macro_tab_t MACRO_W = '{0: 256, 1: 39, 2: 128, 3: 64, 4: 64, default: 0};
+  localparam macro_tab_t MACRO_AREA = '{
+      0: 2751883,
+      1: 3353857,
+      2: 1375941,
+      3: 687971,
+      4: 343985,
+      default: 0
+  };
 
 `ifdef GYS_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;  // the flow's limit for a flop array
@@ -72,7 +55,9 @@ module gys_ram_sp #(
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-  localparam int unsigned MACRO = macro_pick(WIDTH, DEPTH);
+  localparam int unsigned MACRO = gys_ram_pkg::macro_pick(
+      NUM_MACROS, MACRO_D, MACRO_W, MACRO_AREA, WIDTH, DEPTH
+  );
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks

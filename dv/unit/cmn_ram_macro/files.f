@@ -1,6 +1,7 @@
 +define+GYS_ASAP7_MACROS
 rtl/pkg/gys_cfg_pkg.sv
 rtl/pkg/gys_pkg.sv
+rtl/common/gys_ram_pkg.sv
 rtl/common/gys_ram_sp.sv
 rtl/common/gys_ram_1r1w.sv
 -f rtl/common/tech/tech.f

@@ -5,6 +5,7 @@ rtl/pkg/gys_reg_pkg.sv
 rtl/common/gys_sync.sv
 rtl/common/gys_async_fifo.sv
 rtl/common/gys_fifo.sv
+rtl/common/gys_ram_pkg.sv
 rtl/common/gys_ram_sp.sv
 -f rtl/dbg/dbg.f
 +incdir+dv/unit/dbg

@@ -2,6 +2,7 @@ rtl/pkg/gys_cfg_pkg.sv
 rtl/pkg/gys_pkg.sv
 rtl/common/gys_crc32_row.sv
 rtl/common/gys_fifo.sv
+rtl/common/gys_ram_pkg.sv
 rtl/common/gys_ram_sp.sv
 rtl/replay/gys_replay_prep.sv
 rtl/replay/gys_replay_inj.sv

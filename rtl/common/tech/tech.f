@@ -1,3 +1,5 @@
+rtl/common/tech/gys_fakeram_model.sv
+rtl/common/tech/gys_fakeregfile_model.sv
 rtl/common/tech/fakeram7_128x64.sv
 rtl/common/tech/fakeram7_2048x39.sv
 rtl/common/tech/fakeram7_256x256.sv
