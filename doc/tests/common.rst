@@ -38,6 +38,14 @@ Reference models are written from :doc:`../units/common`, never from the cells.
      - ``gys_ram_sp`` and ``gys_ram_1r1w`` at a power-of-two size, at another size, and a
        4096-word single-port RAM; same-address read and write on the 1R1W RAM.
      - Read data against a reference array with the synchronous read latency.
+   * - ``cmn_ram_macro``
+     - Both wrappers in their macro form (``+define+GYS_ASAP7_MACROS`` in its ``files.f``) on the
+       macro models of ``rtl/common/tech`` (``gys_fakeram_model``, ``gys_fakeregfile_model``
+       behind the macro-named modules): the design's sizes, sizes that tile in width and
+       depth, a depth that is not a power of two, each macro of the tables once, one array
+       under the threshold.
+     - Read data against a reference array; the same-address read of the 1R1W form is not
+       checked (undefined for the macro).
    * - ``cmn_crc32``
      - ``gys_crc32_row`` at 512 bits (CONFIG 0) and 128 bits (CONFIG 1); random rows and
        flits, back-to-back and with gaps.

@@ -81,9 +81,9 @@ trace_drop       a dense random burst of both domains (SOCKET), then an exact bu
                  dropped, held + TRACE_DROPPED = events offered exactly, the first guaranteed
                  cycles kept whole (held at least their events), entries an ordered
                  subsequence; an arm clears the count
-trace_burst      the unit page's burst guarantee: ``CAP_DEPTH + 1`` cycles in a row (17 at
+trace_burst      the unit page's burst guarantee: ``CAP_DEPTH + 1`` cycles in a row (11 at
                  SOCKET, 9 at TESTCHIP; the bench takes the rule, an eighth of the ring and at
-                 most 16, from the page), each with k random core codes (48 at SOCKET, 6 at
+                 most 10, from the page), each with k random core codes (48 at SOCKET, 6 at
                  TESTCHIP, as many as the ring holds), from an idle capture: TRACE_DROPPED 0,
                  every event held, entries exactly the model's events (contiguous). With the
                  former 4-vector FIFO it drops 18 events at TESTCHIP
@@ -111,7 +111,7 @@ retrain          dense lane traffic with retrain and link-down events and the la
 Runs: every test in one run per configuration with seeds 1 and 2, and single tests with other
 seeds (``dv/unit/dbg/runs``). Figures: ``MEASURED dbg drain_beats_per_cycle_x100`` (bursts of 16,
 no back-pressure): 100; ``drain_beats_per_cycle_blen1_x100`` (one-beat bursts): 100;
-``trace_burst_cycles`` 17 [9] with 48 [6] events a cycle, none dropped.
+``trace_burst_cycles`` 11 [9] with 48 [6] events a cycle, none dropped.
 
 Not covered
 -----------

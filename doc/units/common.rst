@@ -339,6 +339,26 @@ Hazards and usage rules
    it (for example by forwarding the write data themselves), an assertion flags it, and the
    model returns the old word.
 
+Macro form of the RAM wrappers
+------------------------------
+
+With ``GYS_ASAP7_MACROS`` defined (the chip build, ``syn/config.mk``) an array of either
+wrapper over 4,096 bits is tiled in width and depth onto one ASAP7 macro kind: one-port fake
+RAMs for ``gys_ram_sp``, 1R1W fake register files for ``gys_ram_1r1w``. Each wrapper keeps the
+table of its macros (words, bits, area); the choice is one function of ``gys_ram_pkg``,
+``macro_pick``, called by both with their table: the macro of least total area, on a tie
+within 0.1 % the fewer macros. No macro fitting is an elaboration error.
+
+The platform has no simulation models of its fake RAMs, so ``rtl/common/tech`` holds the
+project's own: ``gys_fakeram_model`` (one port, ``WORDS`` x ``BITS``) and
+``gys_fakeregfile_model`` (1R1W with a bit write mask), written from the macros' Liberty and LEF
+pin lists, and one thin module per macro (``fakeram7_256x256``, ``fakeram7_2048x39``,
+``fakeram_256x128``, ``fakeram_256x64``, ``fakeram7_128x64``, ``fakeregfile_128x64``,
+``fakeregfile_64x64``, ``fakeregfile_32x46``) that carries the macro's name and pins and
+instantiates the model at its size. Synthesis binds the macros by those names from their LEF
+and Liberty and never reads the models: ``rtl/common/tech/tech.f`` is not in
+``rtl/gys_c2c.f``, and only the ``cmn_ram_macro`` bench reads it.
+
 gys_clk_mux
 -----------
 

@@ -99,12 +99,13 @@ Capture
 T1 registers the event vector ANDed with the capture mask (the codes of the enabled trace
 groups), the code-trigger compare ``|(events & ((code ^ TRIG.code) & TRIG.mask) == 0)``, the
 timestamp and the contexts. A vector with a captured event, or with the trigger marker, goes
-into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 16
-(16 at SOCKET, 8 at TESTCHIP). Bit 0 of the vector (code EVT_NONE, never an event) is the
+into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 10
+(10 at SOCKET, 8 at TESTCHIP; checked at elaboration to stay within the 4,096 bits of a flop
+array). Bit 0 of the vector (code EVT_NONE, never an event) is the
 trigger marker. A FIFO entry keeps only the codes that can fire in the configuration and the
 marker (a constant selection of the vector's bits, wiring only: 209 of the 512 bits at SOCKET,
 89 at TESTCHIP), with the slot counts, both contexts and the timestamp: an entry is 406 bits at
-SOCKET (6,496 flops for the FIFO, 2,836 before with 4 full vectors) and 286 at TESTCHIP
+SOCKET (4,060 flops for the FIFO, 2,836 before with 4 full vectors) and 286 at TESTCHIP
 (2,288 flops). A vector meeting a full FIFO is dropped: its events are
 added to TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while
 armed (software, code match, counter threshold) sets the marker of the next vector that enters
@@ -113,7 +114,7 @@ the FIFO; while the FIFO is full the cause waits.
 Burst guarantee: the events of one cycle can be many (every enabled trace group may fire in the
 same cycle: the per-VC transmit groups alone give up to 48 events a cycle at SOCKET, and a lane
 word can carry the per-lane groups of all nine lanes), while the serializer writes one entry per
-cycle. Any ``CAP_DEPTH + 1`` consecutive cycles with captured events (17 at SOCKET, 9 at
+cycle. Any ``CAP_DEPTH + 1`` consecutive cycles with captured events (11 at SOCKET, 9 at
 TESTCHIP), however many events each, are captured without a drop, starting from an empty FIFO
 and serializer: the serializer holds the first vector and the FIFO the others. The entries then
 leave at one per cycle; the next burst is safe once as many cycles have passed as the first had

@@ -153,6 +153,11 @@ module gys_dbg_trace #(
   if (!(CAP_DEPTH >= 2)) begin : g_bad_cap
     $error("gys_dbg_trace: CAP_DEPTH must be at least 2");
   end
+  // The capture FIFO is a flop array: within the flow's 4,096 bits, above which arrays go to
+  // RAM macros behind the wrappers.
+  if (CAP_DEPTH * $bits(cap_vec_t) > 4096) begin : g_bad_cap_bits
+    $error("gys_dbg_trace: capture FIFO storage above 4,096 bits");
+  end
 
   // Constant per-code tables: the codes of each capture group, the codes with each code bit
   // set. The mask and the trigger compare are then a few wide AND/OR terms.

@@ -208,7 +208,7 @@ Design weaknesses:
   retrain.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
-- Debug unit: the trace captures any 17 (TESTCHIP 9) consecutive cycles of events without a
+- Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
   drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
   (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
   crossing. The drain streams one-beat bursts at one per cycle only while each B returns within
