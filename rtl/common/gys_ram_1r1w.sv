@@ -42,9 +42,9 @@ module gys_ram_1r1w #(
 
   typedef gys_ram_pkg::macro_tab_t macro_tab_t;
 
-  localparam macro_tab_t MACRO_D = '{0: 128, 1: 64, 2: 32, default: 0};
-  localparam macro_tab_t MACRO_W = '{0: 64, 1: 64, 2: 46, default: 0};
-  localparam macro_tab_t MACRO_AREA = '{0: 275188, 1: 229324, 2: 82413, default: 0};
+  localparam macro_tab_t MACRO_D = '{128, 64, 32, 0, 0, 0, 0, 0};
+  localparam macro_tab_t MACRO_W = '{64, 64, 46, 0, 0, 0, 0, 0};
+  localparam macro_tab_t MACRO_AREA = '{275188, 229324, 82413, 0, 0, 0, 0, 0};
 
 `ifdef GYS_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;  // the flow's limit for a flop array

@@ -10,8 +10,10 @@ package gys_ram_pkg;
 
   localparam int unsigned MAX_MACROS = 8;  // rows of a macro table
 
-  // One value per macro: words, bits, or area in thousandths of a square micron.
-  typedef logic [MAX_MACROS-1:0][31:0] macro_tab_t;
+  // One value per macro: words, bits, or area in thousandths of a square micron. Unpacked,
+  // filled in order from entry 0 (an index-keyed pattern on a packed array is read in opposite
+  // orders by the tools).
+  typedef int unsigned macro_tab_t[MAX_MACROS];
 
   function automatic int unsigned macro_pick(int unsigned num, macro_tab_t words, macro_tab_t bits,
                                              macro_tab_t area, int unsigned width,

@@ -38,16 +38,9 @@ module gys_ram_sp #(
 
   typedef gys_ram_pkg::macro_tab_t macro_tab_t;
 
-  localparam macro_tab_t MACRO_D = '{0: 256, 1: 2048, 2: 256, 3: 256, 4: 128, default: 0};
-  localparam macro_tab_t MACRO_W = '{0: 256, 1: 39, 2: 128, 3: 64, 4: 64, default: 0};
-  localparam macro_tab_t MACRO_AREA = '{
-      0: 2751883,
-      1: 3353857,
-      2: 1375941,
-      3: 687971,
-      4: 343985,
-      default: 0
-  };
+  localparam macro_tab_t MACRO_D = '{256, 2048, 256, 256, 128, 0, 0, 0};
+  localparam macro_tab_t MACRO_W = '{256, 39, 128, 64, 64, 0, 0, 0};
+  localparam macro_tab_t MACRO_AREA = '{2751883, 3353857, 1375941, 687971, 343985, 0, 0, 0};
 
 `ifdef GYS_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;  // the flow's limit for a flop array
