@@ -14,7 +14,7 @@
 // Handshakes: commands are single-cycle pulses; the RAM write port takes every write.
 module gys_dbg_trace #(
     parameter int unsigned TRACE_DEPTH = 2048,
-    parameter int unsigned CAP_DEPTH = 16,
+    parameter int unsigned CAP_DEPTH = 10,
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned NUM_LANES = 8,
     localparam int unsigned IDX_W = $clog2(TRACE_DEPTH)
