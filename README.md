@@ -153,6 +153,9 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| trace capture, cycles in a row taken without a drop | 11, any number of events each (48 tested) | -- | `dbg` trace_burst |
+| one VC served on its tokens, a granted message returned at each of 60 link resets | 0.1093 slots/core cycle for 0.1094 reserved | within the bucket depth | `tx_path` token_return |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | worst setup slack, slow corner, before placement | core -21.6 ps (trace master B input to the drain's beat counter; TNS -54 ps), lane 686.2 ps, receive 926.3 ps, APB 1091.5 ps | >= 0 at 500 / 390.625 / 100 MHz (not met) | `make synth` |
 | size | 1,165,348 cells (1,275,199 with fanout buffers), 168,354 flops, 50 RAM macros | -- | `make synth` |
