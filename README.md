@@ -153,6 +153,9 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
+| trace capture, cycles in a row taken without a drop | 11, any number of events each (48 tested) | -- | `dbg` trace_burst |
+| one VC served on its tokens, a granted message returned at each of 60 link resets | 0.1093 slots/core cycle for 0.1094 reserved | within the bucket depth | `tx_path` token_return |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | worst setup slack, slow corner, before placement | core -21.6 ps (trace master B input to the drain's beat counter; TNS -54 ps), lane 686.2 ps, receive 926.3 ps, APB 1091.5 ps | >= 0 at 500 / 390.625 / 100 MHz (not met) | `make synth` |
 | size | 1,165,348 cells (1,275,199 with fanout buffers), 168,354 flops, 50 RAM macros | -- | `make synth` |
@@ -213,14 +216,13 @@ Design weaknesses:
   a lane still near full differ by up to 8 blocks until SKIP deletion recentres them: at
   TESTCHIP (4-block deskew) the receiving end took 2,031 lane cycles to come up (`eb_overflow`,
   seed 1; about 600 at SOCKET) while the far end was up and sending.
-- gys_tx_qos: a message returned to its queue at a credit fall (link reset) pays its token
-  bucket twice.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
-- Debug unit: the trace capture FIFO holds 4 cycles of events, so bursts above one event per
-  cycle drop entries (counted in TRACE_DROPPED); with DRAIN_CTRL = 1 the drain makes one beat
-  every 3 cycles; DRAIN_SIZE must be a multiple of 16 (not checked); lane events are stamped at
-  the core cycle they leave the crossing.
+- Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
+  drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
+  (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
+  crossing. The drain streams one-beat bursts at one per cycle only while each B returns within
+  about 8 cycles (8 bursts outstanding).
 - Sideband: the far end's training parameters are only reported (width negotiation stays
   in-band); an access that fails by timeout may still have been done at the far end; a far-end
   cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
