@@ -195,7 +195,7 @@ class c2c_reg_model;
     add("TRACE_START_IDX", 16'h1628, REG_RO, 0, '1, 0, "DBG");
     add("DRAIN_BASE_LO", 16'h1700, REG_RW, 0, 32'hFFFF_FFF0, 0, "DBG");
     add("DRAIN_BASE_HI", 16'h1704, REG_RW, 0, 32'hFFFF, 0, "DBG");
-    add("DRAIN_SIZE", 16'h1708, REG_RW, 32'h1000, 32'hFF_FFFF, 0, "DBG");
+    add("DRAIN_SIZE", 16'h1708, REG_RW, 32'h1000, 32'hFF_FFF0, 0, "DBG");
     add("DRAIN_CTRL", 16'h170C, REG_RW, 16, 32'h1F, 0, "DBG");
     add("DRAIN_WPTR", 16'h1710, REG_RO, 0, 32'hFF_FFFF, 0, "DBG");
     add("DRAIN_STATUS", 16'h1714, REG_RO, 0, 32'h0F07, 0, "DBG");
