@@ -568,7 +568,8 @@ gys_train (lane)
   * ``i_clear_failed`` pulse: the failed set and the reasons clear in the next cycle (a failure
     of the same cycle is lost) and the link retrains (cause CLEAR_FAILED); during training the
     attempt restarts. The retrain uses every enabled lane the far end also trains, so the
-    widest width the good lanes allow.
+    widest width the good lanes allow; the far end takes back the lanes it had failed on
+    these wires (far-end return, below), so a clear at one end restores both ends.
   * ``i_link_disable`` level: while high the state is link reset, ``o_link_rst_n`` low and
     every lane LTX_OFF (the failed set clears as at any link reset); after it falls the link
     trains from the start (cause LINK_DISABLE, held until the next retrain).
@@ -590,6 +591,14 @@ gys_train (lane)
   which sees this end's retrain as far-end TS1, takes the same lane in. A lane returns at most
   once until the next link reset or ``i_clear_failed``: a lane that fails again stays failed
   (the hold-off against a flapping lane).
+* Far-end return: a failed enabled lane, not failed by software (reason other than SW_FORCE)
+  and not yet returned, with signal detect and block lock, on which 4 good TS1 arrive while
+  this end is up or draining (the far end has cleared the lane and retrains), leaves the
+  failed set at once and its reason clears; it is not a retrain cause (the far end's TS1 on
+  the lanes in use retrain this end). TS1 that answer a retrain of this end arrive after its
+  drain and return nothing. The same once-only hold-off as the return to full width applies
+  (one return by either rule until the next link reset or ``i_clear_failed``). The unit page
+  (train, Far-end return) gives the ordering hazards.
 * ``o_retrain_cause`` (``gys_pkg::retrain_cause_e``), registered with ``o_evt_retrain``: the
   cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
   CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training

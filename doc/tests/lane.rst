@@ -134,8 +134,28 @@ Tests
        another lane for 100 cycles).
      - B fails the lane with reason NO_LOCK (1), A with NO_TRAIN (2); the link comes up
        without it and carries random traffic without loss, no retrain afterwards. In B's link
-       reset every failed bit and reason of B is clear; since A keeps the lane failed and sends
-       LIDLE on it, B fails it again with NO_TRAIN (2) and the link comes up and carries data.
+       reset every failed bit and reason of B is clear; B's TS1 on the lane reach A while A is
+       up, so A takes the lane back (far-end return): the link comes up at full width on every
+       lane (TS2 and maps checked against that map) with no failed lane at either end, and
+       carries data.
+   * - ``clear_one_end``
+     - As ``force_fail`` (A's software fails the spare and a used lane, B fails both as not
+       trained), then only A's software clears (``i_clear_failed`` at A).
+     - A's set clears at once; A retrains with cause CLEAR_FAILED, B with FAR_TS1; B takes
+       both lanes back: full width on every lane, no failed lane at either end, no fail report,
+       data both ways.
+   * - ``clear_sw_held``
+     - B's software fails a used lane; then only A's software clears.
+     - B retrains with FORCE_FAIL, A fails the lane with NO_TRAIN; after A's clear B keeps it
+       with SW_FORCE (never returned), A fails and reports it again with NO_TRAIN; the link
+       comes up without it both times and carries data.
+   * - ``clear_one_way``
+     - As ``clear_one_end``, with the wire of the used lane from B to A dead (random bits)
+       before the clear; then A's software clears a second time.
+     - After the first clear B takes both lanes back; A fails the used lane with NO_LOCK (1) at
+       its hold end, B with NO_TRAIN (2), both report it; the spare is in use. After the
+       second clear B keeps the lane failed (returned once already: the hold-off) and gives no
+       report, A fails and reports it again with NO_LOCK; data both ways each time.
    * - ``skip_ppm``
      - All lanes, B's lane clock 200 ppm faster (``+ppm=N``), every receive clock at its
        sender's frequency; default intervals (1,024); random traffic both ways for 40,000

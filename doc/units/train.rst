@@ -19,7 +19,8 @@ File (rtl/train/)            Content
 ``gys_train_bip.sv``         BIP error monitor per logical lane
 ``gys_train_fsm.sv``         link state machine, timers, failed lanes, retrain count and
                              cause, software and far-end controls, outputs
-``gys_train_ctl.sv``         fail reports for the sideband, return to full width
+``gys_train_ctl.sv``         fail reports for the sideband, return to full width, far-end
+                             return
 ``train.f``                  file list in compile order
 ===========================  ===============================================================
 
@@ -36,8 +37,10 @@ Lane sets
 * *Enabled*: ``i_cfg.lane_enable``.
 * *Failed*: ``o_lane_failed``, kept by the FSM. A failed lane is excluded from training in both
   directions (``LTX_OFF``, not in the good receive set, not usable for transmit). The set is
-  cleared only by link reset (block reset, transmit ready drop, link down). Each failed lane
-  carries its reason in ``o_lane_fail_reason`` (section Failure reason).
+  cleared by link reset (block reset, transmit ready drop, link down, link disable) and by
+  ``i_clear_failed``; single lanes leave it by a return to full width or a far-end return
+  (sections below). Each failed lane carries its reason in ``o_lane_fail_reason`` (section
+  Failure reason).
 * *Training* lanes: enabled and not failed.
 * *Ready* (per lane, receive side): block lock and ``READY_CNT`` = 4 good TS in a row from the
   same far-end physical lane since the attempt start.
@@ -168,8 +171,8 @@ The FSM gives its new failures split by cause (``o_fail_no_lock``, ``o_fail_no_t
 (``o_failed_nxt``). ``gys_train`` loads the reason register of a lane from these terms in the
 same clock edge that sets its failed bit, keeps it while the lane stays failed (the first
 reason wins) and clears it in the edge the failed bit clears (link reset, software clear,
-return to width), so ``o_lane_fail_reason[p]`` is nonzero exactly when ``o_lane_failed[p]``
-is high. The codes are ``gys_pkg::lane_fail_e`` (4 bits).
+return to width, far-end return), so ``o_lane_fail_reason[p]`` is nonzero exactly when
+``o_lane_failed[p]`` is high. The codes are ``gys_pkg::lane_fail_e`` (4 bits).
 
 ===========  =====  ==========================================================================
 name         code   set when the lane fails by
@@ -219,7 +222,10 @@ Software and far-end controls
   move to S_DRAIN at once (cause FORCE_FAIL or FAR_REQ); in a training state a training lane
   restarts the attempt; any other lane (the unused spare, say) just fails and goes off.
 * ``i_clear_failed``: the failed set clears in the next edge (a failure of the same cycle is
-  lost) and the link retrains from S_UP (cause CLEAR_FAILED) or the attempt restarts.
+  lost) and the link retrains from S_UP (cause CLEAR_FAILED) or the attempt restarts. The far
+  end, which has failed the same wires when this end stopped training them, sees this end's
+  TS1 on them while it is still up and takes them back (section Far-end return), so a clear
+  at one end restores the lanes at both ends without the sideband.
 * ``i_link_disable``: the next state is S_RESET whatever the state, and S_RESET is not left
   while it is high; in S_RESET with the disable every lane is LTX_OFF (otherwise LIDLE on
   enabled lanes); ``o_link_rst_n`` is low from the cycle after S_RESET. The failed set clears
@@ -253,6 +259,70 @@ lane while the other still had it failed.
 Hold-off: a returned lane is not returned again until the next link reset or
 ``i_clear_failed``, so a lane that flaps costs one extra retrain at most. A lane failed by
 software stays failed until software clears it.
+
+Far-end return
+--------------
+
+A lane failed here is taken back when the far end is seen to train it again. The far end
+sends TS on a wire only while that lane is a training lane there, and ``LTX_OFF`` blocks
+(LIDLE, no SKIP) once it has failed it; so TS1 arriving on a lane failed here while this end
+is not training mean that the far end has cleared the lane (``i_clear_failed`` there, its
+link reset, its return to full width) and has started a retrain.
+
+Rule (``gys_train_ctl``): per physical lane a count of good TS1 (the tracker's TS1 pulse:
+pattern, type, configuration identity and lane number checked), 0 to ``FAR_TS1_CNT`` = 4. It
+rises by one per TS1 while the FSM is in S_UP or S_DRAIN and the lane is failed, enabled, not
+failed by software (reason other than SW_FORCE), not yet returned, with synchronized signal
+detect and block lock; otherwise it is zero. At 4 the lane leaves the failed set in the next
+edge (``o_far_back``, from registers, to the FSM; a new failure of the same cycle wins), its
+reason clears and it is marked returned: the hold-off of the return to full width (one
+return, by either rule, until the next link reset or ``i_clear_failed``). The return is not a
+retrain cause: the far end's TS1 on the lanes in use retrain this end in the same few cycles
+(cause FAR_TS1). In the attempt that follows the lane is a training lane at both ends, so it
+sends TS1 from the hold on, and the join hold and the numbering wait for it as for any other
+lane. The tracker's readiness is not used: it is cleared only at the attempt start, so in
+S_UP it may date from the attempt in which the lane failed.
+
+Ordering hazards, with X the end whose software clears and Y the far end (cycles from X's
+clear, *L* the one-way latency of the section below):
+
+* Only a retrain started by the far end returns a lane. X drains and sends TS1 from about
+  65 on every enabled lane; they reach Y at 65 + *L*, while Y is up, and start Y's drain
+  (64 cycles): the count reaches 4 within 4 blocks plus the lane skew (at most
+  ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain leave
+  the far end after its drain and arrive after this end's drain (about 130 + 2 *L*), when
+  this end is in S_HOLD or later: they never return a lane. So a lane this end has failed
+  itself (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken
+  back by the far end's reaction; the far end finds it silent in that attempt and fails it too.
+* Both ends retraining in turn: Y's lane is back before Y's hold starts, so Y sends TS1 on it
+  from its hold start like on its other lanes. At X the lane's TS1 arrive with the others
+  (from about 130 + 2 *L*); X's hold-end "no lock" check finds it locked (Y's ``LTX_OFF``
+  blocks kept X's lock), and X's silent detection (128 cycles of lock without TS after X's
+  hold end) does not fire for *L* up to about 95. The join and numbering of both ends then
+  include the lane, and no attempt is longer than usual: the far end's attempt timer and
+  join hold see an ordinary attempt.
+* A retrain that Y starts by itself between X's clear and the arrival of X's TS1 (65 + *L*
+  cycles) moves Y out of S_UP/S_DRAIN before the TS1 arrive: the lane is not returned, X finds
+  it silent and fails it again at its join end (NO_TRAIN). Software clears again.
+* A lane broken one way. X to Y broken: Y receives no good TS1 on it and keeps it failed; X
+  finds it silent or not ready and fails it again at its join end, without extra delay. Y to
+  X broken: Y takes the lane back and trains it; X has no lock on it at its hold end (NO_LOCK)
+  or no TS exchange at its join end (NO_TRAIN) and turns it off; Y then finds it silent and
+  fails it at its own join end (NO_TRAIN, or at the latest when the join hold expires). Y has
+  marked it returned, so a further clear at X does not bring it back at Y until Y's next link
+  reset or clear: one clear costs nothing beyond its own retrain.
+* Software failure: a lane failed by this end's software (SW_FORCE) is never returned; it
+  stays failed and ``LTX_OFF`` until this end's software clears it, and the far end fails it
+  again at its join end. A lane failed by the far end's software never carries TS from there,
+  so it is never returned here.
+* A repair request still on its way through the sideband when software clears (the report of
+  a lane failed before the clear) fails the lane again at Y after its return, with FAR_REQ;
+  marked returned, it then stays failed at Y. Software clears after the sideband has
+  delivered the reports of the failure (a few microseconds at the reset clock divider).
+* The far end's link reset (transmit ready drop, link down, link disable released) clears its
+  failed set and trains every enabled lane: this end, still up, returns its failed lanes by
+  the same rule. A far end in link reset sends LIDLE, not TS1, so nothing returns before its
+  training starts.
 
 Retrain cause
 -------------
@@ -373,7 +443,9 @@ Choices where the specification is silent
 * A lane not ready at the join end is failed (it "did not initialize in time") and excluded in
   both directions until the next link reset.
 * Failed lanes are cleared at every link reset, so a repaired lane joins after a link down;
-  while up at a reduced width a repaired lane returns by itself (section Return to full width).
+  while up at a reduced width a repaired lane returns by itself (section Return to full width);
+  a lane the far end trains again (after its software clear or link reset) returns at once
+  (section Far-end return).
 * A software-failed lane is reported to the far end like a receive failure (software takes the
   physical lane out in both directions).
 * Unused training lanes send LIDLE in data mode (the spare keeps the far end's block lock),
@@ -405,10 +477,13 @@ In every module, inside ``ifndef SYNTHESIS``:
   ``o_retrain`` falls only as the lanes come up or at link reset; S_UP entered only from
   S_ALIGN, S_DRAIN only from S_UP; retrain count steps by one; link down event only in S_RESET
   and never with a retrain event; failed set only grows outside link reset, a software clear
-  and a return; failed lanes off outside S_RESET/S_DRAIN; disabled lanes off in the training
-  states; a disabled link held in S_RESET with every lane off.
+  and a return; a far-end return only in S_UP or S_DRAIN; failed lanes off outside
+  S_RESET/S_DRAIN; disabled lanes off in the training states; a disabled link held in S_RESET
+  with every lane off.
 * gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes,
-  each once until a clear; a return retrain always has a lane to take in.
+  each once until a clear; a return retrain always has a lane to take in; a far-end return
+  names failed enabled lanes not yet returned and not failed by software, only in S_UP or
+  S_DRAIN; the far-end TS1 count stays in range.
 * gys_train: the good receive set has no bits past ``NUM_LANES``; each lane in data mode is in
   the transmit map; the latched receive map and the transmit map put each logical lane in use
   on a distinct legal physical lane of the used set, and the receive used set has one lane per
@@ -435,6 +510,9 @@ Known limitations
   alignment is never lost; only the link layer's replay timer and replay count retrain.
 * NUM_TIMEOUT has no bench test yet (the lane bench cannot make a lane's TS2 valid but
   inconsistent through the scrambler).
+* A sideband repair request issued before a software clear and delivered after it fails the
+  lane again at the far end (section Far-end return); pending reports are not withdrawn by the
+  clear.
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package

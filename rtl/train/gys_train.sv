@@ -88,6 +88,7 @@ module gys_train #(
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
   localparam int unsigned PIDX_W = $clog2(NUM_PHY);
   localparam logic [3:0] STATE_UP = 4'd8;  // o_state of the up state (gys_train_fsm S_UP)
+  localparam logic [3:0] STATE_DRAIN = 4'd9;  // o_state of the drain state (S_DRAIN)
 
   generate
     if (!((NUM_LANES >= 2) && (NUM_LANES <= gys_cfg_pkg::MAX_LANES) && gys_cfg_pkg::is_pow2(
@@ -335,6 +336,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] failed_nxt;
   logic ret_now;
   logic [NUM_PHY-1:0] ret_set;
+  logic [NUM_PHY-1:0] far_back;
   logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
 
@@ -374,6 +376,7 @@ module gys_train #(
       .i_rx_used             (rx_used_r),
       .i_return_now          (ret_now),
       .i_return_set          (ret_set),
+      .i_far_back            (far_back),
       .i_cause_code          (cause_code),
       .i_ts2_ok              (lane_ts2_ok & trainable),
       .i_align_fail          (align_fail),
@@ -549,7 +552,9 @@ module gys_train #(
       .i_far_phy          (lane_far_phy),
       .i_sig_det          (sig_det),
       .i_rx_locked        (i_rx_locked),
+      .i_ts1              (lane_ts1),
       .i_up               (o_state == STATE_UP),
+      .i_up_drain         ((o_state == STATE_UP) || (o_state == STATE_DRAIN)),
       .i_clear            (i_clear_failed || !o_link_rst_n),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
@@ -557,6 +562,7 @@ module gys_train #(
       .i_report_ready     (i_fail_report_ready),
       .o_return_now       (ret_now),
       .o_return_set       (ret_set),
+      .o_far_back         (far_back),
       .o_fail_report_valid(o_fail_report_valid),
       .o_fail_report_lane (o_fail_report_lane)
   );

@@ -1,24 +1,23 @@
-// gys_train_ctl: lane repair reports and return to full width for gys_train (lane clock).
+// gys_train_ctl: lane repair reports and lane returns for gys_train (lane clock).
 //
-// Function:   Fail reports: each lane that newly fails for a reason seen at this end's
-//             receiver (every reason but LANE_FAIL_FAR_REQ) is queued; one report at a time
-//             goes out while i_report_ready (at most every second cycle), lowest physical
-//             lane first, naming the far end's transmit physical
-//             lane on that wire (the last TS phy_lane seen on it since the block reset, or
-//             this end's lane number if none was seen). Return to width: while the link is up
-//             at a width below the widest its enabled lanes allow, each failed enabled lane
-//             (not failed by software) with signal detect and block lock counts its stable
-//             cycles; the first to reach RETURN_CYCLES pulses o_return_now (a retrain), and
-//             o_return_set names the lanes stable for half of that, taken in at any retrain
-//             from the up state. A lane
-//             returns at most once until the next link reset or software clear (the hold-off
-//             against a flapping lane).
+// Function:   Fail reports: each lane newly failed for a reason seen at this end's receiver
+//             (any but LANE_FAIL_FAR_REQ) is queued; one report at a time goes out while
+//             i_report_ready (at most every second cycle), lowest physical lane first, naming
+//             the far end's transmit lane on that wire (the last TS phy_lane seen on it since
+//             the block reset, else this end's number). Return to width: while up below the
+//             widest width of the enabled lanes, each failed enabled lane (not failed by
+//             software) with signal detect and lock counts its stable cycles; the first at
+//             RETURN_CYCLES pulses o_return_now (a retrain), o_return_set names the lanes at
+//             half of that, taken in at any retrain from the up state. Far-end return: a
+//             failed lane (not by software) that receives FAR_TS1_CNT good TS1 while this end
+//             is up or draining leaves the failed set (o_far_back). A lane returns once, by
+//             either rule, until the next link reset or software clear (hold-off).
 // Latency:    a report leaves one cycle after the lane is queued (with i_report_ready high);
-//             o_return_now is registered.
-// Handshakes: i_report_ready is the room of the crossing that takes o_fail_report_*: a
-//             report is selected only with it high and none in flight, so o_fail_report_valid
-//             is only high when that room is still there. o_fail_report_valid and
-//             o_return_now are single-cycle pulses.
+//             o_return_now is registered; o_far_back is combinational from registers.
+// Handshakes: i_report_ready is the room of the crossing that takes o_fail_report_*: a report
+//             is selected only with it high and none in flight, so o_fail_report_valid is only
+//             high when that room is still there. o_fail_report_valid and o_return_now are
+//             single-cycle pulses.
 module gys_train_ctl #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -32,7 +31,9 @@ module gys_train_ctl #(
     input logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_far_phy,
     input logic [NUM_LANES:0] i_sig_det,
     input logic [NUM_LANES:0] i_rx_locked,
+    input logic [NUM_LANES:0] i_ts1,  // good TS1 received (tracker pulse)
     input logic i_up,
+    input logic i_up_drain,  // the state machine is up or draining
     input logic i_clear,
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
@@ -42,6 +43,8 @@ module gys_train_ctl #(
     // Return to full width, to the state machine
     output logic o_return_now,
     output logic [NUM_LANES:0] o_return_set,
+    // Far-end return, to the state machine: failed lanes that the far end trains again
+    output logic [NUM_LANES:0] o_far_back,
     // Fail reports for the sideband
     output logic o_fail_report_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane
@@ -54,6 +57,10 @@ module gys_train_ctl #(
   localparam int unsigned RETURN_CYCLES = 4096;
   localparam int unsigned RET_W = $clog2(RETURN_CYCLES + 1);
   localparam int unsigned CNT_W = $clog2(NUM_PHY + 1);
+  // Good TS1 on a failed lane, while up or draining, that take it back (the tracker's
+  // readiness count).
+  localparam int unsigned FAR_TS1_CNT = 4;
+  localparam int unsigned FTS_W = $clog2(FAR_TS1_CNT + 1);
 
   typedef logic [LANE_ID_W-1:0] lane_id_t;
 
@@ -124,6 +131,45 @@ module gys_train_ctl #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Far-end return. The far end sends TS on a wire only while it trains that lane, and lane-off
+  // blocks once it has failed it; good TS1 on a lane failed here while this end is up or
+  // draining therefore come from a far end that has cleared the lane (software clear, link
+  // reset, return) and retrains. Ordering hazard: TS1 that answer this end's own retrain
+  // leave the far end after its drain and arrive after this end's drain (two one-way
+  // latencies plus 65 cycles), so a lane this end has just failed is never taken back by them;
+  // the far end's own retrain reaches this end while it is still up, and the lane, back
+  // before this end's hold starts, then trains from the attempt start like every other lane.
+  // The tracker's readiness is not used: it is only cleared at the attempt start, so in the
+  // up state it can date from the attempt in which the lane failed.
+  // ---------------------------------------------------------------------------------------
+  typedef logic [FTS_W-1:0] fts_cnt_t;
+
+  logic     [NUM_PHY-1:0] fb_cand;
+  fts_cnt_t [NUM_PHY-1:0] fts_cnt_r;
+  fts_cnt_t [NUM_PHY-1:0] fts_cnt_nxt;
+  logic     [NUM_PHY-1:0] far_back;
+
+  always_comb begin : c_fb_cand
+    for (int p = 0; p < NUM_PHY; p++) begin
+      fb_cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && !once_r[p]
+                && (i_reason[p] != LANE_FAIL_SW_FORCE) && i_up_drain;
+    end
+  end
+
+  always_comb begin : c_fts_cnt
+    for (int p = 0; p < NUM_PHY; p++) begin
+      if (!fb_cand[p]) begin
+        fts_cnt_nxt[p] = '0;
+      end else if (i_ts1[p] && (fts_cnt_r[p] != fts_cnt_t'(FAR_TS1_CNT))) begin
+        fts_cnt_nxt[p] = fts_cnt_r[p] + fts_cnt_t'(1);
+      end else begin
+        fts_cnt_nxt[p] = fts_cnt_r[p];
+      end
+      far_back[p] = fb_cand[p] && (fts_cnt_r[p] == fts_cnt_t'(FAR_TS1_CNT));
+    end
+  end
+
   always_comb begin : c_once
     once_nxt = once_r | i_returned;
     if (i_clear) begin
@@ -177,6 +223,7 @@ module gys_train_ctl #(
     if (!i_rst_n) begin
       once_r      <= '0;
       stab_r      <= '0;
+      fts_cnt_r   <= '0;
       now_r       <= 1'b0;
       failed_d_r  <= '0;
       pend_r      <= '0;
@@ -186,6 +233,7 @@ module gys_train_ctl #(
     end else begin
       once_r      <= once_nxt;
       stab_r      <= stab_nxt;
+      fts_cnt_r   <= fts_cnt_nxt;
       now_r       <= ripe != '0;
       failed_d_r  <= i_failed;
       pend_r      <= pend_nxt;
@@ -201,6 +249,7 @@ module gys_train_ctl #(
 
   assign o_return_now = now_r;
   assign o_return_set = half;
+  assign o_far_back = far_back;
   assign o_fail_report_valid = rep_valid_r;
   assign o_fail_report_lane = rep_lane_r;
 
@@ -227,6 +276,25 @@ module gys_train_ctl #(
   a_return_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ripe != '0) |-> (half != '0))
   else $error("gys_train_ctl: retrain asked for without a lane to return");
+  // A far-end return names failed enabled lanes not failed by software, only while up or
+  // draining, and the count stays in range.
+  a_far_back_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (far_back & ~(i_failed & i_en_mask & ~once_r)) == '0)
+  else $error("gys_train_ctl: far-end return of a lane that is not failed");
+  a_far_back_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (far_back != '0) |-> i_up_drain)
+  else $error("gys_train_ctl: far-end return outside the up and drain states");
+  for (genvar p = 0; p < NUM_PHY; p++) begin : g_fb_chk
+    a_far_back_sw :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        far_back[p] |-> (i_reason[p] != LANE_FAIL_SW_FORCE))
+    else $error("gys_train_ctl: far-end return of a lane failed by software");
+    a_fts_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fts_cnt_r[p] <= fts_cnt_t'(FAR_TS1_CNT))
+    else $error("gys_train_ctl: far-end TS1 count out of range");
+  end
 `endif
 
 endmodule

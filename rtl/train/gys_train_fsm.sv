@@ -58,6 +58,7 @@ module gys_train_fsm #(
     input  logic                    [NUM_LANES:0] i_rx_used,
     input  logic                                  i_return_now,
     input  logic                    [NUM_LANES:0] i_return_set,
+    input  logic                    [NUM_LANES:0] i_far_back,
     input  gys_pkg::retrain_cause_e               i_cause_code,
     // Lanes named by the numbering check and the alignment check
     input  logic                    [NUM_LANES:0] i_ts2_ok,
@@ -547,9 +548,10 @@ module gys_train_fsm #(
     end
 
     // A clear by software wins over new failures of the same cycle; lanes that came back
-    // leave the failed set at the retrain that takes them in. Link reset clears the failures
-    // and the retrain count.
-    failed_nxt = failed_r | fail_add;
+    // leave the failed set at the retrain that takes them in, lanes the far end trains again
+    // as soon as that is seen (a new failure of the same cycle wins). Link reset clears the
+    // failures and the retrain count.
+    failed_nxt = (failed_r & ~i_far_back) | fail_add;
     if (i_clear_failed) begin
       failed_nxt = '0;
     end else if ((state_r == S_UP) && retrain_start) begin
@@ -771,8 +773,8 @@ module gys_train_fsm #(
   assign o_fail_num = fail_num;
   assign o_fail_align = fail_align;
   assign o_failed_nxt = failed_nxt;
-  assign o_returned = (!i_clear_failed && (state_r == S_UP) && retrain_start) ?
-      (i_return_set & failed_r) : '0;
+  // Lanes leaving the failed set other than by a software clear or a link reset.
+  assign o_returned = (!i_clear_failed && (state_nxt != S_RESET)) ? (failed_r & ~failed_nxt) : '0;
   assign o_retrain_cause = cause_r;
   assign o_tx_ready_drop_sticky = drop_sticky_r;
   assign o_link_down_sticky = down_sticky_r;
@@ -852,6 +854,10 @@ module gys_train_fsm #(
   )) == $past(
       failed_r
   )));
+  // A far-end return comes only while up or draining.
+  a_far_back_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_far_back != '0) |-> (state_r inside {S_UP, S_DRAIN}));
   // A disabled link is held in link reset with every lane off.
   a_disable_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

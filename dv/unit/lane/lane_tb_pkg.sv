@@ -238,5 +238,6 @@ package lane_tb_pkg;
   `include "lane_test_fail.svh"
   `include "lane_test_ctl.svh"
   `include "lane_test_gap.svh"
+  `include "lane_test_far_back.svh"
 
 endpackage

@@ -10,8 +10,9 @@
 //   join_hold 8000, so the attempt timer ends the first attempt: B must fail the lane with the
 //   reason "no lock", A as not trained, and the link must come up without it and carry traffic
 //   without loss. Then the lane is repaired and B alone takes a link reset: B's failed set
-//   and reasons must be clear in the link reset; A still has the lane failed and sends LIDLE
-//   on it, so B fails it again as not trained, and the link comes up without it.
+//   and reasons must be clear in the link reset; B trains every lane from the reset, so A,
+//   still up, sees TS1 on its failed lane and takes it back (far-end return): the link comes
+//   up on every lane with no failed lane at either end.
 // On every other lane the reason stays zero; the reasons are checked again after the traffic.
 class lane_test_fail extends lane_test;
 
@@ -70,8 +71,8 @@ class lane_test_fail extends lane_test;
       check_failed(1, p, R_NO_LOCK);
       check_failed(0, p, R_NO_TRAIN);
       // The lane is repaired and B takes a link reset (transmit ready low on one lane): the
-      // reset clears B's failed set and reasons; A keeps its failed lane and sends LIDLE on
-      // it, so B's next join ends with the lane locked but not trained.
+      // reset clears B's failed set and reasons; B's TS1 on the lane reach A while A is still
+      // up, so A takes the lane back and both ends train it.
       lane_log::phase = "link reset";
       env.sb[0].lossy = 1;
       env.sb[1].lossy = 1;
@@ -81,9 +82,19 @@ class lane_test_fail extends lane_test;
       if (env.out[1].link_rst_n) lane_log::fail("B not in link reset with transmit ready low");
       check_failed(1, -1, R_NONE);
       env.inp[1].phy_tx_ready[(p+1)%env.nphy] = 1;
+      follow_map(en);
       wait_up(up_timeout);
-      check_failed(1, p, R_NO_TRAIN);
-      check_failed(0, p, R_NO_TRAIN);
+      for (int e = 0; e < 2; e++) begin
+        if (env.out[e].tx_width != 2'(log2w(
+                env.nlanes
+            )) || env.out[e].rx_width != 2'(log2w(
+                env.nlanes
+            ))) begin
+          lane_log::fail($sformatf("end %0d not back at full width after the link reset", e));
+        end
+      end
+      check_failed(1, -1, R_NONE);
+      check_failed(0, -1, R_NONE);
       env.sb[0].n_data = 0;
       env.sb[1].n_data = 0;
       traffic(lane_flit_src::SRC_RANDOM, 2000);

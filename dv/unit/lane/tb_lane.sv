@@ -496,6 +496,12 @@ module tb_lane #(
       "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
       "align_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_ALIGN);
       "align_watchdog": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_WATCHDOG);
+      "clear_one_end":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_CLEAR_ONE);
+      "clear_sw_held":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_SW_HELD);
+      "clear_one_way":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_ONE_WAY);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin

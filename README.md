@@ -192,11 +192,11 @@ Missed targets and open items:
 
 Design weaknesses:
 
-- CMD.CLEAR_FAILED retrains the link but the lane failed by FORCE_FAIL stays failed
-  (`reg_clear_failed`, in `dv/known_failures`): the far end failed the same lane in-band when
-  this end stopped driving it, still holds it failed and sends no TS on it, so this end's retrain
-  fails it again. Clearing both ends' sets (in-band: a failed lane whose far end trains again
-  leaves the set at a retrain) is not built.
+- CMD.CLEAR_FAILED at one end restores the lanes at both ends only in-band (far-end return,
+  gys_train unit page): a sideband repair request issued before the clear and delivered after
+  it fails the lane again at the far end, which keeps it failed until its own link reset or
+  clear; a retrain that the far end starts by itself in the first 65 + L lane cycles after the
+  clear also leaves the lane failed (software clears again).
 - A sideband repair request waits behind the sideband packets already in its window (about
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
