@@ -30,6 +30,7 @@ lane_scr_ref.svh         bit-serial x^58 + x^39 + 1 descrambler
 lane_prbs_ref.svh        bit-serial self-seeding PRBS-7 / PRBS-31 checker over 66-bit words
 lane_chan.svh            lane model: whole-block plus bit skew (unaligned 66-bit words),
                          inverted pair, one-shot or random bit errors, dead lane
+lane_ts2_edit.svh        re-encoder of one lane model: descramble, alter TS2, scramble again
 lane_flit_src.svh        row source in place of ``gys_replay``: off, full, random, single
 lane_tx_tap.svh          transmit checks of one end (scrambler, PRBS generator, AM, SKIP,
                          striping), flit log for the far end
@@ -138,6 +139,15 @@ Tests
        up, so A takes the lane back (far-end return): the link comes up at full width on every
        lane (TS2 and maps checked against that map) with no failed lane at either end, and
        carries data.
+   * - ``num_timeout``
+     - All lanes, ``join_hold`` 1,024; from reset the lane model of one lane from A to B that
+       A's first map uses re-encodes the lane (descramble, alter, scramble again:
+       ``lane_ts2_edit.svh``) and inverts the logical-lane bit 0 of every second TS2, so no
+       two TS2 in a row on it are identical.
+     - B fails exactly that lane with reason NUM_TIMEOUT (7), no earlier than the 1,024-cycle
+       numbering wait after reset; A fails it with NO_TRAIN (2); the link comes up at full
+       width without it (spare in use, TS2 and maps checked) and carries random traffic
+       without loss; the reasons stay after the drain.
    * - ``clear_one_end``
      - As ``force_fail`` (A's software fails the spare and a used lane, B fails both as not
        trained), then only A's software clears (``i_clear_failed`` at A).

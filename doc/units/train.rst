@@ -508,8 +508,6 @@ Known limitations
 * A far end that turns off every lane this end receives on while this end is up (link disabled,
   or every used lane failed at the far end) is not seen here: no AM reaches the deskew, so
   alignment is never lost; only the link layer's replay timer and replay count retrain.
-* NUM_TIMEOUT has no bench test yet (the lane bench cannot make a lane's TS2 valid but
-  inconsistent through the scrambler).
 * A sideband repair request issued before a software clear and delivered after it fails the
   lane again at the far end (section Far-end return); pending reports are not withdrawn by the
   clear.

@@ -23,6 +23,7 @@ class lane_chan;
   bit slip;  // one-shot: the next word is lost (the lane's blocks move one block earlier)
   bit am_drop;  // every AM word gets payload bit 0 inverted: the receiver never sees an AM
   longint unsigned am_dropped;  // AM words spoiled so far
+  lane_ts2_edit ts2_edit;  // when set, re-encodes the sender's words (TS2 payload altered)
 
   function new();
     off_bits = 0;
@@ -38,6 +39,7 @@ class lane_chan;
     slip = 0;
     am_drop = 0;
     am_dropped = 0;
+    ts2_edit = null;
     sh = '0;
   endfunction
 
@@ -58,6 +60,7 @@ class lane_chan;
     bit [65:0] w;
     w = {data, hdr};
     words_in++;
+    if (ts2_edit != null) w = ts2_edit.apply(w);
     if (dead) w = rnd66();
     // One scrambled payload bit inverted descrambles to three bit errors inside the block
     // (stream positions 0, 39 and 58): the block type and the AM pattern no longer match, so

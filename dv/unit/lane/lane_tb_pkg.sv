@@ -220,6 +220,7 @@ package lane_tb_pkg;
   `include "lane_log.svh"
   `include "lane_scr_ref.svh"
   `include "lane_prbs_ref.svh"
+  `include "lane_ts2_edit.svh"
   `include "lane_chan.svh"
   `include "lane_flit_src.svh"
   `include "lane_tx_tap.svh"
@@ -238,6 +239,7 @@ package lane_tb_pkg;
   `include "lane_test_fail.svh"
   `include "lane_test_ctl.svh"
   `include "lane_test_gap.svh"
+  `include "lane_test_num.svh"
   `include "lane_test_far_back.svh"
 
 endpackage

@@ -496,6 +496,7 @@ module tb_lane #(
       "bit_flip": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_FLIP);
       "align_fail": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_ALIGN);
       "align_watchdog": t = lane_test_gap::new(env, clk_if, name, lane_test_gap::G_WATCHDOG);
+      "num_timeout": t = lane_test_num::new(env, clk_if, name);
       "clear_one_end":
       t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_CLEAR_ONE);
       "clear_sw_held":

@@ -201,8 +201,7 @@ Design weaknesses:
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
 - Lane failure reason ALIGN by two alignment losses in a row needs three lanes or more (at x2
-  and x1 the heads tie); the watchdog naming works at every width. NUM_TIMEOUT is built but has
-  no bench test (a TS2 field cannot be altered through the scrambler without breaking the block).
+  and x1 the heads tie); the watchdog naming works at every width.
 - A far end that turns off every lane this end receives on while this end is up is not seen by
   the lane path (no AM arrives, so alignment is never lost); only the replay timer and count
   retrain.
