@@ -76,7 +76,7 @@ AM_INTERVAL          link reset  gys_mlane AM spacing; the far end checks BIP ov
                                  interval and the sideband reports it, so it changes only
                                  while the lane domain's link reset is low
 SKIP_INTERVAL        apply       gys_mlane SKIP counter compared (greater or equal)
-INIT_TIMEOUT,        apply       gys_train_fsm timers compared (greater or equal) every cycle
+INIT_TIMEOUT,        apply       gys_train_tmr timers compared (greater or equal) every cycle
 JOIN_HOLD, WATCHDOG
 BIP_THRESH           apply       compared at each AM check
 LANE_ENABLE          link reset  gys_train's enabled set gates training and the transmit-ready

@@ -17,8 +17,15 @@ File (rtl/train/)            Content
 ``gys_train_txmap.sv``       transmit width and logical-to-physical map, three stages
 ``gys_train_rxmap.sv``       receive map and width from the TS2 numbering, two stages
 ``gys_train_bip.sv``         BIP error monitor per logical lane
-``gys_train_fsm.sv``         link state machine, timers, failed lanes, retrain count and
-                             cause, software and far-end controls, outputs
+``gys_train_pkg.sv``         link state encoding and fixed timer lengths of the three modules
+                             below
+``gys_train_fsm.sv``         link state machine: next state, failed lanes, retrain count,
+                             link down, link disable, far-end reset pulse, transmit modes,
+                             outputs; instantiates the two modules below
+``gys_train_tmr.sv``         timers: phase (link reset, hold, drain), TS2 mode, join hold and
+                             numbering wait, attempt timer, alignment watchdog; expiry flags
+``gys_train_fail.sv``        attempt restarts, retrain cause in S_UP, new lane failures by
+                             cause, cause code of the last retrain
 ``gys_train_ctl.sv``         fail reports for the sideband, return to full width, far-end
                              return
 ``train.f``                  file list in compile order
@@ -109,8 +116,8 @@ the width is supported, logical lanes below the width are each on exactly one la
 logical lane at or above the width is seen. The map and width are latched into ``o_rx_map``
 and ``o_rx_width`` when the FSM leaves S_TS2, and held until the next latch.
 
-Link states (gys_train_fsm)
----------------------------
+Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
+----------------------------------------------------------
 
 ``o_state`` gives the encoding. Transmit mode is per lane: training lanes as listed, failed
 and disabled lanes ``LTX_OFF`` (except in link reset, where every enabled lane sends LIDLE).
@@ -471,6 +478,10 @@ Assertions
 
 In every module, inside ``ifndef SYNTHESIS``:
 
+* gys_train_tmr: phase and join counters restart at every state change; no expiry flag in
+  the cycle after a state change; TS2 mode count in range.
+* gys_train_fail: software and far-end failures name enabled lanes not yet failed, never both
+  for one lane; restarts only in a training state; a disabled link names LINK_DISABLE.
 * gys_train_fsm: legal state; transmit ready low puts the FSM in S_RESET and S_RESET holds
   ``o_link_rst_n`` low; S_RESET is left only with transmit ready; ``o_lanes_up`` only from
   S_UP/S_DRAIN with alignment; ``o_retrain`` with ``o_lanes_up`` only around S_DRAIN;

@@ -1,19 +1,17 @@
-// gys_train_fsm: link state machine of gys_train (states, timers, lane failures, retrains).
+// gys_train_fsm: link state machine of gys_train (states, failed lanes, retrains, outputs).
 //
 // Function: sequences link reset, each training attempt (hold, lock, join hold, settle, TS2,
-//           data mode and alignment) and the up state; restarts an attempt on a far-end
-//           restart, a numbering or alignment timeout or a lost lane; starts a retrain on a
-//           cause while up (draining the current flit first); keeps the failed-lane set and
-//           gives its new failures by cause; takes the link down after RETRAIN_LIMIT retrains
-//           in a row that did not end in lanes up with ACK progress; drives the per-lane
-//           transmit mode and the link outputs. Software and far-end controls: a lane failed
-//           from outside retrains at once when it carries data, a clear of the failed set
-//           retrains, a returned lane leaves the set at the retrain it asks for, and the link
-//           disable level holds link reset with every lane off. Keeps the last retrain cause.
+//           data mode and alignment) and the up state, with the timers of gys_train_tmr and
+//           the restart, failure and cause terms of gys_train_fail; starts a retrain on a
+//           cause while up (draining the current flit first); keeps the failed-lane set (a
+//           software clear empties it, a returned lane leaves it); takes the link down after
+//           RETRAIN_LIMIT retrains in a row that did not end in lanes up with ACK progress;
+//           holds link reset with every lane off while the link is disabled; pulses link
+//           reset for a far-end reset; drives the per-lane transmit mode and the link outputs.
 // Latency:  state and timers update every cycle; o_tx_mode, o_rx_align_en, o_link_rst_n,
 //           o_lanes_up and the events are registered from the current state (one cycle
-//           after it); the decoded controls o_map_start, o_rx_latch and o_rx_good_upd are
-//           combinational from the current state and its next state.
+//           after it); the decoded controls o_map_start, o_rx_latch and o_rx_good_upd and the
+//           failure terms are combinational from the current state and its next state.
 // Handshakes: none; every i_* strobe is single-cycle; the o_evt_* outputs are single-cycle.
 module gys_train_fsm #(
     parameter int unsigned NUM_LANES = 8
@@ -102,43 +100,13 @@ module gys_train_fsm #(
 );
 
   import gys_pkg::*;
+  import gys_train_pkg::*;
 
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
 
-  // Fixed timers, lane cycles (the unit page derives the retrain time from them).
-  localparam int unsigned LINK_RST_CYCLES = 16;  // shortest link reset
-  localparam int unsigned HOLD_CYCLES = 128;  // TS ignored at each attempt start
-  localparam int unsigned DRAIN_CYCLES = 64;  // data mode kept after a cause: flit ends
-  // TS2 mode cycles before data mode. Ordering hazard: the far end enables its deskew only
-  // after 16 identical TS2 on its latest lane plus about 5 cycles of pipeline, and its deskew
-  // misses an AM that arrives before the enable; the first AM follows data mode entry at once.
-  // So this phase covers 16 TS2, the largest lane skew (DESKEW_DEPTH - 1 = 15 blocks plus the
-  // elastic-buffer phases) and that pipeline, with margin.
-  localparam int unsigned TS2_TX_CYCLES = 64;
-  localparam int unsigned TS2_WAIT_MIN = 256;  // shortest wait for the far end's TS2
   localparam int unsigned RETRAIN_LIMIT = 3;  // failed retrains in a row before link down
-
-  localparam int unsigned PH_W = 8;
-  localparam int unsigned TS2C_W = $clog2(TS2_TX_CYCLES + 1);
-  localparam int unsigned JOIN_W = 16;
-  localparam int unsigned ATT_W = 20;
-  localparam int unsigned WD_W = 21;
   localparam int unsigned RT_W = $clog2(RETRAIN_LIMIT + 1);
   localparam int unsigned LRST_W = $clog2(LINK_RST_CYCLES + 1);
-
-  // Link state; the encoding is the o_state value.
-  typedef enum logic [3:0] {
-    S_RESET    = 4'd0,  // link reset, lanes send LIDLE
-    S_HOLD     = 4'd1,  // attempt start: TS1 sent, received TS ignored
-    S_LOCK     = 4'd2,  // TS1, waiting for the first ready lane
-    S_JOIN     = 4'd3,  // TS1, join hold running
-    S_SETTLE   = 4'd4,  // width and transmit map computed
-    S_TS2      = 4'd5,  // TS2 sent, receive numbering awaited
-    S_TS2_DONE = 4'd6,  // receive map set, TS2 until enough are sent
-    S_ALIGN    = 4'd7,  // data mode, waiting for alignment
-    S_UP       = 4'd8,  // lanes up
-    S_DRAIN    = 4'd9   // retrain cause seen, data mode kept while the flit ends
-  } state_e;
 
   generate
     if (!((NUM_LANES >= 2) && (NUM_LANES <= gys_cfg_pkg::MAX_LANES) && gys_cfg_pkg::is_pow2(
@@ -146,17 +114,13 @@ module gys_train_fsm #(
         ))) begin : g_bad_param
       $error("gys_train_fsm: NUM_LANES must be a power of two in 2..MAX_LANES");
     end
-    if (!((HOLD_CYCLES < (1 << PH_W)) && (DRAIN_CYCLES < (1 << PH_W))
-          && (LINK_RST_CYCLES < (1 << PH_W)))) begin : g_bad_timer
-      $error("gys_train_fsm: fixed timers exceed the phase counter");
-    end
   endgenerate
 
   // ---------------------------------------------------------------------------------------
   // State, failed lanes and the training set
   // ---------------------------------------------------------------------------------------
-  state_e state_r;
-  state_e state_nxt;
+  train_state_e state_r;
+  train_state_e state_nxt;
   logic restart;
   logic retrain_r;
   logic [NUM_PHY-1:0] failed_r;
@@ -172,17 +136,6 @@ module gys_train_fsm #(
   // ---------------------------------------------------------------------------------------
   // Timers
   // ---------------------------------------------------------------------------------------
-  logic [PH_W-1:0] ph_cnt_r;
-  logic [PH_W-1:0] ph_cnt_nxt;
-  logic [TS2C_W-1:0] ts2_cnt_r;
-  logic [TS2C_W-1:0] ts2_cnt_nxt;
-  logic [JOIN_W-1:0] join_cnt_r;
-  logic [JOIN_W-1:0] join_cnt_nxt;
-  logic [ATT_W-1:0] att_cnt_r;
-  logic [ATT_W-1:0] att_cnt_nxt;
-  logic [WD_W-1:0] wd_cnt_r;
-  logic [WD_W-1:0] wd_cnt_nxt;
-  logic state_chg;
   logic rst_done;
   logic hold_done;
   logic drain_done;
@@ -193,91 +146,28 @@ module gys_train_fsm #(
   logic wd_exp;
   logic stable;
 
-  // A restart re-enters the hold state, so it counts as a state change for the timers.
-  assign state_chg = (state_nxt != state_r) || restart;
-
-  // Phase counter: link reset length (restarts while transmit ready is low), hold, drain.
-  always_comb begin
-    ph_cnt_nxt = ph_cnt_r;
-    if (state_chg || ((state_r == S_RESET) && !i_tx_ready_all)) begin
-      ph_cnt_nxt = '0;
-    end else if (ph_cnt_r != '1) begin
-      ph_cnt_nxt = ph_cnt_r + PH_W'(1);
-    end
-  end
-
-  // TS2 mode cycles, from the settle state on.
-  always_comb begin
-    ts2_cnt_nxt = ts2_cnt_r;
-    if (state_r == S_SETTLE) begin
-      ts2_cnt_nxt = '0;
-    end else if (ts2_cnt_r != TS2C_W'(TS2_TX_CYCLES)) begin
-      ts2_cnt_nxt = ts2_cnt_r + TS2C_W'(1);
-    end
-  end
-
-  // Join hold (S_JOIN) and numbering wait (S_TS2), restarted at every state change.
-  always_comb begin
-    join_cnt_nxt = join_cnt_r;
-    if (state_chg) begin
-      join_cnt_nxt = '0;
-    end else if (join_cnt_r != '1) begin
-      join_cnt_nxt = join_cnt_r + JOIN_W'(1);
-    end
-  end
-
-  // Attempt timer: from the attempt start (entry to S_HOLD) to lanes up.
-  always_comb begin
-    att_cnt_nxt = att_cnt_r;
-    if (!in_training || (state_chg && (state_nxt == S_HOLD))) begin
-      att_cnt_nxt = '0;
-    end else if (att_cnt_r != '1) begin
-      att_cnt_nxt = att_cnt_r + ATT_W'(1);
-    end
-  end
-
-  // Alignment watchdog: cycles not aligned in data mode (S_ALIGN), then cycles of stable
-  // alignment after lanes up (S_UP), saturating.
-  always_comb begin
-    wd_cnt_nxt = wd_cnt_r;
-    if (state_chg || ((state_r == S_ALIGN) && i_rx_aligned)) begin
-      wd_cnt_nxt = '0;
-    end else if (wd_cnt_r != '1) begin
-      wd_cnt_nxt = wd_cnt_r + WD_W'(1);
-    end
-  end
-
-  assign rst_done   = i_tx_ready_all && (ph_cnt_r >= PH_W'(LINK_RST_CYCLES));
-  assign hold_done  = (ph_cnt_r >= PH_W'(HOLD_CYCLES - 1));
-  assign drain_done = (ph_cnt_r >= PH_W'(DRAIN_CYCLES - 1));
-  assign ts2_sent   = (ts2_cnt_r == TS2C_W'(TS2_TX_CYCLES));
-  // Expiry flags against the tuning values, registered to keep the wide compares off the
-  // next-state path; a flag is cleared in the cycle after a state change, when its counter
-  // restarts, so a stale expiry never acts on the new state (expiry acts one cycle late).
-  logic join_exp_r;
-  logic att_exp_r;
-  logic wd_exp_r;
-  logic stable_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      join_exp_r <= 1'b0;
-      att_exp_r  <= 1'b0;
-      wd_exp_r   <= 1'b0;
-      stable_r   <= 1'b0;
-    end else begin
-      join_exp_r <= !state_chg && (join_cnt_r >= i_join_hold);
-      att_exp_r  <= !state_chg && (att_cnt_r >= i_init_timeout);
-      wd_exp_r   <= !state_chg && (wd_cnt_r >= {1'b0, i_watchdog});
-      stable_r   <= !state_chg && (wd_cnt_r >= {i_watchdog, 1'b0});
-    end
-  end
-
-  assign join_exp = join_exp_r;
-  assign ts2_exp  = join_exp_r && (join_cnt_r >= JOIN_W'(TS2_WAIT_MIN));
-  assign att_exp  = att_exp_r;
-  assign wd_exp   = wd_exp_r && !i_rx_aligned;
-  assign stable   = stable_r;
+  gys_train_tmr u_tmr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_join_hold   (i_join_hold),
+      .i_init_timeout(i_init_timeout),
+      .i_watchdog    (i_watchdog),
+      .i_state       (state_r),
+      .i_state_nxt   (state_nxt),
+      .i_restart     (restart),
+      .i_in_training (in_training),
+      .i_tx_ready_all(i_tx_ready_all),
+      .i_rx_aligned  (i_rx_aligned),
+      .o_rst_done    (rst_done),
+      .o_hold_done   (hold_done),
+      .o_drain_done  (drain_done),
+      .o_ts2_sent    (ts2_sent),
+      .o_join_exp    (join_exp),
+      .o_ts2_exp     (ts2_exp),
+      .o_att_exp     (att_exp),
+      .o_wd_exp      (wd_exp),
+      .o_stable      (stable)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Join end, retrain success, ACK progress
@@ -286,7 +176,6 @@ module gys_train_fsm #(
   logic progress_r;
   logic progress_nxt;
   logic retrain_ok;
-  logic lock_lost_any;
 
   // Join end: every training lane ready and the far end reports every training transmit
   // lane good, or the join hold expired, or the far end has settled (its TS2 are seen).
@@ -299,7 +188,6 @@ module gys_train_fsm #(
   assign join_end = (((i_ready & join_set) == join_set)
                    && ((i_far_good & join_set) == join_set) && (join_set != '0))
                   || join_exp || i_ts2_join;
-  assign lock_lost_any = (i_lock_lost_used != '0);
 
   // The retrain that brought the lanes up succeeded if ACK progress followed, unless the
   // alignment is lost again within twice the watchdog time.
@@ -315,120 +203,62 @@ module gys_train_fsm #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Attempt restarts and new lane failures
+  // Attempt restarts, new lane failures and the retrain cause code
   // ---------------------------------------------------------------------------------------
-  logic [NUM_PHY-1:0] fail_add;
-  logic [NUM_PHY-1:0] fail_no_lock;
-  logic [NUM_PHY-1:0] fail_no_train;
-  logic [NUM_PHY-1:0] fail_lost;
-  logic [NUM_PHY-1:0] fail_bip;
-  logic [NUM_PHY-1:0] fail_sw;
-  logic [NUM_PHY-1:0] fail_far;
-  logic [NUM_PHY-1:0] fail_num;
-  logic [NUM_PHY-1:0] fail_align;
-  logic [NUM_PHY-1:0] ext_fail;  // lanes failed by software or the far end in this cycle
-  logic [NUM_PHY-1:0] ext_used;  // of those, lanes carrying data in either direction
-  logic [NUM_PHY-1:0] num_bad;  // ready training lanes without a consistent numbering
-  logic ext_train;  // a training lane failed from outside: the attempt restarts
-  logic ret_any;
   logic cause_up;
+  logic [NUM_PHY-1:0] fail_add;
+  logic retrain_start;
 
-  // Software and far-end failures act outside link reset (the reset clears the failed set);
-  // a lane already failed keeps its first reason.
-  assign ext_fail = (i_force_fail | i_far_fail) & i_en_mask & ~failed_r
-                  & {NUM_PHY{state_r != S_RESET}};
-  assign ext_used = ext_fail & (i_tx_used | i_rx_used);
-  assign ext_train = in_training && ((ext_fail & trainable) != '0);
-  assign ret_any = i_return_now;
-  assign num_bad = trainable & i_ready & ~i_ts2_ok;
-  assign cause_up = i_cause || lock_lost_any || (i_bip_fail != '0) || (ext_used != '0)
-                  || i_clear_failed || ret_any;
-
-  // Lock lost on a lane that was ready in this attempt: the lane fails. Once the width is
-  // being settled the attempt restarts without it. Before that, during a retrain, any lock
-  // loss fails the lane without a restart, so that the join ends without waiting for it (in
-  // the first training a lane that relocks still joins within the join hold).
-  logic lost_ready_any;
-
-  assign lost_ready_any = (i_lock_lost_ready != '0);
-
-  always_comb begin
-    restart       = 1'b0;
-    fail_no_lock  = '0;
-    fail_no_train = '0;
-    fail_lost     = '0;
-    fail_bip      = '0;
-    fail_num      = '0;
-    fail_align    = '0;
-    unique case (state_r)
-      S_HOLD, S_LOCK, S_JOIN: begin
-        restart = (state_r == S_HOLD) && (trainable == '0);
-        if (retrain_r) begin
-          fail_lost = i_lock_lost & trainable;
-          // A lane that lost its lock while draining, or that has none by the end of the
-          // hold, is failed at once: the join then never waits for it.
-          if ((state_r == S_HOLD) && hold_done) begin
-            fail_no_lock = trainable & ~i_rx_locked;
-          end
-        end
-      end
-      S_DRAIN: begin
-        fail_lost = i_lock_lost & trainable;
-      end
-      S_SETTLE: begin
-        restart   = (i_map_valid && i_map_none) || lost_ready_any;
-        fail_lost = i_lock_lost_ready;
-      end
-      S_TS2: begin
-        restart   = i_ts1_after_ts2 || ts2_exp || lost_ready_any;
-        fail_lost = i_lock_lost_ready;
-        // Numbering timeout: the ready lanes whose far-end numbering is not consistent fail,
-        // unless that would leave no lane (then the attempt only restarts).
-        if (ts2_exp && (num_bad != '0) && ((trainable & ~num_bad) != '0)) begin
-          fail_num = num_bad;
-        end
-      end
-      S_TS2_DONE: begin
-        restart   = i_ts1_after_ts2 || lost_ready_any;
-        fail_lost = i_lock_lost_ready;
-      end
-      S_ALIGN: begin
-        restart   = i_ts1_after_ts2 || wd_exp || lock_lost_any;
-        fail_lost = i_lock_lost_used;
-        if (wd_exp) begin
-          fail_align = i_align_fail & i_rx_used;
-        end
-      end
-      S_UP: begin
-        if (cause_up) begin
-          fail_lost  = i_lock_lost_used;
-          fail_bip   = i_bip_fail;
-          fail_align = i_align_fail & i_rx_used;
-        end
-      end
-      default: restart = 1'b0;
-    endcase
-    // A training lane failed from outside, or the failed set cleared, restarts the attempt.
-    if (ext_train || (in_training && i_clear_failed)) begin
-      restart = 1'b1;
-    end
-    // Attempt timeout: lanes still without block lock fail with reason "no lock".
-    if (in_training && att_exp) begin
-      restart      = 1'b1;
-      fail_no_lock = fail_no_lock | (trainable & ~i_rx_locked);
-    end
-    // Lanes not ready when the join hold ends are left out of this link: without block lock
-    // they fail for no lock, with it for no TS exchange.
-    if (o_map_start) begin
-      fail_no_lock  = fail_no_lock | (trainable & ~i_ready & ~i_rx_locked);
-      fail_no_train = trainable & ~i_ready & i_rx_locked;
-    end
-  end
-
-  assign fail_sw = ext_fail & i_force_fail;
-  assign fail_far = ext_fail & ~i_force_fail;
-  assign fail_add = fail_no_lock | fail_no_train | fail_lost | fail_bip | fail_num | fail_align
-                  | ext_fail;
+  gys_train_fail #(
+      .NUM_LANES(NUM_LANES)
+  ) u_fail (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_state          (state_r),
+      .i_in_training    (in_training),
+      .i_retrain        (retrain_r),
+      .i_retrain_start  (retrain_start),
+      .i_trainable      (trainable),
+      .i_failed         (failed_r),
+      .i_hold_done      (hold_done),
+      .i_ts2_exp        (ts2_exp),
+      .i_att_exp        (att_exp),
+      .i_wd_exp         (wd_exp),
+      .i_en_mask        (i_en_mask),
+      .i_rx_locked      (i_rx_locked),
+      .i_ready          (i_ready),
+      .i_ts1_after_ts2  (i_ts1_after_ts2),
+      .i_ts2_ok         (i_ts2_ok),
+      .i_map_valid      (i_map_valid),
+      .i_map_none       (i_map_none),
+      .i_map_start      (o_map_start),
+      .i_tx_used        (i_tx_used),
+      .i_rx_used        (i_rx_used),
+      .i_cause          (i_cause),
+      .i_cause_code     (i_cause_code),
+      .i_lock_lost_used (i_lock_lost_used),
+      .i_lock_lost      (i_lock_lost),
+      .i_lock_lost_ready(i_lock_lost_ready),
+      .i_bip_fail       (i_bip_fail),
+      .i_align_fail     (i_align_fail),
+      .i_link_disable   (i_link_disable),
+      .i_clear_failed   (i_clear_failed),
+      .i_force_fail     (i_force_fail),
+      .i_far_fail       (i_far_fail),
+      .i_return_now     (i_return_now),
+      .o_restart        (restart),
+      .o_cause_up       (cause_up),
+      .o_fail_no_lock   (o_fail_no_lock),
+      .o_fail_no_train  (o_fail_no_train),
+      .o_fail_lost      (o_fail_lost),
+      .o_fail_bip       (o_fail_bip),
+      .o_fail_sw        (o_fail_sw),
+      .o_fail_far       (o_fail_far),
+      .o_fail_num       (o_fail_num),
+      .o_fail_align     (o_fail_align),
+      .o_fail_add       (fail_add),
+      .o_retrain_cause  (o_retrain_cause)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Next state
@@ -436,7 +266,6 @@ module gys_train_fsm #(
   logic retrain_nxt;
   logic [RT_W-1:0] rt_cnt_r;
   logic [RT_W-1:0] rt_cnt_nxt;
-  logic retrain_start;
   logic link_down;
   logic tx_drop;
 
@@ -580,63 +409,6 @@ module gys_train_fsm #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Cause of the last retrain. A retrain from the up state names its first cause; a restart
-  // during training names the condition that restarted it, and a timeout restart keeps the
-  // cause of the retrain it belongs to. A disabled link names the disable.
-  // ---------------------------------------------------------------------------------------
-  retrain_cause_e cause_r;
-  retrain_cause_e cause_nxt;
-  retrain_cause_e up_code;
-  retrain_cause_e rs_code;
-
-  always_comb begin : c_up_code
-    if (lock_lost_any) begin
-      up_code = RC_LOCK_LOST;
-    end else if (i_bip_fail != '0) begin
-      up_code = RC_BIP;
-    end else if ((ext_used & i_force_fail) != '0) begin
-      up_code = RC_FORCE_FAIL;
-    end else if (ext_used != '0) begin
-      up_code = RC_FAR_REQ;
-    end else if (i_clear_failed) begin
-      up_code = RC_CLEAR_FAILED;
-    end else if (ret_any) begin
-      up_code = RC_RETURN;
-    end else begin
-      up_code = i_cause_code;
-    end
-  end
-
-  always_comb begin : c_rs_code
-    rs_code = RC_NONE;
-    if (i_clear_failed) begin
-      rs_code = RC_CLEAR_FAILED;
-    end else if ((ext_fail & trainable & i_force_fail) != '0) begin
-      rs_code = RC_FORCE_FAIL;
-    end else if ((ext_fail & trainable) != '0) begin
-      rs_code = RC_FAR_REQ;
-    end else if (i_ts1_after_ts2) begin
-      rs_code = RC_FAR_TS1;
-    end else if ((state_r == S_ALIGN) && wd_exp) begin
-      rs_code = RC_WATCHDOG;
-    end else if ((state_r == S_ALIGN) ? lock_lost_any : lost_ready_any) begin
-      rs_code = RC_LOCK_LOST;
-    end
-  end
-
-  always_comb begin : c_cause
-    cause_nxt = cause_r;
-    if ((state_r == S_UP) && retrain_start) begin
-      cause_nxt = up_code;
-    end else if (restart && (rs_code != RC_NONE)) begin
-      cause_nxt = rs_code;
-    end
-    if (i_link_disable) begin
-      cause_nxt = RC_LINK_DISABLE;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
   // Transmit mode per physical lane
   // ---------------------------------------------------------------------------------------
   ltx_mode_e [NUM_PHY-1:0] tx_mode_nxt;
@@ -691,15 +463,9 @@ module gys_train_fsm #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_RESET;
-      cause_r <= RC_NONE;
       failed_r <= '0;
       retrain_r <= 1'b0;
       rt_cnt_r <= '0;
-      ph_cnt_r <= '0;
-      ts2_cnt_r <= '0;
-      join_cnt_r <= '0;
-      att_cnt_r <= '0;
-      wd_cnt_r <= '0;
       progress_r <= 1'b0;
       lrst_cnt_r <= '0;
       tx_mode_r <= {NUM_PHY{LTX_OFF}};
@@ -714,15 +480,9 @@ module gys_train_fsm #(
       evt_link_down_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      cause_r <= cause_nxt;
       failed_r <= failed_nxt;
       retrain_r <= retrain_nxt;
       rt_cnt_r <= rt_cnt_nxt;
-      ph_cnt_r <= ph_cnt_nxt;
-      ts2_cnt_r <= ts2_cnt_nxt;
-      join_cnt_r <= join_cnt_nxt;
-      att_cnt_r <= att_cnt_nxt;
-      wd_cnt_r <= wd_cnt_nxt;
       progress_r <= progress_nxt;
       lrst_cnt_r <= lrst_cnt_nxt;
       tx_mode_r <= tx_mode_nxt;
@@ -764,18 +524,9 @@ module gys_train_fsm #(
   assign o_retrain = retrain_r;
   assign o_state = state_r;
   assign o_failed = failed_r;
-  assign o_fail_no_lock = fail_no_lock;
-  assign o_fail_no_train = fail_no_train;
-  assign o_fail_lost = fail_lost;
-  assign o_fail_bip = fail_bip;
-  assign o_fail_sw = fail_sw;
-  assign o_fail_far = fail_far;
-  assign o_fail_num = fail_num;
-  assign o_fail_align = fail_align;
   assign o_failed_nxt = failed_nxt;
   // Lanes leaving the failed set other than by a software clear or a link reset.
   assign o_returned = (!i_clear_failed && (state_nxt != S_RESET)) ? (failed_r & ~failed_nxt) : '0;
-  assign o_retrain_cause = cause_r;
   assign o_tx_ready_drop_sticky = drop_sticky_r;
   assign o_link_down_sticky = down_sticky_r;
   assign o_evt_retrain = evt_retrain_r;

@@ -217,8 +217,8 @@ Design weaknesses:
   in-band); an access that fails by timeout may still have been done at the far end; a far-end
   cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
   the round trip, about 350 x H of the far end (the reset value fits H up to 10).
-- The top level (`rtl/top/gys_c2c.sv`, about 1,300 lines, nearly all instances and wiring) and
-  gys_train_fsm (about 700 lines without comments) are past the size at which a module is split.
+- The top level (`rtl/top/gys_c2c.sv`, about 1,300 lines, nearly all instances and wiring) is
+  past the size at which a module is split.
 
 Verification gaps:
 
