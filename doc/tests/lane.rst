@@ -234,6 +234,9 @@ SKIP/AM race                  1          1,085 deletions and 4 repetitions in th
                                          457 and 484 (``lane_dead``), 438 and 446 (``sig_lost``),
                                          seeds 1 and 2; target 8192
 ``lane_death_to_up``          1          429 and 432 (``lane_dead``), 414 and 416 (``sig_lost``)
+``reset_to_num_timeout``      0          1,292 and 1,269 lane cycles from reset to B's NUM_TIMEOUT
+                                         failure (seeds 1 and 2; numbering wait 1,024)
+``reset_to_num_timeout``      1          1,281 and 1,276
 Run time                      0 and 1    the 53 runs take about 136 s of CPU; the longest run
                                          (``skip_ppm``, CONFIG 0) about 19 s
 ============================  =========  ========================================================

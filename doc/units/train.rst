@@ -522,6 +522,10 @@ Known limitations
 * A sideband repair request issued before a software clear and delivered after it fails the
   lane again at the far end (section Far-end return); pending reports are not withdrawn by the
   clear.
+* NUM_TIMEOUT names only ready lanes without 16 identical TS2. A far end whose numbering is
+  stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
+  TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until
+  the far end changes. The lane bench tests the unstable case only (``num_timeout``).
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package
