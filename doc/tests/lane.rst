@@ -30,6 +30,7 @@ lane_scr_ref.svh         bit-serial x^58 + x^39 + 1 descrambler
 lane_prbs_ref.svh        bit-serial self-seeding PRBS-7 / PRBS-31 checker over 66-bit words
 lane_chan.svh            lane model: whole-block plus bit skew (unaligned 66-bit words),
                          inverted pair, one-shot or random bit errors, dead lane
+lane_ts2_edit.svh        re-encoder of one lane model: descramble, alter TS2, scramble again
 lane_flit_src.svh        row source in place of ``gys_replay``: off, full, random, single
 lane_tx_tap.svh          transmit checks of one end (scrambler, PRBS generator, AM, SKIP,
                          striping), flit log for the far end
@@ -134,8 +135,37 @@ Tests
        another lane for 100 cycles).
      - B fails the lane with reason NO_LOCK (1), A with NO_TRAIN (2); the link comes up
        without it and carries random traffic without loss, no retrain afterwards. In B's link
-       reset every failed bit and reason of B is clear; since A keeps the lane failed and sends
-       LIDLE on it, B fails it again with NO_TRAIN (2) and the link comes up and carries data.
+       reset every failed bit and reason of B is clear; B's TS1 on the lane reach A while A is
+       up, so A takes the lane back (far-end return): the link comes up at full width on every
+       lane (TS2 and maps checked against that map) with no failed lane at either end, and
+       carries data.
+   * - ``num_timeout``
+     - All lanes, ``join_hold`` 1,024; from reset the lane model of one lane from A to B that
+       A's first map uses re-encodes the lane (descramble, alter, scramble again:
+       ``lane_ts2_edit.svh``) and inverts the logical-lane bit 0 of every second TS2, so no
+       two TS2 in a row on it are identical.
+     - B fails exactly that lane with reason NUM_TIMEOUT (7), no earlier than the 1,024-cycle
+       numbering wait after reset; A fails it with NO_TRAIN (2); the link comes up at full
+       width without it (spare in use, TS2 and maps checked) and carries random traffic
+       without loss; the reasons stay after the drain.
+   * - ``clear_one_end``
+     - As ``force_fail`` (A's software fails the spare and a used lane, B fails both as not
+       trained), then only A's software clears (``i_clear_failed`` at A).
+     - A's set clears at once; A retrains with cause CLEAR_FAILED, B with FAR_TS1; B takes
+       both lanes back: full width on every lane, no failed lane at either end, no fail report,
+       data both ways.
+   * - ``clear_sw_held``
+     - B's software fails a used lane; then only A's software clears.
+     - B retrains with FORCE_FAIL, A fails the lane with NO_TRAIN; after A's clear B keeps it
+       with SW_FORCE (never returned), A fails and reports it again with NO_TRAIN; the link
+       comes up without it both times and carries data.
+   * - ``clear_one_way``
+     - As ``clear_one_end``, with the wire of the used lane from B to A dead (random bits)
+       before the clear; then A's software clears a second time.
+     - After the first clear B takes both lanes back; A fails the used lane with NO_LOCK (1) at
+       its hold end, B with NO_TRAIN (2), both report it; the spare is in use. After the
+       second clear B keeps the lane failed (returned once already: the hold-off) and gives no
+       report, A fails and reports it again with NO_LOCK; data both ways each time.
    * - ``skip_ppm``
      - All lanes, B's lane clock 200 ppm faster (``+ppm=N``), every receive clock at its
        sender's frequency; default intervals (1,024; ``+am_interval=N``); random traffic both
@@ -258,7 +288,10 @@ Buffer overflow recovery      1          overflow after 3,771 cycles; error to b
                                          buffer levels meet); seed 2 stays aligned (BIP errors)
 Buffer underflow              0 and 1    underflow 990 and 1,052 cycles after the far end's last
                                          SKIP (seed 1); CONFIG 1 retrains (error to up 386)
-Run time                      0 and 1    the 96 runs take about 250 s in all (run times summed,
+``reset_to_num_timeout``      0          1,292 and 1,269 lane cycles from reset to B's NUM_TIMEOUT
+                                         failure (seeds 1 and 2; numbering wait 1,024)
+``reset_to_num_timeout``      1          1,281 and 1,276
+Run time                      0 and 1    96 of the runs take about 250 s in all (run times summed,
                                          two at a time on a loaded machine, builds excluded);
                                          the longest (``skip_am_race``, CONFIG 0) 18 s
 ============================  =========  ========================================================

@@ -27,6 +27,7 @@ class lane_chan;
   longint unsigned am_dropped;  // AM words spoiled so far
   bit mute;  // the receiver gets no word (receive valid low); the words in flight are lost
   bit stuck;  // every word sent is the same data block (valid header, constant payload)
+  lane_ts2_edit ts2_edit;  // when set, re-encodes the sender's words (TS2 payload altered)
 
   function new();
     off_bits = 0;
@@ -44,6 +45,7 @@ class lane_chan;
     am_dropped = 0;
     mute = 0;
     stuck = 0;
+    ts2_edit = null;
     sh = '0;
   endfunction
 
@@ -64,6 +66,7 @@ class lane_chan;
     bit [65:0] w;
     w = {data, hdr};
     words_in++;
+    if (ts2_edit != null) w = ts2_edit.apply(w);
     if (dead) w = rnd66();
     if (stuck) w = {64'h0123_4567_89AB_CDEF, H_DATA};
     // One scrambled payload bit inverted descrambles to three bit errors inside the block

@@ -500,6 +500,13 @@ module tb_lane #(
       "far_stuck": t = lane_test_silent::new(env, clk_if, name, lane_test_silent::S_STUCK);
       "eb_overflow": t = lane_test_eb::new(env, clk_if, name, lane_test_eb::E_OVF);
       "eb_underflow": t = lane_test_eb::new(env, clk_if, name, lane_test_eb::E_UNF);
+      "num_timeout": t = lane_test_num::new(env, clk_if, name);
+      "clear_one_end":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_CLEAR_ONE);
+      "clear_sw_held":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_SW_HELD);
+      "clear_one_way":
+      t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_ONE_WAY);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin

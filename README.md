@@ -195,16 +195,14 @@ Missed targets and open items:
 
 Design weaknesses:
 
-- CMD.CLEAR_FAILED retrains the link but the lane failed by FORCE_FAIL stays failed
-  (`reg_clear_failed`, in `dv/known_failures`): the far end failed the same lane in-band when
-  this end stopped driving it, still holds it failed and sends no TS on it, so this end's retrain
-  fails it again. Clearing both ends' sets (in-band: a failed lane whose far end trains again
-  leaves the set at a retrain) is not built.
+- CMD.CLEAR_FAILED at one end restores the lanes at both ends only in-band (far-end return,
+  gys_train unit page): a sideband repair request issued before the clear and delivered after
+  it fails the lane again at the far end, which keeps it failed until its own link reset or
+  clear; a retrain that the far end starts by itself in the first 65 + L lane cycles after the
+  clear also leaves the lane failed (software clears again).
 - A sideband repair request waits behind the sideband packets already in its window (about
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
-- NUM_TIMEOUT is built but has no bench test (a TS2 field cannot be altered through the
-  scrambler without breaking the block).
 - The deskew takes this end's AM interval as the far end's: for its AM timeout (no AM for twice
   the interval plus 64 data blocks), so a far end set to more than twice this end's interval is
   taken as silent and the link retrains at every interval; and for the AM position before the
@@ -227,8 +225,8 @@ Design weaknesses:
   in-band); an access that fails by timeout may still have been done at the far end; a far-end
   cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
   the round trip, about 350 x H of the far end (the reset value fits H up to 10).
-- The top level (`rtl/top/gys_c2c.sv`, about 1,300 lines, nearly all instances and wiring) and
-  gys_train_fsm (about 700 lines without comments) are past the size at which a module is split.
+- The top level (`rtl/top/gys_c2c.sv`, about 1,300 lines, nearly all instances and wiring) is
+  past the size at which a module is split.
 
 Verification gaps:
 
