@@ -211,14 +211,16 @@ when the lock-loss failure arrives. A signal-detect glitch shorter than the PCS 
 be reported as LOCK_LOST.
 
 Naming a lane at an alignment loss: at the loss (all heads valid, AMs and data mixed) the
-deskew names the active lanes in the minority: the lanes without a good AM when most heads
-are good AMs (a lane late, or with a damaged AM), else the lanes showing an AM (a lane early);
-none on a tie (so never at x2 with one lane each way, nor at x1) or at an overflow. The named
-physical lanes (``i_align_bad``) come with ``i_evt_align_lost``; ``gys_train`` keeps the set
-of the last loss (cleared at link reset) and fails with ALIGN the lanes named at this loss
-and the last one, through the FSM in S_UP. While hunting, the deskew also gives the active
-lanes that have shown no AM at their head since hunting began, once some lane has
-(``i_align_no_am``); at a watchdog expiry in S_ALIGN those fail with ALIGN.
+deskew names the lanes behind it (gys_mlane unit page): with the AM position known from the
+data blocks counted since the last AM, at that position the lanes without a good AM (late, or
+a damaged AM), before it the lanes showing an AM (early: a block lost); this works at every
+width, x2 and x1 included. Without a known position (AM interval 0) the minority is named,
+none on a tie; none at an overflow or at an alignment timeout. The named physical lanes
+(``i_align_bad``) come with ``i_evt_align_lost``; ``gys_train`` keeps the set of the last loss
+(cleared at link reset) and fails with ALIGN the lanes named at this loss and the last one,
+through the FSM in S_UP. While hunting, the deskew also gives the active lanes that have shown
+no AM at their head since hunting began, once some lane has (``i_align_no_am``); at a watchdog
+expiry in S_ALIGN those fail with ALIGN.
 
 Software and far-end controls
 -----------------------------
@@ -513,12 +515,10 @@ In every module, inside ``ifndef SYNTHESIS``:
 Known limitations
 -----------------
 
-* At the top level ``i_align_bad`` and ``i_align_no_am`` are tied to zero (the top-level
-  wiring from gys_mlane is not part of this change), so ALIGN is given only where gys_mlane's
-  naming outputs are connected (the lane bench). The watchdog naming has no bench test.
-* A far end that turns off every lane this end receives on while this end is up (link disabled,
-  or every used lane failed at the far end) is not seen here: no AM reaches the deskew, so
-  alignment is never lost; only the link layer's replay timer and replay count retrain.
+* A far end that turns off every lane this end receives on while this end is up is seen by
+  the deskew's alignment timeouts (no block popped for 128 lane cycles, or no AM for twice the
+  AM interval plus 64 data blocks: gys_mlane unit page), which lose alignment; the FSM retrains
+  with cause ALIGN_LOST. A timeout names no lane.
 * A sideband repair request issued before a software clear and delivered after it fails the
   lane again at the far end (section Far-end return); pending reports are not withdrawn by the
   clear.
