@@ -15,4 +15,4 @@ rtl/pkg/gys_reg_pkg.sv
 -f rtl/sb/sb.f
 -f rtl/regs/regs.f
 -f rtl/dbg/dbg.f
-rtl/top/gys_c2c.sv
+-f rtl/top/top.f

@@ -141,16 +141,16 @@ module c2c_end #(
   assign probe.lanes_up = u_dut.lanes_up;
   assign probe.init_done = u_dut.init_done;
   assign probe.retrain = u_dut.retrain;
-  assign probe.evt_replay = u_dut.evt_replay[2];
-  assign probe.evt_timer = u_dut.evt_replay[4];
-  assign probe.evt_nack_sent = u_dut.evt_replay[5];
-  assign probe.evt_crc_err = u_dut.evt_rx_check[2];
-  assign probe.evt_dup = u_dut.evt_rx_check[4];
-  assign probe.evt_retrain = u_dut.evt_train[0];
+  assign probe.evt_replay = u_dut.u_link.evt_replay[2];
+  assign probe.evt_timer = u_dut.u_link.evt_replay[4];
+  assign probe.evt_nack_sent = u_dut.u_link.evt_replay[5];
+  assign probe.evt_crc_err = u_dut.u_link.evt_rx_check[2];
+  assign probe.evt_dup = u_dut.u_link.evt_rx_check[4];
+  assign probe.evt_retrain = u_dut.u_phy.evt_train[0];
   for (genvar v = 0; v < MAX_VCS; v++) begin : g_probe
     if (v < NUM_VCS) begin : g_on
-      assign probe.credit_avail[v] = u_dut.credit_avail[v];
-      assign probe.grant_cum[v] = u_dut.grant_cum_core[v];
+      assign probe.credit_avail[v] = u_dut.u_fabric.credit_avail[v];
+      assign probe.grant_cum[v] = u_dut.u_fabric.grant_cum_core[v];
     end else begin : g_off
       assign probe.credit_avail[v] = '0;
       assign probe.grant_cum[v] = '0;
@@ -169,14 +169,14 @@ module c2c_end #(
     end
   end
   assign probe.train_state = u_dut.train_state;
-  assign probe.evt_nack_rcvd = u_dut.evt_replay[6];
-  assign probe.evt_tx_data = u_dut.evt_replay[0];
-  assign probe.replay_active = u_dut.u_replay.replay_active_r;
-  assign probe.ack_seq = u_dut.u_replay.ack_r;
-  assign probe.next_seq = u_dut.u_replay.sent_r;
+  assign probe.evt_nack_rcvd = u_dut.u_link.evt_replay[6];
+  assign probe.evt_tx_data = u_dut.u_link.evt_replay[0];
+  assign probe.replay_active = u_dut.u_link.u_replay.replay_active_r;
+  assign probe.ack_seq = u_dut.u_link.u_replay.ack_r;
+  assign probe.next_seq = u_dut.u_link.u_replay.sent_r;
   for (genvar p = 0; p < gys_pkg::MAX_PHY; p++) begin : g_skip_del
     if (p < NUM_PHY) begin : g_on
-      assign probe.skip_del[p] = u_dut.g_pcs[p].u_pcs.u_eb.o_wr_skip_del;
+      assign probe.skip_del[p] = u_dut.u_phy.g_pcs[p].u_pcs.u_eb.o_wr_skip_del;
       // Counted in the lane's receive clock, where the elastic buffer deletes the SKIP.
       always @(posedge i_rx_clk[p]) begin
         if (probe.skip_del[p] === 1'b1) probe.n_skip_del[p]++;
@@ -186,14 +186,15 @@ module c2c_end #(
     end
   end
 
-  // Lane tuning values other than the reset values (no register unit yet): forced while the
-  // test sets them, before the block reset.
+  // Lane tuning values other than the reset values: forced on the register unit's applied
+  // lane set (read by the lanes and the sideband) while the test sets them, before the block
+  // reset.
   initial begin
     wait (tune.en === 1'b1);
-    force u_dut.lane_cfg.am_interval = tune.am_interval;
-    force u_dut.lane_cfg.skip_interval = tune.skip_interval;
-    force u_dut.lane_cfg.join_hold = tune.join_hold;
-    force u_dut.lane_cfg.watchdog = tune.watchdog;
+    force u_dut.u_mgmt.lane_cfg.am_interval = tune.am_interval;
+    force u_dut.u_mgmt.lane_cfg.skip_interval = tune.skip_interval;
+    force u_dut.u_mgmt.lane_cfg.join_hold = tune.join_hold;
+    force u_dut.u_mgmt.lane_cfg.watchdog = tune.watchdog;
   end
 
 endmodule
