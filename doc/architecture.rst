@@ -21,6 +21,24 @@ Block
 
    gys_sb (sideband), gys_dbg (counters, histogram, trace to AXI4), gys_regs (APB4) beside them.
 
+Hierarchy
+---------
+
+The top level ``gys_c2c`` holds the reset synchronizers, the link reset's crossing into the core
+domain and the two row FIFOs between the core and lane domains, and four sub-blocks by domain
+and function (the top-level page gives their files, instances and interfaces):
+
+=====================  ==================================================================
+Sub-block              Units
+=====================  ==================================================================
+``gys_c2c_fabric``     core domain: gys_tx_qos, gys_flit_pack, gys_credit, gys_rx_buf and
+                       the credit crossings to and from the lane domain
+``gys_c2c_link``       lane domain, link reset: gys_replay, gys_rx_check
+``gys_c2c_phy``        lane domain: gys_train, gys_mlane, gys_pcs per physical lane
+``gys_c2c_mgmt``       gys_regs, gys_dbg, gys_sb with the sideband's crossings, the lane
+                       status and the event structs of both domains
+=====================  ==================================================================
+
 Configurations
 --------------
 

@@ -30,5 +30,6 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/sb
    units/dbg
    units/regs
+   units/top
    integration
    test_plan

@@ -5,7 +5,9 @@ Files
 -----
 
 ``rtl/gys_c2c.f`` lists every source in compile order (packages, common cells, units, top).
-Each unit folder has its own list (``rtl/<unit>/<unit>.f``) of the unit's files only. The
+Each unit folder has its own list (``rtl/<unit>/<unit>.f``) of the unit's files only;
+``rtl/top/top.f`` lists the top level and its four sub-blocks (``gys_c2c_fabric``,
+``gys_c2c_link``, ``gys_c2c_phy``, ``gys_c2c_mgmt``; top-level page). The
 technology wrappers in ``rtl/common`` (``gys_sync``, ``gys_rst_sync``, ``gys_clk_mux``,
 ``gys_clk_gate``, ``gys_ram_sp``, ``gys_ram_1r1w``) hold behavioural models; a chip build
 replaces their bodies with the library's synchronizer, clock-mux and clock-gate cells and the
@@ -77,7 +79,11 @@ flow's flop-array limit is raised to their size (8,576 bits).
 others, the crossings through the common cells bounded by ``set_max_delay
 -ignore_clock_latency`` (OpenSTA's form of ``-datapath_only``; first synchronizer stage
 ``meta_r`` of ``gys_sync``, ``gys_bus_sync`` data register, FIFO and elastic-buffer storage, the
-clock mux's enable synchronizers), and 40% of the period outside the block on every port.
+clock mux's enable synchronizers), and 40% of the period outside the block on every port. The
+crossing patterns name the cells by instance and register name with any hierarchy in front
+(``.*u_c2l_fifo\.mem_r.*``), so they hold whichever sub-block a cell sits in (the instance
+tree is on the top-level page); each pattern stops the SDC with an error when it matches no
+cell.
 Before timing, ``repair_design`` builds the buffer trees of the high-fanout nets (the synthesis
 netlist leaves flop outputs with their whole fanout, which placement would buffer); clocks are
 ideal and there are no wires, so the slack is the logic depth against the period, not a
