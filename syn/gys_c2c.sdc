@@ -60,11 +60,12 @@ set_false_path -hold -to $sync_first
 
 # gys_bus_sync data register to destination: the source register is stable for at least
 # STAGES destination cycles when the destination loads it (its header's timing note), so one
-# destination period is enough.
-# (Synthesis names the destination register after the cell's output, o_dst_data.)
+# destination period is enough. The source register's only load is the destination register,
+# so the bound is set from the source alone: the destination's name in the netlist is that of
+# whichever alias of its output net synthesis keeps (o_dst_data, or a net of the parent), and
+# changes with the hierarchy around the cell.
 set bus_src [gys_cells {.*_sync\.src_data_r.*}]
-set bus_dst [gys_cells {.*_sync\.(dst_data_r|o_dst_data)\[.*}]
-set_max_delay -ignore_clock_latency $xing_max -from $bus_src -to $bus_dst
+set_max_delay -ignore_clock_latency $xing_max -from $bus_src
 set_false_path -hold -from $bus_src
 
 # gys_async_fifo (the two row FIFOs, the debug unit's lane-event FIFO, the two lane-repair
@@ -77,14 +78,12 @@ set_false_path -hold -from $fifo_mem
 
 # gys_pulse_sync: its toggles cross through gys_sync (above); nothing else crosses.
 # gys_clk_mux (behavioural stand-in for the library glitch-free clock mux): the first flop of
-# each side samples the other side's enable and the select; the same bound as gys_sync. While
-# loopback has no register (tied off at the top level) the select is constant and synthesis
-# removes these flops, so the constraint applies only where they exist.
-set cmux_first [get_cells -regexp {.*u_rx_clk_mux\.sync[01]_r\[0\].*}]
-if {[llength $cmux_first] > 0} {
-  set_max_delay -ignore_clock_latency $xing_max -to $cmux_first
-  set_false_path -hold -to $cmux_first
-}
+# each side samples the other side's enable and the select; the same bound as gys_sync. The
+# select is the loopback bit of the applied lane tuning values (a register), so every lane's
+# mux has these flops and an empty match is an error like the patterns above.
+set cmux_first [gys_cells {.*u_rx_clk_mux\.sync[01]_r\[0\].*}]
+set_max_delay -ignore_clock_latency $xing_max -to $cmux_first
+set_false_path -hold -to $cmux_first
 
 # ---------------------------------------------------------------------------------------------
 # Ports: each is timed against the clock of its interface, with 40% of the period taken
