@@ -44,7 +44,8 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 
 - `rtl/pkg` shared packages (types, flit and lane formats, event list, register map),
   `rtl/common` common cells (synchronizers, crossings, FIFOs, RAM wrappers and the ASAP7 macro
-  models in `rtl/common/tech`), `rtl/<unit>` one folder per unit, `rtl/top` the top level,
+  models in `rtl/common/tech`), `rtl/<unit>` one folder per unit, `rtl/top` the top level (`gys_c2c`: resets, the two
+  wide FIFOs and four sub-blocks: fabric side, link layer, physical side, management side),
   `rtl/gys_c2c.f` the file list (each unit has its own `.f`).
 - `dv/unit/<bench>` unit and cell benches, `dv/env` the top-level environment (VC, APB, trace
   memory and sideband agents, lane and sideband channel models, reference model, covergroups,
@@ -225,8 +226,6 @@ Design weaknesses:
   in-band); an access that fails by timeout may still have been done at the far end; a far-end
   cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
   the round trip, about 350 x H of the far end (the reset value fits H up to 10).
-- The top level (`rtl/top/gys_c2c.sv`, about 1,300 lines, nearly all instances and wiring) is
-  past the size at which a module is split.
 
 Verification gaps:
 
