@@ -45,19 +45,19 @@ Configurations
 Set by top-level parameters; the values are tables in ``gys_cfg_pkg`` and are checked at
 elaboration (``params_ok``).
 
-=================================  ==========  ==========
-Parameter                          SOCKET      TESTCHIP
-=================================  ==========  ==========
-``NUM_LANES`` (+ one spare)        8           2
-``NUM_VCS``                        8           2
-``ROW_W`` = fabric TDATA width     512         128
-``REPLAY_DEPTH`` (flits)           64          8
-``RXBUF_BYTES``                    32768       2048
-``TRACE_DEPTH``                    2048        64
-``NUM_COUNTERS``                   64          8
-``DESKEW_DEPTH`` (blocks)          16          4
-widths                             x8 x4 x2 x1 x2 x1
-=================================  ==========  ==========
+=================================  ============  ==========
+Parameter                          SOCKET        TESTCHIP
+=================================  ============  ==========
+``NUM_LANES`` (+ one spare)        8             2
+``NUM_VCS``                        8             2
+``ROW_W`` = fabric TDATA width     512           128
+``REPLAY_DEPTH`` (flits)           64            8
+``RXBUF_BYTES``                    32768         2048
+``TRACE_DEPTH``                    2048          64
+``NUM_COUNTERS``                   64            8
+``DESKEW_DEPTH`` (blocks)          16            4
+widths                             x8 x4 x2 x1   x2 x1
+=================================  ============  ==========
 
 ``ROW_W = 64 * NUM_LANES``: at full width one row crosses the lanes per lane cycle, and a
 256-byte flit takes ``2048 / ROW_W`` rows (4 at SOCKET, 16 at TESTCHIP).
@@ -127,16 +127,15 @@ Latency budget
 One message on an idle link over a zero-delay channel, first beat accepted at the slave to first
 beat valid at the far master, at most 60 core cycles (target of the requirements). Budget:
 
-=====================================  ===============
-Stage                                  Core cycles
-=====================================  ===============
-core transmit (queue, arbiter, packer)  8
-core-to-lane crossing                   6
-lane transmit (framer, CRC, striping,  8
-PCS)
-receive front end through deskew        12
-receive check (CRC, hold, decode)       7
-lane-to-core crossing                   4
-receive buffer and egress               8
-total                                   53
-=====================================  ===============
+==============================================  ===========
+Stage                                           Core cycles
+==============================================  ===========
+core transmit (queue, arbiter, packer)          8
+core-to-lane crossing                           6
+lane transmit (framer, CRC, striping, PCS)      8
+receive front end through deskew                12
+receive check (CRC, hold, decode)               7
+lane-to-core crossing                           4
+receive buffer and egress                       8
+total                                           53
+==============================================  ===========
