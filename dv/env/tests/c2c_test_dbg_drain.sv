@@ -4,9 +4,10 @@
 // model with a base close below a 4 KB boundary (a burst there must split), random
 // backpressure on AW, W and B; the drain registers match the memory's log, every burst
 // continues the ring, one beat per entry held, and the entries read back from memory follow
-// the entry format with the marker after PRE entries and the CRC error beside it. A second drain meets SLVERR at one address range: the drain stops on
-// the error with the address and response logged and the error interrupt; after the range is
-// cleared the resume finishes it. A third meets DECERR likewise.
+// the entry format with the marker after PRE entries and the CRC error beside it. A second
+// drain meets SLVERR at one address range: the drain stops on the error with the address and
+// response logged and the error interrupt; after the range is cleared the resume finishes it.
+// A third meets DECERR likewise.
 class c2c_test_dbg_drain extends c2c_test_dbg_base;
   int unsigned held;
   function new(c2c_env env);

@@ -1,8 +1,9 @@
 // c2c_test_dbg_race: the race of the requirements. End B's trace is drained into memory that
 // answers SLVERR on one range while software retrains the link (CMD SW_RETRAIN at end B) under
 // traffic. The error is logged once with its address (DRAIN_ERR_ADDR of the first failed
-// burst, the error interrupt; DRAIN_SLVERR_CNT counts the responses of the bursts in flight); the link retrains and carries traffic with nothing lost or duplicated; the drain
-// stays stopped, with no burst issued, until software resumes it, and then finishes.
+// burst, the error interrupt; DRAIN_SLVERR_CNT counts the responses of the bursts in flight);
+// the link retrains and carries traffic with nothing lost or duplicated; the drain stays
+// stopped, with no burst issued, until software resumes it, and then finishes.
 class c2c_test_dbg_race extends c2c_test_dbg_base;
   function new(c2c_env env);
     super.new(env, "dbg_race");

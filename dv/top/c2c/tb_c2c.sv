@@ -329,6 +329,16 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "dbg_hist_near", "dbg_hist_far": begin
+        c2c_test_dbg_hist t;
+        t = new(env, test_name);
+        test = t;
+      end
+      "dbg_trace": begin
+        c2c_test_dbg_trace t;
+        t = new(env);
+        test = t;
+      end
       "sb_remote": begin
         c2c_test_sb_remote t;
         t = new(env);

@@ -1,0 +1,136 @@
+// c2c_test_dbg_trace: the traces of both ends, entry by entry, against the lane events the
+// bench observes itself (c2c_evt_watch). Trace groups 2, 3 and 4 (transmit, receive and
+// training singletons), PRE at the ring depth less one and POST 0: every entry from the arm to
+// the software trigger is held, then drained and compared (c2c_trace_check). The link carries
+// only the test's own messages, so the ring does not wrap and the capture FIFO drops nothing
+// (both checked). Three captures, each armed and triggered on a quiet link: a series of data
+// flits corrupted on the wire (two per direction, one message each: CRC error, NACK sent and
+// received, replay start, the data flit and its resend), a software retrain, and a lane that
+// dies (lane failure, retrain onto the spare, the errors the garbage causes).
+class c2c_test_dbg_trace extends c2c_test_dbg_base;
+  localparam int unsigned FLIPS = 2;
+  localparam int unsigned SETTLE_CYCLES = 1500;  // lane cycles for a replay to finish
+  c2c_evt_watch watch[2];
+  c2c_trace_check tc;
+  int unsigned depth;
+
+  function new(c2c_env env);
+    super.new(env, "dbg_trace");
+  endfunction
+
+  task automatic arm_both();
+    for (int d = 0; d < 2; d++) begin
+      env.regs[d].check_wr(16'h1608, 32'h1C);
+      env.regs[d].check_wr(16'h1600, depth - 1);
+      env.regs[d].check_wr(16'h1604, 0);
+      env.regs[d].check_wr(16'h160C, 0);
+      dbg_cmd(d, gys_reg_pkg::DC_TRACE_ARM);
+      watch[d].start();
+    end
+  endtask
+
+  // One message of one to three slots each way, delivered.
+  task automatic one_each_way();
+    for (int d = 0; d < 2; d++) env.send_random(d, 1, 1, 3, 1, 0);
+    env.wait_drained(50_000);
+  endtask
+
+  task automatic capture_end(string what);
+    env.lane_cycles(SETTLE_CYCLES);
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] st;
+      logic [31:0] tst;
+      logic [31:0] dropped;
+      int unsigned held;
+      int unsigned ring;
+      logic [8:0] codes[$];
+      int marker_at;
+      logic [127:0] entries[$];
+      string w;
+      w = $sformatf("end %0d %s", d, what);
+      watch[d].stop();
+      dbg_cmd(d, gys_reg_pkg::DC_TRACE_TRIGGER);
+      wait_trace_state(d, gys_reg_pkg::TRACE_DONE, tst);
+      held = tst[27:16];
+      if (watch[d].events.size() == 0) $fatal(1, "%s: %s: the bench saw no event", name, w);
+      ring = 4096;
+      while (ring < 16 * held) ring *= 2;
+      env.axi[d].clear();
+      drain_setup(d, RING_BASE, ring, 16);
+      dbg_cmd(d, gys_reg_pkg::DC_DRAIN_START);
+      wait_drain(d, st);
+      if (!st[2] || st[1]) $fatal(1, "%s: %s: drain not done: DRAIN_STATUS 0x%08h", name, w, st);
+      check_drain_regs(d, RING_BASE, ring);
+      if (env.axi[d].n_beats_okay != held) begin
+        $fatal(1, "%s: %s: %0d beats drained for %0d entries", name, w, env.axi[d].n_beats_okay,
+               held);
+      end
+      // Format, one marker (software trigger), the marker last (POST 0)
+      check_entries(d, RING_BASE, ring, held, 0, codes, marker_at);
+      if (marker_at != int'(held) - 1) begin
+        $fatal(1, "%s: %s: marker at entry %0d of %0d", name, w, marker_at, held);
+      end
+      tc.read_entries(env.axi[d], RING_BASE, ring, held, entries);
+      // Every entry since the arm held, none dropped (the codes are listed when not)
+      rd32(d, 16'h1620, dropped);
+      if (tst[31] || (dropped != 0) || (held >= depth)) begin
+        tc.list_codes(entries, name, w);
+        $fatal(1, "%s: %s: trace not complete: TRACE_STATUS 0x%08h, TRACE_DROPPED %0d", name, w,
+               tst, dropped);
+      end
+      tc.check(entries, watch[d].events, name, w);
+    end
+  endtask
+
+  virtual task body();
+    int unsigned victim;
+    longint unsigned took;
+    bit went_down;
+    depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
+    tc = new();
+    for (int d = 0; d < 2; d++) begin
+      watch[d] = new(env.probe[d], env.vif[d], env.ctrl, d);
+      watch[d].run();
+    end
+    bring_up(1);
+    env.lane_cycles(SETTLE_CYCLES);
+    // Corrupted data flits: the next new flit of one direction, one message to carry it; one
+    // capture each (the TESTCHIP ring holds 63 entries)
+    for (int i = 0; i < int'(FLIPS); i++) begin
+      for (int d = 0; d < 2; d++) begin
+        longint unsigned t;
+        arm_both();
+        env.lane[d].corrupt_seq = int'(env.probe[d].next_seq);
+        env.lane[d].corrupt_seq_cnt = 1;
+        env.model.episodes[d]++;
+        env.send_random(d, 1, 1, 3, 1, 0);
+        t = 0;
+        while (env.lane[d].corrupt_seq_cnt != 0) begin
+          env.lane_cycles(1);
+          t++;
+          if (t > 20_000) $fatal(1, "%s: dir %0d: the flit to corrupt never sent", name, d);
+        end
+        env.wait_drained(50_000);
+        capture_end($sformatf("corrupted flit %0d of direction %0d", i, d));
+      end
+    end
+    // Software retrain at end B, then a message each way
+    arm_both();
+    cmd(1, gys_reg_pkg::CMD_SW_RETRAIN);
+    env.wait_relink(2000, 200_000, took, went_down);
+    one_each_way();
+    capture_end("software retrain");
+    // A lane of direction A to B dies: lane failure and a retrain onto the spare. The garbage
+    // it carries before the failure causes errors the model cannot count.
+    env.model.unpredicted_errors = 1;
+    env.model.lane_loss = 1;
+    arm_both();
+    victim = env.pick(env.num_phy - 1);
+    env.lane[0].dead[victim] = 1'b1;
+    env.wait_relink(2000, 200_000, took, went_down);
+    if (!went_down) $fatal(1, "%s: lane %0d died and the link stayed up", name, victim);
+    one_each_way();
+    capture_end($sformatf("lane %0d failure", victim));
+    report_regs();
+  endtask
+endclass
