@@ -18,7 +18,7 @@ class c2c_env;
   // --- register ports: APB agents with the register models (register verification) ---
   virtual c2c_apb_if apb[2];
   c2c_reg_agent regs[2];
-  c2c_cnt_check cnt;  // +counters: the debug unit's counters checked at the end of each test
+  c2c_cnt_check cnt;  // the debug unit's counters checked at the end of the test (wanted())
   virtual c2c_sb_if sb[2];  // sb[0]: the sideband from A to B; sb[1]: the reverse
   c2c_axi_mem_slave axi[2];  // trace memory of each end
   c2c_sb_monitor sbmon_tx[2];  // sideband packets of direction d as end d sends them
@@ -260,7 +260,7 @@ class c2c_env;
     regs[1].far_end = regs[0];
     regs[0].run();
     regs[1].run();
-    if ($test$plusargs("counters")) cnt = new(cfg);
+    if (c2c_cnt_check::wanted()) cnt = new(cfg);
   endtask
 
   task automatic connect_debug(virtual c2c_axi_if axi_a, virtual c2c_axi_if axi_b,

@@ -36,6 +36,17 @@ class c2c_cnt_check;
   bit programmed[2];
   realtime t_programmed[2];
 
+  // Whether a run checks the counters: with +counters, and without it in the tests listed here
+  // (the debug-unit tests and the random test, where the cost is small; the bench page gives
+  // it); +nocounters turns the check off.
+  static function bit wanted();
+    string t;
+    if ($test$plusargs("nocounters")) return 0;
+    if ($test$plusargs("counters")) return 1;
+    if (!$value$plusargs("test=%s", t)) return 0;
+    return ((t.len() > 4) && (t.substr(0, 3) == "dbg_")) || (t == "random");
+  endfunction
+
   function new(int unsigned cfg);
     num_vcs = gys_cfg_pkg::NUM_VCS_TAB[cfg];
     num_counters = gys_cfg_pkg::NUM_COUNTERS_TAB[cfg];
@@ -139,8 +150,12 @@ class c2c_cnt_check;
     clean = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0);
     for (int e = 0; e < 2; e++) begin
       if (!programmed[e]) $fatal(1, "%s: counters of end %0d never programmed", name, e);
-      snapshot(ag[e], v[e]);
     end
+    // Both ends read at once: the reads are the cost of the check
+    fork
+      snapshot(ag[0], v[0]);
+      snapshot(ag[1], v[1]);
+    join
     n = 0;
     for (int e = 0; e < 2; e++) begin
       foreach (what[c]) begin
