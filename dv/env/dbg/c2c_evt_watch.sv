@@ -6,7 +6,8 @@
 // from the release of the end's block reset, as the trace timestamp is). Codes (the event
 // table): TX_DATA, REPLAY, REPLAY_FLIT (a data flit sent without the next SEQ moving: a
 // resend), TIMER_EXPIRY, NACK_SENT, NACK_RCVD, CRC_ERR, DUP, RETRAIN, LANE_FAIL (a lane newly
-// in the failed set).
+// in the failed set). It also counts the new SEQs sent, which the far end must accept in
+// order once each (RX_DATA there).
 class c2c_evt_watch;
   typedef struct {
     logic [8:0] code;
@@ -32,6 +33,7 @@ class c2c_evt_watch;
   int unsigned end_idx;
   bit enabled;
   evt_t events[$];
+  longint unsigned n_new;  // data flits sent for the first time while enabled (new SEQs)
   longint unsigned lane_cycle;
   longint unsigned core_cycle;
 
@@ -49,6 +51,7 @@ class c2c_evt_watch;
   // Starts recording from an empty list.
   function void start();
     events.delete();
+    n_new   = 0;
     enabled = 1;
   endfunction
 
@@ -107,6 +110,7 @@ class c2c_evt_watch;
         if (probe.evt_dup === 1'b1) add(EVT_DUP);
         if (probe.evt_retrain === 1'b1) add(EVT_RETRAIN);
         if ((failed & ~failed_r) != '0) add(EVT_LANE_FAIL);
+        if (probe.init_done === 1'b1) n_new += longint'(gys_pkg::SEQ_W'(nxt - nxt_r));
       end
       nxt_r = nxt;
       failed_r = failed;

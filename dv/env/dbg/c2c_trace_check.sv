@@ -6,12 +6,13 @@
 // cycle, which is the order the entry format gives (timestamp order, by code within a
 // timestamp; the events of one lane cycle cross together). Timestamps: events of one lane cycle
 // share one, later cycles have later ones, and each lies LAT_LO to LAT_HI core cycles after
-// the end's core-cycle count at the probe's lane edge (the crossing is about 4 lane cycles plus
-// 3 core cycles on the debug unit's page; the count starts at the block reset's release, the
-// timestamp after the core reset synchronizer).
+// the end's core-cycle count at the probe's lane edge. The crossing is about 4 lane cycles plus
+// 3 core cycles on the debug unit's page, and the count starts at the block reset's release,
+// some cycles before the timestamp starts after the core reset synchronizer: 2 to 3 measured
+// at both configurations, the window one cycle wider below and two above.
 class c2c_trace_check;
-  localparam int LAT_LO = 2;
-  localparam int LAT_HI = 12;
+  localparam int LAT_LO = 1;
+  localparam int LAT_HI = 5;
 
   // Codes the test predicts: the watcher's, and codes of the captured groups that the test's
   // scenario never causes (no register injection, no bad control flit, slot code or credit
@@ -33,6 +34,14 @@ class c2c_trace_check;
     off = (s.bursts[0].addr - base) % size;
     for (int i = 0; i < int'(held); i++)
     entries.push_back(s.entry(base + 48'((off + 16 * i) % size)));
+  endfunction
+
+  // Entries of one code.
+  function int unsigned count_code(logic [127:0] entries[$], logic [8:0] code);
+    int unsigned n;
+    n = 0;
+    foreach (entries[i]) if (!entries[i][33] && (entries[i][44:36] == code)) n++;
+    return n;
   endfunction
 
   // The codes of the entries and their counts, for a diagnosis.

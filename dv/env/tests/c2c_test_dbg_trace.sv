@@ -79,6 +79,12 @@ class c2c_test_dbg_trace extends c2c_test_dbg_base;
                tst, dropped);
       end
       tc.check(entries, watch[d].events, name, w);
+      // Of the codes set aside, RX_DATA by count: every new SEQ the far end sent in the
+      // capture, accepted in order once (go-back-N), and nothing else
+      if (tc.count_code(entries, 9'h02C) != watch[1-d].n_new) begin
+        $fatal(1, "%s: %s: %0d RX_DATA entries, the far end sent %0d new data flits", name, w,
+               tc.count_code(entries, 9'h02C), watch[1-d].n_new);
+      end
     end
   endtask
 
