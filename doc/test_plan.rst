@@ -54,6 +54,30 @@ delivered stays right, and only the scoreboard's replay and duplicate counts cat
 must show "sender replayed N times, the model predicts 0" or "duplicate flits in a run without
 errors".
 
+Top-level debug checks shown to fail
+------------------------------------
+
+The debug-unit checks against the bench's own observation were each shown to fail once, by
+hand, with the expected value perturbed in a copy of the bench (not committed, not part of
+``make test``); TESTCHIP, seed 1:
+
+=========================  ==================================  ====================================
+Check                      Perturbation                        Failure
+=========================  ==================================  ====================================
+``c2c_hist_check``         each measured round trip one lane   ``dbg_hist_near``: "end A HIST_MIN
+                           cycle longer (``c2c_rtt_watch``)    66, want 67"
+``c2c_trace_check``        REPLAY_FLIT not recorded            ``dbg_trace``: "entry 41 (code
+                           (``c2c_evt_watch``)                 0x023 ...) is not the bench's event
+                                                               3: code 0x026 ..."
+RX_DATA count              every data flit sent counted, not   ``dbg_trace``: "end 1 corrupted
+                           only new SEQs                       flit 0 of direction 0: 1 RX_DATA
+                                                               entries, the far end sent 2 new
+                                                               data flits"
+``c2c_cnt_check``          one more message predicted out      ``random`` (no ``+counters``): "end
+                           per VC (P_MSG_OUT)                  0 counter 1 (P_MSG_OUT, code
+                                                               0x070): 473, the model predicts 474"
+=========================  ==================================  ====================================
+
 Top-level cover points
 ----------------------
 

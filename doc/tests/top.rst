@@ -161,16 +161,43 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   the sideband's page (flag, bit stuffing, abort on six 1s, 64 bits) and its own bit-serial
   CRC-16-CCITT, checked at start against the page's check values; the sideband tests compare
   SB_TX_PKTS, SB_RX_PKTS and SB_CRC_ERRS with the frames it decoded.
-* ``c2c_cnt_check`` (``+counters``): after each block reset the counters of both ends are
+* ``c2c_cnt_check`` (``+counters``, and without it in every ``dbg_*`` and ``random`` run;
+  ``+nocounters`` turns it off): after each block reset the counters of both ends are
   programmed (CNT_SEL) while the link trains; at the end of the test a snapshot (DBG_CMD) is
   compared with the reference model: messages and slots per VC at the sender, messages per VC at
   the receiver, replays, NACKs sent and received, timer expiries and injections; data flits sent
   equal those received in a run without errors; the counts the model does not predict equal the
-  design's own event pulses.
+  design's own event pulses. Both ends' snapshots are read at once.
+* ``c2c_rtt_watch`` per end: the ACK round trips measured by the bench, as the replay unit's
+  page defines a sample (one per ACK progress, lane cycles from the first sending of the newest
+  flit released to the cycle the ACK is taken). Every lane cycle it reads the probes' next SEQ
+  (moving past s: the first sending of s; a replay does not move it) and last acknowledged SEQ
+  (moving forward to a: the sample of a); both are lane-clock registers read at the same edges,
+  so the distance is exact.
+* ``c2c_hist_check``: the bin rule of the register map and the debug unit's page (uniform: base
+  and a power-of-two width, clamped to 16 bins, below the base in bin 0; thresholds: the first
+  i with rtt below threshold i, else bin 15) applied to the measured round trips; HIST_COUNT,
+  every HIST_BIN, HIST_MIN, HIST_MAX, HIST_LAST and the 48-bit HIST_SUM compared exactly (no
+  tolerance: the samples are the same lane cycles).
+* ``c2c_evt_watch`` per end: the lane events the bench sees on the probes, recorded with the
+  lane cycle and the end's core-cycle count from its block reset's release: TX_DATA, REPLAY,
+  REPLAY_FLIT (a data flit sent without the next SEQ moving), TIMER_EXPIRY, NACK_SENT,
+  NACK_RCVD, CRC_ERR, DUP, RETRAIN, LANE_FAIL (a lane newly in the failed set).
+* ``c2c_trace_check``: the drained entries one by one against those events. The marker and the
+  codes the probes do not show (TX_CTRL, ACK_SENT, RX_DATA, RX_CTRL, SEQ_GAP, EPISODE,
+  ALIGN_LOST) are set aside and counted; the codes the scenario never causes (the INJ events,
+  BAD_CTRL, BAD_SLOT, SLOT_OVERFLOW, LINK_DOWN) are expected to be absent. Every other entry
+  must be the next expected event (code, lane flag, count 1, index 0), the counts equal, events
+  of one lane cycle sharing a timestamp, later cycles later ones, and each timestamp 1 to 5 core
+  cycles after the end's core-cycle count at the probe's edge (the count starts at the reset's
+  release, the timestamp after the core reset synchronizer; measured 2 to 3 at both
+  configurations). Of the codes set aside, RX_DATA is compared by count: the new SEQs the far
+  end sent in the capture (each accepted once, in order).
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
-===========  ==========================================================  ==============Test         What                                                        Figure
+===========  ==========================================================  =====================
+Test         What                                                        Figure
 ===========  ==========================================================  =====================
 reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
              STATUS, IRQ and INJ blocks; RW with random data and byte
@@ -211,6 +238,19 @@ dbg_drain    trace of the receive check's group triggered by an injected  entrie
              stop, address and response logged, resume
 dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
              the link retrains, the drain stays stopped until resumed     up again
+dbg_hist_*   full load both ways over a short channel (near) or one 60    samples, min, max
+             block times longer each way (far): uniform bins (base 64,    and bins per end
+             width 16), then 15 thresholds spread over the first
+             phase's range; each phase from HIST_CLEAR on a quiet link
+             to a quiet link; every HIST register of both ends against
+             the bench's round trips, exactly
+dbg_trace    groups 2 to 4 captured at both ends, PRE the depth less      entries compared,
+             one, POST 0, software trigger on a quiet link: one          latency, codes set
+             capture per corrupted data flit (two per direction), one     aside per capture
+             for a software retrain, one for a lane death (lane
+             failure, retrain onto the spare); no wrap, nothing
+             dropped; drain, format, the marker last, then the entries
+             one by one
 sb_remote    remote accesses of each register class from both ends at     --
              once; the far end's link-down in SB_FAR_IRQ_LINK
 sb_errors    sideband bit errors both ways (TESTCHIP): no remote access   bits flipped, CRC
@@ -224,15 +264,26 @@ sb_repair    a lane death repaired through the sideband request (its      lane c
              against 8192
 ===========  ==========================================================  =====================
 
-Runs of ``random``, ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks.
+Runs of ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks; every
+``dbg_*`` and ``random`` run has them without the plusarg. Cost (the ``make test`` build of the
+bench run by hand, seed 1, each run with the check against the same run with ``+nocounters``;
+wall times on a loaded machine): at TESTCHIP (8 counters; measured while the two ends were still
+read one after the other) 3 to 4 us of simulated time and 0.5 to 1.3 s of wall time per run, 5
+to 15 % (random 23 against 21 us, dbg_race 71 against 67 us, latency 58 against 54 us); at
+SOCKET (38 counters programmed and read per end, low and high word, both ends at once) 10 to
+15 us: dbg_hist_near 44 against 34 us, random 37 against 22 us and 26 against 15 s of CPU time
+(the short random test pays most: its traffic waits for the programming, and the snapshot
+takes 77 register accesses per end). The other tests keep it off: the register-access test
+checks LAST_ACCESS after each of its own accesses, which the background programming would
+disturb, and the rest were not rerun with it (``crc_error``, ``reg_repair`` and ``latency``
+passed with it at TESTCHIP). Wall times of the new runs in ``make test``
+(``dv/bin/run_tests``, two jobs): TESTCHIP 6 to 12 s, SOCKET 25 to 37 s.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
 Not covered here: near-end loopback with traffic (the lane bench covers the mode), the credit
-threshold's effect on the credit-flit count, the sideband CRC injection, the histogram against
-the model's ACK round trips, the trace entries against the events the monitors saw one by one
-(the drained entries are checked against the format, the marker and the trigger event), a
-second lane death, and line or branch coverage.
-=======
-Not covered here: tuning values beyond the forced ones above are covered by the register tests;
-near-end loopback and PRBS modes at the top level are covered there too, and by the lane bench;
-no line or branch coverage is collected.
+threshold's effect on the credit-flit count, the sideband CRC injection, trace entries of the
+codes the probes do not show (control flits, ACK flits, data accepted, error episodes,
+alignment lost) and of the core-domain groups (0, 1, 5, 6) one by one, a second lane death, and
+line or branch coverage. Tuning values beyond the forced ones above are covered by the register
+tests; near-end loopback and PRBS modes at the top level are covered there too, and by the lane
+bench.

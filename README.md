@@ -154,6 +154,8 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
+| ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
+| trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement | core -21.6 ps (trace master B input to the drain's beat counter; TNS -54 ps), lane 686.2 ps, receive 926.3 ps, APB 1091.5 ps | >= 0 at 500 / 390.625 / 100 MHz (not met) | `make synth` |
 | size | 1,165,348 cells (1,275,199 with fanout buffers), 168,354 flops, 50 RAM macros | -- | `make synth` |
 
@@ -225,9 +227,10 @@ Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there).
 - Not tested at the top level: near-end loopback with traffic, the credit-flit count against a
-  credit threshold, the sideband CRC injection, the histogram against the model's ACK round
-  trips, trace entries one by one against the monitors' events; counters are compared with the
-  model only in the `+counters` runs. The lane bench does not check elastic-buffer overflow
-  recovery.
+  credit threshold, the sideband CRC injection; trace entries are compared one by one only for
+  the lane events the probes show (`dbg_trace`), not for control and ACK flits sent, flits
+  received, sequence gaps, error episodes, alignment lost or the core-domain groups (counted
+  only); counters are compared with the model in the `dbg_*`, `random` and `+counters` runs,
+  not in the other tests. The lane bench does not check elastic-buffer overflow recovery.
 - Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
   branch coverage is collected. Not run: coverage closure, formal proofs, a mutant campaign.
