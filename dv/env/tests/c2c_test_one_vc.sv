@@ -33,6 +33,8 @@ class c2c_test_one_vc extends c2c_test_base;
 
   virtual task body();
     real rate;
+    // The lane interfaces clear their knobs at time 0: set the delay after the first cycle.
+    env.lane_cycles(1);
     env.lane[0].delay_words = 80;
     env.lane[1].delay_words = 80;
     bring_up(0);
