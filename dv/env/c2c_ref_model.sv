@@ -46,6 +46,10 @@ class c2c_ref_model;
   // at most 1023 (the cumulative counts are modulo 2048).
   int unsigned credit_limit;
   c2c_coverage cov;  // covergroups of the delivered traffic, set by the environment
+  // Where the messages each end sends are delivered: dest[d] is the direction key whose
+  // monitor must see them (d itself normally; 1 for end A's messages in A's near-end
+  // loopback, where A's own masters deliver them). Slots stay counted at the sender.
+  int unsigned dest[2];
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
@@ -68,6 +72,8 @@ class c2c_ref_model;
         end
       end
     end
+    dest[0] = 0;
+    dest[1] = 1;
     latency_min_ps = 1.0e30;
     latency_max_ps = 0.0;
     latency_samples = 0;
@@ -88,12 +94,12 @@ class c2c_ref_model;
   endfunction
 
   function void sent(int unsigned dir, c2c_msg m);
-    expected[dir][m.vc].push_back(m);
-    sent_msgs[dir][m.vc]++;
+    expected[dest[dir]][m.vc].push_back(m);
+    sent_msgs[dest[dir]][m.vc]++;
     sent_slots[dir][m.vc] += m.slots();
   endfunction
 
-  function void received(int unsigned dir, c2c_msg m);
+  virtual function void received(int unsigned dir, c2c_msg m);
     c2c_msg e;
     string  d;
     if (m.vc >= num_vcs) $fatal(1, "dir %0d: delivery on VC %0d, beyond the VCs", dir, m.vc);
