@@ -8,6 +8,7 @@ package c2c_env_pkg;
   `include "c2c_msg_stream.sv"
   `include "c2c_coverage.sv"
   `include "c2c_ref_model.sv"
+  `include "c2c_loopback_model.sv"
   `include "c2c_vc_driver.sv"
   `include "c2c_vc_monitor.sv"
   // --- register and debug verification ---
@@ -51,6 +52,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_sb_errors.sv"
   `include "tests/c2c_test_sb_stuck.sv"
   `include "tests/c2c_test_sb_repair.sv"
+  `include "tests/c2c_test_reg_loopback.sv"
   // --- end register and debug verification tests ---
   // ---- Lane repair and link-layer races ----
   `include "tests/c2c_test_degrade.sv"

@@ -359,6 +359,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "reg_loopback": begin
+        c2c_test_reg_loopback t;
+        t = new(env);
+        test = t;
+      end
       // --- end register and debug verification tests ---
       // ---- Lane repair and link-layer races ----
       "degrade": begin
