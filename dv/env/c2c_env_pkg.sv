@@ -22,6 +22,7 @@ package c2c_env_pkg;
   `include "axi/c2c_axi_burst.sv"
   `include "axi/c2c_axi_mem_slave.sv"
   `include "sb/c2c_sb_monitor.sv"
+  `include "c2c_credit_rule.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"
@@ -52,7 +53,9 @@ package c2c_env_pkg;
   `include "tests/c2c_test_sb_errors.sv"
   `include "tests/c2c_test_sb_stuck.sv"
   `include "tests/c2c_test_sb_repair.sv"
+  `include "tests/c2c_test_reg_evt.sv"
   `include "tests/c2c_test_reg_loopback.sv"
+  `include "tests/c2c_test_reg_credit_thresh.sv"
   // --- end register and debug verification tests ---
   // ---- Lane repair and link-layer races ----
   `include "tests/c2c_test_degrade.sv"

@@ -364,6 +364,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "reg_credit_thresh": begin
+        c2c_test_reg_credit_thresh t;
+        t = new(env);
+        test = t;
+      end
       // --- end register and debug verification tests ---
       // ---- Lane repair and link-layer races ----
       "degrade": begin
