@@ -22,6 +22,8 @@ package c2c_env_pkg;
   `include "axi/c2c_axi_burst.sv"
   `include "axi/c2c_axi_mem_slave.sv"
   `include "sb/c2c_sb_monitor.sv"
+  `include "sb/c2c_sb_frame_log.sv"
+  `include "sb/c2c_sb_inject_model.sv"
   `include "c2c_credit_rule.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
@@ -56,6 +58,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_reg_evt.sv"
   `include "tests/c2c_test_reg_loopback.sv"
   `include "tests/c2c_test_reg_credit_thresh.sv"
+  `include "tests/c2c_test_sb_crc_inject.sv"
   // --- end register and debug verification tests ---
   // ---- Lane repair and link-layer races ----
   `include "tests/c2c_test_degrade.sv"

@@ -369,6 +369,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "sb_crc_inject": begin
+        c2c_test_sb_crc_inject t;
+        t = new(env);
+        test = t;
+      end
       // --- end register and debug verification tests ---
       // ---- Lane repair and link-layer races ----
       "degrade": begin
