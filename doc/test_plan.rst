@@ -14,8 +14,9 @@ each is also in the README's known issues with its reason. Measured figures are 
 
 Expected values come from reference models and independent implementations written from the
 specification (bit-serial CRC, scrambler and PRBS references, the go-back-N model, the QoS and
-packing model, the receive-buffer and credit model, and the top-level transaction model), never
-from the design.
+packing model, the receive-buffer and credit model, the top-level transaction model with its
+loopback variant, the credit-flit rule, and the sideband injection model read from the frames on
+the wires), never from the design.
 
 Benches
 -------

@@ -170,7 +170,8 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
-===========  ==========================================================  ==============Test         What                                                        Figure
+===========  ==========================================================  =====================
+Test         What                                                        Figure
 ===========  ==========================================================  =====================
 reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
              STATUS, IRQ and INJ blocks; RW with random data and byte
@@ -222,17 +223,52 @@ sb_repair    a lane death repaired through the sideband request (its      lane c
              SB_REPAIR_CNT at both ends within 8192 lane cycles of the    (target 8192)
              resume), then with the sideband stuck (in-band); each
              against 8192
+reg_         near-end loopback of end A (CONTROL.LINK_DISABLE, LOOPBACK  lane cycles to link
+loopback     on every lane, APPLY, release): A trains on itself and its  up in loopback and
+             messages, queued ones included, come back to its own        back; A's messages
+             masters; B loses its lanes (IRQ_LINK); LOOPBACK cleared:    delivered at B
+             A and B retrain, traffic both ways exact; credit balance
+             from the last link reset; no delivery at B in A's loopback
+reg_credit_  B returns A's credit by control flits only; same bursts      credit flits and
+thresh       with credit-flit thresholds 1, reset value, cap + 1 (timer  requests per phase
+             long), then cap + 1 with a short timer: unreturned credit
+             below the threshold at every gap (zero with the timer), no
+             request above the cap, fewer flits for a higher threshold,
+             credit flits <= requests <= control flits; B's control and
+             ACK-flit events against its lanes
+sb_crc_      sideband CRC injection, single at each end before a remote  failed frames by
+inject       access, then REPEAT with INJ_SPACING under accesses: one    packet type
+             failed frame, one far-end CRC error (register, event,
+             IRQ, sticky) per injection, one resend per sequenced packet
+             lost (the same packet found on the wires), accesses exact,
+             INJ_COUNT equal to the injections applied
 ===========  ==========================================================  =====================
+
+``reg_loopback``: the specification keeps the ingress queues across a link reset and loses (and
+counts) what the packer, the row FIFOs and the replay buffer hold; it says nothing of messages
+in flight when LOOPBACK changes, nor of the far end during a loopback. The test therefore drains
+the link before each switch and queues messages at A while its link is disabled (they must all
+arrive at the new destination), and asks, as a user would expect, that B delivers nothing while
+A loops back. The model (``c2c_loopback_model``) predicts A's messages at A's own masters in
+loopback and counts what B delivers then (copies of A's looped messages, or fragments).
+
+``reg_credit_thresh``: B's cap is lowered to 64 slots per VC (a link reset latches it) so that
+every phase sends more than the cap per VC. The credit-flit rule (``c2c_credit_rule``) gives one
+exact prediction, no request and no credit flit with a threshold above the cap and the timer at
+its longest, and bounds otherwise: unreturned credit below the threshold at each quiet gap, zero
+after a short timer, no more requests than timer periods with the short timer, and as many
+credit flits or more for a lower threshold.
+
+``sb_crc_inject``: a frame log of each direction's wires (``c2c_sb_frame_log``) names the packet
+each injection hit; ``c2c_sb_inject_model`` predicts the failed frames, the far end's CRC errors
+and the sender's resends from it, and finds each lost sequenced packet resent. A lost packet may
+have carried the acknowledge of a far-end packet, whose timer may then expire first: that resend
+is allowed (at most one per injection) and must equal the duplicates the sender discarded.
 
 Runs of ``random``, ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
-Not covered here: near-end loopback with traffic (the lane bench covers the mode), the credit
-threshold's effect on the credit-flit count, the sideband CRC injection, the histogram against
-the model's ACK round trips, the trace entries against the events the monitors saw one by one
-(the drained entries are checked against the format, the marker and the trigger event), a
-second lane death, and line or branch coverage.
-=======
-Not covered here: tuning values beyond the forced ones above are covered by the register tests;
-near-end loopback and PRBS modes at the top level are covered there too, and by the lane bench;
-no line or branch coverage is collected.
+Not covered here: the histogram against the model's ACK round trips, the trace entries against
+the events the monitors saw one by one (the drained entries are checked against the format, the
+marker and the trigger event), a second lane death, the far end's near-end loopback, and line
+or branch coverage.

@@ -150,6 +150,7 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| near-end loopback of one end: link up on itself, then back to the far end | 282 to 283 / 13 lane cycles | -- | `c2c` reg_loopback |
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
@@ -162,11 +163,15 @@ exactly), random bit errors, errors through the injection registers (flit CRC, S
 NACK, lane bit flip, poison; a dropped ACK with a shorter replay timer; NACK, replay and timer
 counts predicted by the model), a NACK during a replay, replays across SEQ wraps with the credit
 bound checked every lane cycle, SKIP deletion in another lane's AM block, a retrain while the
-trace drains into SLVERR, sideband bit errors and a stuck sideband, and a block reset under
-traffic; every message is checked delivered exactly once and in order, and the credit balance
-at the end. `make ci` from a clean clone took 563 s wall with 8 job slots on a shared 8-core
-machine: 345 runs, 343 passed, 2 known failures, the planted bug caught, every covergroup bin
-hit (`dv/bin/cover_report`).
+trace drains into SLVERR, sideband bit errors and a stuck sideband, sideband CRC injections
+(single and repeated, each failed frame found on the wires and its packet resent), near-end
+loopback of one end with traffic, the credit-flit threshold and timer against the credit flits
+sent, and a block reset under traffic; every message is checked delivered exactly once and in
+order, and the credit balance at the end. `make ci` from a clean clone took 563 s wall with 8
+job slots on a shared 8-core machine: 345 runs, 343 passed, 2 known failures, the planted bug
+caught, every covergroup bin hit (`dv/bin/cover_report`); that was before the 18 runs of
+`reg_loopback`, `reg_credit_thresh` and `sb_crc_inject` (12 of them known failures), which took
+2 to 12 s (TESTCHIP) and 9 to 101 s (SOCKET) each with 2 jobs on the shared machine.
 
 ## Known issues
 
@@ -206,6 +211,19 @@ Design weaknesses:
 - A far end that turns off every lane this end receives on while this end is up is not seen by
   the lane path (no AM arrives, so alignment is never lost); only the replay timer and count
   retrain.
+- Credit flits: the unreturned credit that asks for a standalone credit flit is counted from the
+  last control flit that answered a credit request (`gys_credit_req` takes the counts only with
+  `gys_replay`'s sent report, given only while a request is pending), not from the last control
+  flit sent, as the protocol page says: standalone ACK flits carry every count but do not
+  restart it, so a threshold above the cap still requests credit flits (one or two per phase of
+  `reg_credit_thresh`, every seed of both configurations, in `dv/known_failures`).
+- Near-end loopback: the looped end's transmit lanes still drive the far end, which retrains on
+  that stream (nothing in TS1/TS2 tells it apart), keeps its link layer (a retrain, no
+  CK_RESYNC or CK_INIT from the partner needed) and accepts the looped end's data flits once
+  their SEQ reaches the one it expects: 6 to 16 of A's looped messages were also delivered at
+  B, and at SOCKET a fragment (a message tail without its start) too (`reg_loopback`, every seed
+  of both configurations, in `dv/known_failures`). The specification says nothing about the far
+  end during a loopback, nor about messages in flight when LOOPBACK changes.
 - gys_tx_qos: a message returned to its queue at a credit fall (link reset) pays its token
   bucket twice.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
@@ -224,10 +242,10 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there).
-- Not tested at the top level: near-end loopback with traffic, the credit-flit count against a
-  credit threshold, the sideband CRC injection, the histogram against the model's ACK round
-  trips, trace entries one by one against the monitors' events; counters are compared with the
-  model only in the `+counters` runs. The lane bench does not check elastic-buffer overflow
+- Not tested at the top level: the histogram against the model's ACK round trips, trace
+  entries one by one against the monitors' events, the far end's near-end loopback; counters
+  are compared with the model only in the `+counters` runs and in the event counts of
+  `reg_credit_thresh` and `sb_crc_inject`. The lane bench does not check elastic-buffer overflow
   recovery.
 - Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
   branch coverage is collected. Not run: coverage closure, formal proofs, a mutant campaign.
