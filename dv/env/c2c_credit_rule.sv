@@ -119,14 +119,14 @@ class c2c_credit_rule;
     end
   endfunction
 
-  // Phases with the same traffic and the long timer: the lower threshold sends at least as
-  // many credit flits.
-  function void check_order(int unsigned th[], longint unsigned cf[]);
+  // Phases with the same traffic and the same timer: the lower threshold sends at least as many
+  // credit flits.
+  function void check_order(int unsigned th[], int unsigned tm[], longint unsigned cf[]);
     for (int i = 0; i < th.size(); i++) begin
       for (int j = 0; j < th.size(); j++) begin
-        if ((i == j) || (i >= 3) || (j >= 3)) continue;
+        if ((i == j) || (tm[i] != tm[j]) || (th[i] >= th[j])) continue;
         n_checks++;
-        if ((th[i] < th[j]) && (cf[i] < cf[j])) begin
+        if (cf[i] < cf[j]) begin
           fail($sformatf(
                "threshold %0d sent %0d credit flits, threshold %0d sent %0d",
                th[i],

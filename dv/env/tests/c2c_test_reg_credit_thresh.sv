@@ -178,7 +178,7 @@ class c2c_test_reg_credit_thresh extends c2c_test_reg_evt;
       rule.check_phase(p, n_cf[p], cnt[0], cnt[1], cycles);
     end
     watching = 0;
-    rule.check_order(thresh, n_cf);
+    rule.check_order(thresh, timer, n_cf);
     rule.report();
     report_regs();
   endtask
