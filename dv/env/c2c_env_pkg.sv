@@ -8,6 +8,7 @@ package c2c_env_pkg;
   `include "c2c_msg_stream.sv"
   `include "c2c_coverage.sv"
   `include "c2c_ref_model.sv"
+  `include "c2c_loopback_model.sv"
   `include "c2c_vc_driver.sv"
   `include "c2c_vc_monitor.sv"
   // --- register and debug verification ---
@@ -25,6 +26,9 @@ package c2c_env_pkg;
   `include "dbg/c2c_evt_watch.sv"
   `include "dbg/c2c_trace_check.sv"
   `include "sb/c2c_sb_monitor.sv"
+  `include "sb/c2c_sb_frame_log.sv"
+  `include "sb/c2c_sb_inject_model.sv"
+  `include "c2c_credit_rule.sv"
   // --- end register and debug verification ---
   `include "c2c_env.sv"
   `include "tests/c2c_test_base.sv"
@@ -57,6 +61,10 @@ package c2c_env_pkg;
   `include "tests/c2c_test_sb_errors.sv"
   `include "tests/c2c_test_sb_stuck.sv"
   `include "tests/c2c_test_sb_repair.sv"
+  `include "tests/c2c_test_reg_evt.sv"
+  `include "tests/c2c_test_reg_loopback.sv"
+  `include "tests/c2c_test_reg_credit_thresh.sv"
+  `include "tests/c2c_test_sb_crc_inject.sv"
   // --- end register and debug verification tests ---
   // ---- Lane repair and link-layer races ----
   `include "tests/c2c_test_degrade.sv"
