@@ -196,92 +196,92 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
-===========  ==========================================================  =====================
-Test         What                                                        Figure
-===========  ==========================================================  =====================
-reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
-             STATUS, IRQ and INJ blocks; RW with random data and byte
-             strobes (PSTRB zero included); RO writes refused; W1C, WC,
-             WO and W1S; the three interrupt lines bit by bit (SET, EN,
-             STATUS, outputs, W1C); APPLY with BUSY and IGNORED;
-             LAST_ACCESS after random PPROT; a sample of the holes of
-             every block and the first and last word of every block;
-             a block reset restores everything, then traffic
-reg_inject   every link-layer INJ kind at each end under full load: flit  exact NACK, replay
-             CRC, SEQ, NACK drop with a flit CRC error, lane bit flip,    and timer counts
-             poison; INJ_COUNT and the error interrupts
-reg_repair   SW_RETRAIN, then FORCE_FAIL (the spare substitutes) under    lane cycles to each
-             full load; widths, LANE_FAILED, link interrupts              recovery
-reg_clear_   reg_repair, then CLEAR_FAILED: LANE_FAILED empties, the      lane cycles to link
-failed       link retrains at the widest width                            up again
-reg_prbs     PRBS-31 on every lane both ways, lock, one injected PRBS     --
-             error counted once in the far end's PRBS_ERR_CNT
-reg_flush    one message at a time with PACK_FLUSH 0 and 400: the         latency growth
-             latency grows by the timeout
-reg_qos      every VC of end A full; one VC reserved a slot per core      slots per core cycle
-             cycle by QOS_RATE gets at least nine tenths of it and        per VC
-             twice the others' mean (SOCKET, lane-limited); equal
-             shares whatever the reservations (TESTCHIP, credit-limited,
-             the work-conserving arbiter)
-reg_tslot    the time-slot table under traffic on VC0 and VC1: a VC0-     messages per VC in
-             only table takes effect at the wrap (VC1 silent two table    each window
-             periods later), the all-VC table brings VC1 back
-reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer expiries
-             ACKs dropped and its credit flits held back: timer
-             expiries, traffic exact
-dbg_drain    trace of the receive check's group triggered by an injected  entries held
-             CRC error: PRE + 1 + POST entries held, none dropped;
-             drain into the memory from just below a 4 KB boundary,
-             one beat per entry; the entries read back in the entry
-             format, group 3 codes only, the marker after PRE entries
-             and the CRC error beside it; SLVERR and DECERR ranges:
-             stop, address and response logged, resume
-dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
-             the link retrains, the drain stays stopped until resumed     up again
-dbg_hist_*   full load both ways over a short channel (near) or one 60    samples, min, max
-             block times longer each way (far): uniform bins (base 64,    and bins per end
-             width 16), then 15 thresholds spread over the first
-             phase's range; each phase from HIST_CLEAR on a quiet link
-             to a quiet link; every HIST register of both ends against
-             the bench's round trips, exactly
-dbg_trace    groups 2 to 4 captured at both ends, PRE the depth less      entries compared,
-             one, POST 0, software trigger on a quiet link: one          latency, codes set
-             capture per corrupted data flit (two per direction), one     aside per capture
-             for a software retrain, one for a lane death (lane
-             failure, retrain onto the spare); no wrap, nothing
-             dropped; drain, format, the marker last, then the entries
-             one by one
-sb_remote    remote accesses of each register class from both ends at     --
-             once; the far end's link-down in SB_FAR_IRQ_LINK
-sb_errors    sideband bit errors both ways (TESTCHIP): no remote access   bits flipped, CRC
-             lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and      errors, retries,
-             SB_CRC_ERRS against the packet monitors                      packets
-sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
-             interrupts, recovery
-sb_repair    a lane death repaired through the sideband request (its      lane cycles to resume
-             SB_REPAIR_CNT at both ends within 8192 lane cycles of the    (target 8192)
-             resume), then with the sideband stuck (in-band); each
-             against 8192
-reg_         near-end loopback of end A (CONTROL.LINK_DISABLE, LOOPBACK  lane cycles to link
-loopback     on every lane, APPLY, release): A trains on itself and its  up in loopback and
-             messages, queued ones included, come back to its own        back; A's messages
-             masters; B loses its lanes (IRQ_LINK); LOOPBACK cleared:    delivered at B
-             A and B retrain, traffic both ways exact; credit balance
-             from the last link reset; no delivery at B in A's loopback
-reg_credit_  B returns A's credit by control flits only; same bursts      credit flits and
-thresh       with credit-flit thresholds 1, reset value, cap + 1 (timer  requests per phase
-             long), then cap + 1 with a short timer: unreturned credit
-             below the threshold at every gap (zero with the timer), no
-             request above the cap, fewer flits for a higher threshold,
-             credit flits <= requests <= control flits; B's control and
-             ACK-flit events against its lanes
-sb_crc_      sideband CRC injection, single at each end before a remote  failed frames by
-inject       access, then REPEAT with INJ_SPACING under accesses: one    packet type
-             failed frame, one far-end CRC error (register, event,
-             IRQ, sticky) per injection, one resend per sequenced packet
-             lost (the same packet found on the wires), accesses exact,
-             INJ_COUNT equal to the injections applied
-===========  ==========================================================  =====================
+=================  ==========================================================  =====================
+Test               What                                                        Figure
+=================  ==========================================================  =====================
+reg_access         reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
+                   STATUS, IRQ and INJ blocks; RW with random data and byte
+                   strobes (PSTRB zero included); RO writes refused; W1C, WC,
+                   WO and W1S; the three interrupt lines bit by bit (SET, EN,
+                   STATUS, outputs, W1C); APPLY with BUSY and IGNORED;
+                   LAST_ACCESS after random PPROT; a sample of the holes of
+                   every block and the first and last word of every block;
+                   a block reset restores everything, then traffic
+reg_inject         every link-layer INJ kind at each end at full load: flit    exact NACK, replay
+                   CRC, SEQ, NACK drop with a flit CRC error, lane bit flip,   and timer counts
+                   poison; INJ_COUNT and the error interrupts
+reg_repair         SW_RETRAIN, then FORCE_FAIL (the spare substitutes) under   lane cycles to each
+                   full load; widths, LANE_FAILED, link interrupts             recovery
+reg_clear_failed   reg_repair, then CLEAR_FAILED: LANE_FAILED empties, the     lane cycles to link
+                   link retrains at the widest width                           up again
+reg_prbs           PRBS-31 on every lane both ways, lock, one injected PRBS    --
+                   error counted once in the far end's PRBS_ERR_CNT
+reg_flush          one message at a time with PACK_FLUSH 0 and 400: the        latency growth
+                   latency grows by the timeout
+reg_qos            every VC of end A full; one VC reserved a slot per core     slots per core cycle
+                   cycle by QOS_RATE gets at least nine tenths of it and       per VC
+                   twice the others' mean (SOCKET, lane-limited); equal
+                   shares, whatever the reservations (TESTCHIP, credit-bound,
+                   the work-conserving arbiter)
+reg_tslot          the time-slot table under traffic on VC0 and VC1: a VC0-    messages per VC in
+                   only table takes effect at the wrap (VC1 silent two table   each window
+                   periods later), the all-VC table brings VC1 back
+reg_timer          a 256-lane-cycle replay timer, the far end's standalone     timer expiries
+                   ACKs dropped and its credit flits held back: timer
+                   expiries, traffic exact
+dbg_drain          trace of the receive-check group triggered by an injected   entries held
+                   CRC error: PRE + 1 + POST entries held, none dropped;
+                   drain into the memory from just below a 4 KB boundary,
+                   one beat per entry; the entries read back in the entry
+                   format, group 3 codes only, the marker after PRE entries
+                   and the CRC error beside it; SLVERR and DECERR ranges:
+                   stop, address and response logged, resume
+dbg_race           a retrain while the drain runs into a SLVERR: logged once,  lane cycles to link
+                   the link retrains, the drain stays stopped until resumed    up again
+dbg_hist_*         full load both ways over a short channel (near) or one 60   samples, min, max
+                   block times longer each way (far): uniform bins (base 64,   and bins per end
+                   width 16), then 15 thresholds spread over the first
+                   phase's range; each phase from HIST_CLEAR on a quiet link
+                   to a quiet link; every HIST register of both ends against
+                   the bench's round trips, exactly
+dbg_trace          groups 2 to 4 captured at both ends, PRE the depth less     entries compared,
+                   one, POST 0, software trigger on a quiet link: one          latency, codes set
+                   capture per corrupted data flit (two per direction), one    aside per capture
+                   for a software retrain, one for a lane death (lane
+                   failure, retrain onto the spare); no wrap, nothing
+                   dropped; drain, format, the marker last, then the entries
+                   one by one
+sb_remote          remote accesses of each register class from both ends at    --
+                   once; the far end's link-down in SB_FAR_IRQ_LINK
+sb_errors          sideband bit errors both ways (TESTCHIP): no remote access  bits flipped, CRC
+                   lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and     errors, retries,
+                   SB_CRC_ERRS against the packet monitors                     packets
+sb_stuck           stuck sideband: remote timeout with PSLVERR, down flag,     time to fail
+                   interrupts, recovery
+sb_repair          a lane death repaired through the sideband request (its     lane cycles to resume
+                   SB_REPAIR_CNT at both ends within 8192 lane cycles of the   (target 8192)
+                   resume), then with the sideband stuck (in-band); each
+                   against 8192
+reg_loopback       near-end loopback of end A (CONTROL.LINK_DISABLE, LOOPBACK  lane cycles to link
+                   on every lane, APPLY, release): A trains on itself and its  up in loopback and
+                   messages, queued ones included, come back to its own        back; A's messages
+                   masters; B loses its lanes (IRQ_LINK); LOOPBACK cleared:    delivered at B
+                   A and B retrain, traffic both ways exact; credit balance
+                   from the last link reset; no delivery at B in A's loopback
+reg_credit_thresh  B returns A's credit by control flits only; same bursts     credit flits and
+                   with credit-flit thresholds 1, reset value, cap + 1 (timer  requests per phase
+                   long), then cap + 1 with a short timer: unreturned credit
+                   below the threshold at every gap (zero with the timer), no
+                   request above the cap, fewer flits for a higher threshold,
+                   credit flits <= requests <= control flits; B's control and
+                   ACK-flit events against its lanes
+sb_crc_inject      sideband CRC injection, single at each end before a remote  failed frames by
+                   access, then REPEAT with INJ_SPACING under accesses: one    packet type
+                   failed frame, one far-end CRC error (register, event,
+                   IRQ, sticky) per injection, a resend per sequenced packet
+                   lost (the same packet found on the wires), accesses exact,
+                   INJ_COUNT equal to the injections applied
+=================  ==========================================================  =====================
 
 Runs of ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks; every
 ``dbg_*`` and ``random`` run has them without the plusarg. Cost (the ``make test`` build of the
