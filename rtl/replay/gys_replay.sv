@@ -224,6 +224,7 @@ module gys_replay #(
   logic [INJ_NUM-1:0] inj_evt;
   init_fields_t tx_init;
   logic [VCI_W-1:0] seq_vc;
+  logic inj_seq_now;  // the new flit started now carries SEQ + 1 (injection)
 
   // Prep and stage
   logic prep_enable;
@@ -354,7 +355,11 @@ module gys_replay #(
     tx_init.cfg_id = CFG_ID;
   end
 
-  assign seq_vc = (NUM_VCS > 1) ? start_seq[VCI_W-1:0] : '0;
+  // A data flit carries the CREDIT of VC (SEQ on the wire) mod NUM_VCS: with the SEQ injection
+  // the wire SEQ is one more than the stored one, and so is the VC whose count it carries, or
+  // the far end would add one VC's count to the next VC.
+  assign inj_seq_now = start_new && inj_armed[INJ_SEQ];
+  assign seq_vc = (NUM_VCS > 1) ? (start_seq[VCI_W-1:0] + VCI_W'(inj_seq_now)) : '0;
 
   // Send-time bits: ACK and CREDIT for data flits, the whole content for control flits.
   always_comb begin : c_patch
@@ -374,7 +379,7 @@ module gys_replay #(
       // Injection: a new flit carries SEQ + 1 on the wire. The patch is XORed over the stored
       // SEQ and its CRC contribution is added, so the CRC covers the wrong header while the
       // replay buffer keeps the right one.
-      if (start_new && inj_armed[INJ_SEQ]) begin
+      if (inj_seq_now) begin
         start_patch[SEQ_LSB+:SEQ_W] = sent_r ^ (sent_r + seq_t'(1));
       end
     end
