@@ -71,8 +71,11 @@ make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
 process may use, so `taskset -c 0,1 make ci` uses two). The runner builds each (bench, CONFIG)
 once and shares it across that bench's runs; the largest builds start first and a bench's runs
-start as soon as its build is done. `RUN_TIMEOUT` (seconds, default 300) bounds each run; a
-missing tool, a build failure, a crash or a time-out fails. A bench folder may hold a `vflags`
+start as soon as its build is done. Each run is bounded by its CPU time (`RUN_CPU_LIMIT`,
+seconds, default 400), so that a loaded machine does not time runs out, and by a wall-clock
+guard against a run that waits (`RUN_WALL_LIMIT`, default 3600); a missing tool, a build
+failure, a crash or a time-out fails. The runner prints the wall and CPU time of every run and
+build, the suite's total CPU time and from it the estimate of the suite's time on `JOBS` cores. A bench folder may hold a `vflags`
 file of extra Verilator flags (the top-level bench adds `--coverage-user`). After the runs,
 `dv/planted/run_planted` applies each deliberate test bug of `dv/planted/bugs.tsv` to a copy of
 the sources and requires the named test to fail for the named reason, and `dv/bin/cover_report`
