@@ -132,7 +132,8 @@ covergroup's bins are missing. The model's own count of VC x size x poison stays
 cross-check (``cover_bins_vc_size_poison``).
 
 Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
-README gives them. Runs: ``dv/top/c2c/runs`` (both configurations, fixed seeds).
+README gives them. Runs: ``dv/top/c2c/runs``: every test on three fixed seeds at each
+configuration (seeds 1 to 3; the ``+counters`` variants on seeds 4 to 6).
 
 Register, debug and sideband verification
 -----------------------------------------
@@ -212,12 +213,14 @@ dbg_drain    trace of the receive check's group triggered by an injected  entrie
 dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
              the link retrains, the drain stays stopped until resumed     up again
 sb_remote    remote accesses of each register class from both ends at     --
-             once; the far end's link-down in SB_FAR_IRQ_LINK
-sb_errors    sideband bit errors both ways (TESTCHIP): no remote access   bits flipped, CRC
+             once (forwarded clock at its shortest half period); the far
+             end's link-down in SB_FAR_IRQ_LINK
+sb_errors    sideband bit errors both ways: no remote access              bits flipped, CRC
              lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and      errors, retries,
              SB_CRC_ERRS against the packet monitors                      packets
 sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
-             interrupts, recovery
+             interrupts, recovery (shortest half period, end A's
+             retransmit timer 2048 core cycles, remote timeout 8000)
 sb_repair    a lane death repaired through the sideband request (its      lane cycles to resume
              SB_REPAIR_CNT at both ends within 8192 lane cycles of the    (target 8192)
              resume), then with the sideband stuck (in-band); each
