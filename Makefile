@@ -28,7 +28,8 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 # this process may use (taskset limits them).
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test synth clean
+.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test test-runs \
+        test-planted synth clean
 
 all: ci
 # Every check runs (-k) in one job pool; the test suite is listed first so that its largest
@@ -80,11 +81,19 @@ elab-%:
 	  -c lint/elab.tcl > /dev/null 2>&1 || { tail -40 $(BUILD)/elab_$*.log; exit 1; }; \
 	grep -q 'ELAB PASSED' $(BUILD)/elab_$*.log || { tail -40 $(BUILD)/elab_$*.log; exit 1; }
 
-# A recursive recipe (+): under make -jN the test scheduler joins this make's job pool.
+# The runs and the planted bugs share one job pool, so that the planted bug's build overlaps
+# the runs instead of following them (under make ci the pool of make ci, else one of JOBS
+# slots); then the covergroup report of the runs. Recursive recipes (+): the test scheduler
+# joins the pool.
 test:
+	+@case "$$MAKEFLAGS" in *jobserver*) j= ;; *) j=-j$(JOBS) ;; esac; rc=0; \
+	$(MAKE) --no-print-directory -k $$j test-runs test-planted || rc=1; \
+	dv/bin/cover_report || rc=1; \
+	exit $$rc
+test-runs:
 	+@dv/bin/run_tests
+test-planted:
 	@dv/planted/run_planted
-	@dv/bin/cover_report
 
 # Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
 # syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
