@@ -5,8 +5,9 @@
 // refused with PSLVERR and no change; W1S and W1C (the far end's IRQ_DBG SET and RAW); WO
 // (CMD with no bit set) reads zero; WC (PRBS_ERR_CNT); an unmapped far address gives PSLVERR;
 // a register of the far end's SB block. The far end's LAST_ACCESS is unchanged by remote
-// accesses. Then the far end's link interrupt: end B's LINK_DISABLE takes the link down and
-// end A sees it in SB_FAR_IRQ_LINK and in IRQ_LINK_RAW bit 7 (the far end's link interrupt).
+// accesses. The forwarded clock runs at its shortest half period. Then the far end's link
+// interrupt: end B's LINK_DISABLE takes the link down and end A sees it in SB_FAR_IRQ_LINK
+// and in IRQ_LINK_RAW bit 7 (the far end's link interrupt).
 class c2c_test_sb_remote extends c2c_test_reg_base;
   function new(c2c_env env);
     super.new(env, "sb_remote");
@@ -50,6 +51,9 @@ class c2c_test_sb_remote extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] v;
     bring_up(1);
+    // The shortest half period (H = 4) at both ends: half the time per remote access (every
+    // other test runs the sideband at the reset half period).
+    for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h2000, 32'h1_0804);
     wait_sb_up();
     // Both ends reach each other at the same time.
     fork
@@ -65,8 +69,12 @@ class c2c_test_sb_remote extends c2c_test_reg_base;
     // The far end's link interrupt
     for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h0510, '1);
     env.regs[1].check_wr(16'h0020, 32'h1);
-    env.lane_cycles(5000);
-    env.regs[0].check_rd(16'h2030, v);
+    // Polled in steps of 100 lane cycles, for at most 5000 as before.
+    for (int i = 0; i < 50; i++) begin
+      env.lane_cycles(100);
+      env.regs[0].check_rd(16'h2030, v);
+      if (v[1]) break;
+    end
     if (!v[1]) $fatal(1, "%s: SB_FAR_IRQ_LINK 0x%08h: end B's link down not seen", name, v);
     expect_irq(0, 16'h0510, 32'h80, "far end's link interrupt");
     env.regs[1].check_wr(16'h0020, 32'h0);

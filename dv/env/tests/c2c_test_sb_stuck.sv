@@ -2,9 +2,14 @@
 // end A fails after the remote timeout with PSLVERR; end A's sideband goes down after its
 // retry limit (SB_STICKY down and remote timeout, SB_STATUS not up) with the sideband-down and
 // remote-failure error interrupts. The line is released: the sticky bits clear, the sideband
-// comes up again and remote reads work.
+// comes up again and remote reads work. The forwarded clock runs at its shortest half period
+// and end A's retransmit timer is shortened, so that the retry limit is reached sooner; the
+// remote timeout stays below the time to reach it, so that the access fails by its timeout.
 class c2c_test_sb_stuck extends c2c_test_reg_base;
-  localparam int unsigned RMT_TIMEOUT = 20_000;  // core cycles
+  localparam int unsigned RMT_TIMEOUT = 8_000;  // core cycles
+  // End A's retransmit timer, core cycles (reset 4096): above a remote read's round trip at the
+  // shortest half period (about 1200), and the retry limit (8) times it over twice RMT_TIMEOUT.
+  localparam int unsigned SB_TIMEOUT = 2_048;
 
   function new(c2c_env env);
     super.new(env, "sb_stuck");
@@ -15,6 +20,8 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
     logic err;
     realtime t0;
     bring_up(1);
+    for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h2000, 32'h1_0804);
+    env.regs[0].check_wr(16'h2004, SB_TIMEOUT);
     wait_sb_up();
     env.regs[0].check_wr(16'h203C, RMT_TIMEOUT);
     env.regs[0].check_wr(16'h0500, '1);
@@ -41,9 +48,9 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
       if (v[0]) break;
     end
     if (!v[0]) $fatal(1, "%s: sideband not up again after the line was released", name);
+    env.regs[0].check_wr(16'h203C, 65535);
     env.regs[0].check_rd(16'h8000, v);
     env.regs[1].check_rd(16'h8000, v);
-    env.regs[0].check_wr(16'h203C, 65535);
     report_regs();
   endtask
 endclass
