@@ -70,9 +70,8 @@ make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow 
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
 process may use, so `taskset -c 0,1 make ci` uses two). The runner builds each (bench, CONFIG)
-once and shares it across that bench's runs; the largest builds start first, two verilations
-at a time, and a bench's runs start as soon as its build is done, in the order of its `runs`
-file (the longest first). Each run is bounded by its CPU time (`RUN_CPU_LIMIT`, seconds,
+once and shares it across that bench's runs; the largest builds start first and a bench's
+runs start as soon as its build is done, in the order of its `runs` file (the longest first). Each run is bounded by its CPU time (`RUN_CPU_LIMIT`, seconds,
 default 400), so that a loaded machine does not time runs out, and by a wall-clock guard
 against a run that waits (`RUN_WALL_LIMIT`, default 3600); a missing tool, a build failure, a
 crash or a time-out fails. The runner prints the wall and CPU time of every run and build, the
