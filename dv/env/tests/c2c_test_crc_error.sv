@@ -4,7 +4,9 @@
 // replay run per flip, and every message delivered exactly once and in order.
 class c2c_test_crc_error extends c2c_test_base;
   localparam int unsigned FLIPS = 4;
-  localparam int unsigned SPACING = 3000;  // lane cycles between flips of one direction
+  // Lane cycles between flips of one direction: an episode (NACK, replay) closes within a few
+  // hundred lane cycles, also at TESTCHIP's two lanes.
+  localparam int unsigned SPACING = 1500;
 
   function new(c2c_env env);
     super.new(env, "crc_error");

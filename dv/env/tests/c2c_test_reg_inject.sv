@@ -7,7 +7,9 @@
 // INJ_COUNT counts the requests; the receivers' IRQ_ERR_RAW shows CRC error and sequence gap,
 // the senders' the timer expiry.
 class c2c_test_reg_inject extends c2c_test_reg_base;
-  localparam int unsigned SPACING = 4000;  // lane cycles between injections
+  // Lane cycles between injections: the longest episode, a suppressed NACK, closes after the
+  // replay timer (1024 core cycles, 800 lane cycles) and the replay.
+  localparam int unsigned SPACING = 2500;
 
   function new(c2c_env env);
     super.new(env, "reg_inject");

@@ -8,7 +8,12 @@
 // equal (within a tenth) whatever the reservations.
 class c2c_test_reg_qos extends c2c_test_reg_base;
   localparam int unsigned RATE_HI = 256;
-  localparam int unsigned WINDOW = 20_000;  // lane cycles
+  // Lane cycles measured: over 2000 messages of the reserved VC at SOCKET and over 600 of each
+  // VC at TESTCHIP, so that a share is known within 0.2 %, far within the tenth allowed.
+  localparam int unsigned WINDOW = 8_000;
+  // Lane cycles after a change of the reservations before the window: the token buckets refill
+  // and the queues of the previous pattern drain.
+  localparam int unsigned SETTLE = 2_000;
   localparam real LANE_PS = 2560.0;
   localparam real CORE_PS = 2000.0;
 
@@ -25,7 +30,7 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
                            (reserve && (v == int'(hi_vc))) ? {4'd0, 12'd64, 16'(RATE_HI)} : 32'd0);
     end
     tune(16'h0160, env.regs[0].model.find(16'h0160).mirror, 0);
-    env.lane_cycles(5000);
+    env.lane_cycles(SETTLE);
     for (int v = 0; v < int'(env.num_vcs); v++) d0[v] = env.model.delivered[0][v];
     env.lane_cycles(WINDOW);
     cycles = WINDOW * LANE_PS / CORE_PS;

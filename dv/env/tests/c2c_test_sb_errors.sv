@@ -29,8 +29,13 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
   virtual task body();
     logic [31:0] crc[2], rty[2];
     bring_up(1);
-    // The shortest half period (H = 4) at both ends: half the time per packet.
-    for (int d = 0; d < 2; d++) env.regs[d].check_wr(16'h2000, 32'h1_0804);
+    // The shortest half period (H = 4) at both ends: half the time per packet. The retransmit
+    // timer at half its reset value (still above a remote read's round trip at H = 4, about
+    // 1200 core cycles): each packet lost to a bit error is resent twice as soon.
+    for (int d = 0; d < 2; d++) begin
+      env.regs[d].check_wr(16'h2000, 32'h1_0804);
+      env.regs[d].check_wr(16'h2004, 32'd2048);
+    end
     wait_sb_up();
     env.sb[0].ber_ppm = 3000;
     env.sb[1].ber_ppm = 3000;
