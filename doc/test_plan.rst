@@ -7,8 +7,9 @@ How tests run
 ``make test`` runs ``dv/bin/run_tests``: every bench folder under ``dv/unit`` and ``dv/top`` with
 a ``runs`` file is built once per configuration with Verilator (assertions on, random initial
 values of every register) and run once per listed seed. A run passes when it prints
-``TEST PASSED`` and exits cleanly; assertion failures, ``$fatal`` and the bench's cycle
-watchdog fail it. Runs listed in ``dv/known_failures`` are reported but do not fail the suite;
+``TEST PASSED`` and exits cleanly; assertion failures, ``$fatal``, the bench's cycle
+watchdog and the runner's limits (CPU time per run, and a wall-clock guard) fail it. Every
+top-level test runs on three seeds at each configuration. Runs listed in ``dv/known_failures`` are reported but do not fail the suite;
 each is also in the README's known issues with its reason. Measured figures are printed as
 ``MEASURED`` lines and collected in ``build/sim/measured.txt``.
 
