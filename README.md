@@ -173,13 +173,15 @@ traffic; every message is checked delivered exactly once and in order, and the c
 at the end.
 
 CI time, from the CPU times that `dv/bin/run_tests` prints (user + sys, measured on a shared
-8-core machine; a two-core `make ci` was not run): `make ci` from a clean clone takes about
-6,100 s of CPU for 458 runs: lint 31 s, elab 44 s, the unit benches 1,169 s (240 runs, builds
-883 s), the top-level builds about 1,400 s (SOCKET: verilate 45 s, C++ about 850 s at `-O2`;
-TESTCHIP: 20 s and 481 s), the top-level runs about 3,100 s (218 runs: SOCKET 2,646 s at `-O1`,
-about 2,200 s at `-O2`; TESTCHIP 906 s) and the planted bug 385 s (its own TESTCHIP build). On
-two cores (`taskset -c 0,1 make ci`, `JOBS=2`) that is about 51 minutes (total CPU over two);
-the longest chain, the SOCKET build and its longest run (`sb_errors`), is about 10 minutes.
+8-core machine at load averages of 7 to 19, which inflate CPU time by up to half; a two-core
+`make ci` was not run): `make ci` from a clean clone takes 5,800 to 6,100 s of CPU for 458
+runs: lint 31 s, elab 44 s, the unit benches 1,169 s (240 runs, builds 883 s), the top-level
+builds 1,000 to 1,400 s (SOCKET: verilate 27 to 45 s, C++ at `-O2` 482 s at load 7 and about
+850 s at load 17; TESTCHIP: 20 s and 481 s), the top-level runs about 3,100 s (218 runs:
+SOCKET 2,646 s at `-O1`, about 2,200 s at `-O2`; TESTCHIP 906 s) and the planted bug 385 s
+(its own TESTCHIP build). On two cores (`taskset -c 0,1 make ci`, `JOBS=2`) that is 48 to 51
+minutes (total CPU over two); the longest chain, the SOCKET build and its longest run
+(`sb_errors`), is 7 to 10 minutes.
 The top-level bench alone (`dv/bin/run_tests '^c2c$'`, `JOBS=2`, its C++ from the cache, `-O1`
 at both configurations) took 2,167 s wall and 3,933 s of CPU: 218 runs, 215 passed, 2 known
 failures (`reg_clear_failed`) and `reg_inject` at TESTCHIP seed 6 (now in `dv/known_failures`).
@@ -198,9 +200,9 @@ Missed targets and open items:
   The B channel is now registered at the port; the block has not been synthesized again since
   (synthesis takes over an hour, mostly abc), so the fix is not measured. Layout (`make pnr`)
   has not been run; the core margins elsewhere are thin for placement.
-- CI time: `make ci` on two cores is estimated at about 51 minutes (6,100 s of CPU over two,
-  from the runner's CPU figures; not measured on two cores), five times the ten minutes aimed
-  at. Every top-level test runs on three seeds at both configurations (218 top-level runs); the
+- CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU
+  over two, from the runner's CPU figures; not measured on two cores), five times the ten
+  minutes aimed at. Every top-level test runs on three seeds at both configurations (218 top-level runs); the
   SOCKET runs alone take about 2,200 s of CPU (`sb_errors` 100 to 150 s each, `sb_remote`,
   `reg_access`, `sb_stuck` about 60 s), the C++ of the two top-level builds about 1,300 s and
   the planted bug's own TESTCHIP build 380 s (it could share the runner's TESTCHIP objects
