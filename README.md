@@ -200,13 +200,13 @@ Missed targets and open items:
   The B channel is now registered at the port; the block has not been synthesized again since
   (synthesis takes over an hour, mostly abc), so the fix is not measured. Layout (`make pnr`)
   has not been run; the core margins elsewhere are thin for placement.
-- CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU
-  over two, from the runner's CPU figures; not measured on two cores), five times the ten
-  minutes aimed at. Every top-level test runs on three seeds at both configurations (218 top-level runs); the
-  SOCKET runs alone take about 2,200 s of CPU (`sb_errors` 100 to 150 s each, `sb_remote`,
-  `reg_access`, `sb_stuck` about 60 s), the C++ of the two top-level builds about 1,300 s and
-  the planted bug's own TESTCHIP build 380 s (it could share the runner's TESTCHIP objects
-  through ccache with the same compile flags). CPU time itself grows by up to half on a
+- CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU over
+  two, from the runner's CPU figures; not measured on two cores), five times the ten minutes
+  aimed at. Every top-level test runs on three seeds at both configurations (218 top-level
+  runs); the SOCKET runs alone take about 2,200 s of CPU (`sb_errors` 100 to 150 s each,
+  `sb_remote`, `reg_access`, `sb_stuck` about 60 s), the C++ of the two top-level builds about
+  1,300 s and the planted bug's own TESTCHIP build 380 s (it could share the runner's TESTCHIP
+  objects through ccache with the same compile flags). CPU time itself grows by up to half on a
   heavily loaded machine (the same run took 88 s and 60 s of CPU).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
