@@ -197,7 +197,6 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
-<<<<<<< HEAD
 =================  ==========================================================  =====================
 Test               What                                                        Figure
 =================  ==========================================================  =====================
@@ -254,12 +253,14 @@ dbg_trace          groups 2 to 4 captured at both ends, PRE the depth less     e
                    dropped; drain, format, the marker last, then the entries
                    one by one
 sb_remote          remote accesses of each register class from both ends at    --
-                   once; the far end's link-down in SB_FAR_IRQ_LINK
-sb_errors          sideband bit errors both ways (TESTCHIP): no remote access  bits flipped, CRC
+                   once (forwarded clock at its shortest half period); the
+                   far end's link-down in SB_FAR_IRQ_LINK
+sb_errors          sideband bit errors both ways: no remote access             bits flipped, CRC
                    lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and     errors, retries,
                    SB_CRC_ERRS against the packet monitors                     packets
 sb_stuck           stuck sideband: remote timeout with PSLVERR, down flag,     time to fail
-                   interrupts, recovery
+                   interrupts, recovery (shortest half period, end A's
+                   retransmit timer 2048 core cycles, remote timeout 8000)
 sb_repair          a lane death repaired through the sideband request (its     lane cycles to resume
                    SB_REPAIR_CNT at both ends within 8192 lane cycles of the   (target 8192)
                    resume), then with the sideband stuck (in-band); each
@@ -284,63 +285,6 @@ sb_crc_inject      sideband CRC injection, single at each end before a remote  f
                    lost (the same packet found on the wires), accesses exact,
                    INJ_COUNT equal to the injections applied
 =================  ==========================================================  =====================
-=======
-===========  ==========================================================  ==============Test         What                                                        Figure
-===========  ==========================================================  =====================
-reg_access   reset value of every register of the GEN, TUNE, TSTAB,      accesses, PSLVERR
-             STATUS, IRQ and INJ blocks; RW with random data and byte
-             strobes (PSTRB zero included); RO writes refused; W1C, WC,
-             WO and W1S; the three interrupt lines bit by bit (SET, EN,
-             STATUS, outputs, W1C); APPLY with BUSY and IGNORED;
-             LAST_ACCESS after random PPROT; a sample of the holes of
-             every block and the first and last word of every block;
-             a block reset restores everything, then traffic
-reg_inject   every link-layer INJ kind at each end under full load: flit  exact NACK, replay
-             CRC, SEQ, NACK drop with a flit CRC error, lane bit flip,    and timer counts
-             poison; INJ_COUNT and the error interrupts
-reg_repair   SW_RETRAIN, then FORCE_FAIL (the spare substitutes) under    lane cycles to each
-             full load; widths, LANE_FAILED, link interrupts              recovery
-reg_clear_   reg_repair, then CLEAR_FAILED: LANE_FAILED empties, the      lane cycles to link
-failed       link retrains at the widest width                            up again
-reg_prbs     PRBS-31 on every lane both ways, lock, one injected PRBS     --
-             error counted once in the far end's PRBS_ERR_CNT
-reg_flush    one message at a time with PACK_FLUSH 0 and 400: the         latency growth
-             latency grows by the timeout
-reg_qos      every VC of end A full; one VC reserved a slot per core      slots per core cycle
-             cycle by QOS_RATE gets at least nine tenths of it and        per VC
-             twice the others' mean (SOCKET, lane-limited); equal
-             shares whatever the reservations (TESTCHIP, credit-limited,
-             the work-conserving arbiter)
-reg_tslot    the time-slot table under traffic on VC0 and VC1: a VC0-     messages per VC in
-             only table takes effect at the wrap (VC1 silent two table    each window
-             periods later), the all-VC table brings VC1 back
-reg_timer    a 256-lane-cycle replay timer with the far end's standalone  timer expiries
-             ACKs dropped and its credit flits held back: timer
-             expiries, traffic exact
-dbg_drain    trace of the receive check's group triggered by an injected  entries held
-             CRC error: PRE + 1 + POST entries held, none dropped;
-             drain into the memory from just below a 4 KB boundary,
-             one beat per entry; the entries read back in the entry
-             format, group 3 codes only, the marker after PRE entries
-             and the CRC error beside it; SLVERR and DECERR ranges:
-             stop, address and response logged, resume
-dbg_race     a retrain while the drain runs into a SLVERR: logged once,   lane cycles to link
-             the link retrains, the drain stays stopped until resumed     up again
-sb_remote    remote accesses of each register class from both ends at     --
-             once (forwarded clock at its shortest half period); the far
-             end's link-down in SB_FAR_IRQ_LINK
-sb_errors    sideband bit errors both ways: no remote access              bits flipped, CRC
-             lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and      errors, retries,
-             SB_CRC_ERRS against the packet monitors                      packets
-sb_stuck     stuck sideband: remote timeout with PSLVERR, down flag,      time to fail
-             interrupts, recovery (shortest half period, end A's
-             retransmit timer 2048 core cycles, remote timeout 8000)
-sb_repair    a lane death repaired through the sideband request (its      lane cycles to resume
-             SB_REPAIR_CNT at both ends within 8192 lane cycles of the    (target 8192)
-             resume), then with the sideband stuck (in-band); each
-             against 8192
-===========  ==========================================================  =====================
->>>>>>> h/citime
 
 Runs of ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks; every
 ``dbg_*`` and ``random`` run has them without the plusarg. Cost (the ``make test`` build of the
