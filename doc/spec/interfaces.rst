@@ -226,9 +226,11 @@ gys_replay (lane)
   when a CK_INIT with SEEN = 0 arrives after initialization.
 * ``o_rtt``: lane cycles from a flit's first sending to the ACK that releases it, one sample per
   ACK progress (the newest flit released).
-* ``o_credit_flit_sent`` pulses once for a control flit sent while ``i_credit_flit_req`` was
-  high (every non-null control flit carries all counts); ``o_credit_sent_cum`` holds, from that
-  pulse until the next, the counts of ``i_credit_cum`` that flit carried.
+* ``o_credit_flit_sent`` pulses once for every non-null control flit sent, one cycle after its
+  start (every one carries all counts, whether ``i_credit_flit_req`` was high or not);
+  ``o_credit_sent_cum`` holds, from that pulse until the next, the counts of ``i_credit_cum``
+  that flit carried. A standalone credit flit goes only while ``i_credit_flit_req`` is high,
+  16 lane cycles or more after the last control flit started while it was high.
 * Error injection: each ``i_inj_*`` pulse arms a one-shot that acts on the next eligible item
   at a framer boundary; ``o_evt_inj_*`` pulses one cycle after it acts. A pulse while armed, or
   in the cycle it acts, merges with the armed injection (one alteration, one event). The link
@@ -653,10 +655,13 @@ gys_credit (core)
 * ``o_grant_cum``: this end's ``G[v]``, zero at link reset, grown so that the buffer can always
   hold what is granted (page rounding counted), within the VC's reserve, the shared pool and
   the cap. ``i_rcvd_slots``/``i_freed_slots`` are per-cycle counts from gys_rx_buf.
-* ``o_credit_flit_req`` is a level, dropped by ``i_credit_flit_sent`` (the framer sent a credit
-  flit), which comes with ``i_credit_sent_cum``, the counts that flit carried. Unreturned credit
-  is measured against those counts: they are older than ``o_grant_cum`` by the two crossings
-  (grants to the framer, the report back), and grants made meanwhile are still unreturned.
+* ``o_credit_flit_req`` is a level, dropped by ``i_credit_flit_sent`` (the framer sent a
+  non-null control flit, which carries every count), which comes with ``i_credit_sent_cum``,
+  the counts that flit carried. Unreturned credit is measured against the counts of the last
+  report, and the credit timer restarts at each: they are older than ``o_grant_cum`` by the two
+  crossings (grants to the framer, the report back), and grants made meanwhile are still
+  unreturned. The crossing before this port brings at most one report per round trip and
+  coalesces those that find it busy (a later report carries newer cumulative counts).
 
 gys_rx_buf (core)
 -----------------

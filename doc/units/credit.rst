@@ -26,6 +26,10 @@ Module                 Function
 ``gys_credit_req``     standalone credit-flit request: threshold and timer
 =====================  ========================================================================
 
+``gys_credit_sent_hold`` (lane clock domain, link reset) sits outside ``gys_credit``, in front
+of the crossing that brings the framer's control-flit reports to ``gys_credit_req`` (section
+"Standalone credit flit").
+
 Sender side
 -----------
 
@@ -111,17 +115,32 @@ enabled.
 Standalone credit flit
 ----------------------
 
-``gys_credit_req`` keeps per VC the G carried by the last credit flit sent: ``i_credit_sent_cum``,
-which the framer returns with ``i_credit_flit_sent``. Unreturned credit is G minus that value.
-The carried counts are older than G by the snapshot crossing to the lane domain, the wait for a
-flit boundary and the report's way back (some 10 to 30 core cycles); taking G of the report's
-cycle instead would mark the grants of that window as returned, and at quiescence the sender
-would stay short of them for good. ``o_credit_flit_req`` rises
-when a VC's unreturned credit reaches its ``thresh_slots`` (zero counts as one) or when the timer
-reaches ``credit_timer`` with any credit unreturned; the timer counts core cycles while credit is
-unreturned and restarts at every credit flit sent. ``i_credit_flit_sent`` drops the request; the
-compare of that cycle is masked because it still sees the old value. The request is a level and
-``o_evt_credit_flit_req`` pulses once per rise. All clear at link reset.
+``gys_credit_req`` keeps per VC the G carried by the last control flit sent: every non-null
+control flit (CK_CREDIT, CK_ACK, CK_NACK, CK_INIT, CK_RESYNC) carries the cumulative count of
+every VC, and the framer reports each one with ``i_credit_flit_sent`` and the counts it carried
+on ``i_credit_sent_cum``. Unreturned credit is G minus that value. The carried counts are older
+than G by the snapshot crossing to the lane domain, the wait for a flit boundary and the
+report's way back (some 10 to 40 core cycles); taking G of the report's cycle instead would mark
+the grants of that window as returned, and at quiescence the sender would stay short of them
+for good. ``o_credit_flit_req`` rises when a VC's unreturned credit reaches its
+``thresh_slots`` (zero counts as one) or when the timer reaches ``credit_timer`` with any credit
+unreturned; the timer counts core cycles while credit is unreturned and restarts at every
+report. Every report drops the request, whichever kind of control flit it came from, since that
+flit returned the credit counted up to its send time; a request whose cause the reported counts
+do not cover (grants made after the flit's snapshot) rises again two cycles later. The compare
+of the cycle of a report is masked because it still sees the old value. The request is a level
+and ``o_evt_credit_flit_req`` pulses once per rise. All clear at link reset.
+
+The reports cross from the lane to the core domain through one ``gys_bus_sync``, busy for its
+request/acknowledge round trip (at most 3 core plus 2 lane cycles), while standalone ACK flits may
+go out at consecutive flit boundaries (four lane cycles apart at x8). ``gys_credit_sent_hold``,
+on the lane side of that crossing, coalesces them: a report that finds the crossing busy waits
+until it frees, and a newer report meanwhile takes its place. The framer's register of the
+counts (``o_credit_sent_cum`` of gys_replay) holds the latest report's counts, so the waiting
+report always crosses with the newest counts sent. Nothing is lost by the coalescing: the
+counts are cumulative, so the newer report covers everything the older one carried, and the
+request of a pending credit flit is answered by whichever report crosses next. A report waits
+at most one busy time of the crossing.
 
 Latency
 -------
@@ -184,6 +203,8 @@ Assertions
   USABLE pages with page rounding and one partial page per VC counted, and resident slots fit
   the buffer; lent pages sum to the pool count and fit the pages not reserved; borrow grant
   consistent.
-* ``gys_credit_req``: event only with the request; the request drops after a sent credit flit
-  and holds otherwise.
+* ``gys_credit_req``: event only with the request; the request drops after a report and holds
+  otherwise.
+* ``gys_credit_sent_hold``: a waiting report is offered until the crossing takes it; the
+  crossing takes a report only when one is offered.
 * ``gys_credit``: grants zero after a link reset; request never unknown.

@@ -120,11 +120,39 @@ fewer than 3 rows owed, not stopped), in this order:
 7. Nothing: gys_mlane sends the null idle flit.
 
 Every flit started carries ACK = ``i_local_ack`` of that cycle, so any start clears the pending
-ACK count. Every non-null control flit carries all credit counts, so any control flit started
-while a credit flit is requested answers it and pulses ``o_credit_flit_sent``, with the counts
-it carried (``i_credit_cum`` of its start cycle) in ``o_credit_sent_cum`` from the pulse on.
-Requests are served at most once per 16 lane cycles (pulse and counts cross to the core through
-a ``gys_bus_sync``, and the request level drops a few cycles after it).
+ACK count.
+
+Credit counts and the report
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every non-null control flit (CK_RESYNC, CK_NACK, CK_INIT, CK_ACK, CK_CREDIT) carries the
+cumulative count of every VC (``i_credit_cum`` of its start cycle), so each one returns all
+credit granted so far and restarts the far end's view of it. Every such flit started is
+reported: ``o_credit_flit_sent`` pulses one cycle after its start and ``o_credit_sent_cum``
+holds the counts it carried from the pulse until the next report. A flit that an injection
+suppresses (ACK drop, NACK drop) starts nothing and is not reported; data flits carry one VC's
+count each and are not reported. The credit unit measures unreturned credit and restarts its
+credit timer at every report, and every report drops its credit-flit request.
+
+A standalone credit flit (CK_CREDIT, step 6) goes only on ``i_credit_flit_req`` and only when
+``CRED_GAP`` = 16 lane cycles or more have passed since the last control flit started while
+``i_credit_flit_req`` was high. The report of that flit drops the request in the core, and the
+level seen here stays high until the drop comes back: the report's wait for a busy crossing
+(see below), its ``gys_bus_sync``, the request register and the request's ``gys_sync``, at
+most 12 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without the spacing a
+second credit flit would answer the same request. The spacing holds standalone credit flits
+only: ACK, NACK, link-init and resync flits never wait for it, and an ACK flit due with the
+request answers it. A request that rose while a report was on its way (the level here not yet
+high at that flit's start) may still be seen for a few cycles after the report drops it; a
+credit flit then sent returns nothing new but is harmless, the counts being cumulative.
+
+The reports reach the core domain through one ``gys_bus_sync``, which takes no new word for its
+request/acknowledge round trip (at most 3 core plus 2 lane cycles), while control flits may
+start at consecutive flit boundaries (four lane cycles apart at x8). ``gys_credit_sent_hold``
+(credit unit page) keeps a report that finds the crossing busy until it frees; a newer report
+meanwhile replaces it, and since ``o_credit_sent_cum`` holds the newest counts, the report that
+crosses carries them. No report is lost in effect: the counts are cumulative, so the newest
+report covers every older one, and a request pending at the older report is answered by it.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -193,7 +221,8 @@ Choices where the specification is silent
   port list has no epoch input (the count would have to live outside the link reset).
 * ``ack_coal_count = 0`` acts as 1; ``replay_timer = 0`` disables the timer; ``replay_limit = 0``
   never requests a retrain.
-* A credit request is answered by any non-null control flit (all carry the counts).
+* A credit request is answered by any non-null control flit (all carry the counts), and every
+  one is reported to the credit unit, whether a request was pending or not.
 * Events, one pulse each, one cycle after the framer decision: ``o_evt_tx_data`` per data flit
   started (first sending or replay), ``o_evt_replay_flit`` per replayed flit,
   ``o_evt_tx_ctrl`` per control flit, ``o_evt_replay`` per go-back-N start,
@@ -249,7 +278,8 @@ In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds
 ``REPLAY_DEPTH``; no new flit into a full buffer; a staged flit's SEQ equals the next SEQ to
 send; SEQs assigned stay within the window; a replayed SEQ is outstanding; flit starts are
 one-hot; nothing starts while stopped; no data before the handshake; the first control flit
-after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; credit answers respect the spacing;
+after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing;
+every non-null control flit started is reported;
 no body taken while stopped. In ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``;
 AXI hold on the body port; stage never overflows nor underflows; a flit starts only when
 complete; row reservation equals the rows held; CRC pipeline in step with the row delay. In
