@@ -40,6 +40,7 @@ Instances (the names the constraints and the top-level bench use):
        u_tx_qos, u_flit_pack, u_credit, u_rx_buf
        u_grant_sync, u_fe_credit_sync, u_credit_sent_sync gys_bus_sync
        u_credit_req_sync                                  gys_sync
+       u_credit_sent_hold                                 gys_credit_sent_hold (report wait)
      u_link     gys_c2c_link
        u_replay, u_rx_check
      u_phy      gys_c2c_phy
@@ -132,7 +133,7 @@ Assertion                 Module                  Checks
 ========================  ======================  ================================================
 ``a_c2l_flit_rows``       ``gys_c2c``             a last row every flit into the row FIFO
 ``a_l2c_never_full``      ``gys_c2c``             the slot FIFO never refuses an entry
-``a_credit_sent_taken``   ``gys_c2c_fabric``      no credit-flit report meets a busy crossing
+``a_credit_sent_wait``    ``gys_c2c_fabric``      a control-flit report waits 8 lane cycles at most
 ``a_tx_flit_rows``        ``gys_c2c_link``        a flit's rows go to the lanes back to back
 ``a_fail_report_kept``    ``gys_c2c_mgmt``        no failed-lane report lost at its FIFO
 ``a_far_fail_kept``       ``gys_c2c_mgmt``        no far-end repair request lost at its FIFO

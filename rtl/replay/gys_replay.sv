@@ -14,7 +14,8 @@
 //             Events are registered: one cycle after their cause.
 // Handshakes: body and row ports valid/ready (AXI rules); o_row_valid stays high through a flit
 //             once its first row is taken. Inputs from gys_rx_check are single-cycle pulses.
-//             o_credit_sent_cum holds the counts of the last credit flit from its sent pulse.
+//             o_credit_flit_sent pulses for every non-null control flit started (each carries
+//             every credit count); o_credit_sent_cum holds its counts from that pulse on.
 module gys_replay #(
     parameter int unsigned ROW_W = 512,
     parameter int unsigned NUM_VCS = 8,
@@ -91,9 +92,11 @@ module gys_replay #(
   localparam int unsigned ACC_W = 6;
   localparam int unsigned TMR_W = 16;
   localparam int unsigned RCNT_W = 4;
-  // Lane cycles between two credit flits sent on request: o_credit_flit_sent and its counts
-  // cross to the core through a word synchronizer (gys_bus_sync) that takes no new report for
-  // its request/acknowledge round trip, and the request level drops some cycles after it.
+  // Lane cycles from a control flit started while a credit flit is requested to the next
+  // standalone credit flit. That flit's report may wait for the busy crossing to the core
+  // (gys_credit_sent_hold, gys_bus_sync), then crosses, drops the request and the drop
+  // crosses back: at most 12 lane cycles at 500 MHz core and 390.625 MHz lane. Until then the
+  // request level seen here is stale and would answer the same request twice.
   localparam int unsigned CRED_GAP = 16;
   localparam int unsigned CRED_GAP_W = $clog2(CRED_GAP + 1);
 
@@ -189,6 +192,7 @@ module gys_replay #(
   gap_t cred_gap_r;
   gap_t cred_gap_nxt;
   logic cred_due;
+  logic cred_ans;  // a control flit started while a credit flit is requested
 
   // Link-init handshake
   logic seen_r;  // a CK_INIT received since the link reset
@@ -215,7 +219,7 @@ module gys_replay #(
   logic start_new;
   logic start_replay;
   logic start_ctrl;
-  logic cred_sent;
+  logic cred_sent;  // a non-null control flit started: report its credit counts
   logic ack_drop;  // a standalone ACK flit suppressed by injection
   logic nack_drop;  // a NACK flit suppressed by injection
   logic [INJ_NUM-1:0] inj_req;
@@ -249,7 +253,7 @@ module gys_replay #(
   logic evt_nack_rcvd_r;
   logic evt_ack_sent_r;
   logic cred_sent_r;
-  credit_t [NUM_VCS-1:0] cred_cum_r;  // counts carried by the last credit flit sent
+  credit_t [NUM_VCS-1:0] cred_cum_r;  // counts carried by the last control flit started
   logic retrain_req_r;
   logic far_reset_r;
 
@@ -332,8 +336,12 @@ module gys_replay #(
   assign start_replay = (sel == SEL_REPLAY);
   assign start_ctrl   = (sel == SEL_RESYNC) || ((sel == SEL_NACK) && !nack_drop) ||
       (sel == SEL_INIT) || ((sel == SEL_ACKCR) && !ack_drop);
-  // Every non-null control flit carries all counts, so any of them answers a credit request.
-  assign cred_sent = start_ctrl && cred_due;
+  // Every non-null control flit carries all counts: each is reported, so that the credit unit
+  // counts unreturned credit from it, and any of them answers a credit request. Only one
+  // started while the request is seen restarts the credit-flit spacing; the spacing holds
+  // standalone credit flits only (cred_due), never ACK, NACK, CK_INIT or CK_RESYNC flits.
+  assign cred_sent = start_ctrl;
+  assign cred_ans = start_ctrl && i_credit_flit_req;
   assign start_seq = start_replay ? replay_seq : sent_r;
 
   always_comb begin : c_kind
@@ -513,7 +521,7 @@ module gys_replay #(
 
   always_comb begin : c_cred_gap
     cred_gap_nxt = cred_gap_r;
-    if (cred_sent) begin
+    if (cred_ans) begin
       cred_gap_nxt = gap_t'(CRED_GAP);
     end else if (cred_gap_r != '0) begin
       cred_gap_nxt = cred_gap_r - gap_t'(1);
@@ -607,9 +615,11 @@ module gys_replay #(
     end
   end
 
-  // The counts a credit flit carries are i_credit_cum of its start cycle (start_patch); they go
-  // back with o_credit_flit_sent, so the credit unit measures unreturned credit against what
-  // went on the wire, not against grants made while the counts and the report crossed.
+  // The counts a control flit carries are i_credit_cum of its start cycle (start_patch); they
+  // go back with o_credit_flit_sent, so the credit unit measures unreturned credit against what
+  // went on the wire, not against grants made while the counts and the report crossed. The
+  // register holds until the next report: a report waiting for its crossing is sent with the
+  // newest counts.
   always_ff @(posedge i_clk) begin
     if (cred_sent) begin
       cred_cum_r <= i_credit_cum;
@@ -748,9 +758,19 @@ module gys_replay #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retrain_req_r |=> !retrain_req_r)
   else $error("gys_replay: retrain request longer than one cycle");
 
+  // A standalone credit flit only on request, CRED_GAP after the last answer to a request.
   a_cred_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cred_sent |-> (cred_gap_r == '0))
-  else $error("gys_replay: credit flits closer than the spacing");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_ctrl && (start_kind == CK_CREDIT) |-> i_credit_flit_req && (cred_gap_r == '0))
+  else $error("gys_replay: credit flit without a request or closer than the spacing");
+
+  // Every control flit started is reported, with the counts it carried.
+  a_cred_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_ctrl |=> o_credit_flit_sent && (o_credit_sent_cum == $past(
+      i_credit_cum
+  )))
+  else $error("gys_replay: control flit not reported with its credit counts");
 
   a_body_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !o_body_ready)

@@ -3,14 +3,16 @@
 // Function: the ingress queues, QoS arbiter and slot packer (gys_tx_qos, gys_flit_pack) on
 //           the transmit side, the receive buffer (gys_rx_buf) and the credit counts
 //           (gys_credit) on the receive side, and the four credit crossings between the credit
-//           unit and the link layer (three gys_bus_sync snapshots and one gys_sync level).
+//           unit and the link layer (three gys_bus_sync snapshots and one gys_sync level, and
+//           a gys_bus_sync for the control-flit credit reports behind gys_credit_sent_hold).
 //           Gathers the core status, the core trace context and the fabric's core events.
 // Latency:  that of the units (their pages); this block adds no register. Credit snapshots
-//           reach the other domain within one round trip of their gys_bus_sync.
+//           reach the other domain within one round trip of their gys_bus_sync; a report
+//           that finds its crossing busy waits at most one round trip.
 // Handshakes: AXI4-Stream valid/ready on the fabric ports; valid/ready on the flit-body rows
 //           (to the core-to-lane FIFO) and on the slot entries (from the lane-to-core FIFO).
-//           The credit snapshots are offered every cycle; the credit-flit report is a single
-//           valid pulse into its crossing, which the framer's spacing keeps free.
+//           The credit snapshots are offered every cycle; the control-flit report is a
+//           single-cycle pulse, held while its crossing is busy and merged with newer ones.
 // Clocks:   i_clk_core; i_clk_lane for the lane side of the credit crossings only.
 module gys_c2c_fabric #(
     parameter int unsigned NUM_VCS = 8,
@@ -175,7 +177,9 @@ module gys_c2c_fabric #(
   logic                           fe_credit_valid;
   logic                           credit_flit_req_core;
   logic                           credit_flit_sent_core;
+  logic                           credit_sent_valid;
   logic                           credit_sent_ready;
+  gys_pkg::credit_t [NUM_VCS-1:0] credit_sent_cum_lane;
   gys_pkg::credit_t [NUM_VCS-1:0] credit_sent_cum_core;
 
   gys_bus_sync #(
@@ -213,18 +217,31 @@ module gys_c2c_fabric #(
       .o_q    (o_credit_flit_req_lane)
   );
 
-  // The counts a credit flit carried go back to the core with its report: the credit unit
-  // measures unreturned credit against them, not against the grants of the report's arrival.
-  // The framer spaces credit flits further apart than this crossing's busy time, so no report
-  // is lost; a lost one would only cost one more credit flit.
+  // The counts every non-null control flit carried go back to the core with its report: the
+  // credit unit measures unreturned credit against them, not against the grants of the
+  // report's arrival. Control flits may start at consecutive flit boundaries, closer than this
+  // crossing's busy time: a report that finds it busy waits in gys_credit_sent_hold and newer
+  // ones merge into it. The counts are cumulative, so the report that crosses covers them all.
+  gys_credit_sent_hold #(
+      .NUM_VCS(NUM_VCS)
+  ) u_credit_sent_hold (
+      .i_clk     (i_clk_lane),
+      .i_rst_n   (i_link_rst_lane_n),
+      .i_sent    (i_credit_flit_sent_lane),
+      .i_sent_cum(i_credit_sent_cum_lane),
+      .o_valid   (credit_sent_valid),
+      .i_ready   (credit_sent_ready),
+      .o_data    (credit_sent_cum_lane)
+  );
+
   gys_bus_sync #(
       .WIDTH(CREDIT_BUS_W)
   ) u_credit_sent_sync (
       .i_src_clk  (i_clk_lane),
       .i_src_rst_n(i_link_rst_lane_n),
-      .i_src_valid(i_credit_flit_sent_lane),
+      .i_src_valid(credit_sent_valid),
       .o_src_ready(credit_sent_ready),
-      .i_src_data (i_credit_sent_cum_lane),
+      .i_src_data (credit_sent_cum_lane),
       .i_dst_clk  (i_clk_core),
       .i_dst_rst_n(i_link_rst_core_n),
       .o_dst_valid(credit_flit_sent_core),
@@ -331,21 +348,24 @@ module gys_c2c_fabric #(
     o_evt_core.credit_req   = evt_credit_flit_req;
   end
 
-  // The ready and valid of the snapshot crossings (offered every cycle) have no user; the
-  // credit-flit report's ready is checked by an assertion.
+  // The ready and valid of the snapshot crossings (offered every cycle) have no user.
   logic unused_xing;
 
-  assign unused_xing = ^{grant_src_ready, grant_dst_valid, fe_credit_src_ready, credit_sent_ready};
+  assign unused_xing = ^{grant_src_ready, grant_dst_valid, fe_credit_src_ready};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // A credit-flit report never meets a busy crossing: the framer's spacing covers its busy time.
-  a_credit_sent_taken :
-  assert property (@(posedge i_clk_lane) disable iff (!i_link_rst_lane_n)
-      i_credit_flit_sent_lane |-> credit_sent_ready)
-  else $error("gys_c2c_fabric: credit-flit report lost at the crossing to the credit unit");
+  // The report crossing is busy for at most 3 core plus 2 lane cycles (about 5 lane cycles at
+  // 500 MHz core, 390.625 MHz lane): a waiting report crosses within SENT_WAIT_MAX lane cycles,
+  // which the framer's credit-flit spacing (16 lane cycles) counts on.
+  localparam int unsigned SENT_WAIT_MAX = 8;
+
+  a_credit_sent_wait :
+  assert property (@(posedge i_clk_lane) disable iff (!i_link_rst_lane_n || !i_link_rst_core_n)
+      credit_sent_valid && !credit_sent_ready |-> ##[1:SENT_WAIT_MAX] credit_sent_ready)
+  else $error("gys_c2c_fabric: control-flit report kept from the credit unit too long");
 
 `endif
 
