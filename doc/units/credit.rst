@@ -132,15 +132,15 @@ of the cycle of a report is masked because it still sees the old value. The requ
 and ``o_evt_credit_flit_req`` pulses once per rise. All clear at link reset.
 
 The reports cross from the lane to the core domain through one ``gys_bus_sync``, busy for its
-request/acknowledge round trip (at most 3 core plus 2 lane cycles), while standalone ACK flits may
-go out at consecutive flit boundaries (four lane cycles apart at x8). ``gys_credit_sent_hold``,
-on the lane side of that crossing, coalesces them: a report that finds the crossing busy waits
-until it frees, and a newer report meanwhile takes its place. The framer's register of the
-counts (``o_credit_sent_cum`` of gys_replay) holds the latest report's counts, so the waiting
-report always crosses with the newest counts sent. Nothing is lost by the coalescing: the
-counts are cumulative, so the newer report covers everything the older one carried, and the
-request of a pending credit flit is answered by whichever report crosses next. A report waits
-at most one busy time of the crossing.
+request/acknowledge round trip (3 core plus 2 lane cycles, and up to one of each for sampling),
+while standalone ACK flits may go out at consecutive flit boundaries (four lane cycles apart at
+x8). ``gys_credit_sent_hold``, on the lane side of that crossing, coalesces them: a report that
+finds the crossing busy waits until it frees, and a newer report meanwhile takes its place. The
+framer's register of the counts (``o_credit_sent_cum`` of gys_replay) holds the latest report's
+counts, so the waiting report always crosses with the newest counts sent. Nothing is lost by the
+coalescing: the counts are cumulative, so the newer report covers everything the older one
+carried, and the request of a pending credit flit is answered by whichever report crosses next.
+A report waits at most one busy time of the crossing.
 
 Latency
 -------

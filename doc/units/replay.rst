@@ -139,7 +139,7 @@ A standalone credit flit (CK_CREDIT, step 6) goes only on ``i_credit_flit_req`` 
 ``i_credit_flit_req`` was high. The report of that flit drops the request in the core, and the
 level seen here stays high until the drop comes back: the report's wait for a busy crossing
 (see below), its ``gys_bus_sync``, the request register and the request's ``gys_sync``, at
-most 12 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without the spacing a
+most 14 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without the spacing a
 second credit flit would answer the same request. The spacing holds standalone credit flits
 only: ACK, NACK, link-init and resync flits never wait for it, and an ACK flit due with the
 request answers it. A request that rose while a report was on its way (the level here not yet
@@ -147,12 +147,13 @@ high at that flit's start) may still be seen for a few cycles after the report d
 credit flit then sent returns nothing new but is harmless, the counts being cumulative.
 
 The reports reach the core domain through one ``gys_bus_sync``, which takes no new word for its
-request/acknowledge round trip (at most 3 core plus 2 lane cycles), while control flits may
-start at consecutive flit boundaries (four lane cycles apart at x8). ``gys_credit_sent_hold``
-(credit unit page) keeps a report that finds the crossing busy until it frees; a newer report
-meanwhile replaces it, and since ``o_credit_sent_cum`` holds the newest counts, the report that
-crosses carries them. No report is lost in effect: the counts are cumulative, so the newest
-report covers every older one, and a request pending at the older report is answered by it.
+request/acknowledge round trip (3 core plus 2 lane cycles, and up to one of each for sampling),
+while control flits may start at consecutive flit boundaries (four lane cycles apart at x8).
+``gys_credit_sent_hold`` (credit unit page) keeps a report that finds the crossing busy until it
+frees; a newer report meanwhile replaces it, and since ``o_credit_sent_cum`` holds the newest
+counts, the report that crosses carries them. No report is lost in effect: the counts are
+cumulative, so the newest report covers every older one, and a request pending at the older
+report is answered by it.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -278,8 +279,8 @@ In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds
 ``REPLAY_DEPTH``; no new flit into a full buffer; a staged flit's SEQ equals the next SEQ to
 send; SEQs assigned stay within the window; a replayed SEQ is outstanding; flit starts are
 one-hot; nothing starts while stopped; no data before the handshake; the first control flit
-after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing;
-every non-null control flit started is reported;
+after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; a standalone credit flit only on
+request and with the spacing; every non-null control flit started is reported with its counts;
 no body taken while stopped. In ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``;
 AXI hold on the body port; stage never overflows nor underflows; a flit starts only when
 complete; row reservation equals the rows held; CRC pipeline in step with the row delay. In

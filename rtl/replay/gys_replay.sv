@@ -95,7 +95,7 @@ module gys_replay #(
   // Lane cycles from a control flit started while a credit flit is requested to the next
   // standalone credit flit. That flit's report may wait for the busy crossing to the core
   // (gys_credit_sent_hold, gys_bus_sync), then crosses, drops the request and the drop
-  // crosses back: at most 12 lane cycles at 500 MHz core and 390.625 MHz lane. Until then the
+  // crosses back: at most 14 lane cycles at 500 MHz core and 390.625 MHz lane. Until then the
   // request level seen here is stale and would answer the same request twice.
   localparam int unsigned CRED_GAP = 16;
   localparam int unsigned CRED_GAP_W = $clog2(CRED_GAP + 1);

@@ -6,7 +6,7 @@
 //           unit and the link layer (three gys_bus_sync snapshots and one gys_sync level, and
 //           a gys_bus_sync for the control-flit credit reports behind gys_credit_sent_hold).
 //           Gathers the core status, the core trace context and the fabric's core events.
-// Latency:  that of the units (their pages); this block adds no register. Credit snapshots
+// Latency:  that of the units (their pages); no register of its own. Credit snapshots
 //           reach the other domain within one round trip of their gys_bus_sync; a report
 //           that finds its crossing busy waits at most one round trip.
 // Handshakes: AXI4-Stream valid/ready on the fabric ports; valid/ready on the flit-body rows
@@ -357,9 +357,9 @@ module gys_c2c_fabric #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The report crossing is busy for at most 3 core plus 2 lane cycles (about 5 lane cycles at
-  // 500 MHz core, 390.625 MHz lane): a waiting report crosses within SENT_WAIT_MAX lane cycles,
-  // which the framer's credit-flit spacing (16 lane cycles) counts on.
+  // The report crossing is busy for 3 core plus 2 lane cycles, plus one of each for sampling
+  // (about 6 lane cycles at 500 MHz core, 390.625 MHz lane): a waiting report crosses within
+  // SENT_WAIT_MAX lane cycles, which the framer's credit-flit spacing (16 lane cycles) counts on.
   localparam int unsigned SENT_WAIT_MAX = 8;
 
   a_credit_sent_wait :
