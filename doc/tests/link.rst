@@ -131,11 +131,13 @@ Credits:
   is quiet. The receiver model takes counts only from flits that reach an initialized end
   (again judged two cycles after the last row): before the handshake a flit may be of the far
   end's old session, with counts from before its reset.
-* ``o_credit_flit_sent`` only with ``i_credit_flit_req`` high, at least 16 cycles apart
-  (integrator's rule), at least one per CK_CREDIT flit and at most one per CK_CREDIT, CK_ACK,
-  CK_NACK, CK_INIT or CK_RESYNC flit (every non-null control flit carries all counts), plus
-  flits cut or lost in a reset; a request is served within 400
-  cycles while the end has nothing else to send.
+* Reports (replay page, "Credit counts and the report"): every CK_CREDIT, CK_ACK, CK_NACK,
+  CK_INIT or CK_RESYNC flit on the wire has its ``o_credit_flit_sent`` pulse, in order, with
+  exactly the counts the flit carried on ``o_credit_sent_cum``; the only pulses without a flit
+  are those of flits cut or lost in a reset. A CK_CREDIT flit only with ``i_credit_flit_req``
+  high at its start and at least 16 cycles after the last control flit started while the
+  request was high; a request is served within 400 cycles while the end has nothing else to
+  send.
 * Standalone ACK: while an end has no data to send and an accepted flit is not yet
   acknowledged, a flit with the new ACK within ``ack_coal_timer + 4 * ROWS_PER_FLIT * pace +
   60`` cycles.
@@ -148,7 +150,7 @@ Link init and reset:
 * ``o_far_reset`` exactly when a CK_INIT with SEEN = 0 reaches an initialized end.
 
 Assertions (tb_link.sv, both ends): row output held while not taken (AXI rules, outside
-retrain and lanes down); ``o_credit_flit_sent`` only with the request; ``o_far_reset`` only
+retrain and lanes down); ``o_far_reset`` only
 when initialized; ``o_body_ready`` low while the lanes are down; ``o_outstanding`` at most
 REPLAY_DEPTH; ``o_local_acc`` only when initialized; ``o_rx_init_valid`` and
 ``o_rx_other_valid`` never together, ``o_rx_nack`` only with ``o_rx_ack_valid``; position 0

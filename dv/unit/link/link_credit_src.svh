@@ -5,6 +5,10 @@
 // dropped by o_credit_flit_sent), checks the CREDIT fields of the end's flits against the
 // values current at send time, and checks the far end's o_fe_credit: forward moves only, never
 // ahead of the grants, a value some flit carried, and equal to the grants once quiet.
+// Reports (replay page, "Credit counts and the report"): every non-null control flit on the
+// wire has its o_credit_flit_sent pulse, in order, with exactly the counts it carried on
+// o_credit_sent_cum; a CK_CREDIT flit only on a request seen at its start and CRED_GAP or more
+// cycles after the last control flit started while the request was seen.
 class link_credit_src;
 
   geom_t g;
@@ -38,6 +42,22 @@ class link_credit_src;
   int unsigned n_ck_credit = 0;
   int unsigned n_fe_moves = 0;
   int unsigned min_spacing = 32'hFFFF_FFFF;
+  // Reports not yet matched to a flit on the wire, oldest first
+  typedef struct {
+    longint unsigned t;
+    credit_vec_t     cum;
+    bit              req;     // the request the framer saw at the flit's start
+    bit              gap_ok;  // CRED_GAP or more after the last report with the request seen
+    longint unsigned since;   // cycles since that report
+  } rpt_t;
+  localparam int unsigned CRED_GAP = 16;
+  rpt_t rpt_q[$];
+  bit req_d = 1'b0;  // the request of the previous cycle's inputs
+  bit any_ans = 1'b0;
+  longint unsigned last_ans_t = 0;
+  int unsigned n_rpt_skip = 0;  // reports of flits that never reached the wire
+  int unsigned n_rpt_match = 0;
+  int unsigned n_rpt_carry = 0;  // reports of the previous phase matched in this one
 
   function new(geom_t g_i, string name_i, link_ref_model m_i);
     g = g_i;
@@ -59,7 +79,10 @@ class link_credit_src;
       g_hist[v].push_back(h);
     end
     req = 1'b0;
+    req_d = 1'b0;
     unret_cnt = 0;
+    rpt_q.delete();
+    any_ans = 1'b0;
   endfunction
 
   // The far end's view of this end's grants was reset.
@@ -125,29 +148,69 @@ class link_credit_src;
       end
       unret_cnt = 0;
       if (k == FK_CREDIT) n_ck_credit++;
+      match_report(f, k, t);
     end
   endfunction
 
-  // One cycle. pulse: o_credit_flit_sent; fe: the far end's o_fe_credit; idle: nothing keeps
-  // this end's framer from sending a credit flit.
-  function void tick(longint unsigned t, bit pulse, credit_vec_t fe, bit idle, bit live_en,
-                     bit fe_en);
+  // The oldest report with the counts of control flit f; reports before it belong to flits
+  // cut before the wire (counted, bounded by the cuts at the end of the test).
+  function void match_report(flit_t f, fkind_e k, longint unsigned t);
+    while (rpt_q.size() > 0) begin
+      rpt_t r;
+      bit   same;
+      r = rpt_q.pop_front();
+      same = 1'b1;
+      for (int unsigned v = 0; v < g.num_vcs; v++) if (r.cum[v] != f_ctl_credit(f, v)) same = 1'b0;
+      if (!same) begin
+        n_rpt_skip++;
+        continue;
+      end
+      n_rpt_match++;
+      if (k == FK_CREDIT && !r.req)
+        link_log::fail($sformatf("%s: CK_CREDIT flit at %0d without a credit-flit request", name, t
+                       ));
+      if (k == FK_CREDIT && !r.gap_ok)
+        link_log::fail($sformatf(
+                       "%s: CK_CREDIT flit at %0d %0d cycles after the last answer (%0d or more)",
+                       name,
+                       t,
+                       r.since,
+                       CRED_GAP
+                       ));
+      return;
+    end
+    link_log::fail($sformatf("%s: %s flit at %0d without its credit report", name, kind_name(k), t
+                   ));
+  endfunction
+
+  // One cycle. pulse: o_credit_flit_sent with its counts sent_cum (sampled one cycle after
+  // the flit's start, whose request input was the value req had two ticks ago); fe: the far
+  // end's o_fe_credit; idle: nothing keeps this end's framer from sending a credit flit.
+  function void tick(longint unsigned t, bit pulse, credit_vec_t sent_cum, credit_vec_t fe,
+                     bit idle, bit live_en, bit fe_en);
     bit any_unret;
     bit over;
+    bit req_seen;
+    req_seen = req_d;
+    req_d = req;
     if (pulse) begin
-      if (!req) link_log::fail($sformatf("%s: o_credit_flit_sent without i_credit_flit_req", name));
-      if (any_pulse && (t - last_pulse_t < 16))
-        link_log::fail($sformatf(
-                       "%s: o_credit_flit_sent %0d cycles after the previous one (16 or more)",
-                       name,
-                       t - last_pulse_t
-                       ));
+      rpt_t r;
+      r.t = t;
+      r.cum = sent_cum;
+      r.req = req_seen;
+      r.gap_ok = !any_ans || (t - last_ans_t >= CRED_GAP);
+      r.since = t - last_ans_t;
+      if (req_seen) begin
+        any_ans = 1'b1;
+        last_ans_t = t;
+      end
+      rpt_q.push_back(r);
       if (any_pulse && (t - last_pulse_t < min_spacing)) min_spacing = int'(t - last_pulse_t);
       any_pulse = 1'b1;
       last_pulse_t = t;
       req = 1'b0;
       n_pulses++;
-      if (link_log::verbose > 0) link_log::note($sformatf("%s: credit flit sent pulse", name));
+      if (link_log::verbose > 0) link_log::note($sformatf("%s: control-flit credit report", name));
     end
     // Grants grow
     if (grow_en && link_log::chance(p_grow)) begin

@@ -182,6 +182,10 @@ class link_env;
       lost_start[d] = 0;
       cr[d].n_pulses = 0;
       cr[d].n_ck_credit = 0;
+      cr[d].n_rpt_skip = 0;
+      cr[d].n_rpt_match = 0;
+      // Reports already counted whose flits reach the wire in this phase
+      cr[d].n_rpt_carry = cr[d].rpt_q.size();
     end
     n_retrains = 0;
   endfunction
@@ -625,7 +629,7 @@ class link_env;
     if (init_wait[x] && lanes_up && t > init_wait_t[x] + init_bound)
       link_log::fail($sformatf("%s: not initialized %0d cycles after lanes up", who, init_bound));
     // Credit pulses of this cycle, before a link reset of this end below clears the request.
-    cr[x].tick(t, o.credit_flit_sent, out[1-x].fe_credit, idle(x), run_en(x
+    cr[x].tick(t, o.credit_flit_sent, o.credit_sent_cum, out[1-x].fe_credit, idle(x), run_en(x
                ) && (init_t[1-x] != NEVER), (rst_cnt[1-x] == 0) && in[1-x].rst_n);
     // Far-end reset
     if (o.far_reset) begin
@@ -792,18 +796,24 @@ class link_env;
                        ch[y].n_cut_kind[int'(FK_NACK)],
                        lost_start[y]
                        ));
-      // Every non-null control flit carries all counts: an ACK, NACK, link-init or resync flit
-      // may stand for the credit flit.
-      if (cr[y].n_pulses < kinds[y][int'(FK_CREDIT)] ||
-          cr[y].n_pulses > kinds[y][int'(FK_CREDIT)] + kinds[y][int'(FK_ACK)] +
-          kinds[y][int'(FK_NACK)] + kinds[y][int'(FK_INIT)] + kinds[y][int'(FK_RESYNC)] +
-          ch[y].n_cut + lost_start[y])
-        link_log::fail($sformatf(
-                       "%s o_credit_flit_sent %0d times, %0d CK_CREDIT flits",
-                       who,
-                       cr[y].n_pulses,
-                       kinds[y][int'(FK_CREDIT)]
-                       ));
+      // Every non-null control flit carries all counts and is reported; reports of flits cut
+      // before the wire are the only ones without a flit, apart from those whose flits are
+      // still on their way to the wire.
+      begin
+        longint unsigned n_ctrl;
+        n_ctrl = kinds[y][int'(FK_CREDIT)] + kinds[y][int'(FK_ACK)] + kinds[y][int'(FK_NACK)] +
+            kinds[y][int'(FK_INIT)] + kinds[y][int'(FK_RESYNC)];
+        if (cr[y].n_pulses + cr[y].n_rpt_carry < n_ctrl ||
+            cr[y].n_pulses > n_ctrl + ch[y].n_cut + lost_start[y] + cr[y].rpt_q.size() ||
+            cr[y].n_rpt_skip > ch[y].n_cut + lost_start[y])
+          link_log::fail($sformatf(
+                         "%s o_credit_flit_sent %0d times (%0d unmatched), %0d control flits",
+                         who,
+                         cr[y].n_pulses,
+                         cr[y].n_rpt_skip,
+                         n_ctrl
+                         ));
+      end
     end
   endfunction
 

@@ -53,6 +53,7 @@ package link_tb_pkg;
     row_t                    row_data;
     bit                      row_first;
     bit                      credit_flit_sent;
+    credit_vec_t             credit_sent_cum;
     bit                      retrain_req;
     bit                      init_done;
     bit                      far_reset;

@@ -74,6 +74,7 @@ module tb_link #(
   gys_pkg::slot_tag_t    [1:0][    SPR-1:0]                      slot_tag;
   logic                  [1:0][    SPR-1:0][gys_pkg::SLOT_W-1:0] slot_data;
   gys_pkg::credit_t      [1:0][NUM_VCS-1:0]                      fe_credit;
+  gys_pkg::credit_t      [1:0][NUM_VCS-1:0]                      credit_sent_cum;
   logic                  [1:0][        8:0]                      evt_rx;
 
   for (genvar e = 0; e < 2; e++) begin : g_end
@@ -123,6 +124,7 @@ module tb_link #(
         .i_credit_cum(credit_cum[e]),
         .i_credit_flit_req(credit_flit_req[e]),
         .o_credit_flit_sent(credit_flit_sent[e]),
+        .o_credit_sent_cum(credit_sent_cum[e]),
         .i_lanes_up(lanes_up[e]),
         .i_retrain(retrain[e]),
         .o_retrain_req(retrain_req[e]),
@@ -229,6 +231,7 @@ module tb_link #(
       out_s[e].local_acc = local_acc[e];
       out_s[e].nack_req = nack_req[e];
       for (int v = 0; v < NUM_VCS; v++) out_s[e].fe_credit[v] = fe_credit[e][v];
+      for (int v = 0; v < NUM_VCS; v++) out_s[e].credit_sent_cum[v] = credit_sent_cum[e][v];
       out_s[e].evt_rx_data = evt_rx[e][0];
       out_s[e].evt_rx_ctrl = evt_rx[e][1];
       out_s[e].evt_crc_err = evt_rx[e][2];
@@ -313,11 +316,6 @@ module tb_link #(
         tx_row_first[e]
     ))
     else $fatal(1, "FAIL end %0d: o_row_valid or o_row_data changed before i_row_ready", e);
-    // Standalone credit flit only on request.
-    a_credit_sent :
-    assert property (@(posedge clk) disable iff (!rst_n[e])
-        credit_flit_sent[e] |-> credit_flit_req[e])
-    else $fatal(1, "FAIL end %0d: o_credit_flit_sent without i_credit_flit_req", e);
     // Far-end reset only after initialization.
     a_far_reset :
     assert property (@(posedge clk) disable iff (!rst_n[e]) far_reset[e] |-> init_done[e])
