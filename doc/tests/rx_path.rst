@@ -113,15 +113,17 @@ predicted, ``o_evt_len_err`` equal to the predicted length errors; no TVALID lef
 ``o_evt_credit_flit_req`` per rise of the request.
 
 Credit-flit request (Protocol, "Credits": requested when a VC's unreturned credit, G minus the
-value carried by the last credit flit sent, reaches its threshold, or any credit is unreturned
-when the timer expires; Unit interfaces, gys_credit: ``i_credit_flit_sent`` comes with
-``i_credit_sent_cum``, the counts that flit carried). The framer answers a request after 1 to 12
-cycles; it takes its snapshot of ``o_grant_cum`` for the flit 0 to that many cycles before the
-pulse and returns it on ``i_credit_sent_cum`` with the pulse, so grants made in between stay
-unreturned. A rise needs unreturned credit; a rise without a threshold reached comes no earlier
-than ``credit_timer`` after the last credit flit; a threshold reached for 8 cycles, or credit
-unreturned for the timer plus 16 cycles, without a request fails; the request falls within 8
-cycles of the credit flit unless a threshold is reached again.
+value carried by the last control flit sent, reaches its threshold, or any credit is unreturned
+when the timer expires; Unit interfaces, gys_credit: ``i_credit_flit_sent`` reports every
+non-null control flit and comes with ``i_credit_sent_cum``, the counts that flit carried). The
+framer answers a request after 1 to 12 cycles; it takes its snapshot of ``o_grant_cum`` for the
+flit 0 to that many cycles before the pulse and returns it on ``i_credit_sent_cum`` with the
+pulse, so grants made in between stay unreturned. Where a test sets it, the framer also reports
+other control flits at random (a snapshot 0 to 3 cycles old), with or without a request. A rise
+needs unreturned credit; a rise without a threshold reached comes no earlier than
+``credit_timer`` after the last report; a threshold reached for 8 cycles, or credit unreturned
+for the timer plus 16 cycles, without a request fails; the request falls within 8 cycles of a
+report unless a threshold is reached again.
 
 Sender side (Unit interfaces, gys_credit; Protocol, "Credits"): snapshots on
 ``i_fe_credit_valid`` with forward moves, equal values, values behind R and values outside the
@@ -169,7 +171,9 @@ Tests
    scratch.
 ``credit_req``
    Requests by threshold (random thresholds 4 to 43 slots, timer out of reach), by timer (timer
-   60 to 259 cycles, thresholds out of reach), then the reset values.
+   60 to 259 cycles, thresholds out of reach), by both with reports of other control flits at
+   5 to 24 per mille per cycle (at least one such report and one request), then the reset
+   values.
 ``avail``
    The sender side with 60 % snapshot rate, 10 to 60 % of values behind R or outside the window,
    and link resets.
@@ -213,7 +217,7 @@ Printed as ``MEASURED rx_path <name> <value> <unit> (target ...)`` and asserted:
   TVALID, split by whether the message end completes a page or stays in the partial tail page
   (at TESTCHIP every slot completes a page). Target 8 core cycles (Architecture, latency budget:
   receive buffer and egress).
-* ``credit_timer_req_min`` / ``_max``: cycles from the last credit flit to a request by the
+* ``credit_timer_req_min`` / ``_max``: cycles from the last report to a request by the
   timer (reported; the lower bound is asserted as above).
 
 Results

@@ -1,9 +1,11 @@
 // rx_cflit: the framer's side of the standalone credit flit (protocol page, Credits; interfaces
 // page, gys_credit). It answers o_credit_flit_req with one i_credit_flit_sent pulse after a
 // random wait (the next flit boundary where no data flit is ready), with the counts the credit
-// flit carried on i_credit_sent_cum (below). Checks, per the rule "requested when a VC's
-// unreturned credit (G minus the value carried by the last credit flit sent) reaches its
-// threshold, or any credit is unreturned when the credit timer expires":
+// flit carried on i_credit_sent_cum (below). With p_other set it also reports, at random, other
+// control flits (ACK, NACK, ...), which carry every count too, whether a request is pending or
+// not. Checks, per the rule "requested when a VC's unreturned credit (G minus the value carried
+// by the last control flit sent) reaches its threshold, or any credit is unreturned when the
+// credit timer expires":
 // * a request rises only with credit unreturned; one not explained by a threshold comes no
 //   earlier than the timer after the last credit flit;
 // * a threshold reached, or credit unreturned for the timer plus a margin, is requested;
@@ -28,6 +30,7 @@ class rx_cflit;
   gys_pkg::credit_t ghist[$][NV];  // grants of the last cycles, newest last
   int countdown;
   int unsigned max_wait;  // largest framer wait, cycles
+  int unsigned p_other;  // per mille per cycle: a report of another control flit
   bit sent_now;
   bit req_prev;
   longint last_sent;
@@ -38,6 +41,7 @@ class rx_cflit;
   longint n_rise;
   longint n_evt;
   longint n_sent;
+  longint n_other;
   longint n_rise_thr;
   longint n_rise_timer;
   longint min_timer_delay;
@@ -51,6 +55,7 @@ class rx_cflit;
     num_vcs = num_vcs_;
     err = "";
     max_wait = 12;
+    p_other = 0;
     snap_lag = 0;
     mutate = "";
     reset(0);
@@ -78,6 +83,7 @@ class rx_cflit;
     n_rise = 0;
     n_evt = 0;
     n_sent = 0;
+    n_other = 0;
     n_rise_thr = 0;
     n_rise_timer = 0;
     min_timer_delay = -1;
@@ -91,11 +97,16 @@ class rx_cflit;
   endfunction
 
   function void drive();
-    sent_now = (countdown == 0);
+    bit other;
+    int unsigned lag;
+    other = (p_other != 0) && (($urandom % 1000) < p_other);
+    sent_now = (countdown == 0) || other;
+    lag = (countdown == 0) ? snap_lag : ($urandom % 4);
     vif.credit_flit_sent = sent_now;
     if (sent_now) begin
+      if (other && countdown != 0) n_other++;
       for (int unsigned v = 0; v < NV; v++) begin
-        snap[v] = (v < num_vcs) ? g_ago(snap_lag, v) : '0;
+        snap[v] = (v < num_vcs) ? g_ago(lag, v) : '0;
         vif.credit_sent_cum[v] = (mutate == "carried") ? g_ago(0, v) : snap[v];
       end
     end
@@ -148,9 +159,9 @@ class rx_cflit;
     if (any && first_unret < 0) first_unret = cyc;
     if (thr && thr_since < 0) thr_since = cyc;
     if (!thr) thr_since = -1;
-    // A rise must have a cause.
+    // A rise must have a cause (checked against the counts before a report of this cycle).
+    if (req && !req_prev) n_rise++;
     if (req && !req_prev && !sent_now) begin
-      n_rise++;
       if (cyc - last_sent > 3) begin
         if (!any)
           fail($sformatf("credit flit requested with no credit unreturned (cycle %0d)", cyc));

@@ -334,7 +334,8 @@ class rx_test;
   endtask
 
   // Standalone credit-flit requests, by threshold (timer out of reach) and by timer (threshold
-  // out of reach), with slow traffic; the reset values last.
+  // out of reach), with slow traffic; then both with reports of other control flits; the reset
+  // values last.
   task t_credit_req();
     gys_pkg::credit_cfg_t c;
     gys_pkg::credit_cfg_t d;
@@ -371,6 +372,27 @@ class rx_test;
     measured("credit_timer_req_max", real'(env.cf.max_timer_delay), "cycles",
              "timer plus pipeline after credit unreturned");
     env.final_checks();
+    // Threshold and timer with reports of other control flits (ACK, NACK, ...) at random, with
+    // or without a request: unreturned credit and the timer restart at each.
+    c = d;
+    for (int v = 0; v < NV; v++) c.thresh_slots[v] = 11'(4 + urand(40));
+    c.credit_timer = 16'(60 + urand(200));
+    env.set_ccfg(c);
+    env.block_reset(20);
+    env.cf.p_other = 5 + urand(20);
+    env.snd.pace_line = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      queue_msgs(num_vcs * 8, all_vcs());
+      env.drain(200000);
+      env.run(urand(3 * c.credit_timer));
+    end
+    if (env.cf.n_other == 0) env.fail("no report of another control flit");
+    if (env.cf.n_rise == 0) env.fail("no credit flit requested with other control flits");
+    $display("rx_path: other-flit phase: %0d reports of other control flits, %0d requests, %s",
+             env.cf.n_other, env.cf.n_rise, $sformatf("%0d by threshold, %0d by timer",
+                                                      env.cf.n_rise_thr, env.cf.n_rise_timer));
+    env.final_checks();
+    env.cf.p_other = 0;
     // Reset values
     env.set_ccfg(d);
     env.block_reset(20);
