@@ -315,11 +315,12 @@ A loops back. The model (``c2c_loopback_model``) predicts A's messages at A's ow
 loopback and counts what B delivers then (copies of A's looped messages, or fragments).
 
 ``reg_credit_thresh``: B's cap is lowered to 64 slots per VC (a link reset latches it) so that
-every phase sends more than the cap per VC. The credit-flit rule (``c2c_credit_rule``) gives one
-exact prediction, no request and no credit flit with a threshold above the cap and the timer at
-its longest, and bounds otherwise: unreturned credit below the threshold at each quiet gap, zero
-after a short timer, no more requests than timer periods with the short timer, and as many
-credit flits or more for a lower threshold.
+every phase sends more than the cap per VC. Flits cut by that link reset give CRC errors and
+NACKs before any traffic; the link's error counts restart 2,000 lane cycles after it. The
+credit-flit rule (``c2c_credit_rule``) gives one exact prediction, no request and no credit flit
+with a threshold above the cap and the timer at its longest, and bounds otherwise: unreturned
+credit below the threshold at each quiet gap, zero after a short timer, no more requests than
+timer periods with the short timer, and as many credit flits or more for a lower threshold.
 
 ``sb_crc_inject``: a frame log of each direction's wires (``c2c_sb_frame_log``) names the packet
 each injection hit; ``c2c_sb_inject_model`` predicts the failed frames, the far end's CRC errors

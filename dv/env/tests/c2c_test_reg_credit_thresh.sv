@@ -62,6 +62,12 @@ class c2c_test_reg_credit_thresh extends c2c_test_reg_evt;
     while (env.probe[1].lanes_up) env.lane_cycles(1);
     env.regs[1].check_wr(16'h0020, 32'h0);
     env.wait_link_up(200_000, took);
+    // Flits cut by B's link reset and the retrain it causes at A give CRC errors and NACKs
+    // before any traffic, some after the link is up: the error counts of the link (the probes)
+    // restart once it has settled, as they do at a reset of both ends.
+    env.lane_cycles(2000);
+    env.wait_link_up(200_000, took);
+    env.clear_probes();
   endtask
 
   // Threshold of every VC and the credit timer at B, applied together.
