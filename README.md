@@ -222,12 +222,6 @@ Design weaknesses:
   a lane still near full differ by up to 8 blocks until SKIP deletion recentres them: at
   TESTCHIP (4-block deskew) the receiving end took 2,031 lane cycles to come up (`eb_overflow`,
   seed 1; about 600 at SOCKET) while the far end was up and sending.
-- Credit flits: the unreturned credit that asks for a standalone credit flit is counted from the
-  last control flit that answered a credit request (`gys_credit_req` takes the counts only with
-  `gys_replay`'s sent report, given only while a request is pending), not from the last control
-  flit sent, as the protocol page says: standalone ACK flits carry every count but do not
-  restart it, so a threshold above the cap still requests credit flits (one or two per phase of
-  `reg_credit_thresh`, every seed of both configurations, in `dv/known_failures`).
 - Near-end loopback: the looped end's transmit lanes still drive the far end, which retrains on
   that stream (nothing in TS1/TS2 tells it apart), keeps its link layer (a retrain, no
   CK_RESYNC or CK_INIT from the partner needed) and accepts the looped end's data flits once
