@@ -122,7 +122,10 @@ offset  name              effect      reset         fields
 0x128   BIP_THRESH        apply       4             [7:0] errored BIP bits per AM interval
 0x12C   LANE_ENABLE       link reset  all lanes     [NUM_PHY-1:0]
 0x130   TX_INVERT         apply       0             [NUM_PHY-1:0] transmit polarity inversion
-0x134   LOOPBACK          apply       0             [NUM_PHY-1:0] near-end loopback
+0x134   LOOPBACK          apply       0             [NUM_PHY-1:0] near-end loopback: the
+                                                    lane receives its own transmit stream and
+                                                    sends all zeros to the PHY, so the far end
+                                                    sees the lane lose lock
 0x138   PRBS              apply       0             [1:0] mode (0 off, 1 PRBS-7, 2 PRBS-31),
                                                     [24:16] lanes in PRBS mode
 0x13C   TS_CTRL           apply       64, 0         [15:0] core cycles per time slot,

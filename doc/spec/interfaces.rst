@@ -451,15 +451,19 @@ gys_pcs (one per physical lane)
   unlocked. The receive-domain reset comes from ``i_rst_n`` through ``gys_rst_sync``.
 * Loopback: ``i_loopback`` feeds the transmitted words back into the receive path and switches
   the receive domain to ``i_clk`` through ``gys_clk_mux``, with the receive reset held across
-  the switch.
+  the switch. While the lane is looped, ``o_phy_tx_*`` carries a constant all-zero word
+  (header 00 at every bit offset, so the far end cannot lock to it and sees the lane lose
+  lock); the looped words are the stream that would have been sent. The PHY word switches at a
+  word boundary, with the receive clock select (timing in the unit page).
 * Receive events are counted exactly across the clock crossing (several events in the receive
   clock become as many pulses in the lane clock).
 * Bit-flip injection: a pulse on ``i_inj_bit_flip`` arms a one-shot with ``i_inj_bit_idx``
   (0 and 1 the sync header bits, 2 to 65 payload bit idx - 2, in sending order); the next word
   sent has that bit inverted after the scrambler, PRBS and polarity, two lane cycles after the
-  pulse, and ``o_evt_inj_bit_flip`` pulses in the cycle that word is on ``o_phy_tx_*``. An
-  index above 65 flips nothing (the event is still given). A pulse while armed merges (its
-  index is ignored). ``i_prbs_err_inject`` is unchanged.
+  pulse, and ``o_evt_inj_bit_flip`` pulses in the cycle that word is on ``o_phy_tx_*`` (in
+  loopback the flipped word is the looped one). An index above 65 flips nothing (the event is
+  still given). A pulse while armed merges (its index is ignored). ``i_prbs_err_inject`` is
+  unchanged.
 
 gys_train (lane)
 ----------------

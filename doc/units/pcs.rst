@@ -13,7 +13,8 @@ Module                  Function
 ======================  ===================================================================
 ``gys_pcs``             top: transmit path, receive reset sequence and loopback clock
                         switch, control synchronizers, status and event crossings
-``gys_pcs_tx``          scrambler, PRBS generator with error insertion, transmit polarity
+``gys_pcs_tx``          scrambler, PRBS generator with error insertion, transmit polarity,
+                        loopback word register and PHY word register with the loopback mute
 ``gys_pcs_prbs_step``   combinational 66-bit PRBS-7 / PRBS-31 step (shared by generator and
                         checker)
 ``gys_pcs_rx``          receive front end: source select, valid gating, polarity, PRBS
@@ -50,8 +51,8 @@ receive reset                   ``gys_rst_sync`` of a lane-clock register
 receive clock                   ``gys_clk_mux``
 ==============================  ==========================================================
 
-Loopback words: the transmit registers ``o_phy_tx_*`` feed the receive word register through
-the source select. In loopback the receive clock is ``i_clk`` through the clock mux, so this is
+Loopback words: the transmit loopback register (the word sent, before the PHY mute) feeds the
+receive word register through the source select. In loopback the receive clock is ``i_clk`` through the clock mux, so this is
 a same-clock path (the mux insertion delay is balanced in clock tree synthesis); with loopback
 off the select (synchronized, changed only in receive reset) keeps the path unselected, and it
 is constrained as a false path, as are the PHY inputs while in loopback.
@@ -63,8 +64,26 @@ One lane-clock stage (``gys_pcs_tx``): the scrambler (64 bits unrolled; state th
 scrambled bits; bit *i* needs bit *i*-39 of the same block, so the XOR chain is two deep), the
 PRBS word from ``gys_pcs_prbs_step`` (each output bit is the XOR of a constant mask of state
 bits computed at elaboration, at most 31 inputs), the PRBS/data select and the polarity XOR all
-feed the output register ``o_phy_tx_*``.
+feed two 66-bit registers loaded with the same word: the loopback register (to the receive
+source select) and the PHY register ``o_phy_tx_*``, whose input has one more AND level for the
+mute.
 
+* Near-end loopback mute: while the lane-clock loopback select ``lb_sel_r`` (the register that
+  drives the clock mux) is set, the PHY register loads the constant all-zero word instead; the
+  loopback register keeps the stream (scrambled data, PRBS, polarity, injections). The sync
+  header of a repeated all-zero word is 00 at every one of the 66 bit offsets, so a far-end
+  block lock finds no valid header at any position: a locked far end sees 64 bad headers per
+  window and loses lock (16 bad headers), a hunting one never locks. A pattern with a steady 01
+  or 10 at some offset (all ones but one zero, alternating bits) would give a false lock. The
+  mute word is not inverted by ``i_tx_invert`` (all ones would do as well: header 11 is invalid
+  too). The far PHY's signal detect may stay high; the far end sees a lane that lost lock.
+* The select is a register, so the PHY word switches between the stream and the mute word at a
+  word boundary. It changes between ``LB_HOLD`` and ``LB_SWITCH`` of the receive reset sequence:
+  the first muted word (or the first unmuted one) is on ``o_phy_tx_*`` 18 lane cycles after the
+  first lane cycle where ``i_loopback`` differs from the select (the state register,
+  ``HOLD_CYC`` and the word register), and the same after the block reset with ``i_loopback``
+  already set. The scrambler runs on in loopback, so the far-end descrambler is right again 58
+  bits after the stream comes back; the far end regains block lock and retrains the lane.
 * PRBS replaces the whole word in sending order: ``o_phy_tx_hdr[0]`` is PRBS bit 0,
   ``o_phy_tx_hdr[1]`` bit 1, ``o_phy_tx_data[i]`` bit 2+i. PRBS-7 is
   ``p[n] = p[n-6] ^ p[n-7]``, PRBS-31 ``p[n] = p[n-28] ^ p[n-31]``.
@@ -81,10 +100,10 @@ feed the output register ``o_phy_tx_*``.
   bits, 2 to 65 payload bit idx - 2; above 65 no bit) is XORed into the word after the
   scrambler, PRBS and polarity, and the done event is registered with that word, so
   ``o_evt_inj_bit_flip`` is high in the cycle the flipped word is on ``o_phy_tx_*`` (two lane
-  cycles after the pulse). A header bit gives one sync-header error at a locked far end; a
+  cycles after the pulse; in loopback the flipped word is the looped one). A header bit gives one sync-header error at a locked far end; a
   payload bit gives three descrambled bit errors there (the descrambler taps 39 and 58).
 
-Latency: **1 lane cycle** from ``i_tx_blk_*`` to ``o_phy_tx_*``.
+Latency: **1 lane cycle** from ``i_tx_blk_*`` to ``o_phy_tx_*`` and to the loopback register.
 
 Receive path
 ------------
@@ -191,12 +210,14 @@ receive domain is held in reset. The lane side of the crossings (buffer read sid
 destination counters) is reset over the same interval: it enters reset before the receive
 domain does (the receive reset takes 2 receive cycles through ``gys_rst_sync``), so it never
 sees the write pointer jump back, and it leaves reset before the receive domain, whose pointers
-are still zero. The receive reset request is ANDed with ``i_rst_n`` so that it is low from the
+are still zero. The same select mutes the PHY transmit word (Transmit path), so the far end
+loses the lane from the switch into loopback until the switch back. The receive reset request is ANDed with ``i_rst_n`` so that it is low from the
 first cycle of the block reset.
 
 Usage rule: the receive clock (``i_phy_rx_clk``) must run while the block reset or the hold
 is applied, as for ``gys_rst_sync`` and ``gys_clk_mux``; a domain without a clock cannot be
-reset. In loopback the receive domain runs on ``i_clk`` and takes ``o_phy_tx_*`` directly.
+reset. In loopback the receive domain runs on ``i_clk`` and takes the loopback register
+directly.
 
 Event crossing
 --------------
@@ -219,6 +240,7 @@ Latency summary
 Path                                                             Lane cycles
 ===============================================================  ==========================
 ``i_tx_blk_*`` to ``o_phy_tx_*``                                 1
+``i_loopback`` change to the PHY word muted or unmuted           18
 ``i_phy_rx_*`` to elastic-buffer write                           2 (receive cycles)
 buffer write to ``o_rx_blk_*``, at the steady level              about 6 (2 to 3 crossing,
                                                                  3 entries, 1 output)
@@ -230,7 +252,8 @@ PRBS error bit to pulse                                          5 to 6
 Assertions
 ----------
 
-* Transmit: PRBS mode legal, generator never zero, block header legal.
+* Transmit: PRBS mode legal, generator never zero, block header legal, the PHY word either
+  the mute word (after a muted cycle) or the loopback word.
 * Block lock: position stable while locked, position moves stay in 0..65, unlocked after
   signal loss. PRBS checker: error count at most 66, unlocked with PRBS off, no errors counted
   while unlocked. Front end: no block passed unlocked, loopback words always valid.
@@ -253,5 +276,10 @@ Choices where the specification is silent
 * Elastic-buffer marks as in the table above; overflow recentres at level 8 by dropping
   writes, underflow restarts at level 3; both count one ``o_evt_eb_err`` per episode.
 * ``i_phy_sig_det`` and ``i_phy_rx_valid`` are ignored in loopback.
+* The PHY transmit word in loopback is all zeros (the specification names near-end loopback
+  only; a user expects the far end to see a lost lane, not the looped end's stream, which it
+  would otherwise train on and take data from). Messages in flight when LOOPBACK changes are
+  not covered by the specification either; the link reset around the switch loses what the
+  link layer holds.
 * Receive blocks with an invalid header (00, 11) are passed on while locked (counted as header
   errors); ``gys_mlane`` keeps them as data so the lane's block count stays right.

@@ -1,6 +1,7 @@
 // gys_pcs: physical coding sublayer of one physical lane.
 //
-// Function: transmit (lane clock): scrambler, PRBS replacement, polarity (gys_pcs_tx).
+// Function: transmit (lane clock): scrambler, PRBS replacement, polarity (gys_pcs_tx); in
+//           near-end loopback the PHY transmit word is all zeros (the far end loses lock).
 //           Receive (i_phy_rx_clk, or i_clk in near-end loopback): valid gating, polarity,
 //           PRBS checker, block lock, descrambler (gys_pcs_rx), then the elastic buffer into
 //           the lane clock with SKIP deletion and repetition (gys_pcs_eb). Receive events are
@@ -124,8 +125,14 @@ module gys_pcs (
   logic                                 ovf_pulse;
   logic                                 eb_unf_r;
 
+  logic                [     BLK_W-1:0] lb_data;
+  gys_pkg::sync_hdr_t                   lb_hdr;
+
   // ---------------------------------------------------------------------------------------
-  // Transmit
+  // Transmit. The PHY word is muted with the lane-clock loopback select, the same register
+  // that drives the receive clock mux: it changes between LB_HOLD and LB_SWITCH, so the PHY
+  // sends zeros from the word after the select is set to the word after it is cleared, while
+  // the loopback register keeps the stream the receive side takes in loopback.
   // ---------------------------------------------------------------------------------------
   gys_pcs_tx u_tx (
       .i_clk             (i_clk),
@@ -133,11 +140,14 @@ module gys_pcs (
       .i_tx_invert       (i_tx_invert),
       .i_prbs_mode       (i_prbs_mode),
       .i_prbs_err_inject (i_prbs_err_inject),
+      .i_mute            (lb_sel_r),
       .i_inj_bit_flip    (i_inj_bit_flip),
       .i_inj_bit_idx     (i_inj_bit_idx),
       .o_evt_inj_bit_flip(o_evt_inj_bit_flip),
       .i_blk_data        (i_tx_blk_data),
       .i_blk_hdr         (i_tx_blk_hdr),
+      .o_lb_data         (lb_data),
+      .o_lb_hdr          (lb_hdr),
       .o_phy_tx_data     (o_phy_tx_data),
       .o_phy_tx_hdr      (o_phy_tx_hdr)
   );
@@ -257,8 +267,8 @@ module gys_pcs (
       .i_phy_valid      (i_phy_rx_valid),
       .i_phy_data       (i_phy_rx_data),
       .i_phy_hdr        (i_phy_rx_hdr),
-      .i_lb_data        (o_phy_tx_data),
-      .i_lb_hdr         (o_phy_tx_hdr),
+      .i_lb_data        (lb_data),
+      .i_lb_hdr         (lb_hdr),
       .o_blk_valid      (rx_blk_valid),
       .o_blk_data       (rx_blk_data),
       .o_blk_hdr        (rx_blk_hdr),

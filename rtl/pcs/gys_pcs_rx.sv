@@ -23,7 +23,7 @@ module gys_pcs_rx (
     input  logic                       i_phy_valid,
     input  logic                [63:0] i_phy_data,
     input  logic                [ 1:0] i_phy_hdr,
-    // Loopback word (transmit registers, same clock while looped)
+    // Loopback word (transmit loopback register, same clock while looped)
     input  logic                [63:0] i_lb_data,
     input  logic                [ 1:0] i_lb_hdr,
     // Descrambled block to the elastic buffer

@@ -10,8 +10,10 @@
 //           sending order); the next word sent has that bit inverted after the scrambler and
 //           polarity (an index above 65 flips nothing) and o_evt_inj_bit_flip pulses with it.
 //           A pulse while armed merges with the armed injection (its index is ignored).
-// Latency:  1 lane cycle, block in to o_phy_tx registers; a flip is in the word sent two
-//           cycles after its pulse, with the event.
+//           The word goes to the loopback register o_lb_* always, and to the PHY register
+//           o_phy_tx_* unless i_mute (near-end loopback) holds that register at all zeros.
+// Latency:  1 lane cycle, block in to the o_lb and o_phy_tx registers; a flip is in the word
+//           sent two cycles after its pulse, with the event; i_mute acts on the next word.
 // Handshakes: none; one block per lane cycle.
 module gys_pcs_tx (
     // Clock and reset, lane clock
@@ -21,6 +23,7 @@ module gys_pcs_tx (
     input  logic                       i_tx_invert,
     input  gys_pkg::prbs_mode_e        i_prbs_mode,
     input  logic                       i_prbs_err_inject,
+    input  logic                       i_mute,
     // Error injection
     input  logic                       i_inj_bit_flip,
     input  logic                [ 6:0] i_inj_bit_idx,
@@ -28,6 +31,9 @@ module gys_pcs_tx (
     // Block from gys_mlane, before scrambling
     input  logic                [63:0] i_blk_data,
     input  gys_pkg::sync_hdr_t         i_blk_hdr,
+    // Loopback word (the word sent, also while muted)
+    output logic                [63:0] o_lb_data,
+    output gys_pkg::sync_hdr_t         o_lb_hdr,
     // PHY transmit word
     output logic                [63:0] o_phy_tx_data,
     output gys_pkg::sync_hdr_t         o_phy_tx_hdr
@@ -42,6 +48,9 @@ module gys_pcs_tx (
   localparam int unsigned ERR_BIT = HDR_W;  // payload bit 0 in sending order
   localparam logic [SCR_ST_W-1:0] SCR_SEED = '1;
   localparam logic [PRBS_ST_W-1:0] PRBS_SEED = '1;
+  // Muted PHY word: header 00 at every bit offset, so no far-end block lock position ever
+  // sees a valid header and the far end loses lock.
+  localparam logic [WORD_W-1:0] MUTE_WORD = '0;
 
   // ---------------------------------------------------------------------------------------
   // Signals
@@ -55,6 +64,8 @@ module gys_pcs_tx (
   logic [   WORD_W-1:0] prbs_word;
   logic [   WORD_W-1:0] tx_word_r;
   logic [   WORD_W-1:0] tx_word_nxt;
+  logic [   WORD_W-1:0] phy_word_r;
+  logic [   WORD_W-1:0] phy_word_nxt;
   logic                 prbs_on;
   logic                 inj_armed_r;
   logic [          6:0] inj_idx_r;
@@ -106,6 +117,12 @@ module gys_pcs_tx (
     tx_word_nxt = tx_word_nxt ^ {WORD_W{i_tx_invert}} ^ inj_mask;
   end
 
+  // The mute select is a lane-clock register, so the PHY word switches between the stream
+  // and the mute word at a word boundary; the loopback register keeps the stream.
+  always_comb begin : c_phy_word
+    phy_word_nxt = i_mute ? MUTE_WORD : tx_word_nxt;
+  end
+
   // ---------------------------------------------------------------------------------------
   // Bit-flip injection: armed by the pulse, done by the next word
   // ---------------------------------------------------------------------------------------
@@ -149,11 +166,14 @@ module gys_pcs_tx (
 
   // Datapath: one word every lane cycle.
   always_ff @(posedge i_clk) begin
-    tx_word_r <= tx_word_nxt;
+    tx_word_r  <= tx_word_nxt;
+    phy_word_r <= phy_word_nxt;
   end
 
-  assign o_phy_tx_hdr  = gys_pkg::sync_hdr_t'(tx_word_r[HDR_W-1:0]);
-  assign o_phy_tx_data = tx_word_r[WORD_W-1:HDR_W];
+  assign o_lb_hdr      = gys_pkg::sync_hdr_t'(tx_word_r[HDR_W-1:0]);
+  assign o_lb_data     = tx_word_r[WORD_W-1:HDR_W];
+  assign o_phy_tx_hdr  = gys_pkg::sync_hdr_t'(phy_word_r[HDR_W-1:0]);
+  assign o_phy_tx_data = phy_word_r[WORD_W-1:HDR_W];
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -169,6 +189,13 @@ module gys_pcs_tx (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inj_armed_r |=> !inj_armed_r && inj_evt_r)
   else $error("gys_pcs_tx: bit-flip injection not done at the next word");
+
+  // A muted lane sends the mute word only; an unmuted one sends the loopback word.
+  a_mute_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phy_word_r == ($past(
+      i_mute
+  ) ? MUTE_WORD : tx_word_r))
+  else $error("gys_pcs_tx: PHY word neither the mute word nor the word sent");
 
   a_prbs_state_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prbs_state_r != '0)
