@@ -21,6 +21,8 @@ package lane_tb_pkg;
   localparam int unsigned ROW_MAX = 512;
   localparam int unsigned WORD_BITS = 66;
   localparam int unsigned BIP_LOG = 64;  // BIP events logged per lane
+  // Lane cycles allowed for the PHY word to switch after a loopback change (gys_pcs: 18)
+  localparam int unsigned LB_SWITCH_CYC = 24;
 
   // Block types and patterns, typed in from the lane format page.
   localparam bit [7:0] T_LIDLE = 8'h1E;

@@ -3,6 +3,11 @@
 //
 // * Scrambler: every PHY word, polarity undone, is descrambled by the bit-serial reference and
 //   must equal the block given to gys_pcs one lane cycle earlier (fixed transmit latency).
+// * Near-end loopback: the PHY word of a looped lane is all zeros (the unit page of gys_pcs:
+//   the PHY word switches 18 lane cycles after a loopback change, at the clock switch of the
+//   receive reset sequence). The tap allows LB_SWITCH_CYC cycles after each change (and after
+//   the block reset) for the switch, then checks every word: zeros in loopback, the scrambler
+//   or PRBS reference (restarted at the switch) out of it.
 // * PRBS generator: lanes in PRBS mode are checked by the bit-serial PRBS reference; the wrong
 //   bits found must equal the bits the test inverted with i_prbs_err_inject.
 // * Data mode on the expected lane map (logical lane l on physical lane em[l]): AM, SKIP and
@@ -24,6 +29,9 @@ class lane_tx_tap;
   bit [63:0] prev_data[MAXP];
   bit [1:0] prev_hdr[MAXP];
   int unsigned quiet[MAXP];  // cycles since reset or a PRBS mode change
+  int unsigned lb_quiet[MAXP];  // cycles since reset or a loopback change
+  bit prev_lb[MAXP];
+  longint unsigned mute_words[MAXP];  // all-zero PHY words checked in loopback
   bit [1:0] prev_mode[MAXP];
   longint unsigned prbs_tx_err[MAXP];
   longint unsigned scr_words[MAXP];
@@ -59,6 +67,9 @@ class lane_tx_tap;
       scr[p] = new();
       prbs[p] = null;
       quiet[p] = 0;
+      lb_quiet[p] = 0;
+      prev_lb[p] = 0;
+      mute_words[p] = 0;
       prev_mode[p] = 0;
       prbs_tx_err[p] = 0;
       scr_words[p] = 0;
@@ -83,9 +94,10 @@ class lane_tx_tap;
     check_data(s, in, t);
   endfunction
 
-  // Scrambler and PRBS generator against the bit-serial references.
+  // Scrambler and PRBS generator against the bit-serial references; the mute word in loopback.
   function void check_phy(end_out_t s, end_in_t in);
     bit        inv;
+    bit        lb;
     bit [ 1:0] mode;
     bit [ 1:0] h;
     bit [63:0] d;
@@ -102,6 +114,29 @@ class lane_tx_tap;
         quiet[p]++;
       end
       prev_mode[p] = mode;
+      lb = in.cfg.loopback[p];
+      if (!in.rst_n || lb != prev_lb[p]) lb_quiet[p] = 0;
+      else if (lb_quiet[p] < LB_SWITCH_CYC) lb_quiet[p]++;
+      prev_lb[p] = lb;
+      if (lb || lb_quiet[p] < LB_SWITCH_CYC) begin
+        // Looped, or switching: the references restart on the stream that follows.
+        prbs[p] = null;
+        scr[p].restart();
+        if (lb && lb_quiet[p] >= LB_SWITCH_CYC) begin
+          mute_words[p]++;
+          if (s.phy_tx_hdr[p] != 2'b00 || s.phy_tx_data[p] != '0) begin
+            lane_log::fail($sformatf(
+                           "loopback: lane %0d PHY word hdr %b data %h, not all zeros",
+                           p,
+                           s.phy_tx_hdr[p],
+                           s.phy_tx_data[p]
+                           ));
+          end
+        end
+        prev_hdr[p]  = s.tx_blk_hdr[p];
+        prev_data[p] = s.tx_blk_data[p];
+        continue;
+      end
       h = s.phy_tx_hdr[p] ^ {2{inv}};
       d = s.phy_tx_data[p] ^ {64{inv}};
       // A bit inverted by the transmit injection (given with its done event) is put back
