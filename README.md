@@ -176,7 +176,7 @@ sent, and a block reset under traffic; every message is checked delivered exactl
 order, and the credit balance at the end. `make ci` from a clean clone took 563 s wall with 8
 job slots on a shared 8-core machine: 345 runs, 343 passed, 2 known failures, the planted bug
 caught, every covergroup bin hit (`dv/bin/cover_report`); that was before the 18 runs of
-`reg_loopback`, `reg_credit_thresh` and `sb_crc_inject` (12 of them known failures), which took
+`reg_loopback`, `reg_credit_thresh` and `sb_crc_inject` (8 of them known failures), which took
 2 to 12 s (TESTCHIP) and 9 to 101 s (SOCKET) each with 2 jobs on the shared machine.
 
 ## Known issues
@@ -228,13 +228,17 @@ Design weaknesses:
   flit sent, as the protocol page says: standalone ACK flits carry every count but do not
   restart it, so a threshold above the cap still requests credit flits (one or two per phase of
   `reg_credit_thresh`, every seed of both configurations, in `dv/known_failures`).
-- Near-end loopback: the looped end's transmit lanes still drive the far end, which retrains on
-  that stream (nothing in TS1/TS2 tells it apart), keeps its link layer (a retrain, no
-  CK_RESYNC or CK_INIT from the partner needed) and accepts the looped end's data flits once
-  their SEQ reaches the one it expects: 6 to 16 of A's looped messages were also delivered at
-  B, and at SOCKET a fragment (a message tail without its start) too (`reg_loopback`, every seed
-  of both configurations, in `dv/known_failures`). The specification says nothing about the far
-  end during a loopback, nor about messages in flight when LOOPBACK changes.
+- Near-end loopback: a looped lane sends all zeros to the PHY, so the far end sees it lose
+  lock; the far end's recovery then depends on a race in its training. At SOCKET, when the
+  spare lane loses lock before the lanes in use start the drain, the far end fails every lane
+  (LOCK_LOST on the lanes in use, NO_LOCK on the spare at the end of S_HOLD) and waits in
+  S_LOCK with no training lane until its attempt timer (INIT_TIMEOUT, 200,000 lane cycles)
+  takes it through a link reset; its queued sideband repair requests meanwhile reach the
+  looped end after the loopback and fail four of its lanes (FAR_REQ), so the link comes back at
+  x4 (`reg_loopback`, SOCKET seeds 1 and 2, in `dv/known_failures`). When every lane fails in
+  the drain the far end resets at once and relinks at full width. The specification says
+  nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
+  changes (the test drains the link before each switch).
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
