@@ -7,7 +7,7 @@
 // link reset and loses what the packer, the row FIFOs and the replay buffer hold; the test
 // therefore drains the link before each switch and queues new messages at A while its link is
 // disabled: those must all arrive at the new destination. B sends nothing while A is in
-// loopback (A's lanes carry A's own stream then, which B may take for a link partner).
+// loopback, and delivers nothing then (A's PHY words are all zeros: B's lanes lose lock).
 class c2c_test_reg_loopback extends c2c_test_reg_base;
   localparam int unsigned N_MSGS = 40;
   localparam int unsigned N_QUEUED = 12;
