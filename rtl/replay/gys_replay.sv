@@ -229,6 +229,7 @@ module gys_replay #(
   init_fields_t tx_init;
   logic [VCI_W-1:0] seq_vc;
   logic inj_seq_now;  // the new flit started now carries SEQ + 1 (injection)
+  logic [VCI_W-1:0] inj_seq_inc;  // its VC offset: one with the injection
 
   // Prep and stage
   logic prep_enable;
@@ -367,7 +368,8 @@ module gys_replay #(
   // the wire SEQ is one more than the stored one, and so is the VC whose count it carries, or
   // the far end would add one VC's count to the next VC.
   assign inj_seq_now = start_new && inj_armed[INJ_SEQ];
-  assign seq_vc = (NUM_VCS > 1) ? (start_seq[VCI_W-1:0] + VCI_W'(inj_seq_now)) : '0;
+  assign inj_seq_inc = inj_seq_now ? VCI_W'(1) : '0;
+  assign seq_vc = (NUM_VCS > 1) ? (start_seq[VCI_W-1:0] + inj_seq_inc) : '0;
 
   // Send-time bits: ACK and CREDIT for data flits, the whole content for control flits.
   always_comb begin : c_patch
