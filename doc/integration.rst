@@ -90,13 +90,13 @@ ideal and there are no wires, so the slack is the logic depth against the period
 sign-off. ``syn/report.sh`` prints the worst slack per clock, the worst endpoints, and the cell,
 flop and macro counts.
 
-Measured (SOCKET, the whole block, WC, before placement): worst setup slack -21.6 ps in the
-core domain (TNS -54 ps) on one path, from the trace master's B-channel input to the drain's
-beat counter; 686.2 ps in the lane domain, 926.3 ps in the receive domains, 1091.5 ps in the APB
-domain; 1,165,348 cells (1,275,199 with the fanout buffers), 168,354 flops, 50 RAM macros. The B
-channel has since been registered at the port; the block has not been synthesized again, so
-that fix is not measured. The synthesis step takes over an hour on a shared machine, most of it
-in abc.
+Measured (SOCKET, the whole block, WC, before placement, ``make synth``): worst setup slack
+201.3 ps in the core domain (the packer's placement stage), 782.3 ps in the lane domain,
+926.3 ps in the receive domains, 1042.9 ps in the APB domain, no negative slack (352.1 ps
+before the fanout buffers); 1,185,937 cells (1,296,923 with the fanout buffers), 171,703 flops,
+50 RAM macros. Not synthesized: the last changes to gys_replay (the SEQ injection's CREDIT VC),
+the credit-report hold (gys_credit_sent_hold) and gys_pcs (the muted PHY word in loopback). The
+synthesis step takes about 75 minutes on a shared machine, most of it in abc.
 
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
 configured but not timed), TESTCHIP, gate-level simulation.

@@ -167,8 +167,8 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement | core -21.6 ps (trace master B input to the drain's beat counter; TNS -54 ps), lane 686.2 ps, receive 926.3 ps, APB 1091.5 ps | >= 0 at 500 / 390.625 / 100 MHz (not met) | `make synth` |
-| size | 1,165,348 cells (1,275,199 with fanout buffers), 168,354 flops, 50 RAM macros | -- | `make synth` |
+| worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -203,12 +203,12 @@ Missed targets and open items:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires,
-  no hold check) missed the core clock by 21.6 ps (TNS 54 ps) on one path, from the trace
-  master's B-channel input (40 % of the period of input delay) to the drain's beat counter.
-  The B channel is now registered at the port; the block has not been synthesized again since
-  (synthesis takes over an hour, mostly abc), so the fix is not measured. Layout (`make pnr`)
-  has not been run; the core margins elsewhere are thin for placement.
+- `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires, no
+  hold check) meets every clock, worst 201.3 ps in the core domain; the last three RTL changes
+  (the SEQ injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the
+  muted PHY word of gys_pcs in loopback) and any later one were not synthesized (synthesis takes
+  about 75 minutes). Layout (`make pnr`) has not been run; the core margin of about 10 % of the
+  period is thin for placement and wires.
 - CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU over
   two, from the runner's CPU figures; not measured on two cores), five times the ten minutes
   aimed at. Every top-level test runs on three seeds at both configurations (218 top-level
