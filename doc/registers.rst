@@ -103,41 +103,41 @@ TUNE block
 
 Reset values are the specification's (``gys_pkg::*_cfg_default``).
 
-======  ================  ==========  ============  ============================================
-offset  name              effect      reset         fields
-======  ================  ==========  ============  ============================================
-0x100   REPLAY_TIMER      apply       1024          [15:0] lane cycles without ACK progress
-                                                    before go-back-N
-0x104   REPLAY_LIMIT      apply       4             [3:0] replays without progress before a
-                                                    retrain
-0x108   ACK_COAL          apply       4, 32         [5:0] count, [31:16] timer (lane cycles)
-0x10C   CREDIT_TIMER      apply       64            [15:0] core cycles before pending credit
-                                                    is sent
-0x110   PACK_FLUSH        apply       0             [15:0] packer flush timeout, core cycles
-0x114   AM_INTERVAL       link reset  1024          [15:0] data blocks per lane, multiple of 32
-0x118   SKIP_INTERVAL     apply       1024          [15:0] blocks per lane between SKIPs
-0x11C   INIT_TIMEOUT      apply       200000        [19:0] lane cycles
-0x120   JOIN_HOLD         apply       4096          [15:0] lane cycles
-0x124   WATCHDOG          apply       65536         [19:0] alignment watchdog, lane cycles
-0x128   BIP_THRESH        apply       4             [7:0] errored BIP bits per AM interval
-0x12C   LANE_ENABLE       link reset  all lanes     [NUM_PHY-1:0]
-0x130   TX_INVERT         apply       0             [NUM_PHY-1:0] transmit polarity inversion
-0x134   LOOPBACK          apply       0             [NUM_PHY-1:0] near-end loopback: the
-                                                    lane receives its own transmit stream and
-                                                    sends all zeros to the PHY, so the far end
-                                                    sees the lane lose lock
-0x138   PRBS              apply       0             [1:0] mode (0 off, 1 PRBS-7, 2 PRBS-31),
-                                                    [24:16] lanes in PRBS mode
-0x13C   TS_CTRL           apply       64, 0         [15:0] core cycles per time slot,
-                                                    [16] EN
-0x140   QOS_PRIO          apply       0x88888888    [4v+3:4v] priority of VC v (15 highest)
-0x160   QOS_RATE[v]       refill      96, 64        [15:0] tokens per core cycle in 1/256
-                                                    slot, [27:16] bucket depth in slots
-0x180   CREDIT_RESERVE[v] link reset  per config    [9:0] receive pages reserved for VC v
-0x1A0   CREDIT_CAP[v]     see fields  per config    [10:0] cap: most credit outstanding
-                                                    (link reset); [26:16] threshold of
-                                                    unreturned credit for a credit flit (apply)
-======  ================  ==========  ============  ============================================
+======  =================  ==========  ============  ============================================
+offset  name               effect      reset         fields
+======  =================  ==========  ============  ============================================
+0x100   REPLAY_TIMER       apply       1024          [15:0] lane cycles without ACK progress
+                                                     before go-back-N
+0x104   REPLAY_LIMIT       apply       4             [3:0] replays without progress before a
+                                                     retrain
+0x108   ACK_COAL           apply       4, 32         [5:0] count, [31:16] timer (lane cycles)
+0x10C   CREDIT_TIMER       apply       64            [15:0] core cycles before pending credit
+                                                     is sent
+0x110   PACK_FLUSH         apply       0             [15:0] packer flush timeout, core cycles
+0x114   AM_INTERVAL        link reset  1024          [15:0] data blocks per lane, multiple of 32
+0x118   SKIP_INTERVAL      apply       1024          [15:0] blocks per lane between SKIPs
+0x11C   INIT_TIMEOUT       apply       200000        [19:0] lane cycles
+0x120   JOIN_HOLD          apply       4096          [15:0] lane cycles
+0x124   WATCHDOG           apply       65536         [19:0] alignment watchdog, lane cycles
+0x128   BIP_THRESH         apply       4             [7:0] errored BIP bits per AM interval
+0x12C   LANE_ENABLE        link reset  all lanes     [NUM_PHY-1:0]
+0x130   TX_INVERT          apply       0             [NUM_PHY-1:0] transmit polarity inversion
+0x134   LOOPBACK           apply       0             [NUM_PHY-1:0] near-end loopback: the
+                                                     lane receives its own transmit stream and
+                                                     sends all zeros to the PHY, so the far end
+                                                     sees the lane lose lock
+0x138   PRBS               apply       0             [1:0] mode (0 off, 1 PRBS-7, 2 PRBS-31),
+                                                     [24:16] lanes in PRBS mode
+0x13C   TS_CTRL            apply       64, 0         [15:0] core cycles per time slot,
+                                                     [16] EN
+0x140   QOS_PRIO           apply       0x88888888    [4v+3:4v] priority of VC v (15 highest)
+0x160   QOS_RATE[v]        refill      96, 64        [15:0] tokens per core cycle in 1/256
+                                                     slot, [27:16] bucket depth in slots
+0x180   CREDIT_RESERVE[v]  link reset  per config    [9:0] receive pages reserved for VC v
+0x1A0   CREDIT_CAP[v]      see fields  per config    [10:0] cap: most credit outstanding
+                                                     (link reset); [26:16] threshold of
+                                                     unreturned credit for a credit flit (apply)
+======  =================  ==========  ============  ============================================
 
 TSTAB block: ``TS_TABLE[t]`` at 0x200 + 4t, t = 0..63, effect *wrap*, reset 0xFF:
 [NUM_VCS-1:0] the VCs allowed in time slot t.
@@ -341,7 +341,8 @@ Top-level nets in ``gys_c2c`` between these units: ``evt_core`` (``gys_evt_pkg::
 (``trace_ctx_core_t``); ``dbg_req_valid``, ``dbg_req``, ``dbg_rsp_valid``, ``dbg_rsp`` (gys_regs
 to gys_dbg); ``sb_req_valid``, ``sb_req``, ``sb_rsp_valid``, ``sb_rsp`` (gys_regs to gys_sb:
 SB block); ``win_req_valid``, ``win_req``, ``win_rsp_valid``, ``win_rsp`` (gys_regs to gys_sb:
-the remote window, a second target port of gys_sb); ``rmt_req_valid``, ``rmt_req_ready``, ``rmt_req``,
+the remote window, a second target port of gys_sb); ``rmt_req_valid``, ``rmt_req_ready``,
+``rmt_req``,
 ``rmt_rsp_valid``, ``rmt_rsp`` (gys_sb to gys_regs); ``dbg_irq`` (``dbg_irq_t``), ``sb_irq``
 (``sb_irq_t``); ``irq_raw`` (``irq_vec_t``, gys_regs to gys_sb: this end's raw causes, reported
 to the far end); ``sb_inj_crc`` (pulse, gys_regs to gys_sb).

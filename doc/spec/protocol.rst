@@ -40,7 +40,7 @@ Credits count slots, per VC, as cumulative values modulo 2048 (``credit_t``).
   when the available credit is at least *n*, and consumes *n* at the grant. A VC without credit
   never blocks another VC.
 * The receiver never grants more than its buffer can hold for that VC, counting page rounding,
-  and keeps ``G[v] - `` (slots of VC *v* received) at most the VC's cap (at most 1023 slots).
+  and keeps ``G[v]`` less the slots of VC *v* received at most the VC's cap (at most 1023 slots).
   Each VC has a reserved share of the buffer; a shared pool lends more to VCs that are
   consuming, up to the cap.
 * A standalone credit flit is requested when a VC's unreturned credit (``G[v]`` minus the value

@@ -193,7 +193,7 @@ reset_traffic   both ends reset under traffic with lanes down, random corruption
 ==============  ===========================================================================
 
 Measured (``MEASURED link <name> <value>``)
-------------------------------------------
+-------------------------------------------
 
 * ``full_load_cycles_per_1000_flits``: clean full-load run, from link reset to the last slot.
 * ``corrupt_flit_cost_cycles``: lane cycles one corrupted flit adds to the full-load run
