@@ -73,8 +73,8 @@ AM on a lane starts a flit: the flit grid needs no other framing. The AM carries
 logical number, the width, and the BIP-8 of the lane: bit *i* of BIP-8 is the XOR of payload bits
 *i*, *i* + 8, ..., *i* + 56 of every data block sent on that lane between the previous AM and this
 one, before scrambling (AM, SKIP, LIDLE and TS blocks are not counted). The receiver computes
-the same over the descrambled blocks it keeps, and compares at each AM. A single line bit error turns into
-three payload errors after the descrambler, at positions *i*, *i* + 39 and *i* + 58 of the stream,
+the same over the descrambled blocks it keeps, and compares at each AM. A single line bit error
+turns into three payload errors after the descrambler, at positions *i*, *i* + 39 and *i* + 58 of the stream,
 which fall in three different BIP lanes, so it is always seen.
 
 The first AM after the lanes enter data mode starts the grid; a receiver aligns on AMs only.
