@@ -67,15 +67,15 @@ Within a row, the row's blocks are sent lowest first: row bits ``64b`` to ``64b+
 Alignment markers
 -----------------
 
-After every ``am_interval`` data blocks on a lane (a multiple of 32, default 1024), all active
-lanes send an AM in the same block time, always at a flit boundary. The first data block after an
-AM on a lane starts a flit: the flit grid needs no other framing. The AM carries the lane's
-logical number, the width, and the BIP-8 of the lane: bit *i* of BIP-8 is the XOR of payload bits
-*i*, *i* + 8, ..., *i* + 56 of every data block sent on that lane between the previous AM and this
-one, before scrambling (AM, SKIP, LIDLE and TS blocks are not counted). The receiver computes
-the same over the descrambled blocks it keeps, and compares at each AM. A single line bit error
-turns into three payload errors after the descrambler, at positions *i*, *i* + 39 and *i* + 58 of the stream,
-which fall in three different BIP lanes, so it is always seen.
+After every ``am_interval`` data blocks on a lane (a multiple of 32, default 1024), all active lanes
+send an AM in the same block time, always at a flit boundary. The first data block after an AM on a
+lane starts a flit: the flit grid needs no other framing. The AM carries the lane's logical number,
+the width, and the BIP-8 of the lane: bit *i* of BIP-8 is the XOR of payload bits *i*, *i* + 8, ...,
+*i* + 56 of every data block sent on that lane between the previous AM and this one, before
+scrambling (AM, SKIP, LIDLE and TS blocks are not counted). The receiver computes the same over the
+descrambled blocks it keeps, and compares at each AM. A single line bit error turns into three
+payload errors after the descrambler, at positions *i*, *i* + 39 and *i* + 58 of the stream, which
+fall in three different BIP lanes, so it is always seen.
 
 The first AM after the lanes enter data mode starts the grid; a receiver aligns on AMs only.
 
