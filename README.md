@@ -125,7 +125,8 @@ Each has its own bench or top-level tests, both configurations:
   overflow stickies; 16-bin ACK round-trip histogram (uniform or thresholds, min, max, last,
   sum); 2048 / 64-entry timestamped trace with capture mask, pre/post-trigger, trigger by code,
   counter threshold or software, dropped count; AXI4 128-bit drain in INCR bursts split at 4 KB,
-  up to 4 writes outstanding, SLVERR/DECERR logged with address, stop, resume, abort.
+  one burst per cycle, up to 8 bursts outstanding, SLVERR/DECERR logged with address, stop,
+  resume, abort.
 - Sideband `gys_sb`: forwarded-clock serial link each way (clock divided from the core clock,
   oversampled through synchronizers), flag and bit stuffing, 64-bit packets with CRC-16-CCITT, a
   window of four with selective-repeat retry, retry limit, sticky down flag and recovery; remote
