@@ -594,7 +594,14 @@ gys_train (lane)
     time, lowest physical lane first, while ``i_fail_report_ready`` (level: the crossing to the
     sideband has room) is high and no report was given in the cycle before; the others wait
     in the pending set, so none is lost however many lanes fail together. A lane failing
-    again after a clear is reported again.
+    again after a clear is reported again. A link reset (state 0) drops the reports still
+    pending (their lanes are no longer failed); a report already given still goes out.
+* No lane left to train: when every enabled lane is failed (the failures of the cycle
+  included, no ``i_clear_failed`` with them) in a training state (1 to 7) or at the end of the
+  drain (9), the next state is link reset (0) and the failed set clears, as at any link reset.
+  It is not a retrain and not a link down (no ``o_evt_retrain``, no ``o_evt_link_down``, no
+  sticky flag); ``o_retrain_cause`` keeps its rule. So software failing every training lane
+  causes a link reset that clears those failures too.
 * Return to full width: while the up state holds at a width below the widest the enabled lanes
   allow, each failed enabled lane (not failed by software) with signal detect and block lock
   counts its stable lane cycles (the count restarts when either drops or the link leaves the up

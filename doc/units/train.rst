@@ -44,10 +44,10 @@ Lane sets
 * *Enabled*: ``i_cfg.lane_enable``.
 * *Failed*: ``o_lane_failed``, kept by the FSM. A failed lane is excluded from training in both
   directions (``LTX_OFF``, not in the good receive set, not usable for transmit). The set is
-  cleared by link reset (block reset, transmit ready drop, link down, link disable) and by
-  ``i_clear_failed``; single lanes leave it by a return to full width or a far-end return
-  (sections below). Each failed lane carries its reason in ``o_lane_fail_reason`` (section
-  Failure reason).
+  cleared by link reset (block reset, transmit ready drop, link down, link disable, no lane
+  left to train) and by ``i_clear_failed``; single lanes leave it by a return to full width
+  or a far-end return (sections below). Each failed lane carries its reason in
+  ``o_lane_fail_reason`` (section Failure reason).
 * *Training* lanes: enabled and not failed.
 * *Ready* (per lane, receive side): block lock and ``READY_CNT`` = 4 good TS in a row from the
   same far-end physical lane since the attempt start.
@@ -149,8 +149,7 @@ join hold. This is the join hold of the
 SpaceFibre node core user guide (section 10) as the protocol page restates it, extended to
 both directions: a late lane joins if it becomes ready in either direction within the hold.
 
-Restarts of an attempt (to S_HOLD, or to S_RESET in the first training when no training lane
-is left):
+Restarts of an attempt (to S_HOLD, or to S_RESET when no training lane is left: below):
 
 * S_HOLD with no training lane; S_SETTLE with no usable transmit lane;
 * S_TS2, S_TS2_DONE, S_ALIGN: a TS1 after a TS2 on a training lane (the far end restarted);
@@ -168,6 +167,26 @@ lane in S_HOLD, S_LOCK and S_JOIN during a retrain (without a restart, so that t
 without waiting for the lane; in the first training such a lane may relock and still join
 within the join hold); BIP errors over ``bip_thresh`` in one AM interval (S_UP); no lock at
 the attempt timeout; not ready at the join end.
+
+No lane left to train: when the training set after the failures of the cycle is empty (every
+enabled lane failed, no ``i_clear_failed`` in that cycle) in any training state (S_HOLD to
+S_ALIGN) or at the end of S_DRAIN, the next state is S_RESET whatever the other terms, and the
+failed set clears as at any link reset. This covers the NO_LOCK failures at the end of S_HOLD
+that take the last lanes (a spare that lost its lock before the drain started, while not in
+use, fails only there), lock losses in S_LOCK and S_JOIN of a retrain, the failures at the
+join end and at the attempt timeout, and software or far-end failures of the last training
+lanes. An attempt without a lane could only end at the attempt timer (``init_timeout``), while
+the far end, up or training on the same wires, receives this end's repair requests for lanes
+that both ends will train again after that reset. The move is neither a retrain nor a link
+down: no retrain event, no link-down flag or event, the retrain count restarts from zero as at
+any link reset. The retrain cause keeps its rules (a restart condition of the same cycle loads
+its code, otherwise the cause of the last retrain stays). ``i_link_disable`` and a transmit
+ready drop lead to S_RESET anyway and keep their own effects (cause LINK_DISABLE, the
+transmit-ready sticky flag). Software that fails every training lane (``i_force_fail``) thus
+causes a link reset, which clears its failures with the others: software failures last until
+the software clear or the next link reset (Lane sets), and a lane software wants kept out
+while no other lane is left has to be disabled in ``lane_enable``. With lanes up, every lane
+failed in S_UP still drains the current flit first, then resets.
 
 Failure reason
 --------------
@@ -244,7 +263,11 @@ Software and far-end controls
   after the lane is queued, and only while ``i_fail_report_ready`` is high and no report left
   in the cycle before (the report register writes the crossing one cycle after the choice, so
   the room seen then is still there). Lanes failing together wait in the set: no report is
-  lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). The lane number reported is the last TS ``phy_lane`` received on that wire since the
+  lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). In
+  S_RESET the pending set is emptied: the link reset has cleared the failed set, so a pending
+  report would name a lane that both ends train again and fail it at the far end (FAR_REQ). A
+  report already in the report register, and those already in ``gys_c2c``'s FIFO, still reach
+  the far end. The lane number reported is the last TS ``phy_lane`` received on that wire since the
   block reset (the trackers' value is kept past their clear at each attempt start), or this
   end's number if none. A far-end request never produces a report, so a request cannot bounce
   between the ends.
@@ -362,12 +385,11 @@ link goes down instead: S_RESET, ``o_link_down_sticky``, ``o_evt_link_down``, fa
 cleared, and training restarts from link reset.
 
 Link reset (``o_link_rst_n`` low): in S_RESET (block reset, transmit ready low on an enabled
-lane in any state, link down), and for ``LINK_RST_CYCLES`` after ``i_far_reset`` without
-leaving the current state (the lanes stay up and the link-init handshake runs again). A
-transmit ready drop after the lanes have been up once since block reset sets
-``o_tx_ready_drop_sticky`` (the transmit-ready hold and sticky flag of the SpaceFibre node
-core user guide, section 4). The sticky flags clear only at block reset (there is no clear
-port).
+lane in any state, link down, no lane left to train), and for ``LINK_RST_CYCLES`` after
+``i_far_reset`` without leaving the current state (the lanes stay up and the link-init handshake
+runs again). A transmit ready drop after the lanes have been up once since block reset sets
+``o_tx_ready_drop_sticky`` (the transmit-ready hold and sticky flag of the SpaceFibre node core
+user guide, section 4). The sticky flags clear only at block reset (there is no clear port).
 
 Timers
 ------
@@ -492,7 +514,8 @@ In every module, inside ``ifndef SYNTHESIS``:
   and never with a retrain event; failed set only grows outside link reset, a software clear
   and a return; a far-end return only in S_UP or S_DRAIN; failed lanes off outside
   S_RESET/S_DRAIN; disabled lanes off in the training states; a disabled link held in S_RESET
-  with every lane off.
+  with every lane off; a training state without a training lane only in the cycle after
+  S_RESET or after a change of the enabled lanes, and then the next state is S_RESET.
 * gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes,
   each once until a clear; a return retrain always has a lane to take in; a far-end return
   names failed enabled lanes not yet returned and not failed by software, only in S_UP or

@@ -87,6 +87,7 @@ module gys_train #(
 
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
   localparam int unsigned PIDX_W = $clog2(NUM_PHY);
+  localparam logic [3:0] STATE_RESET = 4'd0;  // o_state of link reset (gys_train_fsm S_RESET)
   localparam logic [3:0] STATE_UP = 4'd8;  // o_state of the up state (gys_train_fsm S_UP)
   localparam logic [3:0] STATE_DRAIN = 4'd9;  // o_state of the drain state (S_DRAIN)
 
@@ -556,6 +557,7 @@ module gys_train #(
       .i_up               (o_state == STATE_UP),
       .i_up_drain         ((o_state == STATE_UP) || (o_state == STATE_DRAIN)),
       .i_clear            (i_clear_failed || !o_link_rst_n),
+      .i_link_reset       (o_state == STATE_RESET),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
       .i_returned         (returned),

@@ -35,6 +35,7 @@ module gys_train_ctl #(
     input logic i_up,
     input logic i_up_drain,  // the state machine is up or draining
     input logic i_clear,
+    input logic i_link_reset,  // the state machine is in link reset (failed set cleared)
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
     input logic [NUM_LANES:0] i_returned,
@@ -214,6 +215,12 @@ module gys_train_ctl #(
       end
     end
     pend_nxt = (pend_r & ~sel) | new_fail;
+    // A link reset clears the failed set: a report still pending names a lane that is no
+    // longer failed and would make the far end fail a lane both ends train again, so it is
+    // dropped. A report already selected still leaves (it is in the report register).
+    if (i_link_reset) begin
+      pend_nxt = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------------------

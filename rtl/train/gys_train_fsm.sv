@@ -268,6 +268,7 @@ module gys_train_fsm #(
   logic [RT_W-1:0] rt_cnt_nxt;
   logic link_down;
   logic tx_drop;
+  logic none_left;
 
   always_comb begin
     state_nxt = state_r;
@@ -326,17 +327,11 @@ module gys_train_fsm #(
     endcase
 
     // A restart during a retrain is one more retrain; during the first training it is a
-    // new attempt, or a link reset when no lane is left to train.
+    // new attempt (a restart that leaves no lane to train is a link reset, below).
     retrain_start = (state_r == S_UP) && cause_up;
     if (restart) begin
-      if (retrain_r) begin
-        retrain_start = 1'b1;
-        state_nxt = S_HOLD;
-      end else if ((trainable & ~fail_add) == '0) begin
-        state_nxt = S_RESET;
-      end else begin
-        state_nxt = S_HOLD;
-      end
+      retrain_start = retrain_r;
+      state_nxt = S_HOLD;
     end
 
     // Retrain count: a success clears it; the retrain after RETRAIN_LIMIT failures in a row
@@ -361,6 +356,30 @@ module gys_train_fsm #(
       end
     end
 
+    // A clear by software wins over new failures of the same cycle; lanes that came back
+    // leave the failed set at the retrain that takes them in, lanes the far end trains again
+    // as soon as that is seen (a new failure of the same cycle wins).
+    failed_nxt = (failed_r & ~i_far_back) | fail_add;
+    if (i_clear_failed) begin
+      failed_nxt = '0;
+    end else if ((state_r == S_UP) && retrain_start) begin
+      failed_nxt = failed_nxt & ~i_return_set;
+    end
+
+    // No lane left to train (every enabled lane failed, with the failures of this cycle, and
+    // no software clear): the link reset follows at once, from any training state and at the
+    // drain end, and clears the failed set. Waiting for the attempt timer instead would let
+    // this end's repair requests fail lanes at the far end long after both ends could train
+    // them again. This is neither a retrain nor a link down: the retrain count restarts with
+    // the link reset.
+    none_left = (in_training || ((state_r == S_DRAIN) && drain_done))
+              && ((i_en_mask & ~failed_nxt) == '0);
+    if (none_left) begin
+      state_nxt = S_RESET;
+      retrain_start = 1'b0;
+      link_down = 1'b0;
+    end
+
     // Transmit ready low on an enabled lane: link reset from any state.
     tx_drop = (state_r != S_RESET) && !i_tx_ready_all;
     if (tx_drop) begin
@@ -376,16 +395,7 @@ module gys_train_fsm #(
       link_down = 1'b0;
     end
 
-    // A clear by software wins over new failures of the same cycle; lanes that came back
-    // leave the failed set at the retrain that takes them in, lanes the far end trains again
-    // as soon as that is seen (a new failure of the same cycle wins). Link reset clears the
-    // failures and the retrain count.
-    failed_nxt = (failed_r & ~i_far_back) | fail_add;
-    if (i_clear_failed) begin
-      failed_nxt = '0;
-    end else if ((state_r == S_UP) && retrain_start) begin
-      failed_nxt = failed_nxt & ~i_return_set;
-    end
+    // Link reset clears the failures and the retrain count.
     if (state_nxt == S_RESET) begin
       failed_nxt  = '0;
       retrain_nxt = 1'b0;
@@ -616,6 +626,16 @@ module gys_train_fsm #(
   ) && $past(
       i_link_disable
   ) |-> (state_r == S_RESET) && !o_link_rst_n && (o_tx_mode == {NUM_PHY{LTX_OFF}}));
+  // A training state never keeps an empty training set: the link reset follows at once. The
+  // set is seen empty in a training state only in the cycle after link reset or after a
+  // change of the enabled lanes (none enabled), and then the next state is link reset.
+  a_none_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (in_training && (trainable == '0)) |-> (state_nxt == S_RESET) && (($past(
+      state_r
+  ) == S_RESET) || ($past(
+      i_en_mask
+  ) != i_en_mask)));
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_lane_chk
     // A lane fails in the up state only together with the move to the drain state, where
     // the current flit may still use it; elsewhere failed lanes are off.
