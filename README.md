@@ -243,18 +243,14 @@ Design weaknesses:
   TESTCHIP (4-block deskew) the receiving end took 2,031 lane cycles to come up (`eb_overflow`,
   seed 1; about 600 at SOCKET) while the far end was up and sending.
 - Near-end loopback: a looped lane sends all zeros to the PHY, so the far end sees it lose
-  lock; the far end's recovery then depends on a race in its training. At SOCKET, when the
-  spare lane loses lock before the lanes in use start the drain, the far end fails every lane
-  (LOCK_LOST on the lanes in use, NO_LOCK on the spare at the end of S_HOLD) and waits in
-  S_LOCK with no training lane until its attempt timer (INIT_TIMEOUT, 200,000 lane cycles)
-  takes it through a link reset; its queued sideband repair requests meanwhile reach the
-  looped end after the loopback and fail four of its lanes (FAR_REQ), so the link comes back at
-  x4 (`reg_loopback`, SOCKET seeds 1 and 2, in `dv/known_failures`). When every lane fails in
-  the drain the far end resets at once and relinks at full width. The specification says
-  nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
-  changes (the test drains the link before each switch). Not built: a training state left with
-  no training lane should take the link reset at once, and lanes that lose lock all together
-  are a lost link, whose repair requests should not be sent.
+  lock and fails its lanes. When no lane is left to train (at SOCKET the spare, which lost
+  lock before the drain while not in use, fails last with NO_LOCK at the end of S_HOLD), the
+  far end takes the link reset at once, drops its sideband repair requests still pending and
+  relinks at full width when the looped end comes back (`reg_loopback`). The specification
+  says nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
+  changes (the test drains the link before each switch). Not built: lanes that lose lock all
+  together are a lost link, whose repair requests should not be sent; the requests already
+  handed to the sideband before the link reset still reach the far end.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
