@@ -205,10 +205,10 @@ Missed targets and open items:
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
 - `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires, no
-  hold check) meets every clock, worst 201.3 ps in the core domain; the last three RTL changes
-  (the SEQ injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the
-  muted PHY word of gys_pcs in loopback) and any later one were not synthesized (synthesis takes
-  about 75 minutes). Layout (`make pnr`) has not been run; the core margin of about 10 % of the
+  hold check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the
+  SEQ injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the
+  muted PHY word of gys_pcs in loopback, gys_train's link reset when no lane is left to train)
+  were not synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core margin of about 10 % of the
   period is thin for placement and wires.
 - CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU over
   two, from the runner's CPU figures; not measured on two cores), five times the ten minutes
@@ -252,6 +252,14 @@ Design weaknesses:
   changes (the test drains the link before each switch). Not built: lanes that lose lock all
   together are a lost link, whose repair requests should not be sent; the requests already
   handed to the sideband before the link reset still reach the far end.
+- Credit flits: every control flit reports the counts it carried to the credit unit through a
+  hold that merges reports while the crossing is busy; the spacing of standalone credit flits
+  (16 lane cycles) and the bound on a waiting report (8 lane cycles) are set for the 500 MHz
+  core and 390.625 MHz lane clocks: with a slower core clock a request may get one unneeded
+  credit flit (harmless). The framer's report ports keep their names `o_credit_flit_sent` and
+  `o_credit_sent_cum` although they now report every control flit.
+- Software that fails every enabled lane (FORCE_FAIL) gets a link reset, which clears the
+  software failures with the rest; to keep a lane out, it is disabled in LANE_ENABLE.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
   the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
@@ -266,7 +274,13 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there).
+- Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
+  cap and the longest timer); the other phases are checked against bounds, since the
+  specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
+  changes LOOPBACK only while LINK_DISABLE holds the link down and does not predict replay or
+  NACK counts during the loopback; the muted PHY word is not checked under transmit polarity
+  inversion.
 - Not tested at the top level: the far end's near-end loopback; trace entries are compared one
   by one only for the lane events the probes show (`dbg_trace`), not for control and ACK flits
   sent, flits received, sequence gaps, error episodes, alignment lost or the core-domain groups
