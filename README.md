@@ -182,19 +182,12 @@ loopback of one end with traffic, the credit-flit threshold and timer against th
 sent, and a block reset under traffic; every message is checked delivered exactly once and in
 order, and the credit balance at the end.
 
-CI time, from the CPU times that `dv/bin/run_tests` prints (user + sys, measured on a shared
-8-core machine at load averages of 7 to 19, which inflate CPU time by up to half; a two-core
-`make ci` was not run): `make ci` from a clean clone takes 5,800 to 6,100 s of CPU for 458
-runs: lint 31 s, elab 44 s, the unit benches 1,169 s (240 runs, builds 883 s), the top-level
-builds 1,000 to 1,400 s (SOCKET: verilate 27 to 45 s, C++ at `-O2` 482 s at load 7 and about
-850 s at load 17; TESTCHIP: 20 s and 481 s), the top-level runs about 3,100 s (218 runs:
-SOCKET 2,646 s at `-O1`, about 2,200 s at `-O2`; TESTCHIP 906 s) and the planted bug 385 s
-(its own TESTCHIP build). On two cores (`taskset -c 0,1 make ci`, `JOBS=2`) that is 48 to 51
-minutes (total CPU over two); the longest chain, the SOCKET build and its longest run
-(`sb_errors`), is 7 to 10 minutes.
-The top-level bench alone (`dv/bin/run_tests '^c2c$'`, `JOBS=2`, its C++ from the cache, `-O1`
-at both configurations) took 2,167 s wall and 3,933 s of CPU: 218 runs, 215 passed, 2 known
-failures (`reg_clear_failed`) and `reg_inject` at TESTCHIP seed 6 (now in `dv/known_failures`).
+`make ci` from a clean clone with an empty HOME (`JOBS=8` on an 8-core machine otherwise idle):
+895 s wall, 524 runs, 524 passed, 0 failed, no known failures, the planted bug caught, every
+covergroup bin hit (`dv/bin/cover_report`). Its CPU time (user + sys of the whole `make ci`)
+was 6,984 s; the runner's share: builds 2,113 s (C++ 2,017 s, the SOCKET top-level bench at
+`-O2`), runs 4,644 s (the longest `sb_errors` at SOCKET, 145 to 163 s each). On two cores
+(`taskset -c 0,1 make ci`, `JOBS=2`) that is about 58 minutes (total CPU over two; not run).
 
 ## Known issues
 
@@ -210,14 +203,13 @@ Missed targets and open items:
   muted PHY word of gys_pcs in loopback, gys_train's link reset when no lane is left to train)
   were not synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core margin of about 10 % of the
   period is thin for placement and wires.
-- CI time: `make ci` on two cores is estimated at 48 to 51 minutes (5,800 to 6,100 s of CPU over
-  two, from the runner's CPU figures; not measured on two cores), five times the ten minutes
-  aimed at. Every top-level test runs on three seeds at both configurations (218 top-level
-  runs); the SOCKET runs alone take about 2,200 s of CPU (`sb_errors` 100 to 150 s each,
-  `sb_remote`, `reg_access`, `sb_stuck` about 60 s), the C++ of the two top-level builds about
-  1,300 s and the planted bug's own TESTCHIP build 380 s (it could share the runner's TESTCHIP
-  objects through ccache with the same compile flags). CPU time itself grows by up to half on a
-  heavily loaded machine (the same run took 88 s and 60 s of CPU).
+- CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
+  measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
+  minutes aimed at. Every top-level test runs on three seeds at both configurations (258
+  top-level runs); the SOCKET top-level runs take most of it (`sb_errors` 145 to 163 s each,
+  `reg_access`, `sb_crc_inject`, `sb_remote` 65 to 76 s), then the C++ of the two top-level
+  builds (about 1,000 s each) and the planted bug's own TESTCHIP build (it could share the
+  runner's objects through ccache with the same compile flags).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
   core cycles (target 60); not investigated further.
