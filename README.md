@@ -42,10 +42,10 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 
 ## Repository
 
-- `rtl/pkg` shared packages (types, flit and lane formats, event list, register map),
-  `rtl/common` common cells (synchronizers, crossings, FIFOs, RAM wrappers and the ASAP7 macro
-  models in `rtl/common/tech`), `rtl/<unit>` one folder per unit, `rtl/top` the top level (`gys_c2c`: resets, the two
-  wide FIFOs and four sub-blocks: fabric side, link layer, physical side, management side),
+- `rtl/pkg` shared packages (types, flit and lane formats, event list, register map), `rtl/common`
+  common cells (synchronizers, crossings, FIFOs, RAM wrappers and the ASAP7 macro models in
+  `rtl/common/tech`), `rtl/<unit>` one folder per unit, `rtl/top` the top level (`gys_c2c`: resets,
+  the two wide FIFOs and four sub-blocks: fabric side, link layer, physical side, management side),
   `rtl/gys_c2c.f` the file list (each unit has its own `.f`).
 - `dv/unit/<bench>` unit and cell benches, `dv/env` the top-level environment (VC, APB, trace
   memory and sideband agents, lane and sideband channel models, reference model, covergroups,
@@ -197,19 +197,19 @@ Missed targets and open items:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires, no
-  hold check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the
-  SEQ injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the
-  muted PHY word of gys_pcs in loopback, gys_train's link reset when no lane is left to train)
-  were not synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core margin of about 10 % of the
-  period is thin for placement and wires.
+- `make synth` (whole SOCKET block, slow corner, before placement: ideal clocks, no wires, no hold
+  check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the SEQ
+  injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the muted PHY
+  word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
+  synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
+  margin of about 10 % of the period is thin for placement and wires.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
   measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
-  minutes aimed at. Every top-level test runs on three seeds at both configurations (258
-  top-level runs); the SOCKET top-level runs take most of it (`sb_errors` 145 to 163 s each,
-  `reg_access`, `sb_crc_inject`, `sb_remote` 65 to 76 s), then the C++ of the two top-level
-  builds (about 1,000 s each) and the planted bug's own TESTCHIP build (it could share the
-  runner's objects through ccache with the same compile flags).
+  minutes aimed at. Every top-level test runs on three seeds at both configurations (258 top-level
+  runs); the SOCKET top-level runs take most of it (`sb_errors` 145 to 163 s each, `reg_access`,
+  `sb_crc_inject`, `sb_remote` 65 to 76 s), then the C++ of the two top-level builds (800 s at
+  SOCKET, 464 s at TESTCHIP) and the planted bug's own TESTCHIP build (it could share the runner's
+  objects through ccache with the same compile flags).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
   core cycles (target 60); not investigated further.
