@@ -5,7 +5,14 @@
 #   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on; then
 #               the deliberate test bugs of dv/planted (each must be caught) and the top-level
 #               covergroup report
-#   make ci     all three
+#   make coverage  line and branch coverage of the RTL from the coverage files of the test runs
+#               (dv/bin/cov_report), per unit, against the 90 % thresholds
+#   make formal SymbiYosys proofs of the small control blocks (dv/formal/run_formal)
+#   make mutants one-line RTL faults applied to copies, each caught by its test (dv/mutants)
+#   make ci     lint, elab, test, coverage, formal and mutants
+#   make regress every seed of every test at both configurations (outside make ci)
+#   make gl     gate-level checks of the synthesized TESTCHIP netlist (dv/gl, outside make ci)
+#   make pnr    layout of TESTCHIP with the OpenROAD flow (syn/pnr.sh, outside make ci)
 #   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
 #               of the netlist at the slow corner (not part of make ci)
 SHELL := /bin/bash
@@ -29,7 +36,7 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 JOBS ?= $(shell nproc)
 
 .PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test test-runs \
-        test-planted synth clean
+        test-planted synth clean regress coverage formal mutants gl pnr
 
 all: ci
 # Every check runs (-k) in one job pool; the test suite is listed first so that its largest
@@ -39,7 +46,7 @@ ci:
 	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - t0 ))s wall, $(JOBS) jobs, $$([ $$rc -eq 0 ] && echo passed || echo FAILED)"; \
 	[ -f $(BUILD)/sim/summary ] && cat $(BUILD)/sim/summary; exit $$rc
-ci-checks: test lint elab
+ci-checks: test lint elab formal mutants
 
 lint: lint-verilator lint-slang lint-format lint-sw
 lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
@@ -94,6 +101,27 @@ test-runs:
 	+@dv/bin/run_tests
 test-planted:
 	@dv/planted/run_planted
+
+# Every seed of every test at both configurations, outside make ci.
+regress:
+	+@RUN_SET=regress dv/bin/run_tests
+
+# Line and branch coverage of the RTL from the coverage files the runs of make test wrote.
+coverage:
+	@dv/bin/cov_report
+
+formal:
+	@dv/formal/run_formal
+
+mutants:
+	+@dv/mutants/run_mutants
+
+# Gate-level checks of the synthesized TESTCHIP netlist and the layout: outside make ci.
+gl:
+	@dv/gl/run_gl
+
+pnr:
+	@syn/pnr.sh
 
 # Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
 # syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
