@@ -111,6 +111,35 @@ module gys_rr_arb #(
   a_gnt_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gnt_valid |-> o_gnt[o_gnt_idx])
   else $error("gys_rr_arb: grant index does not match the grant");
+
+  a_gnt_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_gnt != '0))
+  else $error("gys_rr_arb: requests left without a grant");
+
+  // Fairness bound: a requester that holds its request sees at most N-1 takes of grants to
+  // others before its own grant is taken. The wait count of each requester clears when it
+  // does not request or its grant is taken, and saturates above the bound.
+  localparam int unsigned WAIT_W = $clog2(N + 1);
+  logic [N-1:0][WAIT_W-1:0] wait_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!i_req[i] || (i_take && gnt[i])) begin
+          wait_r[i] <= '0;
+        end else if (i_take && o_gnt_valid && (wait_r[i] != WAIT_W'(N))) begin
+          wait_r[i] <= wait_r[i] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_fair_chk
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wait_r[i]) <= N - 1)
+    else $error("gys_rr_arb: requester %0d passed over more than N-1 times", i);
+  end
 `endif
 
 endmodule
