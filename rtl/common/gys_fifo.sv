@@ -163,6 +163,61 @@ module gys_fifo #(
   a_push_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && !i_flush |=> o_rd_valid)
   else $error("gys_fifo: pushed entry not visible");
+
+  // Reference count and one tracked entry (the argument of the formal proof). The count is
+  // the pushes less the pops since the reset or the last flush. The next entry pushed while
+  // none is tracked becomes the tracked one, with the entries ahead of it counted; it must be
+  // at the head, unchanged, when those have left, and stay there until it is popped.
+  cnt_t             chk_count_r;
+  logic             chk_trk_r;
+  cnt_t             chk_ahead_r;
+  logic [WIDTH-1:0] chk_data_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      chk_count_r <= '0;
+      chk_trk_r   <= 1'b0;
+      chk_ahead_r <= '0;
+    end else begin
+      chk_count_r <= chk_count_r + cnt_t'(push) - cnt_t'(pop);
+      if (chk_trk_r) begin
+        if (pop && (chk_ahead_r == '0)) begin
+          chk_trk_r <= 1'b0;
+        end else if (pop) begin
+          chk_ahead_r <= chk_ahead_r - cnt_t'(1);
+        end
+      end else if (push) begin
+        chk_trk_r   <= 1'b1;
+        chk_ahead_r <= chk_count_r - cnt_t'(pop);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push && !chk_trk_r) begin
+      chk_data_r <= i_wr_data;
+    end
+  end
+
+  a_level_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == chk_count_r)
+  else $error("gys_fifo: level differs from pushes less pops");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_ready == (count_r != CNT_FULL))
+  else $error("gys_fifo: write ready while full, or not ready with room");
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid == (count_r != '0))
+  else $error("gys_fifo: read valid while empty, or not valid with an entry");
+
+  a_track_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_trk_r |-> (chk_ahead_r < count_r))
+  else $error("gys_fifo: tracked entry lost");
+
+  a_track_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_trk_r && (chk_ahead_r == '0) |-> o_rd_valid && (o_rd_data == chk_data_r))
+  else $error("gys_fifo: entry out of order or changed");
 `endif
 
 endmodule
