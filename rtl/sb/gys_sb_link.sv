@@ -472,6 +472,79 @@ module gys_sb_link (
   a_run_sequenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_SYNC) |-> (count == '0))
   else $error("gys_sb_link: window not empty during resync");
+
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_ready |-> (count < SEQ_WIN))
+  else $error("gys_sb_link: window input ready with the window full");
+
+  // Reference window from the ports (the keepalive decision excepted): base moves on an
+  // acknowledge of 1 to the number sent ahead of it, send on a first sending, next on an entry;
+  // emptied while the link is not up. The next message entered while none is tracked becomes
+  // the tracked one, until it is acknowledged.
+  seq_t   chk_base_r;
+  seq_t   chk_snd_r;
+  seq_t   chk_next_r;
+  seq_t   chk_count;
+  seq_t   chk_sent;
+  logic   chk_ack;
+  ptype_e chk_ptype;
+  seq_t   chk_pseq;
+  logic   chk_seqd;
+  logic   chk_new;
+  logic   chk_trk_r;
+  seq_t   chk_trk_seq_r;
+  msg_t   chk_trk_msg_r;
+  logic   chk_trk_live;
+
+  assign chk_count = chk_next_r - chk_base_r;
+  assign chk_sent = chk_snd_r - chk_base_r;
+  assign chk_ack = i_rx_pkt_valid && ((r_type == T_ACK) || is_seq(
+      r_type
+  )) && (seq_t'(r_ack - chk_base_r) != '0) && (seq_t'(r_ack - chk_base_r) <= chk_sent);
+  assign chk_ptype = ptype_e'(o_pkt_body[BODY_W-1-:TYPE_W]);
+  assign chk_pseq = o_pkt_body[BODY_W-1-TYPE_W-:SEQ_W];
+  assign chk_seqd = o_pkt_valid && is_seq(chk_ptype);
+  assign chk_new = chk_seqd && (chk_pseq == chk_snd_r) &&
+      !((chk_pseq == chk_base_r) && (chk_sent != '0));
+  assign chk_trk_live = chk_trk_r && (seq_t'(chk_trk_seq_r - chk_base_r) < chk_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_up) begin
+      chk_base_r <= '0;
+      chk_snd_r  <= '0;
+      chk_next_r <= '0;
+      chk_trk_r  <= 1'b0;
+    end else begin
+      if (chk_ack) chk_base_r <= r_ack;
+      if (chk_new) chk_snd_r <= chk_snd_r + seq_t'(1);
+      if (o_tx_ready && (i_tx_valid || ka_due)) chk_next_r <= chk_next_r + seq_t'(1);
+      if (!chk_trk_live && o_tx_ready && (i_tx_valid || ka_due)) begin
+        chk_trk_r     <= 1'b1;
+        chk_trk_seq_r <= chk_next_r;
+        chk_trk_msg_r <= amsg;
+      end else if (!chk_trk_live) begin
+        chk_trk_r <= 1'b0;
+      end
+    end
+  end
+
+  a_ref_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_up |-> (o_outstanding == WIN_W'(chk_count)) && (chk_count <= SEQ_WIN))
+  else $error("gys_sb_link: outstanding packets differ from the reference window");
+
+  // An acknowledged packet (below base) is never sent again.
+  a_send_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_seqd |-> o_up && ((chk_pseq == chk_base_r) || (chk_pseq == chk_snd_r)) &&
+      (seq_t'(chk_pseq - chk_base_r) < chk_count))
+  else $error("gys_sb_link: sequenced packet sent outside the window");
+
+  a_send_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_seqd && o_up && chk_trk_live && (chk_pseq == chk_trk_seq_r) |->
+      (chk_ptype == chk_trk_msg_r.ptype) && (o_pkt_body[PAY_W-1:0] == chk_trk_msg_r.pay))
+  else $error("gys_sb_link: packet sent with a changed message");
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 4
 cover: mode cover
 cover: depth 20
 timeout 120

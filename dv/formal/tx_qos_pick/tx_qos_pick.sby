@@ -1,5 +1,5 @@
 # gys_tx_qos_pick: NUM_VCS = 2 (TESTCHIP), 4 and 8 (SOCKET); every legal value but 1.
-# Proved by k-induction (depth 2) with the age-order invariant; bitwuzla closes the step at
+# Proved by k-induction (depth 4) with the age-order invariant; bitwuzla closes the step at
 # 8 VCs in seconds, where yices takes minutes.
 [tasks]
 prove_v2 prove v2
@@ -13,7 +13,7 @@ cover_v8 cover v8
 prove: mode prove
 cover: mode cover
 cover: depth 8
-prove: depth 2
+prove: depth 4
 timeout 120
 
 [engines]
