@@ -89,8 +89,112 @@ with ``verilator_coverage``, lists every bin with its count and fails when there
 file or a covergroup has no bins (the bench must be built with ``--coverage-user``, from
 ``dv/top/c2c/vflags``). Bins not hit are listed, not failed.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run_formal``: every task of every ``dv/formal/<block>/<block>.sby``
+(SymbiYosys; the RTL read with Yosys's ``read_slang``, ``SYNTHESIS`` defined, so the module's own
+assertion section is left out and the harness states the properties). Each folder holds one
+harness module (``fv_<block>``) that instantiates the block, builds its reference counts from the
+ports, and states the properties as one-expression assertions, the interface rules as
+assumptions and cover statements. A prove task must end PASS; a cover task must reach every
+cover statement (so no property holds vacuously). The script prints one line per task with its
+result, wall and CPU time, and fails on a failed, undecided or timed-out task, an unreached
+cover, an unparsed result or a missing tool; each task has a time limit in its ``.sby``.
+
+In every harness the reset is asserted in the first cycle and is free afterwards; the proofs
+hold for any reset sequence. Invariants over the block's internal state (named ``a_h_*``) are
+proved with the properties; they make the k-induction step close, and state how the block keeps
+its properties. Each property is also a concurrent assertion in the assertion section at the end
+of the RTL module (with the reference counts it needs), checked in every simulation run of the
+benches that contain the module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 26 24
+
+   * - Block, parameters
+     - Properties
+     - Assumptions
+     - Engine, depth, time
+   * - ``gys_rr_arb``, N = 2, 3, 8
+     - Grant one-hot or zero, only to a requester, present with any request, index matches; a
+       held request is granted and taken after at most N-1 takes of grants to others (the bound
+       is reached: cover).
+     - None beyond the reset (a take without a request is legal).
+     - abc pdr, unbounded; covers smtbmc yices, depth 24.
+   * - ``gys_fifo``, DEPTH 1, 4, 5, WIDTH 4
+     - No push when full, no pop when empty (flags follow the level); level equals pushes less
+       pops since the reset or flush, at most DEPTH; one tracked entry (a free choice of the
+       solver) reaches the head after exactly the entries ahead of it and is read unchanged.
+     - None beyond the reset.
+     - abc pdr, unbounded; covers depth 16.
+   * - ``gys_rx_buf_free`` with its ``gys_fifo`` queues, 2 banks of 4 pages; 2 banks of 8
+     - Against a map of the pages in use: a page offered is never in use (no page handed out
+       twice); a page is offered exactly while some page of the bank is free; never-used,
+       queued and in-use pages add up to the bank (pages conserved).
+     - Allocation only while a page is offered; only a page in use is freed (the unit's
+       handshakes).
+     - 4 pages: abc pdr, unbounded. 8 pages: abc bmc3 to 16 cycles (pdr does not converge in
+       the budget, and the induction invariants would name the queue's storage, a memory the
+       frontend cannot reach from the harness). Covers depth 20.
+   * - ``gys_tx_qos_pick``, NUM_VCS 2, 4, 8
+     - Each port one-hot or zero, ports disjoint, port 1 only with port 0, nothing without
+       ``i_en``; a grant only to a requesting VC (a VC requests only with credit: never to a VC
+       without credit); port 0 of the highest requesting class (a VC without tokens only when no
+       requester of its priority or above has them), port 1 of the highest class of the others,
+       to a lower class only with pairing open or a small port 0 message; work conserving.
+     - None beyond the reset (the requests are registers with no rule between them).
+     - smtbmc bitwuzla, k-induction depth 4 (age matrix a total order as invariant); covers
+       depth 8.
+   * - ``gys_sb_link`` (WIN 4, sequence numbers modulo 8)
+     - Against a reference window built from the ports: at most WIN packets outstanding and
+       ``o_outstanding`` equal to its count; no window entry when full; every sequenced packet
+       sent is the oldest (resend) or the next new one, inside the window, so an acknowledged
+       packet never goes out again; a tracked message goes out unchanged until acknowledged.
+     - Messages offered are of a sequenced type; the far end's packets, pulls, controls and
+       timeouts are free. The keepalive decision is taken from the block.
+     - smtbmc yices, k-induction depth 4; covers depth 20.
+   * - ``gys_credit_tx``, NUM_VCS 2, 11-bit counts
+     - ``o_avail`` equals R - C of reference counts in which R takes only a far-end value 1 to
+       1023 ahead (stale, repeated and out-of-window values ignored); ``o_avail`` never above
+       1023.
+     - Consumption 1 to 5 slots within ``o_avail``; a far-end value ahead of R is at most 1023
+       ahead of the slots consumed (the far end's cap).
+     - smtbmc bitwuzla, k-induction depth 4; covers depth 12.
+   * - ``gys_credit_rx``, NUM_VCS 2, ROW_W 128 (TESTCHIP: 128 pages of one slot) and 512 (32
+       pages of four slots)
+     - Committed slots (resident plus outstanding, from the ports) of all VCs fit the usable
+       pages with page rounding and one partial page per VC; resident slots fit the buffer;
+       outstanding credit never above the cap.
+     - Steady tuning values; receipts only within the outstanding credit, and during a link
+       reset only of slots outstanding before it; frees only of resident slots.
+     - smtbmc bitwuzla, k-induction depth 1 (immediate assertions; invariants: the unit's counts
+       are the reference counts, committed slots within the entitlement, the sample of the
+       round and the room, grant and return flag derived from it, the pool within the pages not
+       reserved); covers depth 12.
+
+What the proofs do not cover:
+
+* ``gys_credit_rx``: slots that ``gys_rx_buf`` accepted before a link reset and reports after
+  the reset has ended (an entry marked old in the router, *gys_rx_buf* unit page, "Link reset")
+  are outside the harness's receipt rule. The allocation rule counts such slots only when they
+  are reported; one reported between the sample and the apply of the first round after the
+  reset is not in that round's room. The margin pages of the buffer beyond the usable ones may
+  absorb it; neither the proof nor the rx_path bench (which does not reach the old-entry case)
+  shows it.
+* ``gys_rx_buf_free`` is proved at four pages per bank and bounded at eight; TESTCHIP has 32
+  per bank (four banks), SOCKET 128.
+* ``gys_tx_qos_pick`` takes its requests as given: that a VC requests only with credit for its
+  message and the messages in flight is an assertion of ``gys_tx_qos_vc`` checked in the
+  tx_path bench, not proved.
+* The wider counters and timers of ``gys_sb_link`` (24-bit timeouts) are free inputs or free
+  state in the proof: the window properties hold for any timeout value.
+
+Figures of the last run (``make formal``): FORMAL_FIGURES
+
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs of the small control blocks, the mutant campaign,
-synthesis and layout are not part of the checks yet.
+Line and branch coverage, the mutant campaign, synthesis and layout are not part of the checks
+yet.

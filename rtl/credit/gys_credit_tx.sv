@@ -93,6 +93,29 @@ module gys_credit_tx #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_rst_n)
         o_avail[v] <= gys_pkg::CREDIT_WINDOW)
     else $error("gys_credit_tx: VC %0d available credit above the cap", v);
+
+    // Reference counts: R moves only to a far-end value 1 to 1023 slots ahead (modulo 2048),
+    // every other value is ignored; C adds each consumption.
+    gys_pkg::credit_t chk_r_r;
+    gys_pkg::credit_t chk_c_r;
+    gys_pkg::credit_t chk_d;
+    assign chk_d = i_fe_credit[v] - chk_r_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_link_rst_n) begin
+        chk_r_r <= '0;
+        chk_c_r <= '0;
+      end else begin
+        if (i_fe_credit_valid && (chk_d >= 11'd1) && (chk_d <= 11'd1023)) begin
+          chk_r_r <= i_fe_credit[v];
+        end
+        if (i_consume[v]) chk_c_r <= chk_c_r + gys_pkg::credit_t'(i_consume_slots[v]);
+      end
+    end
+
+    a_avail_ref :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_rst_n)
+        o_avail[v] == chk_r_r - chk_c_r)
+    else $error("gys_credit_tx: VC %0d available credit differs from the forward-only counts", v);
   end
 `endif
 

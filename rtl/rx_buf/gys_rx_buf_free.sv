@@ -128,6 +128,26 @@ module gys_rx_buf_free #(
     a_free_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free[b] |-> in_use_r[i_free_idx[b]])
     else $error("gys_rx_buf_free: page freed twice");
+
+    // Pages conserved: never used, queued or in use, each page in exactly one of them; so a
+    // page is offered exactly while some page of the bank is not in use.
+    fresh_t in_use_n;
+    always_comb begin : c_in_use_n
+      in_use_n = '0;
+      for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
+        in_use_n = in_use_n + fresh_t'(in_use_r[i]);
+      end
+    end
+
+    a_conserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (FRESH_END - fresh_r) + fresh_t'(q_level) + in_use_n == FRESH_END)
+    else $error("gys_rx_buf_free: pages lost or duplicated");
+
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_has_free[b] == (in_use_n != FRESH_END))
+    else $error("gys_rx_buf_free: free page not offered, or offered with every page in use");
 `endif
   end
 

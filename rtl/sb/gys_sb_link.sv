@@ -500,13 +500,13 @@ module gys_sb_link (
   assign chk_sent = chk_snd_r - chk_base_r;
   assign chk_ack = i_rx_pkt_valid && ((r_type == T_ACK) || is_seq(
       r_type
-  )) && (seq_t'(r_ack - chk_base_r) != '0) && (seq_t'(r_ack - chk_base_r) <= chk_sent);
+  )) && ((r_ack - chk_base_r) != '0) && ((r_ack - chk_base_r) <= chk_sent);
   assign chk_ptype = ptype_e'(o_pkt_body[BODY_W-1-:TYPE_W]);
   assign chk_pseq = o_pkt_body[BODY_W-1-TYPE_W-:SEQ_W];
   assign chk_seqd = o_pkt_valid && is_seq(chk_ptype);
   assign chk_new = chk_seqd && (chk_pseq == chk_snd_r) &&
       !((chk_pseq == chk_base_r) && (chk_sent != '0));
-  assign chk_trk_live = chk_trk_r && (seq_t'(chk_trk_seq_r - chk_base_r) < chk_count);
+  assign chk_trk_live = chk_trk_r && ((chk_trk_seq_r - chk_base_r) < chk_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !o_up) begin
@@ -537,7 +537,7 @@ module gys_sb_link (
   a_send_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk_seqd |-> o_up && ((chk_pseq == chk_base_r) || (chk_pseq == chk_snd_r)) &&
-      (seq_t'(chk_pseq - chk_base_r) < chk_count))
+      ((chk_pseq - chk_base_r) < chk_count))
   else $error("gys_sb_link: sequenced packet sent outside the window");
 
   a_send_tracked :

@@ -196,6 +196,51 @@ module gys_tx_qos_pick #(
   a_class_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vld1 |-> (cls[o_idx0] >= cls[o_idx1]))
   else $error("gys_tx_qos_pick: port 1 outranks port 0");
+
+  a_gnt_en :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |-> !o_vld0 && !o_vld1)
+  else $error("gys_tx_qos_pick: grant while the grant stage is not free");
+
+  // Reference ranking: the highest class among the requesters, and among the requesters other
+  // than the port 0 VC. Port 0 goes to a VC of the first, port 1 to a VC of the second, so a VC
+  // without tokens wins only when no requester of its priority or above has tokens.
+  cls_t chk_top0;
+  cls_t chk_top1;
+  always_comb begin : c_chk_top
+    chk_top0 = '0;
+    chk_top1 = '0;
+    for (int i = 0; i < NUM_VCS; i++) begin
+      if (i_req[i] && (cls[i] > chk_top0)) chk_top0 = cls[i];
+      if (i_req[i] && !gnt0[i] && (cls[i] > chk_top1)) chk_top1 = cls[i];
+    end
+  end
+
+  a_gnt0_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vld0 |-> (cls[o_idx0] == chk_top0))
+  else $error("gys_tx_qos_pick: port 0 not of the highest requesting class");
+
+  a_gnt1_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vld1 |-> (cls[o_idx1] == chk_top1))
+  else $error("gys_tx_qos_pick: port 1 not of the highest class of the others");
+
+  a_gnt1_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vld1 && (cls[o_idx1] != cls[o_idx0]) |-> i_pair_any || ((gnt0 & i_req_big) == '0))
+  else $error("gys_tx_qos_pick: port 1 to a lower class with pairing closed");
+
+  // The age matrix is a total order: transitive.
+  for (genvar i = 0; i < NUM_VCS; i++) begin : g_age_i
+    for (genvar j = 0; j < NUM_VCS; j++) begin : g_age_j
+      for (genvar k = 0; k < NUM_VCS; k++) begin : g_age_k
+        if ((i != j) && (j != k) && (i != k)) begin : g_chk
+          a_age_order :
+          assert property (@(posedge i_clk) disable iff (!i_rst_n)
+              older[i][j] && older[j][k] |-> older[i][k])
+          else $error("gys_tx_qos_pick: age matrix not an order (%0d, %0d, %0d)", i, j, k);
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -58,6 +58,7 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 ## How to run
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, gcc (C11, for `sw/`), ccache;
+for `make formal` SymbiYosys with yosys-abc, yices and bitwuzla;
 for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD.
 
 ```
@@ -66,6 +67,7 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys reads the whole design for both configurations and checks it
 make test        # every self-checking test, fixed seeds, assertions on; planted bugs; cover report
 dv/bin/run_tests cmn_   # only the benches whose name matches
+make formal      # SymbiYosys proofs of the small control blocks (dv/formal), one line per proof
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
 ```
 
