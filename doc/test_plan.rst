@@ -172,7 +172,7 @@ benches that contain the module.
      - smtbmc bitwuzla, k-induction depth 1 (immediate assertions; invariants: the unit's counts
        are the reference counts, committed slots within the entitlement, the sample of the
        round and the room, grant and return flag derived from it, the pool within the pages not
-       reserved); covers depth 12.
+       reserved); covers depth 16.
 
 What the proofs do not cover:
 
@@ -191,7 +191,169 @@ What the proofs do not cover:
 * The wider counters and timers of ``gys_sb_link`` (24-bit timeouts) are free inputs or free
   state in the proof: the window properties hold for any timeout value.
 
-Figures of the last run (``make formal``): FORMAL_FIGURES
+Figures of the last run (``make formal``, 30 tasks, on a machine shared with other jobs, so the
+wall times are longer than the CPU times): every task PASS, 117.4 s of CPU in all (the budget is
+three minutes). CPU time is user plus system time of ``sby`` and its solvers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 10 12 44
+
+   * - Block
+     - Task
+     - Result
+     - CPU (s)
+     - Covers
+   * - ``credit_rx``
+     - ``prove_tc``
+     - PASS
+     - 33.6
+     - --
+   * - ``credit_rx``
+     - ``prove_s4``
+     - PASS
+     - 29.9
+     - --
+   * - ``credit_rx``
+     - ``cover_tc``
+     - PASS
+     - 3.4
+     - 5 covers reached
+   * - ``credit_rx``
+     - ``cover_s4``
+     - PASS
+     - 3.4
+     - 5 covers reached
+   * - ``credit_tx``
+     - ``prove``
+     - PASS
+     - 1.5
+     - --
+   * - ``credit_tx``
+     - ``cover``
+     - PASS
+     - 0.9
+     - 8 covers reached
+   * - ``fifo``
+     - ``prove_d1``
+     - PASS
+     - 0.5
+     - --
+   * - ``fifo``
+     - ``prove_d4``
+     - PASS
+     - 1.2
+     - --
+   * - ``fifo``
+     - ``prove_d5``
+     - PASS
+     - 2.9
+     - --
+   * - ``fifo``
+     - ``cover_d1``
+     - PASS
+     - 0.6
+     - 5 covers reached
+   * - ``fifo``
+     - ``cover_d4``
+     - PASS
+     - 0.7
+     - 5 covers reached
+   * - ``fifo``
+     - ``cover_d5``
+     - PASS
+     - 0.7
+     - 5 covers reached
+   * - ``rr_arb``
+     - ``prove_n2``
+     - PASS
+     - 0.5
+     - --
+   * - ``rr_arb``
+     - ``prove_n3``
+     - PASS
+     - 0.5
+     - --
+   * - ``rr_arb``
+     - ``prove_n8``
+     - PASS
+     - 0.8
+     - --
+   * - ``rr_arb``
+     - ``cover_n2``
+     - PASS
+     - 0.7
+     - 5 covers reached
+   * - ``rr_arb``
+     - ``cover_n3``
+     - PASS
+     - 0.7
+     - 7 covers reached
+   * - ``rr_arb``
+     - ``cover_n8``
+     - PASS
+     - 1.4
+     - 17 covers reached
+   * - ``rx_buf_free``
+     - ``prove_b4``
+     - PASS
+     - 6.0
+     - --
+   * - ``rx_buf_free``
+     - ``bmc_b8``
+     - PASS
+     - 6.9
+     - --
+   * - ``rx_buf_free``
+     - ``cover_b4``
+     - PASS
+     - 0.9
+     - 6 covers reached
+   * - ``rx_buf_free``
+     - ``cover_b8``
+     - PASS
+     - 1.1
+     - 6 covers reached
+   * - ``sb_link``
+     - ``prove``
+     - PASS
+     - 1.6
+     - --
+   * - ``sb_link``
+     - ``cover``
+     - PASS
+     - 1.3
+     - 5 covers reached
+   * - ``tx_qos_pick``
+     - ``prove_v2``
+     - PASS
+     - 0.8
+     - --
+   * - ``tx_qos_pick``
+     - ``prove_v4``
+     - PASS
+     - 1.6
+     - --
+   * - ``tx_qos_pick``
+     - ``prove_v8``
+     - PASS
+     - 8.0
+     - --
+   * - ``tx_qos_pick``
+     - ``cover_v2``
+     - PASS
+     - 0.7
+     - 6 covers reached
+   * - ``tx_qos_pick``
+     - ``cover_v4``
+     - PASS
+     - 1.2
+     - 10 covers reached
+   * - ``tx_qos_pick``
+     - ``cover_v8``
+     - PASS
+     - 3.4
+     - 18 covers reached
 
 Not run yet
 -----------

@@ -14,7 +14,7 @@ cover_s4 cover spr4
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 16
 timeout 600
 
 [engines]

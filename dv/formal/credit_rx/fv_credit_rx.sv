@@ -306,4 +306,12 @@ module fv_credit_rx #(
   cover property (@(posedge i_clk) i_rst_n && (res_r[0] != '0) && (i_freed_slots[0] != '0) &&
                   (out[0] != '0) && (rcvd_cum_r[0] != '0));
 
+  // The entitlement fully committed: the fit bound is met with equality.
+  c_at_limit :
+  cover property (@(posedge i_clk) i_rst_n && (cmt[0] != '0) && (s_t'(cmt[0]) == h_es[0]));
+
+  // A page lent from the pool.
+  c_borrow :
+  cover property (@(posedge i_clk) i_rst_n && (u_dut.lent_r[0] != '0));
+
 endmodule

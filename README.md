@@ -216,6 +216,12 @@ Missed targets and open items:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
   core cycles (target 60); not investigated further.
 
+- `make formal`: the free list (`gys_rx_buf_free`) is proved at four pages per bank and only
+  bounded (16 cycles) at eight; the credit proof (`gys_credit_rx`) leaves out slots that the
+  receive buffer accepted before a link reset and reports after it has ended (an old entry of
+  the router), which the allocation round counts only when reported (test plan, "Formal
+  proofs").
+
 Design weaknesses:
 
 - CMD.CLEAR_FAILED at one end restores the lanes at both ends only in-band (far-end return,
