@@ -13,7 +13,7 @@
 // the buffer's grant check), and during a link reset only slots still outstanding from before
 // it (slots the buffer accepted before the reset and reports late); it frees only resident
 // slots. Receipts of slots granted before a link reset after that reset has ended are outside
-// these rules (see the proof's notes).
+// these rules (test plan, section "Formal proofs").
 module fv_credit_rx #(
     parameter  int unsigned NUM_VCS     = 2,
     parameter  int unsigned ROW_W       = 128,
