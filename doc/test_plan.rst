@@ -174,6 +174,32 @@ benches that contain the module.
        round and the room, grant and return flag derived from it, the pool within the pages not
        reserved); covers depth 16.
 
+Each proof was shown to fail once, by hand, on a one-line fault in a copy of the RTL (for
+``gys_rr_arb`` a bound one lower in the harness), not committed and not part of ``make formal``;
+a k-induction proof reports such a fault as a failed step (UNKNOWN), which the script counts as
+a failure:
+
+=====================  =================================================  ====================
+Block                  Fault                                              Result
+=====================  =================================================  ====================
+``gys_rr_arb``         harness bound N-2 instead of N-1                   FAIL at N = 2, 3, 8
+``gys_fifo``           storage written at the read pointer                FAIL at DEPTH 4;
+                                                                          ERROR at 5 (abc pdr
+                                                                          fails, its trace not
+                                                                          converted); DEPTH 1
+                                                                          not affected
+``gys_sb_link``        ``o_tx_ready`` with ``count <= WIN``; resend flag   UNKNOWN
+                       not cleared by an acknowledge
+``gys_tx_qos_pick``    token bit left out of the class                    FAIL at 2, 4, 8 VCs
+``gys_credit_tx``      every far-end value taken, forward or not          FAIL
+``gys_credit_rx``      entitlement slots ``E * SPR`` instead of           UNKNOWN
+                       ``(E - 1) * SPR``
+=====================  =================================================  ====================
+
+The same faults in simulation: the ``gys_rr_arb`` bound and the ``gys_fifo`` storage fault fail
+the ``cmn_rr_arb`` and ``cmn_fifo`` benches on the new assertions (``a_wait_bound``,
+``a_track_order``).
+
 What the proofs do not cover:
 
 * ``gys_credit_rx``: slots that ``gys_rx_buf`` accepted before a link reset and reports after
@@ -191,9 +217,9 @@ What the proofs do not cover:
 * The wider counters and timers of ``gys_sb_link`` (24-bit timeouts) are free inputs or free
   state in the proof: the window properties hold for any timeout value.
 
-Figures of the last run (``make formal``, 30 tasks, on a machine shared with other jobs, so the
-wall times are longer than the CPU times): every task PASS, 117.4 s of CPU in all (the budget is
-three minutes). CPU time is user plus system time of ``sby`` and its solvers.
+Figures of the last run (``make formal``; 30 tasks, 153.2s wall, 121.7s CPU, passed), on a machine shared with other jobs, so the
+wall times are longer than the CPU times. CPU time is user plus system time of ``sby`` and its
+solvers; the aim is three minutes of CPU for all proofs together.
 
 .. list-table::
    :header-rows: 1
@@ -207,32 +233,32 @@ three minutes). CPU time is user plus system time of ``sby`` and its solvers.
    * - ``credit_rx``
      - ``prove_tc``
      - PASS
-     - 33.6
+     - 39.4
      - --
    * - ``credit_rx``
      - ``prove_s4``
      - PASS
-     - 29.9
+     - 30.4
      - --
    * - ``credit_rx``
      - ``cover_tc``
      - PASS
-     - 3.4
+     - 3.2
      - 5 covers reached
    * - ``credit_rx``
      - ``cover_s4``
      - PASS
-     - 3.4
+     - 2.7
      - 5 covers reached
    * - ``credit_tx``
      - ``prove``
      - PASS
-     - 1.5
+     - 1.4
      - --
    * - ``credit_tx``
      - ``cover``
      - PASS
-     - 0.9
+     - 0.7
      - 8 covers reached
    * - ``fifo``
      - ``prove_d1``
@@ -242,17 +268,17 @@ three minutes). CPU time is user plus system time of ``sby`` and its solvers.
    * - ``fifo``
      - ``prove_d4``
      - PASS
-     - 1.2
+     - 1.3
      - --
    * - ``fifo``
      - ``prove_d5``
      - PASS
-     - 2.9
+     - 3.1
      - --
    * - ``fifo``
      - ``cover_d1``
      - PASS
-     - 0.6
+     - 0.7
      - 5 covers reached
    * - ``fifo``
      - ``cover_d4``
@@ -267,52 +293,52 @@ three minutes). CPU time is user plus system time of ``sby`` and its solvers.
    * - ``rr_arb``
      - ``prove_n2``
      - PASS
-     - 0.5
+     - 0.6
      - --
    * - ``rr_arb``
      - ``prove_n3``
      - PASS
-     - 0.5
+     - 0.7
      - --
    * - ``rr_arb``
      - ``prove_n8``
      - PASS
-     - 0.8
+     - 1.0
      - --
    * - ``rr_arb``
      - ``cover_n2``
      - PASS
-     - 0.7
+     - 0.6
      - 5 covers reached
    * - ``rr_arb``
      - ``cover_n3``
      - PASS
-     - 0.7
+     - 0.6
      - 7 covers reached
    * - ``rr_arb``
      - ``cover_n8``
      - PASS
-     - 1.4
+     - 1.3
      - 17 covers reached
    * - ``rx_buf_free``
      - ``prove_b4``
      - PASS
-     - 6.0
+     - 7.6
      - --
    * - ``rx_buf_free``
      - ``bmc_b8``
      - PASS
-     - 6.9
+     - 5.3
      - --
    * - ``rx_buf_free``
      - ``cover_b4``
      - PASS
-     - 0.9
+     - 0.8
      - 6 covers reached
    * - ``rx_buf_free``
      - ``cover_b8``
      - PASS
-     - 1.1
+     - 1.2
      - 6 covers reached
    * - ``sb_link``
      - ``prove``
@@ -322,37 +348,37 @@ three minutes). CPU time is user plus system time of ``sby`` and its solvers.
    * - ``sb_link``
      - ``cover``
      - PASS
-     - 1.3
+     - 1.6
      - 5 covers reached
    * - ``tx_qos_pick``
      - ``prove_v2``
      - PASS
-     - 0.8
+     - 0.7
      - --
    * - ``tx_qos_pick``
      - ``prove_v4``
      - PASS
-     - 1.6
+     - 1.5
      - --
    * - ``tx_qos_pick``
      - ``prove_v8``
      - PASS
-     - 8.0
+     - 7.9
      - --
    * - ``tx_qos_pick``
      - ``cover_v2``
      - PASS
-     - 0.7
+     - 0.6
      - 6 covers reached
    * - ``tx_qos_pick``
      - ``cover_v4``
      - PASS
-     - 1.2
+     - 0.9
      - 10 covers reached
    * - ``tx_qos_pick``
      - ``cover_v8``
      - PASS
-     - 3.4
+     - 2.4
      - 18 covers reached
 
 Not run yet
