@@ -217,9 +217,10 @@ What the proofs do not cover:
 * The wider counters and timers of ``gys_sb_link`` (24-bit timeouts) are free inputs or free
   state in the proof: the window properties hold for any timeout value.
 
-Figures of the last run (``make formal``; 30 tasks, 153.2s wall, 121.7s CPU, passed), on a machine shared with other jobs, so the
-wall times are longer than the CPU times. CPU time is user plus system time of ``sby`` and its
-solvers; the aim is three minutes of CPU for all proofs together.
+Figures of the last run of ``make formal``: 30 tasks, all PASS, 121.7 s of CPU and 153.2 s wall
+in all, on a machine shared with other jobs (so the wall times exceed the CPU times). CPU time is
+user plus system time of ``sby`` and its solvers; the aim is three minutes of CPU for all proofs
+together.
 
 .. list-table::
    :header-rows: 1
