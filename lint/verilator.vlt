@@ -4,6 +4,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // The CRC mask functions take an int bit index of which only the low bits select a bit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gys_pkg.sv" -match "*out_bit*"
-// gys_regs_pkg decode and build functions take whole addresses and structs of which they use
-// only some bits.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/gys_regs_pkg.sv"
+// gys_regs_pkg: the storage decode takes the whole APB address, of which the byte offset is
+// not used (the registers are whole words, PSTRB selects the bytes); the route takes it too
+// and uses only the block bits; the TUNE reset values come from the QoS defaults, whose
+// time-slot table resets in the TSTAB storage instead.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/gys_regs_pkg.sv" -match "*variable are not used: 'a'?1:0?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/gys_regs_pkg.sv" -match "*variable are not used: 'a'?7:0?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/gys_regs_pkg.sv" -match "*variable are not used: 'q'?528:17?"
