@@ -43,9 +43,15 @@ stage    ``gys_fifo`` of ``2 * ROWS_PER_FLIT`` rows (4,096 bits in both configur
          last row gets the body CRC (ACK and CREDIT zero) in its CRC field
 =======  ==================================================================================
 
-A flit is offered to the framer once its last row is in the stage; the framer then pops its rows
-on consecutive cycles, so a started new flit never waits for the core-to-lane FIFO. Latency:
-4 lane cycles from a row taken to the stage head, plus the rest of the flit.
+A flit is offered to the framer from the cycle after its last row is taken, while its rows are
+still in the pipeline: the pipeline never stalls, so row *k* reaches the stage head 4 cycles
+after its take, and the framer, which pops row 0 at the earliest in the first cycle the flit is
+offered and row *k* at least *k* cycles later, finds every row there as long as a flit has at
+least 4 rows (``ROW_W`` at most 512; checked at elaboration). A started new flit never waits
+for the core-to-lane FIFO. Latency: with the rows taken on consecutive cycles, the flit is
+offered when its first row reaches the stage head, 4 lane cycles after that row's take (the
+rest of the flit no longer adds to it: R - 1 = 3 lane cycles saved at SOCKET against an offer
+after the last row is staged).
 
 Send path (in the error loop)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

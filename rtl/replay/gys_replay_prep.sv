@@ -7,7 +7,8 @@
 //             adds ACK and CREDIT at send time through the linear part of the CRC, so no CRC
 //             stage sits between a framer decision and the wire.
 // Latency:    4 cycles from a body row taken to the row at the stage head (input register, two
-//             CRC stages, FIFO write). A flit is offered (o_flit_avail) once its last row is in.
+//             CRC stages, FIFO write). A flit is offered (o_flit_avail) the cycle after its last
+//             row is taken, before its rows reach the stage: each row arrives by its pop.
 // Handshakes: i_body_valid/o_body_ready (AXI rules). The first row of a body is taken only when
 //             the flits holding a SEQ (outstanding, staged, in the pipeline) are below
 //             REPLAY_DEPTH. The stage is read by i_pop, one row per pop; the framer pops the
@@ -44,6 +45,7 @@ module gys_replay_prep #(
   localparam int unsigned STAGE_CNT_W = $clog2(STAGE_ROWS + 1);
   localparam int unsigned FLIT_CNT_W = 2;  // 0..2 staged flits
   localparam int unsigned CRC_FIELD_LSB = ROW_W - CRC_W;
+  localparam int unsigned PIPE_CYCLES = 4;  // take to the stage head: P1, P2, P3, FIFO write
 
   typedef logic [ROW_IDX_W-1:0] row_idx_t;
   typedef logic [STAGE_CNT_W-1:0] stage_cnt_t;
@@ -64,6 +66,9 @@ module gys_replay_prep #(
       ) && (REPLAY_DEPTH >= 4) && (REPLAY_DEPTH <= 512))) begin : g_bad_depth
     $error("gys_replay_prep: REPLAY_DEPTH must be a power of two in 4..512");
   end
+  if (!(ROWS_PER_FLIT >= PIPE_CYCLES)) begin : g_bad_cut
+    $error("gys_replay_prep: a flit must have at least PIPE_CYCLES rows to be offered early");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Signals
@@ -78,7 +83,7 @@ module gys_replay_prep #(
   seq_t                   seq_nxt;
   stage_cnt_t             resv_r;  // rows in the pipeline and the stage
   stage_cnt_t             resv_nxt;
-  flit_cnt_t              flits_r;  // complete flits in the stage
+  flit_cnt_t              flits_r;  // complete flits in the pipeline and the stage
   flit_cnt_t              flits_nxt;
 
   // Pipeline: P1 input register, P2 and P3 follow the two CRC stages.
@@ -135,10 +140,14 @@ module gys_replay_prep #(
     endcase
   end
 
+  // A flit counts from the cycle after its last row is taken, while its rows are still in the
+  // pipeline: the pipeline never stalls, so row k reaches the stage head PIPE_CYCLES after its
+  // take, and the framer, which pops row 0 at the earliest in the first cycle the flit counts
+  // and row k k cycles later, finds every row there when ROWS_PER_FLIT >= PIPE_CYCLES.
   always_comb begin : c_flits
     logic add;
     logic sub;
-    add = stg_wr && p3_last_r;
+    add = take && (in_row_r == ROW_LAST);
     sub = i_pop && i_pop_first;
     flits_nxt = flits_r;
     if (add && !sub) begin
@@ -290,7 +299,7 @@ module gys_replay_prep #(
 
   a_pop_first_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && i_pop_first |-> o_flit_avail)
-  else $error("gys_replay_prep: flit started before its last row was staged");
+  else $error("gys_replay_prep: flit started before its last row was taken");
 
   a_flits_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flits_r <= flit_cnt_t'(2))
