@@ -44,14 +44,16 @@ module c2c_lane_channel #(
   logic [NUM_PHY-1:0] out_skip;  // ... a SKIP
 
   // SKIP blocks leaving together with another lane's AM, per lane (the AM lanes are the
-  // lanes carrying logical lanes: only they send AMs). Registered flags of every lane are
-  // compared here, one edge after the lanes set them.
+  // lanes carrying logical lanes: only they send AMs), and the cycle of the last AM and SKIP
+  // of each lane. Registered flags of every lane are compared here, one edge after the lanes
+  // set them.
   always @(posedge i_tx_clk) begin
     ctl.cycle++;
     for (int p = 0; p < int'(NUM_PHY); p++) begin
       logic [NUM_PHY-1:0] others;
       others = out_am;
       others[p] = 1'b0;
+      if (out_am[p]) ctl.last_am[p] = ctl.cycle;
       if (out_skip[p]) begin
         ctl.last_skip[p] = ctl.cycle;
         if (others != '0) begin

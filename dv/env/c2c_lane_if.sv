@@ -32,6 +32,7 @@ interface c2c_lane_if;
   longint unsigned skip_at_am[MAX_PHY];
   longint unsigned last_skip_at_am[MAX_PHY];
   longint unsigned last_skip[MAX_PHY];
+  longint unsigned last_am[MAX_PHY];  // lane cycle (channel clock) of the last AM leaving
   longint unsigned cycle;
   longint unsigned skip_del_at_am[MAX_PHY];  // of those, deleted by the receiving elastic buffer
 
@@ -46,6 +47,7 @@ interface c2c_lane_if;
       skip_at_am[p] = 0;
       last_skip_at_am[p] = 0;
       last_skip[p] = 0;
+      last_am[p] = 0;
       skip_del_at_am[p] = 0;
     end
     am_corrupt = '0;

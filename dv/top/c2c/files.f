@@ -14,4 +14,5 @@ dv/env/c2c_cov_if.sv
 dv/env/c2c_lane_channel.sv
 dv/env/c2c_env_pkg.sv
 dv/top/c2c/c2c_end.sv
+dv/top/c2c/c2c_lat_stages.sv
 dv/top/c2c/tb_c2c.sv

@@ -193,6 +193,34 @@ module tb_c2c #(
     end
   end
 
+  // ---- Latency stages of one message from A to B (latency test, +lat_stages). The data flit
+  // rows are told from control and null flits by their flit type. ----
+  logic lat_accept;
+  logic lat_tx_row0;
+  logic lat_rx_row0;
+  logic lat_m_valid;
+  assign lat_accept = (vif_a.s_tvalid & vif_a.s_tready) != '0;
+  assign lat_tx_row0 = u_a.u_dut.tx_row_valid && u_a.u_dut.tx_row_ready &&
+      u_a.u_dut.tx_row_first && (u_a.u_dut.tx_row_data[3:0] != gys_pkg::FTYPE_CTRL);
+  assign lat_rx_row0 = u_b.u_dut.rx_row_valid && u_b.u_dut.rx_row_first &&
+      (u_b.u_dut.rx_row_data[3:0] != gys_pkg::FTYPE_CTRL);
+  assign lat_m_valid = vif_b.m_tvalid != '0;
+
+  c2c_lat_stages u_lat_stages (
+      .i_clk_core_a(clk_core_a),
+      .i_accept    (lat_accept),
+      .i_pack_row  (u_a.u_dut.pack_row_valid),
+      .i_clk_lane_a(clk_lane_a),
+      .i_body_valid(u_a.u_dut.body_valid),
+      .i_tx_row0   (lat_tx_row0),
+      .i_clk_lane_b(clk_lane_b),
+      .i_rx_row0   (lat_rx_row0),
+      .i_slot_lane (u_b.u_dut.slot_valid_lane),
+      .i_clk_core_b(clk_core_b),
+      .i_slot_core (u_b.u_dut.slot_valid_core),
+      .i_m_valid   (lat_m_valid)
+  );
+
   // Assertions start once the reset synchronizers of every domain hold their reset: before
   // that the flops hold the random values of power-up.
   localparam int unsigned RESET_SETTLE_PS = 50_000;
