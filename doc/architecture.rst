@@ -125,17 +125,61 @@ Latency budget
 --------------
 
 One message on an idle link over a zero-delay channel, first beat accepted at the slave to first
-beat valid at the far master, at most 60 core cycles (target of the requirements). Budget:
+beat valid at the far master, at most 60 core cycles (target of the requirements), at every
+arrival phase of the message against the flit grid, the AMs, the SKIPs and the crossings: the
+worst case counts. The stages as built, at SOCKET (x8, a flit is 4 lane cycles; a lane cycle
+is 1.28 core cycles), for an 80-byte message (two fabric beats, the longest). Figures: the
+``c2c`` latency test (``make test``, SOCKET, seed 1, ``+lat_stages``), from the first cycle of
+each stage to the first cycle of the next, over every message of its sweep (see the test page):
 
-==============================================  ===========
-Stage                                           Core cycles
-==============================================  ===========
-core transmit (queue, arbiter, packer)          8
-core-to-lane crossing                           6
-lane transmit (framer, CRC, striping, PCS)      8
-receive front end through deskew                12
-receive check (CRC, hold, decode)               7
-lane-to-core crossing                           4
-receive buffer and egress                       8
-total                                           53
-==============================================  ===========
+====================================  ============================================  ==============
+Stage (from, to)                      What sets it                                  Core cycles
+====================================  ============================================  ==============
+core transmit: first beat accepted    the TLAST beat one cycle after the first;     8.00
+to first row out of the packer        queue head, request, grant, output stage
+                                      (gys_tx_qos, 4 cycles from TLAST); packer
+                                      stage 1, placement and close, row out (3
+                                      cycles)
+core-to-lane crossing: to the row at  gray pointer, two synchronizer stages and     2.58 to 3.82
+the lane side                         the sampling edge: 2 to 3 lane cycles
+lane transmit: to row 0 of the flit   prep input register and two CRC stages into   7.68 to 12.80
+taken by the striper                  the stage (4 lane cycles; the flit is
+                                      offered once its last row is taken), framer
+                                      issue and send stage (2), then the wait for
+                                      the flit boundary: 0 to 3 lane cycles behind
+                                      a null flit already started, one more when
+                                      an AM or a SKIP takes the boundary
+lanes to the far receive check: to    striper and PCS transmit registers (2),       16.08 to 17.50
+row 0 at gys_rx_check                 channel word and recovered clock, PCS
+                                      receive (2 receive cycles), elastic buffer
+                                      (crossing, 3 entries held, output: about 6),
+                                      deskew FIFO bypass, destripe (1); the
+                                      elastic buffer's phase drifts with the 200
+                                      ppm between the ends
+receive check: to the first slot      the rest of the flit (3 lane cycles), CRC in  7.68 to 8.96
+entry                                 two stages and the classification, hold
+                                      output register: 6 lane cycles, 7 when a
+                                      SKIP or an AM falls inside the flit at the
+                                      receiver
+lane-to-core crossing: to the entry   as the core-to-lane crossing                  2.01 to 2.99
+at the core side
+receive buffer and egress: to the     input register, router, staging; the message  6.00 to 7.00
+first beat valid                      is complete with its second entry; pending
+                                      or staging copy into the slot queue,
+                                      realigner, beat register (5 for a one-entry
+                                      message)
+total                                 minimum, mean, maximum of the sweep (178      51.2/54.1/57.1
+                                      messages)
+====================================  ============================================  ==============
+
+The stage ranges do not add up to the total's range: the phases are not independent (the
+boundary wait and the crossings share the two clocks). What the worst case depends on, from the
+sweep: the flit boundary (up to 3 lane cycles behind a null flit that has started, the spread
+of the lane transmit stage), an AM or a SKIP at the boundary or inside the flit (one lane cycle
+each, at the transmitter or the receiver), the two crossings' phases (up to one cycle of the
+destination clock each) and the elastic buffer's phase (about one lane cycle over the drift).
+The packer's flush timeout is 0 at reset (a partial flit closes as soon as nothing is pending);
+a non-zero PACK_FLUSH adds its cycles (``c2c`` reg_flush). The deskew adds nothing without skew
+(the FIFO bypass); with skew between the lanes the latest lane sets the time. The worst
+message of the sweep had its flit meet an AM at the flit boundary: 57.1 core cycles, 2.9 under
+the target.

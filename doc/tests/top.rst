@@ -43,8 +43,12 @@ Test                What                                                      Fi
 ==================  ========================================================  ======================
 linkup              link up from reset, random skew, one inverted pair per    lane cycles to link up
                     direction, 200 ppm; traffic both ways
-latency             one message at a time on an idle, zero-delay link, eight  at most 60 core cycles
-                    messages, both directions                                 (SOCKET)
+latency             one 80-byte message at a time on an idle, zero-delay      worst of the sweep at
+                    link, A to B: 128 core-cycle offsets against the flit     most 60 core cycles
+                    grid and the two clocks (100 lane cycles), then 9 around  (SOCKET); minimum,
+                    an AM and 9 around a SKIP (one core cycle apart); with    mean, maximum and the
+                    ``+lat_stages`` the bench's stage monitor splits each     stage ranges printed
+                    message into seven stages (architecture, latency budget)
 throughput          both directions, all VCs, 80-byte messages, saturated     at least 0.68 msg per
                                                                               lane cycle (SOCKET)
 one_vc              one VC, 160-lane-cycle round trip, 64-byte then 80-byte   0.68 (SOCKET), and

@@ -145,7 +145,7 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | figure (SOCKET) | measured | target | bench |
 |---|---|---|---|
 | both directions, all VCs, 80-byte messages | 0.749 msg/lane cycle each way | >= 0.68 | `c2c` throughput |
-| one message, idle link, zero-delay channel | 56 core cycles | <= 60 | `c2c` latency |
+| one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 178 messages of 80 bytes) | 57.1 core cycles (minimum 51.2, mean 54.1) | <= 60 | `c2c` latency |
 | one VC, 160-cycle round trip, 64-byte messages | 0.936 msg/lane cycle | >= 0.68 | `c2c` one_vc |
 | one VC, 160-cycle round trip, 80-byte messages | 0.640 msg/lane cycle | port bound 0.64 | `c2c` one_vc |
 | one corrupted flit, full load, 100-cycle round trip | 120 to 122 lane cycles lost | <= 140 | `link` |
@@ -210,9 +210,6 @@ Missed targets and open items:
   `sb_crc_inject`, `sb_remote` 65 to 76 s), then the C++ of the two top-level builds (800 s at
   SOCKET, 464 s at TESTCHIP) and the planted bug's own TESTCHIP build (it could share the runner's
   objects through ccache with the same compile flags).
-- The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
-  with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
-  core cycles (target 60); not investigated further.
 
 Design weaknesses:
 
