@@ -281,17 +281,17 @@ with a 100-cycle channel, whatever the error loop.
 Assertions
 ----------
 
-In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds
-``REPLAY_DEPTH``; no new flit into a full buffer; a staged flit's SEQ equals the next SEQ to
-send; SEQs assigned stay within the window; a replayed SEQ is outstanding; flit starts are
-one-hot; nothing starts while stopped; no data before the handshake; the first control flit
-after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; a standalone credit flit only on
-request and with the spacing; every non-null control flit started is reported with its counts;
-no body taken while stopped. In ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``;
-AXI hold on the body port; stage never overflows nor underflows (so every pop of an early
-offered flit finds its row); a flit starts only once its last row is taken; row reservation
-equals the rows held; CRC pipeline in step with the row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows held and
-never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the row
-port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a
-flit boundary, which below full width can find a first row waiting for its pull); drain only
-inside a new flit; replayed rows known.
+In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds ``REPLAY_DEPTH``; no
+new flit into a full buffer; a staged flit's SEQ equals the next SEQ to send; SEQs assigned stay
+within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothing starts while
+stopped; no data before the handshake; the first control flit after a retrain is CK_RESYNC;
+``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing; every
+non-null control flit started is reported with its counts; no body taken while stopped. In
+``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
+never overflows nor underflows (so every pop of an early offered flit finds its row); a flit starts
+only once its last row is taken; row reservation equals the rows held; CRC pipeline in step with the
+row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows
+held and never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the
+row port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a flit
+boundary, which below full width can find a first row waiting for its pull); drain only inside a new
+flit; replayed rows known.
