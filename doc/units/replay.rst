@@ -43,9 +43,15 @@ stage    ``gys_fifo`` of ``2 * ROWS_PER_FLIT`` rows (4,096 bits in both configur
          last row gets the body CRC (ACK and CREDIT zero) in its CRC field
 =======  ==================================================================================
 
-A flit is offered to the framer once its last row is in the stage; the framer then pops its rows
-on consecutive cycles, so a started new flit never waits for the core-to-lane FIFO. Latency:
-4 lane cycles from a row taken to the stage head, plus the rest of the flit.
+A flit is offered to the framer from the cycle after its last row is taken, while its rows are
+still in the pipeline: the pipeline never stalls, so row *k* reaches the stage head 4 cycles
+after its take, and the framer, which pops row 0 at the earliest in the first cycle the flit is
+offered and row *k* at least *k* cycles later, finds every row there as long as a flit has at
+least 4 rows (``ROW_W`` at most 512; checked at elaboration). A started new flit never waits
+for the core-to-lane FIFO. Latency: with the rows taken on consecutive cycles, the flit is
+offered when its first row reaches the stage head, 4 lane cycles after that row's take (the
+rest of the flit no longer adds to it: R - 1 = 3 lane cycles saved at SOCKET against an offer
+after the last row is staged).
 
 Send path (in the error loop)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,17 +281,17 @@ with a 100-cycle channel, whatever the error loop.
 Assertions
 ----------
 
-In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds
-``REPLAY_DEPTH``; no new flit into a full buffer; a staged flit's SEQ equals the next SEQ to
-send; SEQs assigned stay within the window; a replayed SEQ is outstanding; flit starts are
-one-hot; nothing starts while stopped; no data before the handshake; the first control flit
-after a retrain is CK_RESYNC; ``o_retrain_req`` is a pulse; a standalone credit flit only on
-request and with the spacing; every non-null control flit started is reported with its counts;
-no body taken while stopped. In ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``;
-AXI hold on the body port; stage never overflows nor underflows; a flit starts only when
-complete; row reservation equals the rows held; CRC pipeline in step with the row delay. In
-``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows held and
-never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the row
-port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a
-flit boundary, which below full width can find a first row waiting for its pull); drain only
-inside a new flit; replayed rows known.
+In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds ``REPLAY_DEPTH``; no
+new flit into a full buffer; a staged flit's SEQ equals the next SEQ to send; SEQs assigned stay
+within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothing starts while
+stopped; no data before the handshake; the first control flit after a retrain is CK_RESYNC;
+``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing; every
+non-null control flit started is reported with its counts; no body taken while stopped. In
+``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
+never overflows nor underflows (so every pop of an early offered flit finds its row); a flit starts
+only once its last row is taken; row reservation equals the rows held; CRC pipeline in step with the
+row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows
+held and never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the
+row port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a flit
+boundary, which below full width can find a first row waiting for its pull); drain only inside a new
+flit; replayed rows known.
