@@ -53,37 +53,40 @@ Checks
 Tests
 -----
 
-=========  ==================================================================================
-test       what it does and checks
-=========  ==================================================================================
-rmt        150 random reads and writes each way at once (5 % to err offsets), random byte
-           enables; access checks, packet accounting, no retry or CRC error
-biterr     the same with data bit errors both ways (400 per million bits); retries predicted
-           exactly from the errors, at least one retry
-inj        60 accesses from A with six ``i_inj_crc`` pulses; six injections applied, six CRC
-           errors at B, retries predicted; MEASURED the slowest access
-stuck      A's data line stuck (0 or 1) under a remote read: err answer, both ends go down
-           (one ``down`` interrupt each, ``SB_STICKY.DOWN``, ``SB_STATUS.UP`` low, a
-           remote-access interrupt), a read while down fails at once; line released: both up
-           again, MEASURED recovery time, W1C of the sticky, 30 accesses each way succeed
-param      parameters of both ends exchanged at start (far set, strobe, ``SB_STATUS``,
-           ``SB_FAR_PARAM``, ``SB_FAR_INTERVALS``, no mismatch); B's AM interval changed:
-           sent again, mismatch and one interrupt on both ends; back to equal: mismatch clears
-repair     eight repair reports each way at once, random lanes: delivered in order on the far
-           end's ``o_far_fail_*``, ``SB_REPAIR_CNT`` both halves, REPAIR_ACK seen on the wire
-events     twelve changes of each end's raw causes: far value and ``SB_FAR_IRQ_*`` equal, one
-           ``far_err`` / ``far_link`` / ``far_dbg`` pulse per change that raised such a bit
-glitch     clock-line glitches both ways under traffic (3,000 per million bits): access checks
-           (nothing lost or done twice, order kept); counts printed, not predicted (a glitch
-           shorter than a core cycle may be missed by the receiver and seen by the monitor)
-reset      B reset under A's traffic: both ends resynchronize (MEASURED), then 30 accesses each
-           way succeed; B runs at the reset H = 8, A at H = 4
-enable     ``SB_CTRL.ENABLE`` cleared on A: A not up, a window access fails at once, B goes
-           down (one interrupt), A does not; enabled again: both up, 20 accesses each way
-           succeed
-tput       100 reads one way, then 100 each way at once, H = 4: MEASURED latency and rate
-tput8      the same at the reset value H = 8
-=========  ==================================================================================
+==========  ==================================================================================
+test        what it does and checks
+==========  ==================================================================================
+rmt         150 random reads and writes each way at once (5 % to err offsets), random byte
+            enables; access checks, packet accounting, no retry or CRC error
+biterr      the same with data bit errors both ways (400 per million bits); retries predicted
+            exactly from the errors, at least one retry
+inj         60 accesses from A with six ``i_inj_crc`` pulses; six injections applied, six CRC
+            errors at B, retries predicted; MEASURED the slowest access
+stuck       A's data line stuck (0 or 1) under a remote read: err answer, both ends go down
+            (one ``down`` interrupt each, ``SB_STICKY.DOWN``, ``SB_STATUS.UP`` low, a
+            remote-access interrupt), a read while down fails at once; line released: both up
+            again, MEASURED recovery time, W1C of the sticky, 30 accesses each way succeed
+param       parameters of both ends exchanged at start (far set, strobe, ``SB_STATUS``,
+            ``SB_FAR_PARAM``, ``SB_FAR_INTERVALS``, no mismatch); B's AM interval changed:
+            sent again, mismatch and one interrupt on both ends; back to equal: mismatch clears
+repair      eight repair reports each way at once, random lanes: delivered in order on the far
+            end's ``o_far_fail_*``, ``SB_REPAIR_CNT`` both halves, REPAIR_ACK seen on the wire
+events      twelve changes of each end's raw causes: far value and ``SB_FAR_IRQ_*`` equal, one
+            ``far_err`` / ``far_link`` / ``far_dbg`` pulse per change that raised such a bit
+glitch      clock-line glitches both ways under traffic (3,000 per million bits): access checks
+            (nothing lost or done twice, order kept); counts printed, not predicted (a glitch
+            shorter than a core cycle may be missed by the receiver and seen by the monitor)
+reset       B reset under A's traffic: both ends resynchronize (MEASURED), then 30 accesses each
+            way succeed; B runs at the reset H = 8, A at H = 4
+enable      ``SB_CTRL.ENABLE`` cleared on A: A not up, a window access fails at once, B goes
+            down (one interrupt), A does not; enabled again: both up, 20 accesses each way
+            succeed
+event_once  no interrupt cause changes: 20,000 core cycles after both ends are up, the frames
+            each end sent hold exactly one EVENT (the one of the protocol start), resends of it
+            aside
+tput        100 reads one way, then 100 each way at once, H = 4: MEASURED latency and rate
+tput8       the same at the reset value H = 8
+==========  ==================================================================================
 
 Not covered
 -----------

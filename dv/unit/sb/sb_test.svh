@@ -399,6 +399,33 @@ class sb_test;
           env.model.fail($sformatf("end %0d: access %0d failed after re-enable", e, k));
   endtask
 
+  // One EVENT per protocol start: with the interrupt causes held at zero, each end sends its
+  // causes once after the start and never again (unit page: Events; EVENT is type 9 of the
+  // packet table). A resend carries the same sequence number and is not counted.
+  task automatic t_event_once();
+    start();
+    repeat (20000) @(posedge env.ev[0].clk);
+    for (int e = 0; e < 2; e++) begin
+      bit [7:0] seqs;
+      int unsigned n;
+      seqs = '0;
+      n = 0;
+      foreach (env.mon_tx[e].frames[i]) begin
+        bit [47:0] b;
+        b = env.mon_tx[e].frames[i].body;
+        if (env.mon_tx[e].frames[i].ok && sb_pkt::ptype(b) == 9 && !seqs[sb_pkt::seq(b)]) begin
+          seqs[sb_pkt::seq(b)] = 1'b1;
+          n++;
+        end
+      end
+      if (n != 1) begin
+        env.model.fail(
+            $sformatf(
+            "end %0d: %0d EVENT packets after one protocol start without a cause change", e, n));
+      end
+    end
+  endtask
+
   task automatic run();
     case (name)
       "rmt": t_rmt();
@@ -411,6 +438,7 @@ class sb_test;
       "glitch": t_glitch();
       "reset": t_reset();
       "enable": t_enable();
+      "event_once": t_event_once();
       "tput": t_tput(4);
       "tput8": t_tput(8);
       default: env.model.fail($sformatf("unknown test %s", name));
