@@ -166,6 +166,13 @@ Tests
        its hold end, B with NO_TRAIN (2), both report it; the spare is in use. After the
        second clear B keeps the lane failed (returned once already: the hold-off) and gives no
        report, A fails and reports it again with NO_LOCK; data both ways each time.
+   * - ``reset``
+     - All lanes; the block reset of both ends from power-up (random initial state), then
+       random traffic both ways and a drain.
+     - While the reset is applied (from its third cycle) neither end has lanes up or a
+       retrain; after it neither end shows a retrain before its lanes are up (the first
+       training after a reset is not a retrain); the link comes up on the trained map; every
+       flit once, no receive error.
    * - ``skip_ppm``
      - All lanes, B's lane clock 200 ppm faster (``+ppm=N``), every receive clock at its
        sender's frequency; default intervals (1,024; ``+am_interval=N``); random traffic both

@@ -245,5 +245,6 @@ package lane_tb_pkg;
   `include "lane_test_eb.svh"
   `include "lane_test_num.svh"
   `include "lane_test_far_back.svh"
+  `include "lane_test_reset.svh"
 
 endpackage
