@@ -89,8 +89,54 @@ with ``verilator_coverage``, lists every bin with its count and fails when there
 file or a covergroup has no bins (the bench must be built with ``--coverage-user``, from
 ``dv/top/c2c/vflags``). Bins not hit are listed, not failed.
 
+Mutants
+-------
+
+``make mutants`` (part of ``make ci``) runs ``dv/mutants/run_mutants``: 30 one-line RTL faults,
+kept in ``dv/mutants/mutants.tsv`` as file, line, old text, new text, kind, the test that
+catches each (bench, CONFIG, seed, test) and the failure its log must show; each is applied to
+a copy of the sources and run against that test, in the smallest configuration that has the
+line (``dv/mutants/README.rst`` explains the draw, the classification and the runs). The lines
+were drawn once with ``shuf`` and a fixed random source over the 5,542 logic lines of the
+shipped RTL; the walk kept the first 15 control lines and the first 15 datapath lines.
+
+Figures (``make mutants``; the table gives each row's test and expected message):
+
+=====================================  =======  ====  ==========================================
+Outcome                                control  data  mutants
+=====================================  =======  ====  ==========================================
+killed by an assertion of the design   4        2     M02 M09 M14 M15 M21 M25
+killed by a reference-model mismatch   5        6     M01 M03 M05 M07 M11 M17 M18 M20 M22 M26
+                                                      M29
+killed by a scoreboard check           4        5     M06 M08 M10 M12 M16 M19 M23 M24 M30
+killed by a bench cycle bound          1        1     M13 (link-init bound), M28 (training bound)
+proved equivalent                      0        0     --
+waived                                 1        1     M04, M27
+=====================================  =======  ====  ==========================================
+
+Three of the kills needed a new test, each now part of ``make test``: ``reset`` of the lane
+bench (M12: ``o_retrain`` high out of the block reset), ``event_once`` of the sideband bench
+(M06: a second EVENT packet after the protocol start) and ``degrade_status`` of the top-level
+bench at TESTCHIP (M23: LINK_STATUS.RX_WIDTH wrong at x1; no other test reads the register at
+a width whose code has bit 0 clear). The two waived mutants, with the reasons in the table:
+M04 (``gys_rx_buf_bank``: the write starvation guard held almost always) only costs read
+bandwidth where VCs compete for banks; all 20 TESTCHIP runs of the rx_path bench pass with
+it, rate checks included. M27 (``gys_dbg``: the reset value of the first lane-event register
+set) is replaced at the first clock after reset, before any counter, trace or trigger can be
+enabled, so no port sees it; eqy matches registers with their reset values and cannot prove a
+changed reset value equivalent.
+
+Campaign time (``JOBS=2 taskset -c 2-7 dv/mutants/run_mutants``, eight cores shared with
+other work, load average 21 to 30): 476 s wall, 189 s CPU (user and system of the whole
+campaign), all 30 rows as above, with the C++ objects already in ``build/ccache`` (filled by
+earlier builds of the same sources, the mutants' own objects included). The first campaign,
+with the lane bench's objects not yet cached and the mutant of the lane elastic buffer (M28,
+whose change moves the bench's class headers, so that every file of the bench is compiled
+again) built for the first time, took 1,330 s wall and 456 s CPU. A cold run (empty cache)
+was not measured: the top-level TESTCHIP bench alone is about 550 s of C++ CPU then.
+
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs of the small control blocks, the mutant campaign,
-synthesis and layout are not part of the checks yet.
+Line and branch coverage, formal proofs of the small control blocks, synthesis and layout are
+not part of the checks yet.

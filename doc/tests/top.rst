@@ -61,6 +61,8 @@ lane_death          full load, one active lane of one direction dies          la
 degrade             full load; lanes of one direction die step by step:       lane cycles from each
                     SOCKET x8 on the spare, x4, x2, x1; TESTCHIP x2 on the    death to link up,
                     spare, x1; both ends' width checked at each step          against 8192
+degrade_status      as degrade, and after each step both ends' LINK_STATUS    as degrade (TESTCHIP,
+                    must give the new width in TX_WIDTH and RX_WIDTH          seed 1 only)
 width_return        two lanes die (spare, then a narrower width), then heal:  lane cycles from the
                     the link must return to full width by itself              heal to full width
 join_late_within    a lane's signal and lock arrive 1500 lane cycles after    lane cycles to link up

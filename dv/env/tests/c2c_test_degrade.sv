@@ -3,10 +3,20 @@
 // seven good lanes, x4; TESTCHIP: x1), then at SOCKET four at once (three good lanes, x2) and
 // two more (x1). Each step's victims include a lane in use. At every step both ends must come
 // up at the widest width the live lanes allow, within the 8192-lane-cycle target from the
-// death, and traffic must resume; at the end every message is delivered exactly once.
+// death, and traffic must resume; at the end every message is delivered exactly once. The
+// variant degrade_status also reads LINK_STATUS at both ends after each step: its TX_WIDTH and
+// RX_WIDTH fields must give the new width.
 class c2c_test_degrade extends c2c_test_base;
-  function new(c2c_env env);
-    super.new(env, "degrade");
+  bit check_status;
+
+  static function string variant_name(bit status);
+    if (status) return "degrade_status";
+    return "degrade";
+  endfunction
+
+  function new(c2c_env env, bit status);
+    super.new(env, variant_name(status));
+    check_status = status;
   endfunction
 
   // Kills n lanes of direction 0: one in use (a random logical lane's physical lane), the
@@ -62,6 +72,16 @@ class c2c_test_degrade extends c2c_test_base;
       env.cov.sample_lane((want == width) ? LANE_SPARE_IN_USE : LANE_DEGRADE, want);
       width = want;
       env.check_traffic_resumes($sformatf("step %0d", i), 3000);
+      // The register view: LINK_STATUS of both ends gives the new width as TX_WIDTH and
+      // RX_WIDTH (a snapshot of the lane domain, long settled 3000 lane cycles on).
+      for (int d = 0; d < 2 && check_status; d++) begin
+        logic [31:0] st;
+        env.regs[d].check_rd(16'h0400, st);
+        if ((st[7:6] != 2'(want)) || (st[9:8] != 2'(want))) begin
+          $fatal(1, "step %0d: end %0d LINK_STATUS 0x%08h: widths tx %0d rx %0d, expected %0d", i,
+                 d, st, st[7:6], st[9:8], want);
+        end
+      end
       env.lane_cycles(2000);
     end
     env.stop_feeding();

@@ -386,9 +386,9 @@ module tb_c2c #(
       end
       // --- end register and debug verification tests ---
       // ---- Lane repair and link-layer races ----
-      "degrade": begin
+      "degrade", "degrade_status": begin
         c2c_test_degrade t;
-        t = new(env);
+        t = new(env, test_name == "degrade_status");
         test = t;
       end
       "width_return": begin

@@ -85,6 +85,12 @@ code at `-O2` at SOCKET, `-O1` elsewhere). Beside the runs, in the same job pool
 the sources and requires the named test to fail for the named reason; then `dv/bin/cover_report`
 prints the bins of the top-level covergroups from the coverage files.
 
+`make mutants` (`dv/mutants/run_mutants`, part of `make ci`) applies each one-line RTL fault of
+`dv/mutants/mutants.tsv` to a copy of the sources in `build/mutants/<slot>`, runs the copy's own
+runner on the one test named in the row and requires it to fail with the row's message
+(`dv/mutants/README.rst`: the draw, the classification, the runs; `--check` only checks that
+each row's old text is still at its line, `--reanchor` moves rows whose text moved).
+
 ## Features that work
 
 Each has its own bench or top-level tests, both configurations:
@@ -181,6 +187,18 @@ trace drains into SLVERR, sideband bit errors and a stuck sideband, sideband CRC
 loopback of one end with traffic, the credit-flit threshold and timer against the credit flits
 sent, and a block reset under traffic; every message is checked delivered exactly once and in
 order, and the credit balance at the end.
+
+Mutants (`make mutants`, `dv/mutants/mutants.tsv`): 30 one-line RTL faults drawn with `shuf`
+over the 5,542 logic lines of the shipped RTL, 15 in control logic and 15 in the datapath,
+each run against one test in the smallest configuration that has the line (TESTCHIP, unit
+benches except one top-level row): 28 killed (6 by a design assertion, 11 by a reference-model
+mismatch, 9 by a scoreboard check, 2 by a bench cycle bound), none proved equivalent, 2 waived
+(M04, a performance-only change of the receive buffer's bank arbitration that every TESTCHIP
+rx_path run passes; M27, a reset value of `gys_dbg` that no port can see). Three kills needed a
+new test: lane `reset`, sideband `event_once`, top-level `degrade_status`. Campaign time on two
+cores (`JOBS=2 taskset -c 2-7 dv/mutants/run_mutants`, shared machine, load average 21 to 30,
+C++ objects already in `build/ccache`): 476 s wall, 189 s CPU, target 8 minutes; the first
+run, with the lane bench's objects not yet cached, 1,330 s wall and 456 s CPU.
 
 `make ci` from a clean clone with an empty HOME (`JOBS=8` on an 8-core machine otherwise idle):
 895 s wall, 524 runs, 524 passed, 0 failed, no known failures, the planted bug caught, every
@@ -279,5 +297,17 @@ Verification gaps:
   (counted only); counters are compared with the model in the `dbg_*`, `random` and `+counters`
   runs and in the event counts of `reg_credit_thresh` and `sb_crc_inject`, not in the other
   tests.
+- Mutants: two of the 30 are waived, not killed (M04: the receive buffer's write starvation
+  guard forced on costs only read bandwidth, and no TESTCHIP rx_path check has a bandwidth bound
+  it misses; M27: a reset value of `gys_dbg` that is replaced before any consumer can be
+  enabled). The campaign met its 8 minutes (476 s) only with `build/ccache` already holding the
+  objects; the top-level row (M23) needs the TESTCHIP top-level build (about 550 s of C++ CPU
+  without the cache) and a mutant that moves a bench's class headers (M28) compiles its whole
+  bench the first time. The draw repeats only on the sources it was made on; after RTL changes
+  `run_mutants --reanchor` moves rows whose text moved, and a row whose text changed needs a new
+  draw position. `degrade_status` runs at TESTCHIP, seed 1, only.
+- The lane bench's `reset` test resets only from power-up: a second block reset with the lanes
+  up failed the transmit tap's scrambler check on the first PHY words after the reset
+  (TESTCHIP, seeds 1 and 2); whether the tap or `gys_pcs` is wrong there was not investigated.
 - Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
-  branch coverage is collected. Not run: coverage closure, formal proofs, a mutant campaign.
+  branch coverage is collected. Not run: coverage closure, formal proofs.
