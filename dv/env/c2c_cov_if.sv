@@ -58,6 +58,7 @@ interface c2c_cov_if;
       bins replay_across_wrap = {RACE_REPLAY_ACROSS_WRAP};
       bins death_in_replay = {RACE_DEATH_IN_REPLAY};
       bins skip_at_am = {RACE_SKIP_AT_AM};
+      bins retrain_in_drain = {RACE_RETRAIN_IN_DRAIN};
     }
   endgroup
 

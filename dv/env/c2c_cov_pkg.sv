@@ -20,6 +20,7 @@ package c2c_cov_pkg;
     RACE_NACK_IN_REPLAY,
     RACE_REPLAY_ACROSS_WRAP,
     RACE_DEATH_IN_REPLAY,
-    RACE_SKIP_AT_AM
+    RACE_SKIP_AT_AM,
+    RACE_RETRAIN_IN_DRAIN
   } race_e;
 endpackage

@@ -12,6 +12,7 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
   virtual task body();
     logic [31:0] st;
     int unsigned depth, nb;
+    bit in_flight;
     c2c_axi_mem_slave s;
     s = env.axi[1];
     depth = gys_cfg_pkg::TRACE_DEPTH_TAB[env.cfg];
@@ -41,6 +42,9 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
       begin
         env.lane_cycles(100 + env.pick(400));
         cmd(1, gys_reg_pkg::CMD_SW_RETRAIN);
+        // The race is run when the retrain starts with bursts of the drain in flight: address
+        // taken by the memory, response not yet accepted.
+        in_flight = (s.aw_q.size() + s.b_q.size()) != 0;
       end
     join
     wait_drain(1, st);
@@ -66,6 +70,7 @@ class c2c_test_dbg_race extends c2c_test_dbg_base;
       $fatal(1, "%s: DRAIN_SLVERR_CNT %0d, the memory gave %0d", name, st, s.n_slverr);
     end
     expect_irq(1, 16'h0500, 32'h800, "trace master SLVERR");
+    if (in_flight) env.cov.sample_race(RACE_RETRAIN_IN_DRAIN);
     s.slverr_lo = '1;
     s.slverr_hi = '1;
     dbg_cmd(1, gys_reg_pkg::DC_DRAIN_RESUME);
