@@ -40,10 +40,11 @@ JOBS ?= $(shell nproc)
 
 all: ci
 # Every check runs (-k) in one job pool; the test suite is listed first so that its largest
-# builds start at once. Fails if any check fails.
+# builds start at once; then the coverage report of the test runs. Fails if any check fails.
 ci:
 	@t0=$$(date +%s); rc=0; rm -f $(BUILD)/sim/summary; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || rc=$$?; \
+	$(MAKE) --no-print-directory coverage || rc=1; \
 	echo "make ci: $$(( $$(date +%s) - t0 ))s wall, $(JOBS) jobs, $$([ $$rc -eq 0 ] && echo passed || echo FAILED)"; \
 	[ -f $(BUILD)/sim/summary ] && cat $(BUILD)/sim/summary; exit $$rc
 ci-checks: test lint elab formal mutants
