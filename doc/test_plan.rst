@@ -89,8 +89,58 @@ with ``verilator_coverage``, lists every bin with its count and fails when there
 file or a covergroup has no bins (the bench must be built with ``--coverage-user``, from
 ``dv/top/c2c/vflags``). Bins not hit are listed, not failed.
 
+Line and branch coverage
+------------------------
+
+Every build of ``dv/bin/run_tests`` is instrumented with Verilator's ``--coverage-line``, and
+each run writes its coverage file beside its log (``build/sim/<bench>_c<CONFIG>/``; the
+top-level runs name theirs ``cov_s<SEED>_<test>.dat``, which holds the covergroups too).
+``make coverage`` runs ``dv/bin/cov_report`` on the files that ``make test`` left:
+
+* It takes the coverage file of every line of every ``runs`` file, unit benches and top level,
+  both configurations (a line that starts with ``regress`` only under ``RUN_SET=regress``), and
+  fails when one is missing or empty. ``verilator_coverage --write`` merges them.
+* Verilator's line coverage (Verilator manual, sections "Coverage Analysis" and
+  "verilator_coverage"; the details below were checked on small examples with Verilator
+  5.052): a coverage point is a counter on one block of statements that runs as
+  a whole: the statements of an ``always``, ``initial`` or continuous assignment, of a function
+  or task, of each branch of an ``if`` (the ``else`` too when it is not written), of each
+  ``case`` item, and each arm of a ``?:``. Each point names the source lines its statements are
+  on. Assertions carry no point, and code removed at elaboration (a generate branch not taken,
+  a branch on a constant) has none.
+* The points of all instances and parameterizations of a module are summed into one point
+  (the report drops the instance hierarchy and the parameter suffix of the module name from
+  each point before ``verilator_coverage --write-info`` writes the lcov file): a module is
+  covered as a design unit, whatever instance or configuration ran it.
+* A line is an lcov ``DA`` record of ``--write-info``: a source line that holds statements of
+  at least one point; it is hit when one of its points counted at least once (its count is
+  the largest of its points').
+* A branch is an lcov ``BRDA`` record of ``--write-info``: each point of a source line that
+  holds more than one point. That is the two arms of every ``if`` (Verilator places the
+  ``then`` and the ``else`` point on the line of the ``if``) and of every ``?:``, the items of
+  a ``case`` written on one line, and the block whose statements share such a line. The
+  first ``if`` of an ``if`` / ``else if`` chain (its ``else`` is the next ``if``) and a ``case``
+  item on a line of its own count as lines only. The summary records ``BRF`` and ``BRH`` of
+  the file are not used.
+* Counted: the files under ``rtl/`` less the exclusions; testbench files never count. Each unit
+  (``rtl/<folder>``) is printed with its lines and branches hit and in total, then the total
+  over the RTL; the report fails when the lines or the branches, each on its own over the whole
+  RTL, are under 90 %, or on an lcov line it cannot parse.
+* Exclusions (``dv/coverage/exclude``), one a line: a file or folder, the lines (every line,
+  the lines matching an extended regular expression, or a range from one expression to
+  another, read in the source so that they follow edits), a category and the reason. The
+  categories: unreachable by construction, elaboration-time checks, simulation-only model
+  code (the models of the platform's fake RAMs and register files in ``rtl/common/tech``,
+  which the macros replace in synthesis). An exclusion that matches no point fails the report;
+  reachable code that is not hit gets a test, not an exclusion.
+* The uncovered lines and branches are listed with their source text in
+  ``build/cov/uncovered`` (printed with ``dv/bin/cov_report -v``).
+* The test plan's cover points: the report runs ``dv/bin/cover_report`` on the top-level
+  coverage files and fails when a covergroup bin is not hit (``make test`` itself lists the
+  bins without failing on one not hit).
+
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs of the small control blocks, the mutant campaign,
-synthesis and layout are not part of the checks yet.
+Formal proofs of the small control blocks, the mutant campaign, synthesis and layout are not
+part of the checks yet.

@@ -124,11 +124,13 @@ Coverage: the covergroups of ``c2c_cov_if`` (sampled by ``c2c_coverage``): deliv
 lane 0 (data flits by slots used, each control-flit kind), replay causes (NACK, timer,
 retrain), lane events with the width after them (death, spare in use, degrade, return to full
 width, late join, late lane missed, watchdog) and the races (NACK in replay, replay across a
-SEQ wrap, death in replay, SKIP deleted at an AM). The bench is built with
+SEQ wrap, death in replay, SKIP deleted at an AM, and the retrain of ``dbg_race`` that starts
+with bursts of the trace drain in flight while the memory answers SLVERR). The bench is built with
 ``--coverage-user`` (``dv/top/c2c/vflags``); each run writes its coverage file
 (``+verilator+coverage+file+`` in the ``runs`` lines) and ``dv/bin/cover_report`` merges them
 with ``verilator_coverage`` and lists every bin with its count, failing when a file or a
-covergroup's bins are missing. The model's own count of VC x size x poison stays as a
+covergroup's bins are missing; ``make coverage`` (``dv/bin/cov_report``) also fails on a bin not
+hit. The model's own count of VC x size x poison stays as a
 cross-check (``cover_bins_vc_size_poison``).
 
 Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
