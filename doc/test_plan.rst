@@ -106,8 +106,10 @@ top-level runs name theirs ``cov_s<SEED>_<test>.dat``, which holds the covergrou
   a whole: the statements of an ``always``, ``initial`` or continuous assignment, of a function
   or task, of each branch of an ``if`` (the ``else`` too when it is not written), of each
   ``case`` item, and each arm of a ``?:``. Each point names the source lines its statements are
-  on. Assertions carry no point, and code removed at elaboration (a generate branch not taken,
-  a branch on a constant) has none.
+  on. Assertions carry no point, nor do instances and plain continuous assignments (a module
+  that holds only those, such as ``gys_credit``, ``gys_mlane``, ``gys_regs`` or
+  ``gys_rst_sync``, and a package of types only, has none), nor code removed at elaboration (a
+  generate branch not taken, a branch on a constant).
 * The points of all instances and parameterizations of a module are summed into one point
   (the report drops the instance hierarchy and the parameter suffix of the module name from
   each point before ``verilator_coverage --write-info`` writes the lcov file): a module is

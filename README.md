@@ -65,6 +65,7 @@ make ci          # lint, elab and test; this is the command CI runs (.ci/run)
 make lint        # Verilator -Wall and slang on both configurations, Verible format, gcc on sw/
 make elab        # Yosys reads the whole design for both configurations and checks it
 make test        # every self-checking test, fixed seeds, assertions on; planted bugs; cover report
+make coverage    # line and branch coverage of the RTL from the coverage files of make test
 dv/bin/run_tests cmn_   # only the benches whose name matches
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
 ```
@@ -84,6 +85,16 @@ code at `-O2` at SOCKET, `-O1` elsewhere). Beside the runs, in the same job pool
 `dv/planted/run_planted` applies each deliberate test bug of `dv/planted/bugs.tsv` to a copy of
 the sources and requires the named test to fail for the named reason; then `dv/bin/cover_report`
 prints the bins of the top-level covergroups from the coverage files.
+
+Every build is instrumented with Verilator's `--coverage-line` and each run writes its coverage
+file beside its log. `make coverage` (`dv/bin/cov_report`, run by `make ci` after the checks)
+merges the files of every runs line, unit benches and top level, both configurations, with
+`verilator_coverage`, sums the points of every instance of a module, and prints the lines and
+branches hit per unit (`rtl/<folder>`) and in total over `rtl/`, less the exclusions of
+`dv/coverage/exclude` (each with its category and reason); it fails under 90 % of the lines or
+of the branches, on a missing coverage file or a covergroup bin not hit. The uncovered lines
+and branches are listed in `build/cov/uncovered`. What Verilator counts as a line and a branch
+is in the test plan (`doc/test_plan.rst`, "Line and branch coverage").
 
 ## Features that work
 
@@ -182,6 +193,42 @@ loopback of one end with traffic, the credit-flit threshold and timer against th
 sent, and a block reset under traffic; every message is checked delivered exactly once and in
 order, and the credit balance at the end.
 
+Line and branch coverage (`make coverage`, `dv/bin/cov_report`; points of every instance summed per
+module, exclusions of `dv/coverage/exclude` applied; what counts as a line and a branch is in the
+test plan), from the coverage files of 265 of the 266 unit-bench runs (every `runs` line of
+`dv/unit`, both configurations; not `tx_path` CONFIG=0 seed 5, which fails, see the known issues)
+and 77 top-level runs: the 40 tests at TESTCHIP seed 1 (and `sb_errors` seed 2) and 36 of the 40 at
+SOCKET seed 1 (all but `sb_errors`, `reg_access`, `sb_remote` and `sb_crc_inject`, the longest):
+
+| unit (`rtl/<folder>`) | lines hit / total | lines | branches hit / total | branches |
+|---|---|---|---|---|
+| `common` | 238 / 238 | 100.0 % | 94 / 94 | 100.0 % |
+| `credit` | 267 / 270 | 98.9 % | 134 / 136 | 98.5 % |
+| `dbg` | 743 / 743 | 100.0 % | 305 / 310 | 98.4 % |
+| `flit_pack` | 185 / 185 | 100.0 % | 118 / 118 | 100.0 % |
+| `mlane` | 438 / 442 | 99.1 % | 154 / 158 | 97.5 % |
+| `pcs` | 335 / 335 | 100.0 % | 109 / 110 | 99.1 % |
+| `regs` | 593 / 593 | 100.0 % | 229 / 229 | 100.0 % |
+| `replay` | 408 / 409 | 99.8 % | 152 / 153 | 99.3 % |
+| `rx_buf` | 415 / 417 | 99.5 % | 219 / 220 | 99.5 % |
+| `rx_check` | 222 / 222 | 100.0 % | 94 / 94 | 100.0 % |
+| `sb` | 642 / 642 | 100.0 % | 273 / 278 | 98.2 % |
+| `top` | 147 / 147 | 100.0 % | 34 / 34 | 100.0 % |
+| `train` | 672 / 673 | 99.9 % | 254 / 257 | 98.8 % |
+| `tx_qos` | 372 / 372 | 100.0 % | 201 / 201 | 100.0 % |
+| **total** | 5677 / 5688 | 99.8 % | 2370 / 2392 | 99.1 % |
+
+These runs are part of the per-landing set (SOCKET seed 1 and TESTCHIP seeds 1 to 3 of each
+top-level test), which has not been run whole with coverage yet. Every build of the set is among
+them, so the whole set gives these figures or higher. Every bin of the top-level covergroups was hit
+in these runs but `cg_race.retrain_in_drain`, added after these builds were made. 15 exclusions (165
+lines and branches); the 33 lines and branches not hit are the saturation of wide counters and
+timers (sideband timers of 24 bits, histogram bins, event and training counters, the trace drop
+count), two protocol-error paths (a credit count beyond the grants, an out-of-range lane number),
+deskew, credit-borrow and replay-end corner cases, the clamp of a too-short sideband half period and
+a drain abort with bursts outstanding. A run that fails leaves no coverage file, and `make coverage`
+fails on it.
+
 `make ci` from a clean clone with an empty HOME (`JOBS=8` on an 8-core machine otherwise idle):
 895 s wall, 524 runs, 524 passed, 0 failed, no known failures, the planted bug caught, every
 covergroup bin hit (`dv/bin/cover_report`). Its CPU time (user + sys of the whole `make ci`)
@@ -279,5 +326,15 @@ Verification gaps:
   (counted only); counters are compared with the model in the `dbg_*`, `random` and `+counters`
   runs and in the event counts of `reg_credit_thresh` and `sb_crc_inject`, not in the other
   tests.
-- Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
-  branch coverage is collected. Not run: coverage closure, formal proofs, a mutant campaign.
+- Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`).
+- Line and branch coverage: `make coverage` was run on part of the per-landing set (the figures
+  above say which runs); the whole set has not been run with coverage. The cover bin
+  `cg_race.retrain_in_drain` (a retrain that starts with trace-drain bursts in flight, `dbg_race`)
+  has not been seen hit yet; if its runs miss it, `make coverage` fails on it. Reachable lines and
+  branches not hit (`build/cov/uncovered`): the saturation of wide counters and timers, a few
+  protocol-error paths and deskew and credit-borrow corner cases; no test was added for them.
+- `tx_path` CONFIG=0 seed 5 fails in the build instrumented with `--coverage-line` ("poison: VC 6
+  injection still armed after the drain") and passes in the same build without it, presumably
+  because the random initial state of the two builds differs; not investigated. It leaves no
+  coverage file, so `make coverage` fails on it too.
+- Not run: formal proofs, a mutant campaign.
