@@ -221,8 +221,9 @@ SOCKET seed 1 (all but `sb_errors`, `reg_access`, `sb_remote` and `sb_crc_inject
 These runs are part of the per-landing set (SOCKET seed 1 and TESTCHIP seeds 1 to 3 of each
 top-level test), which has not been run whole with coverage yet. Every build of the set is among
 them, so the whole set gives these figures or higher. Every bin of the top-level covergroups was hit
-in these runs but `cg_race.retrain_in_drain`, added after these builds were made. 15 exclusions (165
-lines and branches); the 33 lines and branches not hit are the saturation of wide counters and
+in these runs but `cg_race.retrain_in_drain`, added after these builds were made; a TESTCHIP build
+with it hit it in `dbg_race` seed 2 (not seeds 1 and 3), which passes at seeds 1 to 3. 15 exclusions
+(165 lines and branches); the 33 lines and branches not hit are the saturation of wide counters and
 timers (sideband timers of 24 bits, histogram bins, event and training counters, the trace drop
 count), two protocol-error paths (a credit count beyond the grants, an out-of-range lane number),
 deskew, credit-borrow and replay-end corner cases, the clamp of a too-short sideband half period and
@@ -330,7 +331,7 @@ Verification gaps:
 - Line and branch coverage: `make coverage` was run on part of the per-landing set (the figures
   above say which runs); the whole set has not been run with coverage. The cover bin
   `cg_race.retrain_in_drain` (a retrain that starts with trace-drain bursts in flight, `dbg_race`)
-  has not been seen hit yet; if its runs miss it, `make coverage` fails on it. Reachable lines and
+  is hit by TESTCHIP seed 2 only of the seeds tried (1 to 3 at TESTCHIP). Reachable lines and
   branches not hit (`build/cov/uncovered`): the saturation of wide counters and timers, a few
   protocol-error paths and deskew and credit-borrow corner cases; no test was added for them.
 - `tx_path` CONFIG=0 seed 5 fails in the build instrumented with `--coverage-line` ("poison: VC 6
