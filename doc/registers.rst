@@ -115,6 +115,9 @@ offset  name               effect      reset         fields
                                                      is sent
 0x110   PACK_FLUSH         apply       0             [15:0] packer flush timeout, core cycles
 0x114   AM_INTERVAL        link reset  1024          [15:0] data blocks per lane, multiple of 32
+                                                     (bits 4:0 are ignored); sent to the far
+                                                     end in every TS, whose deskew uses it:
+                                                     the two ends may differ
 0x118   SKIP_INTERVAL      apply       1024          [15:0] blocks per lane between SKIPs
 0x11C   INIT_TIMEOUT       apply       200000        [19:0] lane cycles
 0x120   JOIN_HOLD          apply       4096          [15:0] lane cycles

@@ -119,6 +119,7 @@
 #define GYS_PACK_FLUSH_CYCLES_MASK GYS_FIELD(0, 16)
 
 #define GYS_AM_INTERVAL 0x0114u /* link reset */
+/* data blocks per lane, multiple of 32 (bits 4:0 ignored); the far end may use another value */
 #define GYS_AM_INTERVAL_BLOCKS_SHIFT 0
 #define GYS_AM_INTERVAL_BLOCKS_MASK GYS_FIELD(0, 16)
 

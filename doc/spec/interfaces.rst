@@ -337,6 +337,7 @@ gys_mlane (lane)
      input  gys_pkg::width_e                                  i_rx_width,
      input  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]     i_rx_map,
      input  logic                                             i_rx_align_en,
+     input  logic [15:0]                                      i_rx_am_interval,
      // Transmit rows from gys_replay
      input  logic                                             i_row_valid,
      output logic                                             o_row_ready,
@@ -379,8 +380,10 @@ gys_mlane (lane)
   the deskew FIFOs; with ``i_rx_align_en`` the lanes deskew on AMs and check every later AM;
   ``o_rx_aligned`` is the alignment state; rows go out with ``o_row_first`` at each flit start.
   ``o_evt_align_lost`` marks every loss: AMs out of step, a deskew overflow, or the timeouts of
-  the lane format page (no block popped for 128 lane cycles, no AM for twice ``am_interval``
-  plus 64 data blocks), so a far end silent on every lane is seen here.
+  the lane format page (no block popped for 128 lane cycles, no AM for twice the far end's AM
+  interval ``i_rx_am_interval`` plus 64 data blocks), so a far end silent on every lane is seen
+  here. ``i_rx_am_interval`` is gys_train's ``o_rx_am_interval``, the far end's interval from
+  its TS2.
   TS blocks are decoded on every physical lane whatever the map, with ``o_rx_ts_inv`` when the
   block arrives inverted (header SH_DATA and complemented payload). BIP errors per logical lane,
   one event per AM with a mismatch.
@@ -516,6 +519,7 @@ gys_train (lane)
      output gys_pkg::width_e                               o_rx_width,
      output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]  o_rx_map,
      output logic                                          o_rx_align_en,
+     output logic [15:0]                                   o_rx_am_interval,
      output logic [NUM_LANES:0]                            o_rx_invert,
      // Link control
      output logic                                          o_link_rst_n,

@@ -36,8 +36,9 @@ LIDLE         0x1E   bits 63:8 zero. Sent during training and on lanes not in us
 SKIP          0x2D   bits 63:8 zero. Clock compensation; never reaches the deskew FIFOs.
 AM            0x4B   ``am_blk_t``: 11:8 logical lane, 13:12 zero, 15:14 width code, 23:16 BIP-8,
                      31:24 complement of BIP-8, 63:32 0xC3A50F96
-TS1           0x55   ``ts_blk_t``: 11:8 sequence hint, 15:12 zero, 19:16 logical lane (TS2),
-                     23:20 physical transmit lane, 25:24 width code (TS2), 30:26 zero,
+TS1           0x55   ``ts_blk_t``: 11:8 logical lane (TS2), 15:12 physical transmit lane,
+                     17:16 width code (TS2), 19:18 zero, 30:20 AM interval of the sender's
+                     transmit side in units of 32 data blocks (``am_interval`` bits 15:5),
                      39:31 good receive lanes (bit *p*: far-end physical lane *p* is received
                      well), 47:40 configuration identity, 63:48 0x4A5B
 TS2           0x66   as TS1
@@ -67,7 +68,8 @@ Within a row, the row's blocks are sent lowest first: row bits ``64b`` to ``64b+
 Alignment markers
 -----------------
 
-After every ``am_interval`` data blocks on a lane (a multiple of 32, default 1024), all active lanes
+After every ``am_interval`` data blocks on a lane (a multiple of 32, default 1024; the low five
+bits of the register are ignored), all active lanes
 send an AM in the same block time, always at a flit boundary. The first data block after an AM on a
 lane starts a flit: the flit grid needs no other framing. The AM carries the lane's logical number,
 the width, and the BIP-8 of the lane: bit *i* of BIP-8 is the XOR of payload bits *i*, *i* + 8, ...,
@@ -107,10 +109,13 @@ large for that lane.
 An aligned receiver also loses alignment when the far end goes silent on every lane it uses: no
 block popped for 128 lane cycles (nothing but SKIP, LIDLE or TS arrives, or receive valid is
 low), or more than twice ``am_interval`` plus 64 data blocks since the last AM (data arrives but
-no AM). Both ends use the same ``am_interval``; ``am_interval = 0`` turns the second check off.
-A healthy link pops every lane cycle but for SKIP block times and elastic-buffer phase steps,
-and sends an AM at most 31 data blocks past ``am_interval``, so neither check fires on it at any
-legal interval or clock offset.
+no AM). The ``am_interval`` of that check is the far end's: each end sends its own in every TS
+(field 30:20) and the receiver takes it from the TS2 of the lane carrying logical lane 0 when
+it latches the receive map, so the two ends may run different intervals, and every value the
+register can hold works with every other; ``am_interval = 0`` (the far end's) turns the second
+check off. A healthy link pops every lane cycle but for SKIP block times and elastic-buffer
+phase steps, and sends an AM exactly every ``am_interval`` data blocks, so neither check fires
+on it at any legal interval or clock offset.
 
 Block lock
 ----------

@@ -83,6 +83,9 @@ seq_wrap            over 2048 data flits per direction, flits corrupted mid-  da
 skip_at_am          AM and SKIP intervals 32 (forced), whole-block skews;     SKIPs in another
                     SKIPs deleted by the elastic buffer in another lane's AM  lane's AM block,
                     block time are counted, at least one                      deleted
+am_far              AM_INTERVAL 256 at A, 2048 at B (APB, link reset by       lane cycles to link
+                    LINK_DISABLE at both ends), then full load for 30,000     up, retrains under
+                    lane cycles: no retrain at either end, nothing lost       load (none)
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

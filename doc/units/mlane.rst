@@ -45,9 +45,10 @@ time is not sent, so no row is taken in it:
 4. In data mode otherwise: a data block time of the current flit.
 
 ``am_interval = 0`` sends only the AM on entering data mode; ``skip_interval = 0`` disables
-SKIP. The AM counter counts data block times (null flits included), so with ``am_interval`` a
-multiple of 32 every AM falls exactly after ``am_interval`` data blocks per lane; other values
-take the next flit boundary.
+SKIP. The AM counter counts data block times (null flits included). The sequencer uses
+``am_interval`` with its low five bits taken as zero, the value the TS carry to the far end
+(``am_int``, in units of 32 data blocks: lane format page), so every AM falls exactly after
+that many data blocks per lane and the far end's deskew counts the same interval.
 
 Striper
 ~~~~~~~
@@ -76,8 +77,8 @@ Per physical lane *p*, by ``i_tx_mode[p]``:
 Mode         Block
 ===========  ==================================================================================
 LTX_IDLE     LIDLE (SKIP in SKIP block times)
-LTX_TS1/TS2  TS block: pattern, ``CFG_ID``, ``i_tx_ts_rx_good``, physical lane *p*, a 4-bit
-             sequence hint counting the TS blocks sent on the lane; TS2 also carries
+LTX_TS1/TS2  TS block: pattern, ``CFG_ID``, ``i_tx_ts_rx_good``, physical lane *p*, this end's
+             AM interval in units of 32 data blocks (``am_int``); TS2 also carries
              ``i_tx_ts_log_lane[p]`` and the width. These two fields are zero in TS1 (the lane
              format page marks them "(TS2)"). SKIP in SKIP block times.
 LTX_DATA     the block of the active logical lane *l* with ``i_tx_map[l] = p`` (AM or data), or
@@ -161,13 +162,14 @@ that into an alignment loss, so gys_train retrains (``i_evt_align_lost`` in S_UP
   buffers (one lane cycle each) and the far end's valid-low cycles, a few cycles in a row at
   most. The far end's own retrain sends TS1, which retrains this end within its decode time;
   this end's drain (64 cycles in S_DRAIN) ends before the stall count could fire.
-* AM timeout: data pops since the last AM pop. At ``2 * am_interval + AM_MARGIN`` (64) with
-  ``am_interval`` this end's tuning value, not zero, alignment is lost. The far end sends an AM
-  after ``am_interval`` data block times rounded up to a flit boundary, at most 31 more, so the
-  count reaches at most ``am_interval + 31`` on a healthy link. It counts data blocks, not lane
-  cycles: no SKIP rate and no clock offset moves it. Both ends must use the same AM interval
-  (``AM_INTERVAL`` takes effect at link reset); a far end with more than twice this end's
-  interval would be taken as silent. ``am_interval = 0`` disables the check.
+* AM timeout: data pops since the last AM pop. At ``2 * am_interval + AM_MARGIN`` (64), with
+  ``am_interval`` the far end's interval (``i_am_interval``: gys_train latches the ``am_int``
+  field of the far end's TS2 with the receive map), not zero, alignment is lost. The far end
+  sends an AM after ``am_interval`` data block times (a multiple of 32, so at a flit boundary),
+  so the count reaches at most ``am_interval`` on a healthy link. It counts data blocks, not
+  lane cycles: no SKIP rate and no clock offset moves it. The two ends may use different AM
+  intervals (each ``AM_INTERVAL`` takes effect at its link reset, and every training carries it
+  again). ``am_interval = 0`` disables the check.
 
 Detection: a silent far end is seen ``STALL_CYCLES`` lane cycles after the last block it sent
 left the lane skew, elastic buffer and receive stages (about 10 to 25 cycles), plus the event
@@ -185,8 +187,8 @@ Lanes behind an alignment loss
 For gys_train's ALIGN reason, registered beside the pop logic so they add nothing to the pop
 path. While aligned the deskew counts the data pops since the last AM pop; at each AM check
 that count is the AM spacing (``gap_r``), the position at which the next AMs are due. At the
-acquisition no spacing has been measured yet, and this end's ``am_interval`` rounded up to a
-flit boundary (as the transmitter places the AM) stands in. At a loss with every head valid:
+acquisition no spacing has been measured yet, and the far end's ``am_interval`` from its TS2
+(the spacing its transmitter uses) stands in. At a loss with every head valid:
 
 * at the AM position (count equal to the spacing) the lanes without a good AM (right logical
   lane and width) are named: a lane late by a block, or with a damaged or lost AM;
@@ -198,9 +200,9 @@ This works at every width: at x2 one head is an AM and the other data, and the A
 tells which of the two moved. With ``am_interval = 0`` (no position known) the minority is named
 instead: when most heads are good AMs the lanes without one, when fewer than half are the lanes
 showing an AM, on a tie (always at x2 with one lane each way) none. A far end with another AM
-interval is seen at its first AM (all heads AMs, not at the expected count): the AM check
-passes and the measured spacing replaces the stand-in, so only a loss within that first
-interval could name the wrong lane, and one naming fails no lane. At an overflow and at a
+interval than the one its TS2 carried (not possible with this design's transmitter) would be
+seen at its first AM (all heads AMs, not at the expected count): the AM check passes and the
+measured spacing replaces the stand-in. At an overflow and at a
 timeout none is named. The named physical
 lanes (``o_align_bad``) come in the cycle of ``o_evt_align_lost``. While hunting, a set of the
 active lanes that have shown an AM at their head since hunting began gives, once it is not
@@ -277,10 +279,9 @@ Choices where the specification is silent
 * ``am_interval = 0`` and ``skip_interval = 0`` disable the periodic AM and SKIP; the AM
   timeout is off with ``am_interval = 0``, the stall timeout stays on.
 * Alignment timeouts (no pop for 128 lane cycles, no AM for ``2 * am_interval + 64`` data
-  blocks) for a far end silent on every lane; the AM timeout takes this end's AM interval as
-  the far end's.
+  blocks, with the far end's AM interval from its TS2) for a far end silent on every lane.
 * The lane named at an alignment loss is found from the AM position (measured at the previous
-  AM check, this end's AM interval before the first one), the majority only with
+  AM check, the far end's AM interval before the first one), the majority only with
   ``am_interval = 0``.
 * A width change while in data mode is not supported (asserted); leaving data mode and entering
   again restarts with an AM.

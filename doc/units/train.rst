@@ -83,6 +83,7 @@ most ``NUM_LANES``; any other valid TS is *bad* and restarts the counts.
   inverted or malformed) since the attempt start. The far end sends TS1 on every lane it
   trains from its hold state on, and LIDLE (``LTX_OFF``) on the lanes it has failed, so a
   silent lane is one the far end has taken out.
+* The far end's AM interval: the ``am_int`` field of the last good TS2 (``o_ts2_am_int``).
 * All outputs are registered: one cycle from the TS block (``o_ready`` also falls with
   ``i_rx_locked``).
 
@@ -115,6 +116,15 @@ carrying logical lane 0 and reports *consistent* when every numbered lane report
 the width is supported, logical lanes below the width are each on exactly one lane and no
 logical lane at or above the width is seen. The map and width are latched into ``o_rx_map``
 and ``o_rx_width`` when the FSM leaves S_TS2, and held until the next latch.
+
+With them ``gys_train`` latches the far end's AM interval: the ``am_int`` field (units of 32
+data blocks) of the TS2 on the physical lane that carries logical lane 0, given to gys_mlane's
+deskew as ``o_rx_am_interval`` for its AM timeout and its first AM position. Each end sends its
+own ``AM_INTERVAL`` (taken at its link reset) in every TS, so the ends may run different
+intervals; the deskew handles every pair the register allows (the AM timeout counter holds
+twice the largest interval plus the margin), so no combination fails training. A far end that
+changes its interval does so at its link reset, which retrains this end and latches the new
+value.
 
 Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
 ----------------------------------------------------------

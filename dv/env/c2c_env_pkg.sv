@@ -75,5 +75,6 @@ package c2c_env_pkg;
   `include "tests/c2c_test_death_in_replay.sv"
   `include "tests/c2c_test_seq_wrap.sv"
   `include "tests/c2c_test_skip_at_am.sv"
+  `include "tests/c2c_test_am_far.sv"
   // ---- end ----
 endpackage

@@ -33,6 +33,8 @@ module gys_mlane #(
     input  gys_pkg::width_e                                                   i_rx_width,
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
     input  logic                                                              i_rx_align_en,
+    // The far end's AM interval (from its TS), for the deskew's AM checks
+    input  logic               [                15:0]                         i_rx_am_interval,
     // Transmit rows from gys_replay
     input  logic                                                              i_row_valid,
     output logic                                                              o_row_ready,
@@ -146,7 +148,7 @@ module gys_mlane #(
   ) u_deskew (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_am_interval   (i_cfg.am_interval),
+      .i_am_interval   (i_rx_am_interval),
       .i_rx_width      (i_rx_width),
       .i_rx_map        (i_rx_map),
       .i_rx_align_en   (i_rx_align_en),

@@ -52,7 +52,6 @@ module gys_mlane_tx #(
   localparam int unsigned LOG_LANES = $clog2(NUM_LANES);
   localparam int unsigned SUB_W = (LOG_LANES > 0) ? LOG_LANES : 1;
   localparam int unsigned CNT_W = 16;
-  localparam int unsigned TS_CNT_W = 4;
   localparam int unsigned CRC_IN_BLK = 32;  // CRC in the high half of the last flit block
   localparam width_e MAX_WIDTH = width_e'(LOG_LANES);
   localparam int unsigned WIDTH_CODES = 4;  // x1, x2, x4, x8
@@ -138,8 +137,6 @@ module gys_mlane_tx #(
   logic      [NUM_LANES-1:0]                lane_act;
   logic      [NUM_LANES-1:0][    BIP_W-1:0] bip_r;
   logic      [NUM_LANES-1:0][    BIP_W-1:0] bip_nxt;
-  logic      [  NUM_PHY-1:0][ TS_CNT_W-1:0] ts_cnt_r;
-  logic      [  NUM_PHY-1:0][ TS_CNT_W-1:0] ts_cnt_nxt;
   logic      [  NUM_PHY-1:0][NUM_LANES-1:0] phy_hit;
   blk_t      [  NUM_PHY-1:0]                tx_blk_r;
   blk_t      [  NUM_PHY-1:0]                tx_blk_nxt;
@@ -149,13 +146,24 @@ module gys_mlane_tx #(
   // ---------------------------------------------------------------------------------------
   // Sequencer: decides the next block time, registered (slot_r is the current one)
   // ---------------------------------------------------------------------------------------
+  // The AM interval in whole units of 32 data blocks: the value the TS carry to the far end's
+  // deskew (bits below TS_AM_LSB are ignored, so both ends count the same interval).
+  logic      [         15:0]                am_int_tx;
+
+  assign am_int_tx = {i_am_interval[15:TS_AM_LSB], TS_AM_LSB'(0)};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic am_int_unused;  // bits below TS_AM_LSB: not part of the interval
+  assign am_int_unused = ^i_am_interval[TS_AM_LSB-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin : c_on
     data_on = 1'b0;
     for (int unsigned p = 0; p < NUM_PHY; p++) begin
       data_on |= (i_tx_mode[p] == LTX_DATA);
     end
     skip_due = (i_skip_interval != '0) && (skip_cnt_r >= i_skip_interval);
-    am_due   = (i_am_interval != '0) && (am_cnt_r >= i_am_interval);
+    am_due   = (am_int_tx != '0) && (am_cnt_r >= am_int_tx);
   end
 
   // Widths beyond the configuration are clamped (and flagged by an assertion).
@@ -330,14 +338,12 @@ module gys_mlane_tx #(
       ts.pattern    = TS_PATTERN;
       ts.cfg_id     = CFG_ID;
       ts.rx_good    = i_tx_ts_rx_good;
+      ts.am_int     = am_int_tx[TS_AM_LSB+:TS_AM_W];
       ts.rsvd       = '0;
       ts.width      = (i_tx_mode[p] == LTX_TS2) ? tx_width_lim : WIDTH_X1;
       ts.phy_lane   = LANE_ID_W'(p);
       ts.log_lane   = (i_tx_mode[p] == LTX_TS2) ? i_tx_ts_log_lane[p] : '0;
-      ts.rsvd_b     = '0;
-      ts.seq_hint   = ts_cnt_r[p];
       ts.btype      = (i_tx_mode[p] == LTX_TS2) ? BT_TS2 : BT_TS1;
-      ts_cnt_nxt[p] = ts_cnt_r[p];
       tx_blk_nxt[p] = LIDLE_BLK;
       tx_hdr_nxt[p] = SH_CTRL;
       unique case (i_tx_mode[p])
@@ -354,7 +360,6 @@ module gys_mlane_tx #(
             tx_blk_nxt[p] = SKIP_BLK;
           end else begin
             tx_blk_nxt[p] = blk_t'(ts);
-            ts_cnt_nxt[p] = ts_cnt_r[p] + TS_CNT_W'(1);
           end
         end
         LTX_IDLE: begin
@@ -371,11 +376,9 @@ module gys_mlane_tx #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bip_r    <= '0;
-      ts_cnt_r <= '0;
+      bip_r <= '0;
     end else begin
-      bip_r    <= bip_nxt;
-      ts_cnt_r <= ts_cnt_nxt;
+      bip_r <= bip_nxt;
     end
   end
 

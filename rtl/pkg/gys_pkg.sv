@@ -179,16 +179,18 @@ package gys_pkg;
 
   // Training sequence payload (TS1 and TS2). The last member is payload bit 0.
   localparam logic [15:0] TS_PATTERN = 16'h4A5B;
+  // AM interval field of a TS: the sender's am_interval in units of 32 data blocks.
+  localparam int unsigned TS_AM_W = 11;
+  localparam int unsigned TS_AM_LSB = 5;  // am_interval bits below this are not carried
   typedef struct packed {
     logic [15:0]          pattern;   // TS_PATTERN
     logic [7:0]           cfg_id;    // configuration identity
     logic [MAX_PHY-1:0]   rx_good;   // far-end physical lanes this end receives well
-    logic [4:0]           rsvd;      // zero
+    logic [TS_AM_W-1:0]   am_int;    // am_interval / 32 of the sender's transmit side
+    logic [1:0]           rsvd;      // zero
     width_e               width;     // TS2: the width this end transmits at
     logic [LANE_ID_W-1:0] phy_lane;  // physical transmit lane number
     logic [LANE_ID_W-1:0] log_lane;  // TS2: logical lane number, LANE_UNUSED if not used
-    logic [3:0]           rsvd_b;    // zero
-    logic [3:0]           seq_hint;  // low bits of a per-lane TS counter
     btype_e               btype;     // BT_TS1 or BT_TS2
   } ts_blk_t;
 

@@ -106,6 +106,7 @@ module gys_c2c_phy #(
   logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
   logic [gys_pkg::MAX_PHY-1:0] tx_ts_rx_good;
   logic rx_align_en;
+  logic [15:0] rx_am_interval;
   logic [NUM_LANES:0] rx_invert;
   logic [NUM_LANES:0] rx_ts_valid;
   gys_pkg::ts_blk_t [NUM_LANES:0] rx_ts;
@@ -165,6 +166,7 @@ module gys_c2c_phy #(
       .o_rx_width            (o_rx_width),
       .o_rx_map              (o_rx_map),
       .o_rx_align_en         (rx_align_en),
+      .o_rx_am_interval      (rx_am_interval),
       .o_rx_invert           (rx_invert),
       .o_link_rst_n          (o_link_rst_n),
       .o_lanes_up            (o_lanes_up),
@@ -199,6 +201,7 @@ module gys_c2c_phy #(
       .i_rx_width      (o_rx_width),
       .i_rx_map        (o_rx_map),
       .i_rx_align_en   (rx_align_en),
+      .i_rx_am_interval(rx_am_interval),
       .i_row_valid     (i_tx_row_valid),
       .o_row_ready     (o_tx_row_ready),
       .i_row_data      (i_tx_row_data),

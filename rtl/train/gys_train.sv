@@ -62,6 +62,7 @@ module gys_train #(
     output gys_pkg::width_e o_rx_width,
     output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] o_rx_map,
     output logic o_rx_align_en,
+    output logic [15:0] o_rx_am_interval,  // the far end's AM interval, for the deskew
     output logic [NUM_LANES:0] o_rx_invert,
     // Link control
     output logic o_link_rst_n,
@@ -109,7 +110,7 @@ module gys_train #(
   assign en_mask = i_cfg.lane_enable[NUM_PHY-1:0];
   assign tx_ready_all = &(i_phy_tx_ready | ~en_mask);
 
-  // Tuning fields used by gys_pcs and gys_mlane only (AM and SKIP intervals, transmit
+  // Tuning fields used by gys_pcs and gys_mlane only (this end's AM and SKIP intervals, transmit
   // polarity, loopback, PRBS), and the lane-enable bits above NUM_LANES at smaller
   // configurations.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -133,6 +134,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] lane_ts2_ok;
   logic [NUM_PHY-1:0][LANE_ID_W-1:0] lane_ts2_log;
   width_e [NUM_PHY-1:0] lane_ts2_width;
+  logic [NUM_PHY-1:0][TS_AM_W-1:0] lane_ts2_am_int;
 
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_lane
     gys_train_lane #(
@@ -157,6 +159,7 @@ module gys_train #(
         .o_ts2_ok     (lane_ts2_ok[p]),
         .o_ts2_log    (lane_ts2_log[p]),
         .o_ts2_width  (lane_ts2_width[p]),
+        .o_ts2_am_int (lane_ts2_am_int[p]),
         .o_rx_invert  (o_rx_invert[p])
     );
   end
@@ -240,6 +243,8 @@ module gys_train #(
   width_e rx_width_r;
   logic [NUM_PHY-1:0] rx_used_r;
   logic [NUM_LANES-1:0][LANE_ID_W-1:0] rx_map_r;
+  logic [TS_AM_W-1:0] rxm_am_int;
+  logic [TS_AM_W-1:0] rx_am_int_r;
 
   gys_train_rxmap #(
       .NUM_LANES(NUM_LANES)
@@ -254,6 +259,19 @@ module gys_train #(
       .o_used      (rxm_used),
       .o_map       (rxm_map)
   );
+
+  // The far end's AM interval, latched with the receive map: the field of the TS2 on the lane
+  // that carries logical lane 0. Every lane of the far end sends the same value, taken from
+  // its AM_INTERVAL at its link reset, so the deskew counts the far end's interval, which
+  // need not be this end's.
+  always_comb begin : c_rxm_am
+    rxm_am_int = '0;
+    for (int p = 0; p < NUM_PHY; p++) begin
+      if (32'(rxm_map[0]) == p) begin
+        rxm_am_int = lane_ts2_am_int[p];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // BIP monitor (lanes up only), failing physical lanes
@@ -488,6 +506,7 @@ module gys_train #(
       rx_width_r <= WIDTH_X1;
       rx_used_r <= '0;
       rx_map_r <= {NUM_LANES{LANE_UNUSED}};
+      rx_am_int_r <= '0;
     end else begin
       sw_d_r <= i_sw_retrain;
       reason_r <= reason_nxt;
@@ -503,8 +522,9 @@ module gys_train #(
       end
       if (rx_latch) begin
         rx_width_r <= rxm_width;
-        rx_used_r  <= rxm_used;
-        rx_map_r   <= rxm_map;
+        rx_used_r <= rxm_used;
+        rx_map_r <= rxm_map;
+        rx_am_int_r <= rxm_am_int;
       end else if (!rx_keep) begin
         // Outside data mode no lane is in use: causes that look at used lanes stay quiet.
         rx_used_r <= '0;
@@ -518,6 +538,7 @@ module gys_train #(
   assign o_tx_ts_rx_good = rx_good_r;
   assign o_rx_width = rx_width_r;
   assign o_rx_map = rx_map_r;
+  assign o_rx_am_interval = {rx_am_int_r, TS_AM_LSB'(0)};
   assign o_lane_fail_reason = reason_r;
 
   // ---------------------------------------------------------------------------------------

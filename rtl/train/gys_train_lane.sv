@@ -4,9 +4,10 @@
 //           identity, far-end physical lane number), declares the lane ready after READY_CNT
 //           good TS in a row while block lock holds, keeps the far-end physical lane number and
 //           good-lane set from the last good TS, counts identical TS2 in a row (logical lane and
-//           width), detects receive polarity from inverted TS and flips o_rx_invert after
-//           INV_CNT inverted TS in a row, then ignores TS for POL_HOLD cycles while the PCS
-//           applies the change. i_clear restarts every count (not the polarity).
+//           width) and keeps the far end's AM interval field of the last good TS2, detects
+//           receive polarity from inverted TS and flips o_rx_invert after INV_CNT inverted TS
+//           in a row, then ignores TS for POL_HOLD cycles while the PCS applies the change.
+//           i_clear restarts every count (not the polarity).
 // Latency:  one cycle from a TS block to every status output (registered); o_ready also
 //           falls in the cycle i_rx_locked falls.
 // Handshakes: none; i_ts_valid is a single-cycle strobe per decoded TS block.
@@ -36,6 +37,7 @@ module gys_train_lane #(
     output logic                                      o_ts2_ok,
     output logic             [gys_pkg::LANE_ID_W-1:0] o_ts2_log,
     output gys_pkg::width_e                           o_ts2_width,
+    output logic             [  gys_pkg::TS_AM_W-1:0] o_ts2_am_int,
     output logic                                      o_rx_invert
 );
 
@@ -80,10 +82,10 @@ module gys_train_lane #(
   logic ts2_good;
   logic pol_busy;
 
-  // Reserved fields and the sequence hint carry nothing for training.
+  // The reserved field carries nothing.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ts;
-  assign unused_ts = ^{i_ts.rsvd, i_ts.rsvd_b, i_ts.seq_hint};
+  assign unused_ts = ^i_ts.rsvd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -135,6 +137,7 @@ module gys_train_lane #(
   logic [LANE_ID_W-1:0] ts2_log_nxt;
   width_e ts2_width_r;
   width_e ts2_width_nxt;
+  logic [TS_AM_W-1:0] ts2_am_int_r;  // AM interval field of the last good TS2
   logic ts2_seen_r;
   logic ts2_seen_nxt;
 
@@ -247,7 +250,8 @@ module gys_train_lane #(
       far_good_r <= far_good_nxt;
     end
     if (ts2_good) begin
-      ts2_width_r <= ts2_width_nxt;
+      ts2_width_r  <= ts2_width_nxt;
+      ts2_am_int_r <= i_ts.am_int;
     end
   end
 
@@ -261,6 +265,7 @@ module gys_train_lane #(
   assign o_ts2_ok = (ts2_cnt_r == TS2_W'(TS2_RX_CNT));
   assign o_ts2_log = ts2_log_r;
   assign o_ts2_width = ts2_width_r;
+  assign o_ts2_am_int = ts2_am_int_r;
   assign o_rx_invert = rx_invert_r;
 
   // ---------------------------------------------------------------------------------------

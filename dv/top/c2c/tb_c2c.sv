@@ -427,6 +427,11 @@ module tb_c2c #(
         test = t;
       end
       // ---- end ----
+      "am_far": begin
+        c2c_test_am_far t;
+        t = new(env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();

@@ -99,6 +99,7 @@ module tb_lane #(
     gys_pkg::width_e                                      rx_width;
     logic                    [       NUM_LANES-1:0][ 3:0] rx_map;
     logic                                                 rx_align_en;
+    logic                    [                15:0]       rx_am_interval;
     logic                    [         NUM_PHY-1:0]       rx_invert;
     logic                                                 link_rst_n;
     logic                                                 lanes_up;
@@ -185,6 +186,7 @@ module tb_lane #(
         .o_rx_width            (rx_width),
         .o_rx_map              (rx_map),
         .o_rx_align_en         (rx_align_en),
+        .o_rx_am_interval      (rx_am_interval),
         .o_rx_invert           (rx_invert),
         .o_link_rst_n          (link_rst_n),
         .o_lanes_up            (lanes_up),
@@ -219,6 +221,7 @@ module tb_lane #(
         .i_rx_width      (rx_width),
         .i_rx_map        (rx_map),
         .i_rx_align_en   (rx_align_en),
+        .i_rx_am_interval(rx_am_interval),
         .i_row_valid     (row_valid),
         .o_row_ready     (row_ready),
         .i_row_data      (row_data),

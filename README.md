@@ -224,11 +224,11 @@ Design weaknesses:
 - A sideband repair request waits behind the sideband packets already in its window (about
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
-- The deskew takes this end's AM interval as the far end's: for its AM timeout (no AM for twice
-  the interval plus 64 data blocks), so a far end set to more than twice this end's interval is
-  taken as silent and the link retrains at every interval; and for the AM position before the
-  first AM check, so a loss in that interval may name the wrong lane (one naming fails none).
-  With `am_interval` 0 the lane behind an alignment loss is found by majority, none at x2.
+- AM interval: each end sends its own in every TS (units of 32 data blocks, so the register's
+  bits 4:0 are ignored) and the deskew uses the far end's (`am_far`); the sideband's
+  training-parameter mismatch flag still reports two different AM intervals, although they now
+  work together. With the far end's `am_interval` 0 the lane behind an alignment loss is found
+  by majority, none at x2.
 - Elastic-buffer overflow: every lane of a direction shares the two clocks, so several buffers
   overflow together. Lanes that dropped the same number of blocks stay aligned and show BIP
   errors, which over `bip_thresh` fail a good lane. After the retrain the restarted buffer and
