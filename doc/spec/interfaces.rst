@@ -333,6 +333,7 @@ gys_mlane (lane)
      input  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]     i_tx_map,
      input  logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0]       i_tx_ts_log_lane,
      input  logic [gys_pkg::MAX_PHY-1:0]                      i_tx_ts_rx_good,
+     input  gys_pkg::lsg_t                                    i_tx_ts_lsg,
      // Lane control from gys_train, receive
      input  gys_pkg::width_e                                  i_rx_width,
      input  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]     i_rx_map,
@@ -491,6 +492,7 @@ gys_train (lane)
      // Repair request from the far end (sideband): this end's transmit lane to fail
      input  logic                                          i_far_fail_valid,
      input  logic [gys_pkg::LANE_ID_W-1:0]                 i_far_fail_lane,
+     input  gys_pkg::lsg_t                                 i_far_fail_lsg,
      // PHY and PCS status per physical lane
      input  logic [NUM_LANES:0]                            i_phy_tx_ready,
      input  logic [NUM_LANES:0]                            i_rx_locked,
@@ -516,6 +518,7 @@ gys_train (lane)
      output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]  o_tx_map,
      output logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0]    o_tx_ts_log_lane,
      output logic [gys_pkg::MAX_PHY-1:0]                   o_tx_ts_rx_good,
+     output gys_pkg::lsg_t                                 o_tx_ts_lsg,
      output gys_pkg::width_e                               o_rx_width,
      output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]  o_rx_map,
      output logic                                          o_rx_align_en,
@@ -533,6 +536,7 @@ gys_train (lane)
      // Repair request to the far end (sideband): the far end's transmit lane that failed here
      output logic                                          o_fail_report_valid,
      output logic [gys_pkg::LANE_ID_W-1:0]                 o_fail_report_lane,
+     output gys_pkg::lsg_t                                 o_fail_report_lsg,
      input  logic                                          i_fail_report_ready,
      output logic                                          o_tx_ready_drop_sticky,
      output logic                                          o_link_down_sticky,
@@ -590,11 +594,18 @@ gys_train (lane)
     every lane LTX_OFF (the failed set clears as at any link reset); after it falls the link
     trains from the start (cause LINK_DISABLE, held until the next retrain).
   * ``i_far_fail_valid`` pulse with ``i_far_fail_lane``: as ``i_force_fail`` for that physical
-    lane, with reason FAR_REQ and cause FAR_REQ; a lane number above ``NUM_LANES`` is ignored.
+    lane, with reason FAR_REQ and cause FAR_REQ; a lane number above ``NUM_LANES`` is ignored,
+    and so is a request whose ``i_far_fail_lsg`` (the far end's lane-state generation when it
+    made the request) differs from the generation of the far end's last TS, or that comes
+    before any far-end TS since the block reset: the far end has trained its lanes again
+    since (gys_train unit page, Far-end return).
+  * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, returns
+    to full width, modulo 4), sent in every TS.
   * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
     reason other than FAR_REQ (so that a request never bounces back); the lane number is the
     far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it
-    since the block reset, or this end's lane number if none was received. One report at a
+    since the block reset, or this end's lane number if none was received;
+    ``o_fail_report_lsg`` is this end's generation. One report at a
     time, lowest physical lane first, while ``i_fail_report_ready`` (level: the crossing to the
     sideband has room) is high and no report was given in the cycle before; the others wait
     in the pending set, so none is lost however many lanes fail together. A lane failing
@@ -776,8 +787,10 @@ gys_sb (core)
      // Repair: this end's receiver failed a lane; the far end's did
      input  logic                                 i_fail_report_valid,
      input  logic [gys_sb_pkg::LANE_W-1:0]        i_fail_report_lane,
+     input  gys_pkg::lsg_t                        i_fail_report_lsg,
      output logic                                 o_far_fail_valid,
      output logic [gys_sb_pkg::LANE_W-1:0]        o_far_fail_lane,
+     output gys_pkg::lsg_t                        o_far_fail_lsg,
      // Raw interrupt causes: this end's, the far end's
      input  gys_reg_pkg::irq_vec_t                i_irq_raw,
      output gys_reg_pkg::irq_vec_t                o_far_irq_raw,
@@ -801,7 +814,8 @@ gys_sb (core)
   cleared. ``o_far_param`` changes only as a whole set, with ``o_far_param_valid``.
 * ``i_fail_report_*``: a lane this end's receiver failed, numbered as the far end's transmit
   physical lane. ``o_far_fail_*``: the far end failed the lane it receives from this end's
-  transmit physical lane ``o_far_fail_lane``. Pulses, no back-pressure.
+  transmit physical lane ``o_far_fail_lane``. Pulses, no back-pressure. Each carries the
+  requester's lane-state generation (``_lsg``), passed through unchanged.
 * ``i_inj_crc``: a pulse; requests before the next packet starts merge into one.
 * ``o_irq``: single-cycle cause pulses (``gys_reg_pkg::sb_irq_t``) for gys_regs.
   ``o_evt``: single-cycle event pulses (``gys_sb_pkg::sb_evt_t``), mapped one to one onto the

@@ -86,6 +86,12 @@ skip_at_am          AM and SKIP intervals 32 (forced), whole-block skews;     SK
 am_far              AM_INTERVAL 256 at A, 2048 at B (APB, link reset by       lane cycles to link
                     LINK_DISABLE at both ends), then full load for 30,000     up, retrains under
                     lane cycles: no retrain at either end, nothing lost       load (none)
+clear_race          full load, sideband up, a lane of A failed by FORCE_FAIL  lane cycles until
+                    each time: (1) A's CLEAR_FAILED with B's SW_RETRAIN at    both ends have no
+                    once, (2) CLEAR_FAILED 150 lane cycles after the failure, failed lane at full
+                    A's repair request delivered to B after it (polled,       width; delivery of
+                    required): both ends end with no failed lane, at full     the stale request
+                    width, nothing lost or duplicated
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

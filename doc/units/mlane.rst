@@ -78,9 +78,9 @@ Mode         Block
 ===========  ==================================================================================
 LTX_IDLE     LIDLE (SKIP in SKIP block times)
 LTX_TS1/TS2  TS block: pattern, ``CFG_ID``, ``i_tx_ts_rx_good``, physical lane *p*, this end's
-             AM interval in units of 32 data blocks (``am_int``); TS2 also carries
-             ``i_tx_ts_log_lane[p]`` and the width. These two fields are zero in TS1 (the lane
-             format page marks them "(TS2)"). SKIP in SKIP block times.
+             AM interval in units of 32 data blocks (``am_int``), ``i_tx_ts_lsg``; TS2 also
+             carries ``i_tx_ts_log_lane[p]`` and the width. These two fields are zero in TS1
+             (the lane format page marks them "(TS2)"). SKIP in SKIP block times.
 LTX_DATA     the block of the active logical lane *l* with ``i_tx_map[l] = p`` (AM or data), or
              SKIP; LIDLE if no active logical lane maps to *p*
 LTX_OFF      constant LIDLE, no SKIP (the PCS scrambles it)

@@ -107,7 +107,8 @@ KEEPALIVE     4       yes   none
 PARAM0        5       yes   [8:0] good lanes, [9] spare available, [11:10] width, [19:12]
                             configuration identity, [20] ready, [21] request (send yours)
 PARAM1        6       yes   [15:0] AM interval, [31:16] SKIP interval; completes the set
-REPAIR        7       yes   [3:0] the receiver's transmit physical lane that failed here
+REPAIR        7       yes   [3:0] the receiver's transmit physical lane that failed here,
+                            [5:4] the sender's lane-state generation (gys_train)
 REPAIR_ACK    8       yes   [3:0] lane of the repair request delivered
 EVENT         9       yes   [30:0] ``irq_vec_t`` of the sender ([17:0] err, [25:18] link,
                             [30:26] dbg)
@@ -196,9 +197,11 @@ Parameters, events, repair (gys_sb_msg)
   of any of its err, link or dbg bits other than its own far-end bits (err 17, link 7, dbg 4,
   so that the ends do not echo each other) pulses ``far_err``, ``far_link`` or ``far_dbg``.
 * Repair: an ``i_fail_report_*`` while up is queued (four entries) and sent as REPAIR
-  (``sb_repair_tx``, ``SB_REPAIR_CNT[15:0]``); a REPAIR received gives ``o_far_fail_*`` one
-  cycle later (``sb_repair_rx``, ``SB_REPAIR_CNT[31:16]``) and is answered by REPAIR_ACK (two
-  answers close together may merge into one; the REPAIR_ACK is informational, the sequence
+  (``sb_repair_tx``, ``SB_REPAIR_CNT[15:0]``) with the lane and the generation of the
+  requesting end's gys_train; a REPAIR received gives ``o_far_fail_*`` (lane and generation,
+  gys_train ignores a request older than the far end's last TS) one cycle later
+  (``sb_repair_rx``, ``SB_REPAIR_CNT[31:16]``) and is answered by REPAIR_ACK (two answers close
+  together may merge into one; the REPAIR_ACK is informational, the sequence
   acknowledge already confirms delivery). A report while the sideband is down is dropped: the
   in-band retrain of gys_train repairs the lane. A REPAIR shares the window and the line with
   the other messages, in order: at the reset divider (H = 8) a packet takes about 2.7 us on

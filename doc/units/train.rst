@@ -26,8 +26,8 @@ File (rtl/train/)            Content
                              numbering wait, attempt timer, alignment watchdog; expiry flags
 ``gys_train_fail.sv``        attempt restarts, retrain cause in S_UP, new lane failures by
                              cause, cause code of the last retrain
-``gys_train_ctl.sv``         fail reports for the sideband, return to full width, far-end
-                             return
+``gys_train_ctl.sv``         fail reports for the sideband, return to full width, lane-state
+                             generations, far-end return, far-end request filter
 ``train.f``                  file list in compile order
 ===========================  ===============================================================
 
@@ -168,6 +168,7 @@ Restarts of an attempt (to S_HOLD, or to S_RESET when no training lane is left: 
   ``TS2_WAIT_MIN`` = 256 cycles;
 * S_ALIGN: alignment watchdog (``watchdog`` cycles not aligned), or lock lost on a receive
   lane in use (the lane fails);
+* S_SETTLE to S_ALIGN: a failed lane taken back by a far-end return (section Far-end return);
 * any training state: attempt timer (``init_timeout`` cycles since the attempt start) expired;
   the training lanes without block lock fail (reason "no lock").
 
@@ -262,23 +263,24 @@ Software and far-end controls
 * ``i_clear_failed``: the failed set clears in the next edge (a failure of the same cycle is
   lost) and the link retrains from S_UP (cause CLEAR_FAILED) or the attempt restarts. The far
   end, which has failed the same wires when this end stopped training them, sees this end's
-  TS1 on them while it is still up and takes them back (section Far-end return), so a clear
-  at one end restores the lanes at both ends without the sideband.
+  TS1 on them with this end's new lane-state generation and takes them back, in any state but
+  link reset (section Far-end return), so a clear at one end restores the lanes at both ends
+  without the sideband, also when the far end retrains by itself at the same time.
 * ``i_link_disable``: the next state is S_RESET whatever the state, and S_RESET is not left
   while it is high; in S_RESET with the disable every lane is LTX_OFF (otherwise LIDLE on
   enabled lanes); ``o_link_rst_n`` is low from the cycle after S_RESET. The failed set clears
   as at any link reset. No sticky flag is set (a transmit ready drop still sets its own).
 * Fail reports (``gys_train_ctl``): a lane whose failed bit rises with a reason other than
   FAR_REQ is queued in a pending set; one report at a time, lowest lane first, one cycle
-  after the lane is queued, and only while ``i_fail_report_ready`` is high and no report left
-  in the cycle before (the report register writes the crossing one cycle after the choice, so
-  the room seen then is still there). Lanes failing together wait in the set: no report is
+  after the lane is queued, and only while ``i_fail_report_ready`` is high and no report left in the cycle before (the report register writes the crossing one
+  cycle after the choice, so the room seen then is still there). Lanes failing together wait in the set: no report is
   lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). In
-  S_RESET the pending set is emptied: the link reset has cleared the failed set, so a pending
-  report would name a lane that both ends train again and fail it at the far end (FAR_REQ). A
+  S_RESET the pending set is emptied, and a pending lane that leaves the failed set (software
+  clear, return) leaves it: such a report would name a lane that both ends train again. A
   report already in the report register, and those already in ``gys_c2c``'s FIFO, still reach
-  the far end. The lane number reported is the last TS ``phy_lane`` received on that wire since the
-  block reset (the trackers' value is kept past their clear at each attempt start), or this
+  the far end, carrying this end's generation: after this end's clear or link reset the far end
+  ignores them (section Far-end return). The lane number reported is the last TS ``phy_lane`` received on that wire since the block
+  reset (the trackers' value is kept past their clear at each attempt start), or this
   end's number if none. A far-end request never produces a report, so a request cannot bounce
   between the ends.
 
@@ -307,35 +309,50 @@ Far-end return
 
 A lane failed here is taken back when the far end is seen to train it again. The far end
 sends TS on a wire only while that lane is a training lane there, and ``LTX_OFF`` blocks
-(LIDLE, no SKIP) once it has failed it; so TS1 arriving on a lane failed here while this end
-is not training mean that the far end has cleared the lane (``i_clear_failed`` there, its
-link reset, its return to full width) and has started a retrain.
+(LIDLE, no SKIP) once it has failed it. Which TS1 mean that the far end has cleared its failed
+lanes since this end failed the lane is told by the *lane-state generation*:
+
+* Each end counts (``o_tx_ts_lsg``, 2 bits, modulo 4) the events after which it trains lanes
+  it had failed: its ``i_clear_failed``, the first cycle of each of its link resets, and each
+  return to full width (lanes leaving the failed set other than by a far-end return). It sends
+  the count in every TS (lane format page, field 19:18) and in every repair request it makes
+  (``o_fail_report_lsg``).
+* Each end keeps the far end's count from the last good TS on any enabled lane (unknown after
+  the block reset until the first one), and per failed lane the far end's count at the edge
+  the lane failed.
 
 Rule (``gys_train_ctl``): per physical lane a count of good TS1 (the tracker's TS1 pulse:
-pattern, type, configuration identity and lane number checked), 0 to ``FAR_TS1_CNT`` = 4. It
-rises by one per TS1 while the FSM is in S_UP or S_DRAIN and the lane is failed, enabled, not
-failed by software (reason other than SW_FORCE), not yet returned, with synchronized signal
-detect and block lock; otherwise it is zero. At 4 the lane leaves the failed set in the next
-edge (``o_far_back``, from registers, to the FSM; a new failure of the same cycle wins), its
-reason clears and it is marked returned: the hold-off of the return to full width (one
-return, by either rule, until the next link reset or ``i_clear_failed``). The return is not a
-retrain cause: the far end's TS1 on the lanes in use retrain this end in the same few cycles
-(cause FAR_TS1). In the attempt that follows the lane is a training lane at both ends, so it
-sends TS1 from the hold on, and the join hold and the numbering wait for it as for any other
-lane. The tracker's readiness is not used: it is cleared only at the attempt start, so in
-S_UP it may date from the attempt in which the lane failed.
+pattern, type, configuration identity and lane number checked) that carry a far-end count
+other than the one recorded when the lane failed, 0 to ``FAR_TS1_CNT`` = 4. It rises by one
+per such TS1 in any state but S_RESET while the lane is failed, enabled, not failed by
+software (reason other than SW_FORCE), not yet returned, with synchronized signal detect and
+block lock; otherwise it is zero. At 4 the lane leaves the failed set in the next edge
+(``o_far_back``, from registers, to the FSM; a new failure of the same cycle wins), its reason
+clears and it is marked returned: the hold-off of the return to full width (one return, by
+either rule, until the next link reset or ``i_clear_failed``). The return is not a retrain
+cause: in S_UP the far end's TS1 on the lanes in use retrain this end in the same few cycles
+(cause FAR_TS1). In S_HOLD, S_LOCK and S_JOIN the lane simply becomes a training lane of the
+attempt; from S_SETTLE to S_ALIGN, where the lane sets of the attempt are settled, the return
+restarts the attempt (to S_HOLD), so that both ends number the lane. The tracker's readiness is
+not used: it is cleared only at the attempt start, so it may date from the attempt in which the
+lane failed.
+
+A repair request from the far end (``i_far_fail_valid``) counts only when its generation
+(``i_far_fail_lsg``, the far end's count when it made the request) equals the far end's count
+in its last TS, and not before the first far-end TS since the block reset: a request made
+before the far end's last clear, link reset or return names a lane the far end has trained
+again since, and is ignored. The in-band training repairs whatever such a request would have.
 
 Ordering hazards, with X the end whose software clears and Y the far end (cycles from X's
 clear, *L* the one-way latency of the section below):
 
-* Only a retrain started by the far end returns a lane. X drains and sends TS1 from about
-  65 on every enabled lane; they reach Y at 65 + *L*, while Y is up, and start Y's drain
-  (64 cycles): the count reaches 4 within 4 blocks plus the lane skew (at most
-  ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain leave
-  the far end after its drain and arrive after this end's drain (about 130 + 2 *L*), when
-  this end is in S_HOLD or later: they never return a lane. So a lane this end has failed
-  itself (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken
-  back by the far end's reaction; the far end finds it silent in that attempt and fails it too.
+* Only a far end with a new generation returns a lane. X drains and sends TS1 from about 65
+  on every enabled lane, with X's new count; they reach Y at 65 + *L*, normally while Y is up,
+  and start Y's drain (64 cycles): the count reaches 4 within 4 blocks plus the lane skew (at
+  most ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain carry
+  the far end's old count: they never return a lane. So a lane this end has failed itself
+  (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken back
+  by the far end's reaction; the far end finds it silent in that attempt and fails it too.
 * Both ends retraining in turn: Y's lane is back before Y's hold starts, so Y sends TS1 on it
   from its hold start like on its other lanes. At X the lane's TS1 arrive with the others
   (from about 130 + 2 *L*); X's hold-end "no lock" check finds it locked (Y's ``LTX_OFF``
@@ -344,8 +361,9 @@ clear, *L* the one-way latency of the section below):
   include the lane, and no attempt is longer than usual: the far end's attempt timer and
   join hold see an ordinary attempt.
 * A retrain that Y starts by itself between X's clear and the arrival of X's TS1 (65 + *L*
-  cycles) moves Y out of S_UP/S_DRAIN before the TS1 arrive: the lane is not returned, X finds
-  it silent and fails it again at its join end (NO_TRAIN). Software clears again.
+  cycles) moves Y out of S_UP before the TS1 arrive: they reach Y in its drain, hold or join
+  and return the lane there (a training lane of Y's attempt), or in a later state and restart
+  Y's attempt with it. Both ends then train the lane (``clear_race``, far_retrain).
 * A lane broken one way. X to Y broken: Y receives no good TS1 on it and keeps it failed; X
   finds it silent or not ready and fails it again at its join end, without extra delay. Y to
   X broken: Y takes the lane back and trains it; X has no lock on it at its hold end (NO_LOCK)
@@ -358,9 +376,11 @@ clear, *L* the one-way latency of the section below):
   again at its join end. A lane failed by the far end's software never carries TS from there,
   so it is never returned here.
 * A repair request still on its way through the sideband when software clears (the report of
-  a lane failed before the clear) fails the lane again at Y after its return, with FAR_REQ;
-  marked returned, it then stays failed at Y. Software clears after the sideband has
-  delivered the reports of the failure (a few microseconds at the reset clock divider).
+  a lane failed before the clear) carries X's old generation. Delivered after X's TS1 have
+  reached Y, it is ignored (``clear_race``, stale_request); delivered before them it fails the
+  lane at Y (if not failed there already), and X's TS1 with the new generation return it right
+  after. Either way the clear is in force at both ends. Reports still pending in X at the
+  clear are dropped (their lanes are no longer failed).
 * The far end's link reset (transmit ready drop, link down, link disable released) clears its
   failed set and trains every enabled lane: this end, still up, returns its failed lanes by
   the same rule. A far end in link reset sends LIDLE, not TS1, so nothing returns before its
@@ -522,14 +542,15 @@ In every module, inside ``ifndef SYNTHESIS``:
   ``o_retrain`` falls only as the lanes come up or at link reset; S_UP entered only from
   S_ALIGN, S_DRAIN only from S_UP; retrain count steps by one; link down event only in S_RESET
   and never with a retrain event; failed set only grows outside link reset, a software clear
-  and a return; a far-end return only in S_UP or S_DRAIN; failed lanes off outside
+  and a return; a far-end return never in S_RESET; failed lanes off outside
   S_RESET/S_DRAIN; disabled lanes off in the training states; a disabled link held in S_RESET
   with every lane off; a training state without a training lane only in the cycle after
   S_RESET or after a change of the enabled lanes, and then the next state is S_RESET.
 * gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes,
   each once until a clear; a return retrain always has a lane to take in; a far-end return
-  names failed enabled lanes not yet returned and not failed by software, only in S_UP or
-  S_DRAIN; the far-end TS1 count stays in range.
+  names failed enabled lanes not yet returned and not failed by software, never in S_RESET; a
+  far-end request is taken only with a known far-end generation; the far-end TS1 count stays
+  in range.
 * gys_train: the good receive set has no bits past ``NUM_LANES``; each lane in data mode is in
   the transmit map; the latched receive map and the transmit map put each logical lane in use
   on a distinct legal physical lane of the used set, and the receive used set has one lane per
@@ -552,9 +573,6 @@ Known limitations
   the deskew's alignment timeouts (no block popped for 128 lane cycles, or no AM for twice the
   AM interval plus 64 data blocks: gys_mlane unit page), which lose alignment; the FSM retrains
   with cause ALIGN_LOST. A timeout names no lane.
-* A sideband repair request issued before a software clear and delivered after it fails the
-  lane again at the far end (section Far-end return); pending reports are not withdrawn by the
-  clear.
 * NUM_TIMEOUT names only ready lanes without 16 identical TS2. A far end whose numbering is
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until

@@ -29,6 +29,7 @@ module gys_mlane #(
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_tx_map,
     input  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_tx_ts_log_lane,
     input  logic               [gys_pkg::MAX_PHY-1:0]                         i_tx_ts_rx_good,
+    input  gys_pkg::lsg_t                                                     i_tx_ts_lsg,
     // Lane control from gys_train, receive
     input  gys_pkg::width_e                                                   i_rx_width,
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
@@ -114,6 +115,7 @@ module gys_mlane #(
       .i_tx_map        (i_tx_map),
       .i_tx_ts_log_lane(i_tx_ts_log_lane),
       .i_tx_ts_rx_good (i_tx_ts_rx_good),
+      .i_tx_ts_lsg     (i_tx_ts_lsg),
       .i_row_valid     (i_row_valid),
       .o_row_ready     (o_row_ready),
       .i_row_data      (i_row_data),

@@ -32,6 +32,7 @@ module gys_mlane_tx #(
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_tx_map,
     input  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_tx_ts_log_lane,
     input  logic               [gys_pkg::MAX_PHY-1:0]                         i_tx_ts_rx_good,
+    input  gys_pkg::lsg_t                                                     i_tx_ts_lsg,
     // Rows from gys_replay
     input  logic                                                              i_row_valid,
     output logic                                                              o_row_ready,
@@ -339,7 +340,7 @@ module gys_mlane_tx #(
       ts.cfg_id     = CFG_ID;
       ts.rx_good    = i_tx_ts_rx_good;
       ts.am_int     = am_int_tx[TS_AM_LSB+:TS_AM_W];
-      ts.rsvd       = '0;
+      ts.lsg        = i_tx_ts_lsg;
       ts.width      = (i_tx_mode[p] == LTX_TS2) ? tx_width_lim : WIDTH_X1;
       ts.phy_lane   = LANE_ID_W'(p);
       ts.log_lane   = (i_tx_mode[p] == LTX_TS2) ? i_tx_ts_log_lane[p] : '0;

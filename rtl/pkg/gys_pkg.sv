@@ -182,12 +182,17 @@ package gys_pkg;
   // AM interval field of a TS: the sender's am_interval in units of 32 data blocks.
   localparam int unsigned TS_AM_W = 11;
   localparam int unsigned TS_AM_LSB = 5;  // am_interval bits below this are not carried
+  // Lane-state generation of an end: counts its software clears, link resets and returns to
+  // full width (modulo 4). Carried in its TS and in its repair requests, so that the far end
+  // knows when this end trains its lanes again and can ignore a request older than that.
+  localparam int unsigned LSG_W = 2;
+  typedef logic [LSG_W-1:0] lsg_t;
   typedef struct packed {
     logic [15:0]          pattern;   // TS_PATTERN
     logic [7:0]           cfg_id;    // configuration identity
     logic [MAX_PHY-1:0]   rx_good;   // far-end physical lanes this end receives well
     logic [TS_AM_W-1:0]   am_int;    // am_interval / 32 of the sender's transmit side
-    logic [1:0]           rsvd;      // zero
+    lsg_t                 lsg;       // the sender's lane-state generation
     width_e               width;     // TS2: the width this end transmits at
     logic [LANE_ID_W-1:0] phy_lane;  // physical transmit lane number
     logic [LANE_ID_W-1:0] log_lane;  // TS2: logical lane number, LANE_UNUSED if not used

@@ -50,8 +50,10 @@ module gys_sb #(
     // Repair: this end's receiver failed a lane; the far end's did
     input  logic                                            i_fail_report_valid,
     input  logic                   [gys_sb_pkg::LANE_W-1:0] i_fail_report_lane,
+    input  gys_pkg::lsg_t                                   i_fail_report_lsg,
     output logic                                            o_far_fail_valid,
     output logic                   [gys_sb_pkg::LANE_W-1:0] o_far_fail_lane,
+    output gys_pkg::lsg_t                                   o_far_fail_lsg,
     // Raw interrupt causes: this end's, the far end's
     input  gys_reg_pkg::irq_vec_t                           i_irq_raw,
     output gys_reg_pkg::irq_vec_t                           o_far_irq_raw,
@@ -240,8 +242,10 @@ module gys_sb #(
       .o_mismatch         (mismatch),
       .i_fail_report_valid(i_fail_report_valid),
       .i_fail_report_lane (i_fail_report_lane),
+      .i_fail_report_lsg  (i_fail_report_lsg),
       .o_far_fail_valid   (o_far_fail_valid),
       .o_far_fail_lane    (o_far_fail_lane),
+      .o_far_fail_lsg     (o_far_fail_lsg),
       .i_irq_raw          (i_irq_raw),
       .o_far_irq_raw      (o_far_irq_raw),
       .o_irq_mismatch     (irq_mismatch),

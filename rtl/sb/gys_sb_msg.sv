@@ -33,8 +33,10 @@ module gys_sb_msg #(
     // Repair
     input  logic                                            i_fail_report_valid,
     input  logic                   [gys_sb_pkg::LANE_W-1:0] i_fail_report_lane,
+    input  gys_pkg::lsg_t                                   i_fail_report_lsg,
     output logic                                            o_far_fail_valid,
     output logic                   [gys_sb_pkg::LANE_W-1:0] o_far_fail_lane,
+    output gys_pkg::lsg_t                                   o_far_fail_lsg,
     // Events
     input  gys_reg_pkg::irq_vec_t                           i_irq_raw,
     output gys_reg_pkg::irq_vec_t                           o_far_irq_raw,
@@ -88,52 +90,54 @@ module gys_sb_msg #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  tx_e                                    pick;
-  logic                                   take;
-  sb_param_t                              sent_param_r;  // set carried by the last PARAM0 / PARAM1
-  logic                                   sent_param_en;
-  logic                                   p0_pend_r;
-  logic                                   p0_pend_nxt;
-  logic                                   p1_pend_r;
-  logic                                   p1_pend_nxt;
-  logic                                   preq_r;  // next PARAM0 asks for the far end's set
-  logic                                   preq_nxt;
-  irq_vec_t                               sent_irq_r;
-  logic                                   sent_irq_en;
-  logic                                   ev_pend_r;
-  logic                                   ev_pend_nxt;
-  logic                                   rack_pend_r;
-  logic                                   rack_pend_nxt;
-  logic      [                LANE_W-1:0] rack_lane_r;
-  logic                                   rq_valid;
-  logic      [                LANE_W-1:0] rq_lane;
-  logic                                   rq_push;
-  logic                                   rq_wr_ready;
-  logic      [$clog2(REPAIR_DEPTH+1)-1:0] rq_level;
+  tx_e pick;
+  logic take;
+  sb_param_t sent_param_r;  // set carried by the last PARAM0 / PARAM1
+  logic sent_param_en;
+  logic p0_pend_r;
+  logic p0_pend_nxt;
+  logic p1_pend_r;
+  logic p1_pend_nxt;
+  logic preq_r;  // next PARAM0 asks for the far end's set
+  logic preq_nxt;
+  irq_vec_t sent_irq_r;
+  logic sent_irq_en;
+  logic ev_pend_r;
+  logic ev_pend_nxt;
+  logic rack_pend_r;
+  logic rack_pend_nxt;
+  logic [LANE_W-1:0] rack_lane_r;
+  logic rq_valid;
+  logic [LANE_W-1:0] rq_lane;
+  gys_pkg::lsg_t rq_lsg;
+  logic rq_push;
+  logic rq_wr_ready;
+  logic [$clog2(REPAIR_DEPTH+1)-1:0] rq_level;
   // Receive side
-  logic                                   rx_p0;
-  logic                                   rx_p1;
-  logic                                   rx_ev;
-  logic                                   rx_rep;
-  sb_param_t                              stage_r;  // PARAM0 fields until PARAM1
-  sb_param_t                              far_r;
-  logic                                   far_v_r;
-  logic                                   far_v_nxt;
-  logic                                   far_pv_r;
-  irq_vec_t                               far_irq_r;
-  irq_vec_t                               far_irq_new;
-  irq_vec_t                               rise;
-  logic                                   mism;
-  logic                                   mism_r;
-  logic                                   mism_nxt;
-  logic                                   irq_mism_r;
-  logic                                   irq_err_r;
-  logic                                   irq_link_r;
-  logic                                   irq_dbg_r;
-  logic                                   ff_v_r;
-  logic      [                LANE_W-1:0] ff_lane_r;
-  logic                                   evt_rtx_r;
-  logic                                   evt_rrx_r;
+  logic rx_p0;
+  logic rx_p1;
+  logic rx_ev;
+  logic rx_rep;
+  sb_param_t stage_r;  // PARAM0 fields until PARAM1
+  sb_param_t far_r;
+  logic far_v_r;
+  logic far_v_nxt;
+  logic far_pv_r;
+  irq_vec_t far_irq_r;
+  irq_vec_t far_irq_new;
+  irq_vec_t rise;
+  logic mism;
+  logic mism_r;
+  logic mism_nxt;
+  logic irq_mism_r;
+  logic irq_err_r;
+  logic irq_link_r;
+  logic irq_dbg_r;
+  logic ff_v_r;
+  logic [LANE_W-1:0] ff_lane_r;
+  gys_pkg::lsg_t ff_lsg_r;
+  logic evt_rtx_r;
+  logic evt_rrx_r;
 
   // ---------------------------------------------------------------------------------------
   // Transmit choice: repair, repair answer, event, parameters
@@ -155,6 +159,7 @@ module gys_sb_msg #(
       TX_REPAIR: begin
         o_tx_msg.ptype = T_REPAIR;
         o_tx_msg.pay[P_LANE+:LANE_W] = rq_lane;
+        o_tx_msg.pay[P_LSG+:gys_pkg::LSG_W] = rq_lsg;
       end
       TX_RACK: begin
         o_tx_msg.ptype = T_REPAIR_ACK;
@@ -239,7 +244,7 @@ module gys_sb_msg #(
   assign rq_push = i_fail_report_valid && i_up;
 
   gys_fifo #(
-      .WIDTH(LANE_W),
+      .WIDTH(gys_pkg::LSG_W + LANE_W),
       .DEPTH(REPAIR_DEPTH)
   ) u_repq (
       .i_clk     (i_clk),
@@ -247,10 +252,10 @@ module gys_sb_msg #(
       .i_flush   (!i_up),
       .i_wr_valid(rq_push),
       .o_wr_ready(rq_wr_ready),
-      .i_wr_data (i_fail_report_lane),
+      .i_wr_data ({i_fail_report_lsg, i_fail_report_lane}),
       .o_rd_valid(rq_valid),
       .i_rd_ready(take && (pick == TX_REPAIR)),
-      .o_rd_data (rq_lane),
+      .o_rd_data ({rq_lsg, rq_lane}),
       .o_level   (rq_level)
   );
 
@@ -328,6 +333,7 @@ module gys_sb_msg #(
     end
     if (rx_rep) begin
       ff_lane_r   <= i_rx_msg.pay[P_LANE+:LANE_W];
+      ff_lsg_r    <= i_rx_msg.pay[P_LSG+:gys_pkg::LSG_W];
       rack_lane_r <= i_rx_msg.pay[P_LANE+:LANE_W];
     end
   end
@@ -343,6 +349,7 @@ module gys_sb_msg #(
   assign o_irq_far_dbg = irq_dbg_r;
   assign o_far_fail_valid = ff_v_r;
   assign o_far_fail_lane = ff_lane_r;
+  assign o_far_fail_lsg = ff_lsg_r;
   assign o_evt_repair_tx = evt_rtx_r;
   assign o_evt_repair_rx = evt_rrx_r;
 

@@ -246,9 +246,11 @@ module gys_c2c #(
   logic link_down_sticky;
   logic fail_report_valid;
   logic [gys_pkg::LANE_ID_W-1:0] fail_report_lane;
+  gys_pkg::lsg_t fail_report_lsg;
   logic fail_report_ready;
   logic far_fail_valid;
   logic [gys_pkg::LANE_ID_W-1:0] far_fail_lane;
+  gys_pkg::lsg_t far_fail_lsg;
   gys_evt_pkg::evt_lane_t evt_lane_phy;
 
   // ---------------------------------------------------------------------------------------
@@ -438,8 +440,10 @@ module gys_c2c #(
       .i_inj_prbs_err        (inj_prbs_err),
       .i_far_fail_valid      (far_fail_valid),
       .i_far_fail_lane       (far_fail_lane),
+      .i_far_fail_lsg        (far_fail_lsg),
       .o_fail_report_valid   (fail_report_valid),
       .o_fail_report_lane    (fail_report_lane),
+      .o_fail_report_lsg     (fail_report_lsg),
       .i_fail_report_ready   (fail_report_ready),
       .o_link_rst_n          (train_link_rst_n),
       .o_lanes_up            (lanes_up),
@@ -558,9 +562,11 @@ module gys_c2c #(
       .o_inj_prbs_err        (inj_prbs_err),
       .i_fail_report_valid   (fail_report_valid),
       .i_fail_report_lane    (fail_report_lane),
+      .i_fail_report_lsg     (fail_report_lsg),
       .o_fail_report_ready   (fail_report_ready),
       .o_far_fail_valid      (far_fail_valid),
       .o_far_fail_lane       (far_fail_lane),
+      .o_far_fail_lsg        (far_fail_lsg),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_core_status         (core_status),
       .i_ctx_core            (ctx_core),

@@ -102,9 +102,11 @@ module gys_c2c_mgmt #(
     // Lane repair, lane side of the sideband's crossings (gys_train)
     input logic i_fail_report_valid,
     input logic [gys_pkg::LANE_ID_W-1:0] i_fail_report_lane,
+    input gys_pkg::lsg_t i_fail_report_lsg,
     output logic o_fail_report_ready,
     output logic o_far_fail_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_far_fail_lane,
+    output gys_pkg::lsg_t o_far_fail_lsg,
     // PHY transmit ready per physical lane (lane domain), for this end's parameters
     input logic [NUM_LANES:0] i_phy_tx_ready,
     // Core-domain status, trace context and events of the fabric side
@@ -398,8 +400,10 @@ module gys_c2c_mgmt #(
   logic                   [                   2:0] fail_rep_rd_level;
   logic                                            sb_fail_valid;  // core domain
   logic                   [gys_pkg::LANE_ID_W-1:0] sb_fail_lane;
+  gys_pkg::lsg_t                                   sb_fail_lsg;
   logic                                            sb_far_fail_valid;  // core domain
   logic                   [gys_pkg::LANE_ID_W-1:0] sb_far_fail_lane;
+  gys_pkg::lsg_t                                   sb_far_fail_lsg;
   logic                                            far_fail_wr_ready;
   logic                   [                   2:0] far_fail_wr_level;
   logic                   [                   2:0] far_fail_rd_level;
@@ -443,43 +447,43 @@ module gys_c2c_mgmt #(
       .o_dst_data (sb_local_param)
   );
 
-  // Lane numbers of failed lanes, lane to core (this end's receiver) and core to lane (the far
-  // end's): small FIFOs, so that two failures close together are both carried. gys_train
+  // Lane numbers of failed lanes with the generation of the requester, lane to core (this
+  // end's receiver) and core to lane (the far end's): small FIFOs, so that two failures close together are both carried. gys_train
   // holds further reports in its pending set while the lane-to-core FIFO is full (its write
   // ready), so lanes failing together are all carried.
   gys_async_fifo #(
-      .WIDTH(gys_pkg::LANE_ID_W),
+      .WIDTH(gys_pkg::LSG_W + gys_pkg::LANE_ID_W),
       .DEPTH(4)
   ) u_fail_rep_fifo (
       .i_wr_clk  (i_clk_lane),
       .i_wr_rst_n(i_rst_lane_n),
       .i_wr_valid(i_fail_report_valid),
       .o_wr_ready(o_fail_report_ready),
-      .i_wr_data (i_fail_report_lane),
+      .i_wr_data ({i_fail_report_lsg, i_fail_report_lane}),
       .o_wr_level(fail_rep_wr_level),
       .i_rd_clk  (i_clk_core),
       .i_rd_rst_n(i_rst_core_n),
       .o_rd_valid(sb_fail_valid),
       .i_rd_ready(1'b1),
-      .o_rd_data (sb_fail_lane),
+      .o_rd_data ({sb_fail_lsg, sb_fail_lane}),
       .o_rd_level(fail_rep_rd_level)
   );
 
   gys_async_fifo #(
-      .WIDTH(gys_pkg::LANE_ID_W),
+      .WIDTH(gys_pkg::LSG_W + gys_pkg::LANE_ID_W),
       .DEPTH(4)
   ) u_far_fail_fifo (
       .i_wr_clk  (i_clk_core),
       .i_wr_rst_n(i_rst_core_n),
       .i_wr_valid(sb_far_fail_valid),
       .o_wr_ready(far_fail_wr_ready),
-      .i_wr_data (sb_far_fail_lane),
+      .i_wr_data ({sb_far_fail_lsg, sb_far_fail_lane}),
       .o_wr_level(far_fail_wr_level),
       .i_rd_clk  (i_clk_lane),
       .i_rd_rst_n(i_rst_lane_n),
       .o_rd_valid(o_far_fail_valid),
       .i_rd_ready(1'b1),
-      .o_rd_data (o_far_fail_lane),
+      .o_rd_data ({o_far_fail_lsg, o_far_fail_lane}),
       .o_rd_level(far_fail_rd_level)
   );
 
@@ -511,8 +515,10 @@ module gys_c2c_mgmt #(
       .o_far_param_valid  (sb_far_param_valid),
       .i_fail_report_valid(sb_fail_valid),
       .i_fail_report_lane (sb_fail_lane),
+      .i_fail_report_lsg  (sb_fail_lsg),
       .o_far_fail_valid   (sb_far_fail_valid),
       .o_far_fail_lane    (sb_far_fail_lane),
+      .o_far_fail_lsg     (sb_far_fail_lsg),
       .i_irq_raw          (irq_raw),
       .o_far_irq_raw      (sb_far_irq_raw),
       .i_inj_crc          (sb_inj_crc),

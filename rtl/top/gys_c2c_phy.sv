@@ -35,8 +35,10 @@ module gys_c2c_phy #(
     // Lane repair, lane side of the sideband's crossings
     input logic i_far_fail_valid,
     input logic [gys_pkg::LANE_ID_W-1:0] i_far_fail_lane,
+    input gys_pkg::lsg_t i_far_fail_lsg,
     output logic o_fail_report_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane,
+    output gys_pkg::lsg_t o_fail_report_lsg,
     input logic i_fail_report_ready,
     // Link control with the link layer
     output logic o_link_rst_n,
@@ -105,6 +107,7 @@ module gys_c2c_phy #(
   gys_pkg::ltx_mode_e [NUM_LANES:0] tx_mode;
   logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] tx_ts_log_lane;
   logic [gys_pkg::MAX_PHY-1:0] tx_ts_rx_good;
+  gys_pkg::lsg_t tx_ts_lsg;
   logic rx_align_en;
   logic [15:0] rx_am_interval;
   logic [NUM_LANES:0] rx_invert;
@@ -142,6 +145,7 @@ module gys_c2c_phy #(
       .i_link_disable        (i_link_disable),
       .i_far_fail_valid      (i_far_fail_valid),
       .i_far_fail_lane       (i_far_fail_lane),
+      .i_far_fail_lsg        (i_far_fail_lsg),
       .i_phy_tx_ready        (i_phy_tx_ready),
       .i_rx_locked           (o_rx_locked),
       .i_evt_lock_lost       (evt_lock_lost),
@@ -163,6 +167,7 @@ module gys_c2c_phy #(
       .o_tx_map              (o_tx_map),
       .o_tx_ts_log_lane      (tx_ts_log_lane),
       .o_tx_ts_rx_good       (tx_ts_rx_good),
+      .o_tx_ts_lsg           (tx_ts_lsg),
       .o_rx_width            (o_rx_width),
       .o_rx_map              (o_rx_map),
       .o_rx_align_en         (rx_align_en),
@@ -177,6 +182,7 @@ module gys_c2c_phy #(
       .o_retrain_cause       (o_retrain_cause),
       .o_fail_report_valid   (o_fail_report_valid),
       .o_fail_report_lane    (o_fail_report_lane),
+      .o_fail_report_lsg     (o_fail_report_lsg),
       .i_fail_report_ready   (i_fail_report_ready),
       .o_tx_ready_drop_sticky(o_tx_ready_drop_sticky),
       .o_link_down_sticky    (o_link_down_sticky),
@@ -198,6 +204,7 @@ module gys_c2c_phy #(
       .i_tx_map        (o_tx_map),
       .i_tx_ts_log_lane(tx_ts_log_lane),
       .i_tx_ts_rx_good (tx_ts_rx_good),
+      .i_tx_ts_lsg     (tx_ts_lsg),
       .i_rx_width      (o_rx_width),
       .i_rx_map        (o_rx_map),
       .i_rx_align_en   (rx_align_en),

@@ -34,6 +34,7 @@ module gys_train #(
     // Repair request from the far end (sideband): this end's transmit lane to fail
     input logic i_far_fail_valid,
     input logic [gys_pkg::LANE_ID_W-1:0] i_far_fail_lane,
+    input gys_pkg::lsg_t i_far_fail_lsg,  // this end's generation as the far end saw it
     // PHY and PCS status per physical lane
     input logic [NUM_LANES:0] i_phy_tx_ready,
     input logic [NUM_LANES:0] i_rx_locked,
@@ -59,6 +60,7 @@ module gys_train #(
     output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] o_tx_map,
     output logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] o_tx_ts_log_lane,
     output logic [gys_pkg::MAX_PHY-1:0] o_tx_ts_rx_good,
+    output gys_pkg::lsg_t o_tx_ts_lsg,  // this end's lane-state generation, in every TS
     output gys_pkg::width_e o_rx_width,
     output logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] o_rx_map,
     output logic o_rx_align_en,
@@ -76,6 +78,7 @@ module gys_train #(
     // Repair request to the far end (sideband): the far end's transmit lane that failed here
     output logic o_fail_report_valid,
     output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane,
+    output gys_pkg::lsg_t o_fail_report_lsg,
     input logic i_fail_report_ready,  // the report crossing has room (level)
     output logic o_tx_ready_drop_sticky,
     output logic o_link_down_sticky,
@@ -90,7 +93,6 @@ module gys_train #(
   localparam int unsigned PIDX_W = $clog2(NUM_PHY);
   localparam logic [3:0] STATE_RESET = 4'd0;  // o_state of link reset (gys_train_fsm S_RESET)
   localparam logic [3:0] STATE_UP = 4'd8;  // o_state of the up state (gys_train_fsm S_UP)
-  localparam logic [3:0] STATE_DRAIN = 4'd9;  // o_state of the drain state (S_DRAIN)
 
   generate
     if (!((NUM_LANES >= 2) && (NUM_LANES <= gys_cfg_pkg::MAX_LANES) && gys_cfg_pkg::is_pow2(
@@ -128,6 +130,8 @@ module gys_train #(
   logic [NUM_PHY-1:0][LANE_ID_W-1:0] lane_far_phy;
   logic [NUM_PHY-1:0][MAX_PHY-1:0] lane_far_good;
   logic [NUM_PHY-1:0] lane_ts1;
+  logic [NUM_PHY-1:0] lane_ts;
+  lsg_t [NUM_PHY-1:0] lane_ts_lsg;
   logic [NUM_PHY-1:0] lane_silent;
   logic [NUM_PHY-1:0] lane_ts2_seen;
   logic [NUM_PHY-1:0] lane_ts2_join;
@@ -153,6 +157,8 @@ module gys_train #(
         .o_far_phy    (lane_far_phy[p]),
         .o_far_rx_good(lane_far_good[p]),
         .o_ts1_pulse  (lane_ts1[p]),
+        .o_ts_pulse   (lane_ts[p]),
+        .o_ts_lsg     (lane_ts_lsg[p]),
         .o_silent     (lane_silent[p]),
         .o_ts2_seen   (lane_ts2_seen[p]),
         .o_ts2_join   (lane_ts2_join[p]),
@@ -334,10 +340,13 @@ module gys_train #(
     ts1_after_ts2 = |(lane_ts1 & lane_ts2_seen & trainable);
   end
 
-  // Far-end repair request, decoded to a physical lane (a lane number out of range is ignored).
+  // Far-end repair request, decoded to a physical lane (a lane number out of range is ignored),
+  // taken only when its generation is current (gys_train_ctl).
+  logic far_fail_ok;
+
   always_comb begin
     for (int p = 0; p < NUM_PHY; p++) begin
-      far_fail[p] = i_far_fail_valid && (32'(i_far_fail_lane) == p);
+      far_fail[p] = far_fail_ok && (32'(i_far_fail_lane) == p);
     end
   end
 
@@ -575,9 +584,11 @@ module gys_train #(
       .i_sig_det          (sig_det),
       .i_rx_locked        (i_rx_locked),
       .i_ts1              (lane_ts1),
+      .i_ts               (lane_ts),
+      .i_ts_lsg           (lane_ts_lsg),
       .i_up               (o_state == STATE_UP),
-      .i_up_drain         ((o_state == STATE_UP) || (o_state == STATE_DRAIN)),
       .i_clear            (i_clear_failed || !o_link_rst_n),
+      .i_sw_clear         (i_clear_failed),
       .i_link_reset       (o_state == STATE_RESET),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
@@ -586,8 +597,13 @@ module gys_train #(
       .o_return_now       (ret_now),
       .o_return_set       (ret_set),
       .o_far_back         (far_back),
+      .i_far_fail_valid   (i_far_fail_valid),
+      .i_far_fail_lsg     (i_far_fail_lsg),
+      .o_far_fail_ok      (far_fail_ok),
+      .o_lsg              (o_tx_ts_lsg),
       .o_fail_report_valid(o_fail_report_valid),
-      .o_fail_report_lane (o_fail_report_lane)
+      .o_fail_report_lane (o_fail_report_lane),
+      .o_fail_report_lsg  (o_fail_report_lsg)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -1,23 +1,21 @@
-// gys_train_ctl: lane repair reports and lane returns for gys_train (lane clock).
+// gys_train_ctl: lane repair reports, lane returns and lane-state generations (lane clock).
 //
-// Function:   Fail reports: each lane newly failed for a reason seen at this end's receiver
-//             (any but LANE_FAIL_FAR_REQ) is queued; one report at a time goes out while
-//             i_report_ready (at most every second cycle), lowest physical lane first, naming
-//             the far end's transmit lane on that wire (the last TS phy_lane seen on it since
-//             the block reset, else this end's number). Return to width: while up below the
-//             widest width of the enabled lanes, each failed enabled lane (not failed by
-//             software) with signal detect and lock counts its stable cycles; the first at
-//             RETURN_CYCLES pulses o_return_now (a retrain), o_return_set names the lanes at
-//             half of that, taken in at any retrain from the up state. Far-end return: a
-//             failed lane (not by software) that receives FAR_TS1_CNT good TS1 while this end
-//             is up or draining leaves the failed set (o_far_back). A lane returns once, by
-//             either rule, until the next link reset or software clear (hold-off).
-// Latency:    a report leaves one cycle after the lane is queued (with i_report_ready high);
-//             o_return_now is registered; o_far_back is combinational from registers.
-// Handshakes: i_report_ready is the room of the crossing that takes o_fail_report_*: a report
-//             is selected only with it high and none in flight, so o_fail_report_valid is only
-//             high when that room is still there. o_fail_report_valid and o_return_now are
-//             single-cycle pulses.
+// Function:   Fail reports: each lane newly failed for a reason other than FAR_REQ is queued;
+//             one report at a time (at most every second cycle, lowest lane first, with this
+//             end's generation) names the far end's transmit lane on that wire. Return to
+//             width: while up below the widest width, a failed lane
+//             with signal detect and lock counts its stable cycles; the first at RETURN_CYCLES
+//             pulses o_return_now, o_return_set names those at half, taken in at any retrain
+//             from the up state. Generations: this end's (o_lsg: clears, link resets, returns),
+//             the far end's from its TS. Far-end return: a failed lane (not by software) with
+//             FAR_TS1_CNT good TS1 of a far-end generation other than the one when it failed
+//             leaves the failed set (o_far_back), in any state but link reset; one return per
+//             lane until a link reset or clear. o_far_fail_ok: a far-end request of the far
+//             end's current generation.
+// Latency:    a report leaves one cycle after the lane is queued; o_return_now is
+//             registered; o_far_back and o_far_fail_ok are combinational from registers.
+// Handshakes: a report is selected only with i_report_ready high and none in flight, so the
+//             crossing's room is still there; o_fail_report_valid and o_return_now are pulses.
 module gys_train_ctl #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -32,9 +30,11 @@ module gys_train_ctl #(
     input logic [NUM_LANES:0] i_sig_det,
     input logic [NUM_LANES:0] i_rx_locked,
     input logic [NUM_LANES:0] i_ts1,  // good TS1 received (tracker pulse)
+    input logic [NUM_LANES:0] i_ts,  // good TS of either type received (tracker pulse)
+    input gys_pkg::lsg_t [NUM_LANES:0] i_ts_lsg,  // generation of the TS of the pulses
     input logic i_up,
-    input logic i_up_drain,  // the state machine is up or draining
     input logic i_clear,
+    input logic i_sw_clear,  // software clear of the failed set (pulse)
     input logic i_link_reset,  // the state machine is in link reset (failed set cleared)
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
@@ -46,9 +46,16 @@ module gys_train_ctl #(
     output logic [NUM_LANES:0] o_return_set,
     // Far-end return, to the state machine: failed lanes that the far end trains again
     output logic [NUM_LANES:0] o_far_back,
+    // Repair request from the far end: its generation against the one seen in its TS
+    input logic i_far_fail_valid,
+    input gys_pkg::lsg_t i_far_fail_lsg,
+    output logic o_far_fail_ok,
+    // This end's lane-state generation, sent in every TS
+    output gys_pkg::lsg_t o_lsg,
     // Fail reports for the sideband
     output logic o_fail_report_valid,
-    output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane
+    output logic [gys_pkg::LANE_ID_W-1:0] o_fail_report_lane,
+    output gys_pkg::lsg_t o_fail_report_lsg
 );
 
   import gys_pkg::*;
@@ -133,41 +140,86 @@ module gys_train_ctl #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Lane-state generation. This end's counts the events after which it trains lanes it had
+  // failed: a software clear, a link reset (its first cycle) and a return to full width (a
+  // lane leaving the failed set other than by a far-end return). The far end's is the one of
+  // its last good TS on any lane; it is unknown after the block reset until a TS arrives.
+  // ---------------------------------------------------------------------------------------
+  logic               lrst_d_r;
+  lsg_t               lsg_r;
+  lsg_t               lsg_nxt;
+  lsg_t               far_lsg_r;
+  lsg_t               far_lsg_nxt;
+  logic               far_lsg_v_r;
+  logic               far_lsg_v_nxt;
+  logic [NUM_PHY-1:0] far_back;
+
+  always_comb begin : c_lsg
+    lsg_nxt = lsg_r;
+    if (i_sw_clear || (i_link_reset && !lrst_d_r) || ((i_returned & ~far_back) != '0)) begin
+      lsg_nxt = lsg_r + lsg_t'(1);
+    end
+  end
+
+  always_comb begin : c_far_lsg
+    far_lsg_nxt   = far_lsg_r;
+    far_lsg_v_nxt = far_lsg_v_r;
+    for (int p = NUM_PHY - 1; p >= 0; p--) begin
+      if (i_ts[p] && i_en_mask[p]) begin
+        far_lsg_nxt   = i_ts_lsg[p];
+        far_lsg_v_nxt = 1'b1;
+      end
+    end
+  end
+
+  // A repair request made before the far end's last clear, link reset or return names a lane
+  // that the far end has since trained again (its TS show the newer generation): it is
+  // ignored. So is any request before this end has seen the far end's TS since its own block
+  // reset: the in-band training repairs then.
+  assign o_far_fail_ok = i_far_fail_valid && far_lsg_v_r && (i_far_fail_lsg == far_lsg_r);
+
+  // ---------------------------------------------------------------------------------------
   // Far-end return. The far end sends TS on a wire only while it trains that lane, and lane-off
-  // blocks once it has failed it; good TS1 on a lane failed here while this end is up or
-  // draining therefore come from a far end that has cleared the lane (software clear, link
-  // reset, return) and retrains. Ordering hazard: TS1 that answer this end's own retrain
-  // leave the far end after its drain and arrive after this end's drain (two one-way
-  // latencies plus 65 cycles), so a lane this end has just failed is never taken back by them;
-  // the far end's own retrain reaches this end while it is still up, and the lane, back
-  // before this end's hold starts, then trains from the attempt start like every other lane.
-  // The tracker's readiness is not used: it is only cleared at the attempt start, so in the
-  // up state it can date from the attempt in which the lane failed.
+  // blocks once it has failed it; TS1 on a lane failed here that carry a far-end generation
+  // other than the one seen when the lane failed come from a far end that has cleared its
+  // failed lanes since (software clear, link reset, return) and trains them again. TS1 that
+  // answer this end's own retrain carry the old generation, so a lane this end has failed
+  // itself is never taken back by them, whatever this end's state. The rule holds in every
+  // state but link reset: a far-end clear that meets a retrain this end started by itself
+  // (its TS1 arriving in this end's drain, hold or join) still returns the lane, which then
+  // trains in that attempt (the state machine restarts the attempt when the lane sets are
+  // already settled). The tracker's readiness is not used: it is only cleared at the attempt
+  // start, so it can date from the attempt in which the lane failed.
   // ---------------------------------------------------------------------------------------
   typedef logic [FTS_W-1:0] fts_cnt_t;
+
+  logic     [NUM_PHY-1:0] failed_d_r;
 
   logic     [NUM_PHY-1:0] fb_cand;
   fts_cnt_t [NUM_PHY-1:0] fts_cnt_r;
   fts_cnt_t [NUM_PHY-1:0] fts_cnt_nxt;
-  logic     [NUM_PHY-1:0] far_back;
+  lsg_t     [NUM_PHY-1:0] fail_lsg_r;  // the far end's generation when the lane failed
+  logic     [NUM_PHY-1:0] fail_rise;
 
   always_comb begin : c_fb_cand
     for (int p = 0; p < NUM_PHY; p++) begin
       fb_cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && !once_r[p]
-                && (i_reason[p] != LANE_FAIL_SW_FORCE) && i_up_drain;
+                && (i_reason[p] != LANE_FAIL_SW_FORCE) && !i_link_reset;
+      fail_rise[p] = i_failed[p] && !failed_d_r[p];
     end
   end
 
   always_comb begin : c_fts_cnt
     for (int p = 0; p < NUM_PHY; p++) begin
-      if (!fb_cand[p]) begin
+      if (!fb_cand[p] || fail_rise[p]) begin
         fts_cnt_nxt[p] = '0;
-      end else if (i_ts1[p] && (fts_cnt_r[p] != fts_cnt_t'(FAR_TS1_CNT))) begin
+      end else if (i_ts1[p] && (i_ts_lsg[p] != fail_lsg_r[p])
+                   && (fts_cnt_r[p] != fts_cnt_t'(FAR_TS1_CNT))) begin
         fts_cnt_nxt[p] = fts_cnt_r[p] + fts_cnt_t'(1);
       end else begin
         fts_cnt_nxt[p] = fts_cnt_r[p];
       end
-      far_back[p] = fb_cand[p] && (fts_cnt_r[p] == fts_cnt_t'(FAR_TS1_CNT));
+      far_back[p] = fb_cand[p] && !fail_rise[p] && (fts_cnt_r[p] == fts_cnt_t'(FAR_TS1_CNT));
     end
   end
 
@@ -181,7 +233,6 @@ module gys_train_ctl #(
   // ---------------------------------------------------------------------------------------
   // Fail reports
   // ---------------------------------------------------------------------------------------
-  logic     [NUM_PHY-1:0] failed_d_r;
   logic     [NUM_PHY-1:0] new_fail;
   logic     [NUM_PHY-1:0] pend_r;
   logic     [NUM_PHY-1:0] pend_nxt;
@@ -190,6 +241,7 @@ module gys_train_ctl #(
   lane_id_t               rep_lane;
   logic                   rep_valid_r;
   lane_id_t               rep_lane_r;
+  lsg_t                   rep_lsg_r;
 
   always_comb begin : c_new_fail
     for (int p = 0; p < NUM_PHY; p++) begin
@@ -214,7 +266,9 @@ module gys_train_ctl #(
         rep_lane = (32'(last_far_r[p]) <= NUM_LANES) ? last_far_r[p] : lane_id_t'(p);
       end
     end
-    pend_nxt = (pend_r & ~sel) | new_fail;
+    // A lane that left the failed set before its report (a far-end return, a return to full
+    // width) is no longer reported.
+    pend_nxt = ((pend_r & ~sel) | new_fail) & i_failed;
     // A link reset clears the failed set: a report still pending names a lane that is no
     // longer failed and would make the far end fail a lane both ends train again, so it is
     // dropped. A report already selected still leaves (it is in the report register).
@@ -237,6 +291,12 @@ module gys_train_ctl #(
       last_far_r  <= {NUM_PHY{LANE_UNUSED}};
       rep_valid_r <= 1'b0;
       rep_lane_r  <= '0;
+      rep_lsg_r   <= '0;
+      lrst_d_r    <= 1'b1;
+      lsg_r       <= '0;
+      far_lsg_r   <= '0;
+      far_lsg_v_r <= 1'b0;
+      fail_lsg_r  <= '0;
     end else begin
       once_r      <= once_nxt;
       stab_r      <= stab_nxt;
@@ -246,6 +306,18 @@ module gys_train_ctl #(
       pend_r      <= pend_nxt;
       rep_valid_r <= sel != '0;
       rep_lane_r  <= rep_lane;
+      // The report carries this end's generation: a clear, link reset or return since the
+      // failure has dropped the report (the lane is no longer failed).
+      rep_lsg_r   <= lsg_r;
+      lrst_d_r    <= i_link_reset;
+      lsg_r       <= lsg_nxt;
+      far_lsg_r   <= far_lsg_nxt;
+      far_lsg_v_r <= far_lsg_v_nxt;
+      for (int p = 0; p < NUM_PHY; p++) begin
+        if (fail_rise[p]) begin
+          fail_lsg_r[p] <= far_lsg_r;
+        end
+      end
       for (int p = 0; p < NUM_PHY; p++) begin
         if (32'(i_far_phy[p]) <= NUM_LANES) begin
           last_far_r[p] <= i_far_phy[p];
@@ -259,6 +331,8 @@ module gys_train_ctl #(
   assign o_far_back = far_back;
   assign o_fail_report_valid = rep_valid_r;
   assign o_fail_report_lane = rep_lane_r;
+  assign o_fail_report_lsg = rep_lsg_r;
+  assign o_lsg = lsg_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -283,15 +357,20 @@ module gys_train_ctl #(
   a_return_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ripe != '0) |-> (half != '0))
   else $error("gys_train_ctl: retrain asked for without a lane to return");
-  // A far-end return names failed enabled lanes not failed by software, only while up or
-  // draining, and the count stays in range.
+  // A far-end return names failed enabled lanes not failed by software, never in link
+  // reset, and the count stays in range.
   a_far_back_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (far_back & ~(i_failed & i_en_mask & ~once_r)) == '0)
   else $error("gys_train_ctl: far-end return of a lane that is not failed");
   a_far_back_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (far_back != '0) |-> i_up_drain)
-  else $error("gys_train_ctl: far-end return outside the up and drain states");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (far_back != '0) |-> !i_link_reset)
+  else $error("gys_train_ctl: far-end return in link reset");
+  // A report leaves only for a lane still failed when it was selected; a far-end request is
+  // taken only with a known far-end generation.
+  a_far_fail_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_far_fail_ok |-> far_lsg_v_r)
+  else $error("gys_train_ctl: far-end request taken before any far-end TS");
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_fb_chk
     a_far_back_sw :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

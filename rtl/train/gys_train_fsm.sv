@@ -269,6 +269,7 @@ module gys_train_fsm #(
   logic link_down;
   logic tx_drop;
   logic none_left;
+  logic fb_restart;
 
   always_comb begin
     state_nxt = state_r;
@@ -327,9 +328,13 @@ module gys_train_fsm #(
     endcase
 
     // A restart during a retrain is one more retrain; during the first training it is a
-    // new attempt (a restart that leaves no lane to train is a link reset, below).
+    // new attempt (a restart that leaves no lane to train is a link reset, below). A lane
+    // the far end trains again, taken back once the lane sets of this attempt are settled
+    // (from S_SETTLE on), restarts the attempt so that both ends number it; before that it
+    // simply joins the attempt as a training lane.
+    fb_restart = (i_far_back != '0) && (state_r inside {S_SETTLE, S_TS2, S_TS2_DONE, S_ALIGN});
     retrain_start = (state_r == S_UP) && cause_up;
-    if (restart) begin
+    if (restart || fb_restart) begin
       retrain_start = retrain_r;
       state_nxt = S_HOLD;
     end
@@ -615,10 +620,10 @@ module gys_train_fsm #(
   )) == $past(
       failed_r
   )));
-  // A far-end return comes only while up or draining.
+  // A far-end return never comes in link reset.
   a_far_back_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_far_back != '0) |-> (state_r inside {S_UP, S_DRAIN}));
+      (i_far_back != '0) |-> (state_r != S_RESET));
   // A disabled link is held in link reset with every lane off.
   a_disable_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -4,7 +4,8 @@
 //           identity, far-end physical lane number), declares the lane ready after READY_CNT
 //           good TS in a row while block lock holds, keeps the far-end physical lane number and
 //           good-lane set from the last good TS, counts identical TS2 in a row (logical lane and
-//           width) and keeps the far end's AM interval field of the last good TS2, detects
+//           width) and keeps the far end's AM interval field of the last good TS2 and the
+//           lane-state generation of the last good TS (with o_ts_pulse per TS), detects
 //           receive polarity from inverted TS and flips o_rx_invert after INV_CNT inverted TS
 //           in a row, then ignores TS for POL_HOLD cycles while the PCS applies the change.
 //           i_clear restarts every count (not the polarity).
@@ -31,6 +32,8 @@ module gys_train_lane #(
     output logic             [gys_pkg::LANE_ID_W-1:0] o_far_phy,
     output logic             [  gys_pkg::MAX_PHY-1:0] o_far_rx_good,
     output logic                                      o_ts1_pulse,
+    output logic                                      o_ts_pulse,     // a good TS, either type
+    output gys_pkg::lsg_t                             o_ts_lsg,       // its lane-state generation
     output logic                                      o_silent,
     output logic                                      o_ts2_seen,
     output logic                                      o_ts2_join,
@@ -81,12 +84,6 @@ module gys_train_lane #(
   logic ts1_good;
   logic ts2_good;
   logic pol_busy;
-
-  // The reserved field carries nothing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ts;
-  assign unused_ts = ^i_ts.rsvd;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     ts_form_ok = (i_ts.pattern == TS_PATTERN) && (i_ts.cfg_id == CFG_ID)
@@ -217,6 +214,8 @@ module gys_train_lane #(
   // Registers
   // ---------------------------------------------------------------------------------------
   logic ts1_pulse_r;
+  logic ts_pulse_r;
+  lsg_t ts_lsg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,6 +227,8 @@ module gys_train_lane #(
       polh_cnt_r  <= '0;
       rx_invert_r <= 1'b0;
       ts1_pulse_r <= 1'b0;
+      ts_pulse_r  <= 1'b0;
+      ts_lsg_r    <= '0;
       far_phy_r   <= LANE_UNUSED;
       ts2_log_r   <= LANE_UNUSED;
     end else begin
@@ -239,8 +240,12 @@ module gys_train_lane #(
       polh_cnt_r  <= polh_cnt_nxt;
       rx_invert_r <= rx_invert_nxt;
       ts1_pulse_r <= ts1_good && !i_clear;
-      far_phy_r   <= far_phy_nxt;
-      ts2_log_r   <= ts2_log_nxt;
+      ts_pulse_r  <= ts_good;
+      if (ts_good) begin
+        ts_lsg_r <= i_ts.lsg;
+      end
+      far_phy_r <= far_phy_nxt;
+      ts2_log_r <= ts2_log_nxt;
     end
   end
 
@@ -259,6 +264,8 @@ module gys_train_lane #(
   assign o_far_phy = far_phy_r;
   assign o_far_rx_good = far_good_r;
   assign o_ts1_pulse = ts1_pulse_r;
+  assign o_ts_pulse = ts_pulse_r;
+  assign o_ts_lsg = ts_lsg_r;
   assign o_silent = (sil_cnt_r == SIL_W'(SILENT_CYCLES));
   assign o_ts2_seen = ts2_seen_r;
   assign o_ts2_join = (ts2_cnt_r >= TS2_W'(TS2_JOIN_CNT));

@@ -432,6 +432,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "clear_race": begin
+        c2c_test_clear_race t;
+        t = new(env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();

@@ -66,6 +66,10 @@ module tb_lane #(
   // ---------------------------------------------------------------------------------------
   // The two ends
   // ---------------------------------------------------------------------------------------
+  // Each end's lane-state generation: a far-end repair request of the bench carries the
+  // requesting end's current one, as the sideband would.
+  gys_pkg::lsg_t end_lsg[2];
+
   for (genvar e = 0; e < 2; e++) begin : g_end
     // Inputs from the bench
     logic                                                 rst_n;
@@ -162,6 +166,7 @@ module tb_lane #(
         .i_link_disable        (link_disable),
         .i_far_fail_valid      (far_fail_valid),
         .i_far_fail_lane       (far_fail_lane),
+        .i_far_fail_lsg        (end_lsg[1-e]),
         .i_phy_tx_ready        (phy_tx_ready),
         .i_phy_sig_det         (sig_det),
         .i_rx_locked           (rx_locked),
@@ -183,6 +188,7 @@ module tb_lane #(
         .o_tx_map              (tx_map),
         .o_tx_ts_log_lane      (ts_log_lane),
         .o_tx_ts_rx_good       (ts_rx_good),
+        .o_tx_ts_lsg           (end_lsg[e]),
         .o_rx_width            (rx_width),
         .o_rx_map              (rx_map),
         .o_rx_align_en         (rx_align_en),
@@ -197,6 +203,7 @@ module tb_lane #(
         .o_retrain_cause       (retrain_cause),
         .o_fail_report_valid   (fail_report_valid),
         .o_fail_report_lane    (fail_report_lane),
+        .o_fail_report_lsg     (),
         .i_fail_report_ready   (1'b1),
         .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
         .o_link_down_sticky    (link_down_sticky),
@@ -218,6 +225,7 @@ module tb_lane #(
         .i_tx_map        (tx_map),
         .i_tx_ts_log_lane(ts_log_lane),
         .i_tx_ts_rx_good (ts_rx_good),
+        .i_tx_ts_lsg     (end_lsg[e]),
         .i_rx_width      (rx_width),
         .i_rx_map        (rx_map),
         .i_rx_align_en   (rx_align_en),

@@ -97,6 +97,17 @@ class sb_env;
       if (ev[e].far_param_valid) cnt[e].far_param_valid++;
       if (ev[e].far_fail_valid) begin
         cnt[e].far_fail++;
+        // The lane number, and the generation checked against the one the bench sent with it
+        // (the lane's low bits inverted).
+        if (ev[e].far_fail_lsg != ~ev[e].far_fail_lane[1:0]) begin
+          model.fail($sformatf(
+                     "end %0d: repair of lane %0d with generation %0d, sent %0d",
+                     e,
+                     ev[e].far_fail_lane,
+                     ev[e].far_fail_lsg,
+                     ~ev[e].far_fail_lane[1:0]
+                     ));
+        end
         far_fail_lanes[e].push_back(int'(ev[e].far_fail_lane));
       end
     end
@@ -108,6 +119,7 @@ class sb_env;
       ev[e].local_param = '0;
       ev[e].fail_valid = 1'b0;
       ev[e].fail_lane = '0;
+      ev[e].fail_lsg = '0;
       ev[e].irq_raw = '0;
       ev[e].inj_crc = 1'b0;
       ch[e].run();

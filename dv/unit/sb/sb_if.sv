@@ -26,8 +26,10 @@ interface sb_end_if (
   logic                         far_param_valid;
   logic                         fail_valid;
   logic                   [3:0] fail_lane;
+  gys_pkg::lsg_t                fail_lsg;
   logic                         far_fail_valid;
   logic                   [3:0] far_fail_lane;
+  gys_pkg::lsg_t                far_fail_lsg;
   gys_reg_pkg::irq_vec_t        irq_raw;
   gys_reg_pkg::irq_vec_t        far_irq_raw;
   logic                         inj_crc;

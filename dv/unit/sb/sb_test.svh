@@ -191,6 +191,7 @@ class sb_test;
   task automatic pulse_fail(int e, int unsigned l);
     @(posedge env.ev[e].clk);
     env.ev[e].fail_lane  <= 4'(l);
+    env.ev[e].fail_lsg   <= ~2'(l);
     env.ev[e].fail_valid <= 1'b1;
     @(posedge env.ev[e].clk);
     env.ev[e].fail_valid <= 1'b0;

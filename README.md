@@ -216,11 +216,10 @@ Missed targets and open items:
 
 Design weaknesses:
 
-- CMD.CLEAR_FAILED at one end restores the lanes at both ends only in-band (far-end return,
-  gys_train unit page): a sideband repair request issued before the clear and delivered after
-  it fails the lane again at the far end, which keeps it failed until its own link reset or
-  clear; a retrain that the far end starts by itself in the first 65 + L lane cycles after the
-  clear also leaves the lane failed (software clears again).
+- CMD.CLEAR_FAILED: each end's lane-state generation (2 bits, in every TS and repair request)
+  makes the clear win at both ends against a far-end retrain and a stale sideband request
+  (`clear_race`); four clears, link resets or returns at one end between a lane's failure and
+  the far end's next TS (the count wraps) would hide the change and leave the lane failed.
 - A sideband repair request waits behind the sideband packets already in its window (about
   2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
   has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
