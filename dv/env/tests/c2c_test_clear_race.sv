@@ -13,6 +13,9 @@ class c2c_test_clear_race extends c2c_test_reg_base;
   localparam int unsigned CLEAR_GAP = 150;  // lane cycles from the failure to the clear
   localparam longint unsigned SETTLE_MAX = 40_000;  // lane cycles for both ends to settle
   localparam longint unsigned DELIVER_MAX = 20_000;  // lane cycles for the request's delivery
+  localparam int unsigned S_UP = 8;  // gys_train state code of the up state (unit page)
+  localparam longint DRAIN = 64;  // gys_train's drain before TS1 (unit page, Timers)
+  longint left_up[2];  // lane cycle each end left the up state, from the race's start
 
   function new(c2c_env env);
     super.new(env, "clear_race");
@@ -84,11 +87,34 @@ class c2c_test_clear_race extends c2c_test_reg_base;
     force_fail(lane);
     wait_up_again("force_fail");
     env.lane_cycles(4000);  // the sideband's request delivered, both ends settled
+    left_up[0] = -1;
+    left_up[1] = -1;
+    fork
+      begin : watch
+        longint c;
+        c = 0;
+        while ((left_up[0] < 0) || (left_up[1] < 0)) begin
+          for (int d = 0; d < 2; d++) begin
+            if ((left_up[d] < 0) && (env.probe[d].train_state != S_UP)) left_up[d] = c;
+          end
+          env.lane_cycles(1);
+          c++;
+        end
+      end
+    join_none
     fork
       cmd(0, gys_reg_pkg::CMD_CLEAR_FAILED);
       cmd(1, gys_reg_pkg::CMD_SW_RETRAIN);
     join
     wait_clear_in_force("far_retrain");
+    // B left the up state by its own retrain, not by A's TS1: those leave A after its drain
+    // (DRAIN lane cycles) and take the channel's latency more.
+    $display("MEASURED %s far_retrain_b_left_up_after_a %0d lane cycles (drain %0d)", name,
+             left_up[1] - left_up[0], DRAIN);
+    if ((left_up[0] < 0) || (left_up[1] < 0) || (left_up[1] - left_up[0] > DRAIN)) begin
+      $fatal(1, "%s: far_retrain: A left the up state at %0d, B at %0d: race not produced", name,
+             left_up[0], left_up[1]);
+    end
     env.lane_cycles(2000);
 
     // 2. A repair request delivered after the clear.
