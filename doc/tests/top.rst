@@ -92,6 +92,12 @@ clear_race          full load, sideband up, a lane of A failed by FORCE_FAIL  la
                     A's repair request delivered to B after it (polled,       width; delivery of
                     required): both ends end with no failed lane, at full     the stale request
                     width, nothing lost or duplicated
+far_reset           sideband up; B's traffic drained, then a block reset of   relink lane cycles;
+                    end A alone under A's traffic: B's lanes all lose lock;   repair requests
+                    no repair request sent by B nor received by A, both ends  sent by B, received
+                    up at full width with no failed lane; traffic after the   by A (none)
+                    relink delivered exactly (what the reset clears as in
+                    ``reset``, both monitors muted 3,000 lane cycles)
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

@@ -271,15 +271,23 @@ Software and far-end controls
   enabled lanes); ``o_link_rst_n`` is low from the cycle after S_RESET. The failed set clears
   as at any link reset. No sticky flag is set (a transmit ready drop still sets its own).
 * Fail reports (``gys_train_ctl``): a lane whose failed bit rises with a reason other than
-  FAR_REQ is queued in a pending set; one report at a time, lowest lane first, one cycle
-  after the lane is queued, and only while ``i_fail_report_ready`` is high and no report left in the cycle before (the report register writes the crossing one
+  FAR_REQ is queued in a pending set; one report at a time, lowest lane first, once no lane
+  has newly failed for ``LOST_HOLD`` = 64 cycles, and only while ``i_fail_report_ready`` is
+  high and no report left in the cycle before (the report register writes the crossing one
   cycle after the choice, so the room seen then is still there). Lanes failing together wait in the set: no report is
   lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). In
   S_RESET the pending set is emptied, and a pending lane that leaves the failed set (software
   clear, return) leaves it: such a report would name a lane that both ends train again. A
   report already in the report register, and those already in ``gys_c2c``'s FIFO, still reach
   the far end, carrying this end's generation: after this end's clear or link reset the far end
-  ignores them (section Far-end return). The lane number reported is the last TS ``phy_lane`` received on that wire since the block
+  ignores them (section Far-end return). A lost link is not a lane repair: lanes that lose
+  lock together (the far end's block reset or near-end loopback, every wire gone) fail within
+  the lane skew and the PCS lock-loss window, well inside ``LOST_HOLD``, and while no enabled
+  lane has block lock the pending set is emptied, so no report leaves for them; the link
+  reset that follows (no lane left to train) clears the failed set, and the far end, reset
+  or not, ignores any older request by its generation. The hold delays a real lane repair
+  report by 64 lane cycles, against the sideband's packet time of about 1,000 lane cycles.
+  The lane number reported is the last TS ``phy_lane`` received on that wire since the block
   reset (the trackers' value is kept past their clear at each attempt start), or this
   end's number if none. A far-end request never produces a report, so a request cannot bounce
   between the ends.

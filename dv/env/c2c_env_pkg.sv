@@ -77,5 +77,6 @@ package c2c_env_pkg;
   `include "tests/c2c_test_skip_at_am.sv"
   `include "tests/c2c_test_am_far.sv"
   `include "tests/c2c_test_clear_race.sv"
+  `include "tests/c2c_test_far_reset.sv"
   // ---- end ----
 endpackage

@@ -2,8 +2,9 @@
 //
 // Function:   Fail reports: each lane newly failed for a reason other than FAR_REQ is queued;
 //             one report at a time (at most every second cycle, lowest lane first, with this
-//             end's generation) names the far end's transmit lane on that wire. Return to
-//             width: while up below the widest width, a failed lane
+//             end's generation) names the far end's transmit lane on that wire, once no lane
+//             has failed for LOST_HOLD cycles; every enabled lane without lock (a lost link)
+//             drops them. Return to width: while up below the widest width, a failed lane
 //             with signal detect and lock counts its stable cycles; the first at RETURN_CYCLES
 //             pulses o_return_now, o_return_set names those at half, taken in at any retrain
 //             from the up state. Generations: this end's (o_lsg: clears, link resets, returns),
@@ -12,7 +13,7 @@
 //             leaves the failed set (o_far_back), in any state but link reset; one return per
 //             lane until a link reset or clear. o_far_fail_ok: a far-end request of the far
 //             end's current generation.
-// Latency:    a report leaves one cycle after the lane is queued; o_return_now is
+// Latency:    a report leaves LOST_HOLD + 1 cycles after the last failure; o_return_now is
 //             registered; o_far_back and o_far_fail_ok are combinational from registers.
 // Handshakes: a report is selected only with i_report_ready high and none in flight, so the
 //             crossing's room is still there; o_fail_report_valid and o_return_now are pulses.
@@ -69,6 +70,11 @@ module gys_train_ctl #(
   // readiness count).
   localparam int unsigned FAR_TS1_CNT = 4;
   localparam int unsigned FTS_W = $clog2(FAR_TS1_CNT + 1);
+  // Lane cycles without a new failure before a report leaves: lanes that lose lock together
+  // (a far-end reset or loopback) fail within the lane skew and the lock-loss window of the
+  // PCS, about 16 to 30 cycles apart at most.
+  localparam int unsigned LOST_HOLD = 64;
+  localparam int unsigned LH_W = $clog2(LOST_HOLD + 1);
 
   typedef logic [LANE_ID_W-1:0] lane_id_t;
 
@@ -249,13 +255,33 @@ module gys_train_ctl #(
     end
   end
 
+  // A lost link is not a lane repair: when every enabled lane has lost block lock (the far
+  // end's block reset, its near-end loopback, the wires gone) the link, not a lane, failed,
+  // and a report would make the far end fail lanes that both ends train again once it is
+  // back. So reports wait until no lane has newly failed for LOST_HOLD cycles, and the pending
+  // set is dropped while no enabled lane has lock (as at a link reset, which follows).
+  logic [LH_W-1:0] quiet_r;
+  logic [LH_W-1:0] quiet_nxt;
+  logic            lost;
+
+  assign lost = (i_rx_locked & i_en_mask) == '0;
+
+  always_comb begin : c_quiet
+    quiet_nxt = quiet_r;
+    if (new_fail != '0) begin
+      quiet_nxt = '0;
+    end else if (quiet_r != LH_W'(LOST_HOLD)) begin
+      quiet_nxt = quiet_r + LH_W'(1);
+    end
+  end
+
   // Lowest pending lane first. A report leaves only when the crossing has room and no report
   // is on its way to it: the report register writes one cycle after the select, and only a
   // write can take the room seen at the select (a read only frees room). Lanes failing
   // together wait in pend_r, so no report is lost however many lanes fail at once.
   logic rep_ok;
 
-  assign rep_ok = i_report_ready && !rep_valid_r;
+  assign rep_ok = i_report_ready && !rep_valid_r && (quiet_r == LH_W'(LOST_HOLD)) && !lost;
 
   always_comb begin : c_sel
     sel      = '0;
@@ -272,7 +298,7 @@ module gys_train_ctl #(
     // A link reset clears the failed set: a report still pending names a lane that is no
     // longer failed and would make the far end fail a lane both ends train again, so it is
     // dropped. A report already selected still leaves (it is in the report register).
-    if (i_link_reset) begin
+    if (i_link_reset || lost) begin
       pend_nxt = '0;
     end
   end
@@ -292,6 +318,7 @@ module gys_train_ctl #(
       rep_valid_r <= 1'b0;
       rep_lane_r  <= '0;
       rep_lsg_r   <= '0;
+      quiet_r     <= '0;
       lrst_d_r    <= 1'b1;
       lsg_r       <= '0;
       far_lsg_r   <= '0;
@@ -309,6 +336,7 @@ module gys_train_ctl #(
       // The report carries this end's generation: a clear, link reset or return since the
       // failure has dropped the report (the lane is no longer failed).
       rep_lsg_r   <= lsg_r;
+      quiet_r     <= quiet_nxt;
       lrst_d_r    <= i_link_reset;
       lsg_r       <= lsg_nxt;
       far_lsg_r   <= far_lsg_nxt;

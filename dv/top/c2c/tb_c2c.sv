@@ -437,6 +437,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "far_reset": begin
+        c2c_test_far_reset t;
+        t = new(env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();

@@ -15,8 +15,9 @@
 //   fails it at B with reason FAR_REQ and B retrains at once (cause FAR_REQ) without reporting
 //   it; A fails p as not trained and reports it.
 // * M_REPORT: the bench acts as the sideband (each fail report goes to the other end as a
-//   repair request). Lane p from A to B dies: B fails it (lock lost) and reports p; A fails p
-//   with reason FAR_REQ at once (cause FAR_REQ) and the link comes up without it.
+//   repair request). Lane p from A to B dies: B fails it (lock lost) and reports p once no
+//   lane has failed for 64 cycles (the lost-link hold); A fails p with reason FAR_REQ at once
+//   (cause FAR_REQ) and the link comes up without it.
 // * M_RETURN: lanes p and q from A to B die (degraded width; B fails them, A finds them not
 //   trained) and are repaired right after the link is up again. A's lanes are locked on B's
 //   lane-off blocks all along, so 4096 cycles (the unit's return time) after A's up state A
@@ -310,7 +311,7 @@ class lane_test_ctl extends lane_test;
         lane_log::note($sformatf("lane %0d from A to B dies, the sideband carries the report", p));
         env.chan[0][p].dead = 1;
         wait_failed(1, p, 2000);
-        wait_failed(0, p, 20);
+        wait_failed(0, p, 100);  // the report's hold of 64 cycles, then at once
         rb[p] = R_LOST;
         ra[p] = R_FAR_REQ;
         check_set(0, ra);

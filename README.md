@@ -240,9 +240,13 @@ Design weaknesses:
   far end takes the link reset at once, drops its sideband repair requests still pending and
   relinks at full width when the looped end comes back (`reg_loopback`). The specification
   says nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
-  changes (the test drains the link before each switch). Not built: lanes that lose lock all
-  together are a lost link, whose repair requests should not be sent; the requests already
-  handed to the sideband before the link reset still reach the far end.
+  changes (the test drains the link before each switch). Lanes that lose lock all together
+  are a lost link: gys_train holds each repair report until no lane has failed for 64 lane
+  cycles and drops the reports while no enabled lane has lock (`far_reset`: none sent for the
+  far end's block reset); a request already handed to the sideband carries the sender's
+  lane-state generation, which the far end's link reset or block reset makes stale. A lost
+  link whose lanes lose lock more than 64 lane cycles apart, or where one enabled lane keeps
+  its lock, is still reported lane by lane.
 - Credit flits: every control flit reports the counts it carried to the credit unit through a
   hold that merges reports while the crossing is busy; the spacing of standalone credit flits
   (16 lane cycles) and the bound on a waiting report (8 lane cycles) are set for the 500 MHz
