@@ -182,24 +182,23 @@ class lane_env;
                        "TS on lane %0d carries configuration %h, expected %h", p, ts[47:40], cfg_id
                        ));
       end
-      if (ts_check_phy[e][p] && ts[23:20] != 4'(p)) begin
+      if (ts_check_phy[e][p] && ts[15:12] != 4'(p)) begin
         lane_log::fail($sformatf(
                        "end %0d: TS on lane %0d carries physical lane %0d (%h, inverted %0d)",
                        e,
                        p,
-                       ts[23:20],
+                       ts[15:12],
                        ts,
                        s.rx_ts_inv[p]
                        ));
       end
-      if (ts[15:12] != 4'd0 || ts[30:26] != 5'd0) begin
-        lane_log::fail($sformatf("TS on lane %0d has nonzero reserved bits: %h", p, ts));
-      end
+      // Bits 30:18 carry the sender's AM interval and lane-state generation (lane format
+      // page), checked at the top level (am_far, clear_race); no bit is reserved.
       if (ts[7:0] == T_TS2) begin
         ts2_seen[e][p]++;
-        if (ts_check_phy[e][p] && (ts[19:16] != exp_log_lane(
+        if (ts_check_phy[e][p] && (ts[11:8] != exp_log_lane(
                 snd, p
-            ) || (ts[19:16] != 4'hF && ts[25:24] != 2'(log2w(
+            ) || (ts[11:8] != 4'hF && ts[17:16] != 2'(log2w(
                 tap[snd].width
             ))))) begin
           lane_log::fail($sformatf(
@@ -211,8 +210,8 @@ class lane_env;
                          },
                          e,
                          p,
-                         ts[19:16],
-                         ts[25:24],
+                         ts[11:8],
+                         ts[17:16],
                          exp_log_lane(
                              snd, p
                          ),

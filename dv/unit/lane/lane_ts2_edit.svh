@@ -37,7 +37,7 @@ class lane_ts2_edit;
     if (on && bits_in >= 58 && w[1:0] == H_CTRL && d[7:0] == T_TS2) begin
       toggle = !toggle;
       if (toggle) begin
-        d[16] = !d[16];
+        d[8] = !d[8];  // logical lane bit 0 (lane format page, TS bits 11:8)
         edits++;
       end
     end
