@@ -156,6 +156,10 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | a lane dies under load: link up again on the spare | 404 to 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | lane deaths under load: x8 on the spare, then x4, then x2 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
 | a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
+| AM_INTERVAL 256 at one end, 2048 at the other, 30,000 lane cycles of full load (TESTCHIP) | 0 retrains at either end, nothing lost | -- | `c2c` am_far |
+| CLEAR_FAILED with the far end's own retrain 3 lane cycles later; with the repair request delivered 2,650 lane cycles after the clear (TESTCHIP) | no failed lane, full width at both ends, within 200 / 0 lane cycles of the check | -- | `c2c` clear_race |
+| block reset of one end under traffic, sideband up (TESTCHIP) | 0 repair requests sent and received, no failed lane, full width | -- | `c2c` far_reset |
+| a lane dies under load, sideband up / sideband stuck (TESTCHIP, seed 1) | 402 / 402 lane cycles to link up again | <= 8192 | `c2c` sb_repair |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
 | near-end loopback of one end: link up on itself, then back to the far end | SOCKET 282 / 0 to 13, TESTCHIP 318 / 0 to 13 lane cycles | -- | `c2c` reg_loopback |
@@ -170,6 +174,10 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
+
+The `am_far`, `clear_race`, `far_reset` and `sb_repair` rows marked TESTCHIP were taken by
+running the `c2c` bench's TESTCHIP build on those runs of `dv/top/c2c/runs` (seed 1), not in a
+whole `make test`.
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -220,9 +228,15 @@ Design weaknesses:
   makes the clear win at both ends against a far-end retrain and a stale sideband request
   (`clear_race`); four clears, link resets or returns at one end between a lane's failure and
   the far end's next TS (the count wraps) would hide the change and leave the lane failed.
-- A sideband repair request waits behind the sideband packets already in its window (about
-  2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
-  has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
+- Sideband repair ahead of queued packets: not built. A repair request waits behind the
+  sideband packets already in its window (about 2.5 us each at the reset clock divider), so it
+  reaches the far end after the in-band retrain has already resumed traffic (about 400 lane
+  cycles). A priority or reserved slot would not change that here: one packet alone is about
+  75 bit periods of 2H core cycles (1,200 core cycles, about 940 lane cycles, at H = 8; 470
+  lane cycles at the fastest H = 4), more than the whole in-band repair, whose far end sees
+  this end's TS1 about 65 + L lane cycles after the death is detected. Measured with the same
+  test and seed, sideband up and sideband stuck (`sb_repair`, TESTCHIP seed 1): 402 and 402
+  lane cycles from the death to the link up again.
 - AM interval: each end sends its own in every TS (units of 32 data blocks, so the register's
   bits 4:0 are ignored) and the deskew uses the far end's (`am_far`); the sideband's
   training-parameter mismatch flag still reports two different AM intervals, although they now
