@@ -284,6 +284,12 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- `far_reset` (block reset of one end under traffic) passes with and without the lost-link
+  hold of gys_train (checked at TESTCHIP seed 1 with the hold removed): in that scenario the
+  far end's reports are lost anyway, so the test does not show that the hold is needed; no
+  test yet loses every lane's lock while the link stays out of link reset long enough for a
+  report to leave. The SOCKET runs of `am_far`, `clear_race` and `far_reset` (runs file, seed
+  1) were not run before the commit; their TESTCHIP runs (seeds 1 to 3) pass.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
