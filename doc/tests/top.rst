@@ -89,6 +89,21 @@ seq_wrap            over 2048 data flits per direction, flits corrupted mid-  da
 skip_at_am          AM and SKIP intervals 32 (forced), whole-block skews;     SKIPs in another
                     SKIPs deleted by the elastic buffer in another lane's AM  lane's AM block,
                     block time are counted, at least one                      deleted
+am_far              AM_INTERVAL 256 at A, 2048 at B (APB, link reset by       lane cycles to link
+                    LINK_DISABLE at both ends), then full load for 30,000     up, retrains under
+                    lane cycles: no retrain at either end, nothing lost       load (none)
+clear_race          full load, sideband up, a lane of A failed by FORCE_FAIL  lane cycles until
+                    each time: (1) A's CLEAR_FAILED with B's SW_RETRAIN at    both ends have no
+                    once, (2) CLEAR_FAILED 150 lane cycles after the failure, failed lane at full
+                    A's repair request delivered to B after it (polled,       width; delivery of
+                    required): both ends end with no failed lane, at full     the stale request
+                    width, nothing lost or duplicated
+far_reset           sideband up; B's traffic drained, then a block reset of   relink lane cycles;
+                    end A alone under A's traffic: B's lanes all lose lock;   repair requests
+                    no repair request sent by B nor received by A, both ends  sent by B, received
+                    up at full width with no failed lane; traffic after the   by A (none)
+                    relink delivered exactly (what the reset clears as in
+                    ``reset``, both monitors muted 3,000 lane cycles)
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

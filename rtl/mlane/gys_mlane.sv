@@ -29,10 +29,13 @@ module gys_mlane #(
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_tx_map,
     input  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_tx_ts_log_lane,
     input  logic               [gys_pkg::MAX_PHY-1:0]                         i_tx_ts_rx_good,
+    input  gys_pkg::lsg_t                                                     i_tx_ts_lsg,
     // Lane control from gys_train, receive
     input  gys_pkg::width_e                                                   i_rx_width,
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
     input  logic                                                              i_rx_align_en,
+    // The far end's AM interval (from its TS), for the deskew's AM checks
+    input  logic               [                15:0]                         i_rx_am_interval,
     // Transmit rows from gys_replay
     input  logic                                                              i_row_valid,
     output logic                                                              o_row_ready,
@@ -112,6 +115,7 @@ module gys_mlane #(
       .i_tx_map        (i_tx_map),
       .i_tx_ts_log_lane(i_tx_ts_log_lane),
       .i_tx_ts_rx_good (i_tx_ts_rx_good),
+      .i_tx_ts_lsg     (i_tx_ts_lsg),
       .i_row_valid     (i_row_valid),
       .o_row_ready     (o_row_ready),
       .i_row_data      (i_row_data),
@@ -146,7 +150,7 @@ module gys_mlane #(
   ) u_deskew (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_am_interval   (i_cfg.am_interval),
+      .i_am_interval   (i_rx_am_interval),
       .i_rx_width      (i_rx_width),
       .i_rx_map        (i_rx_map),
       .i_rx_align_en   (i_rx_align_en),

@@ -455,6 +455,21 @@ module tb_c2c #(
         test = t;
       end
       // ---- end ----
+      "am_far": begin
+        c2c_test_am_far t;
+        t = new(env);
+        test = t;
+      end
+      "clear_race": begin
+        c2c_test_clear_race t;
+        t = new(env);
+        test = t;
+      end
+      "far_reset": begin
+        c2c_test_far_reset t;
+        t = new(env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();

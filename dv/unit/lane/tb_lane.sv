@@ -66,6 +66,10 @@ module tb_lane #(
   // ---------------------------------------------------------------------------------------
   // The two ends
   // ---------------------------------------------------------------------------------------
+  // Each end's lane-state generation: a far-end repair request of the bench carries the
+  // requesting end's current one, as the sideband would.
+  gys_pkg::lsg_t end_lsg[2];
+
   for (genvar e = 0; e < 2; e++) begin : g_end
     // Inputs from the bench
     logic                                                 rst_n;
@@ -99,6 +103,7 @@ module tb_lane #(
     gys_pkg::width_e                                      rx_width;
     logic                    [       NUM_LANES-1:0][ 3:0] rx_map;
     logic                                                 rx_align_en;
+    logic                    [                15:0]       rx_am_interval;
     logic                    [         NUM_PHY-1:0]       rx_invert;
     logic                                                 link_rst_n;
     logic                                                 lanes_up;
@@ -161,6 +166,7 @@ module tb_lane #(
         .i_link_disable        (link_disable),
         .i_far_fail_valid      (far_fail_valid),
         .i_far_fail_lane       (far_fail_lane),
+        .i_far_fail_lsg        (end_lsg[1-e]),
         .i_phy_tx_ready        (phy_tx_ready),
         .i_phy_sig_det         (sig_det),
         .i_rx_locked           (rx_locked),
@@ -182,9 +188,11 @@ module tb_lane #(
         .o_tx_map              (tx_map),
         .o_tx_ts_log_lane      (ts_log_lane),
         .o_tx_ts_rx_good       (ts_rx_good),
+        .o_tx_ts_lsg           (end_lsg[e]),
         .o_rx_width            (rx_width),
         .o_rx_map              (rx_map),
         .o_rx_align_en         (rx_align_en),
+        .o_rx_am_interval      (rx_am_interval),
         .o_rx_invert           (rx_invert),
         .o_link_rst_n          (link_rst_n),
         .o_lanes_up            (lanes_up),
@@ -195,6 +203,7 @@ module tb_lane #(
         .o_retrain_cause       (retrain_cause),
         .o_fail_report_valid   (fail_report_valid),
         .o_fail_report_lane    (fail_report_lane),
+        .o_fail_report_lsg     (),
         .i_fail_report_ready   (1'b1),
         .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
         .o_link_down_sticky    (link_down_sticky),
@@ -216,9 +225,11 @@ module tb_lane #(
         .i_tx_map        (tx_map),
         .i_tx_ts_log_lane(ts_log_lane),
         .i_tx_ts_rx_good (ts_rx_good),
+        .i_tx_ts_lsg     (end_lsg[e]),
         .i_rx_width      (rx_width),
         .i_rx_map        (rx_map),
         .i_rx_align_en   (rx_align_en),
+        .i_rx_am_interval(rx_am_interval),
         .i_row_valid     (row_valid),
         .o_row_ready     (row_ready),
         .i_row_data      (row_data),

@@ -174,6 +174,10 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | a lane dies under load: link up again on the spare | 404 to 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | lane deaths under load: x8 on the spare, then x4, then x2 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
 | a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
+| AM_INTERVAL 256 at one end, 2048 at the other, 30,000 lane cycles of full load (TESTCHIP) | 0 retrains at either end, nothing lost | -- | `c2c` am_far |
+| CLEAR_FAILED with the far end's own retrain 3 lane cycles later; with the repair request delivered 2,650 lane cycles after the clear (TESTCHIP) | no failed lane, full width at both ends, within 200 / 0 lane cycles of the check | -- | `c2c` clear_race |
+| block reset of one end under traffic, sideband up (TESTCHIP) | 0 repair requests sent and received, no failed lane, full width | -- | `c2c` far_reset |
+| a lane dies under load, sideband up / sideband stuck (TESTCHIP, seed 1) | 402 / 402 lane cycles to link up again | <= 8192 | `c2c` sb_repair |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
 | near-end loopback of one end: link up on itself, then back to the far end | SOCKET 282 / 0 to 13, TESTCHIP 318 / 0 to 13 lane cycles | -- | `c2c` reg_loopback |
@@ -188,6 +192,10 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
+
+The `am_far`, `clear_race`, `far_reset` and `sb_repair` rows marked TESTCHIP were taken by
+running the `c2c` bench's TESTCHIP build on those runs of `dv/top/c2c/runs` (seed 1), not in a
+whole `make test`.
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -285,19 +293,24 @@ Missed targets and open items:
 
 Design weaknesses:
 
-- CMD.CLEAR_FAILED at one end restores the lanes at both ends only in-band (far-end return,
-  gys_train unit page): a sideband repair request issued before the clear and delivered after
-  it fails the lane again at the far end, which keeps it failed until its own link reset or
-  clear; a retrain that the far end starts by itself in the first 65 + L lane cycles after the
-  clear also leaves the lane failed (software clears again).
-- A sideband repair request waits behind the sideband packets already in its window (about
-  2.5 us each at the reset clock divider), so it reaches the far end after the in-band retrain
-  has already resumed traffic (about 400 lane cycles); it speeds nothing up in that case.
-- The deskew takes this end's AM interval as the far end's: for its AM timeout (no AM for twice
-  the interval plus 64 data blocks), so a far end set to more than twice this end's interval is
-  taken as silent and the link retrains at every interval; and for the AM position before the
-  first AM check, so a loss in that interval may name the wrong lane (one naming fails none).
-  With `am_interval` 0 the lane behind an alignment loss is found by majority, none at x2.
+- CMD.CLEAR_FAILED: each end's lane-state generation (2 bits, in every TS and repair request)
+  makes the clear win at both ends against a far-end retrain and a stale sideband request
+  (`clear_race`); four clears, link resets or returns at one end between a lane's failure and
+  the far end's next TS (the count wraps) would hide the change and leave the lane failed.
+- Sideband repair ahead of queued packets: not built. A repair request waits behind the
+  sideband packets already in its window (about 2.5 us each at the reset clock divider), so it
+  reaches the far end after the in-band retrain has already resumed traffic (about 400 lane
+  cycles). A priority or reserved slot would not change that here: one packet alone is about
+  75 bit periods of 2H core cycles (1,200 core cycles, about 940 lane cycles, at H = 8; 470
+  lane cycles at the fastest H = 4), more than the whole in-band repair, whose far end sees
+  this end's TS1 about 65 + L lane cycles after the death is detected. Measured with the same
+  test and seed, sideband up and sideband stuck (`sb_repair`, TESTCHIP seed 1): 402 and 402
+  lane cycles from the death to the link up again.
+- AM interval: each end sends its own in every TS (units of 32 data blocks, so the register's
+  bits 4:0 are ignored) and the deskew uses the far end's (`am_far`); the sideband's
+  training-parameter mismatch flag still reports two different AM intervals, although they now
+  work together. With the far end's `am_interval` 0 the lane behind an alignment loss is found
+  by majority, none at x2.
 - Elastic-buffer overflow: every lane of a direction shares the two clocks, so several buffers
   overflow together. Lanes that dropped the same number of blocks stay aligned and show BIP
   errors, which over `bip_thresh` fail a good lane. After the retrain the restarted buffer and
@@ -310,9 +323,13 @@ Design weaknesses:
   far end takes the link reset at once, drops its sideband repair requests still pending and
   relinks at full width when the looped end comes back (`reg_loopback`). The specification
   says nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
-  changes (the test drains the link before each switch). Not built: lanes that lose lock all
-  together are a lost link, whose repair requests should not be sent; the requests already
-  handed to the sideband before the link reset still reach the far end.
+  changes (the test drains the link before each switch). Lanes that lose lock all together
+  are a lost link: gys_train holds each repair report until no lane has failed for 64 lane
+  cycles and drops the reports while no enabled lane has lock (`far_reset`: none sent for the
+  far end's block reset); a request already handed to the sideband carries the sender's
+  lane-state generation, which the far end's link reset or block reset makes stale. A lost
+  link whose lanes lose lock more than 64 lane cycles apart, or where one enabled lane keeps
+  its lock, is still reported lane by lane.
 - Credit flits: every control flit reports the counts it carried to the credit unit through a
   hold that merges reports while the crossing is busy; the spacing of standalone credit flits
   (16 lane cycles) and the bound on a waiting report (8 lane cycles) are set for the 500 MHz
@@ -336,6 +353,12 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- `far_reset` (block reset of one end under traffic) passes with and without the lost-link
+  hold of gys_train (checked at TESTCHIP seed 1 with the hold removed): in that scenario the
+  far end's reports are lost anyway, so the test does not show that the hold is needed; no
+  test yet loses every lane's lock while the link stays out of link reset long enough for a
+  report to leave. The SOCKET runs of `am_far`, `clear_race` and `far_reset` (runs file, seed
+  1) were not run before the commit; their TESTCHIP runs (seeds 1 to 3) pass.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
