@@ -29,6 +29,7 @@ class lane_env;
   evt_cnt_t              cnt         [2];
   longint unsigned       cyc         [2];
   int unsigned           since_rst   [2];
+  int unsigned           in_rst      [2];
   // Training observations at the receiving end
   int unsigned           ts_inv_seen [2] [MAXP];
   int unsigned           ts_seen     [2] [MAXP];
@@ -69,6 +70,7 @@ class lane_env;
       tap[e] = new(nphy, src[e]);
       cyc[e] = 0;
       since_rst[e] = 0;
+      in_rst[e] = 0;
       race_del[e] = 0;
       race_rep[e] = 0;
       for (int p = 0; p < MAXP; p++) begin
@@ -291,8 +293,17 @@ class lane_env;
     cyc[e]++;
     if (e == 0) lane_log::cyc = cyc[0];
     // Outputs are checked from a few cycles after the block reset on.
-    if (!inp[e].rst_n) since_rst[e] = 0;
-    else if (since_rst[e] < 8) since_rst[e]++;
+    // in_rst counts the cycles of the current block reset (1 in its first).
+    if (!inp[e].rst_n) begin
+      since_rst[e] = 0;
+      if (in_rst[e] < 1000) in_rst[e]++;
+      // The tap is not sampled in the reset: it restarts its references and checks the
+      // reset state of the scrambler here.
+      tap[e].block_reset(s, inp[e], in_rst[e]);
+    end else begin
+      in_rst[e] = 0;
+      if (since_rst[e] < 8) since_rst[e]++;
+    end
     if (since_rst[e] >= 4) begin
       count(e, s);
       check_ts(e, s);

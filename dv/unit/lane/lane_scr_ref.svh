@@ -16,6 +16,13 @@ class lane_scr_ref;
     bits_seen = 0;
   endfunction
 
+  // Starts from a known state: the 58 bits sent before the next word are all ones (the
+  // transmit scrambler's reset state, gys_pcs unit page), so the next word descrambles exactly.
+  function void seed_ones();
+    hist = '1;
+    bits_seen = 58;
+  endfunction
+
   // True once the history holds 58 received bits, so descrambled output is exact.
   function bit synced();
     return bits_seen >= 58;

@@ -18,7 +18,20 @@
 //   block time j / W (Lane format, Striping and the flit grid). Each flit rebuilt so must be the
 //   next flit the source handed over, or the null idle flit; the sequence goes into log for the
 //   far end's receive scoreboard.
+// * Block reset: the environment samples an end only from a few cycles after its block reset,
+//   so it calls block_reset in every cycle of the reset instead: the references restart, the
+//   settling counts start again and the data-mode state is dropped. The scrambler check then
+//   starts on the stream after the reset, whatever the state of the stream before it. In the
+//   reset (from its RST_SEED_CYC-th cycle, once it has reached the scrambler state and the word
+//   register) the scrambler state is the reset state of the unit page of gys_pcs, all ones, so
+//   every PHY word of a lane that is neither in PRBS mode nor looped must descramble, from a
+//   history of all ones, to the block given one lane cycle earlier.
 class lane_tx_tap;
+
+  // Cycle of the block reset from which the reset state is in the PHY word: the reset level
+  // is registered by the bench, resets the scrambler state, and the word register then takes
+  // a word scrambled from it.
+  localparam int unsigned RST_SEED_CYC = 4;
 
   int unsigned nphy;
   int unsigned width;  // active logical lanes W
@@ -35,6 +48,10 @@ class lane_tx_tap;
   bit [1:0] prev_mode[MAXP];
   longint unsigned prbs_tx_err[MAXP];
   longint unsigned scr_words[MAXP];
+  lane_scr_ref seed_ref;  // descrambler from the reset state, for the words of the reset
+  bit [63:0] rst_prev_data[MAXP];
+  bit [1:0] rst_prev_hdr[MAXP];
+  longint unsigned seed_words[MAXP];  // PHY words of the reset checked from the reset state
   // Data-mode state
   bit in_data;
   bit [7:0] acc[MAXL];
@@ -73,7 +90,9 @@ class lane_tx_tap;
       prev_mode[p] = 0;
       prbs_tx_err[p] = 0;
       scr_words[p] = 0;
+      seed_words[p] = 0;
     end
+    seed_ref = new();
     in_data = 0;
     no_null = 0;
     n_am = 0;
@@ -87,6 +106,50 @@ class lane_tx_tap;
   function void set_map(int unsigned w, int unsigned m[MAXL]);
     width = w;
     em = m;
+  endfunction
+
+  // Cycle n (1 in its first cycle) of the block reset of this end: the scrambler and PRBS
+  // references restart on the stream after the reset, the settling counts start again, and the
+  // lanes are out of data mode. The history of the words before the reset is of no use: the
+  // words of the cycles just after the reset are not sampled, and the transmit scrambler leaves
+  // the reset in its reset state, not in the state the last words left. The PHY words of the
+  // reset are checked against that reset state.
+  function void block_reset(end_out_t s, end_in_t in, int unsigned n);
+    bit [ 1:0] h;
+    bit [63:0] d;
+    bit [63:0] dd;
+    in_data = 0;
+    for (int p = 0; p < MAXP; p++) begin
+      quiet[p] = 0;
+      lb_quiet[p] = 0;
+      prbs[p] = null;
+      scr[p].restart();
+    end
+    for (int p = 0; p < int'(nphy); p++) begin
+      if (n >= RST_SEED_CYC && !in.cfg.prbs_lanes[p] && !in.cfg.loopback[p] &&
+          !s.evt_inj_bit_flip[p]) begin
+        h = s.phy_tx_hdr[p] ^ {2{in.cfg.tx_invert[p]}};
+        d = s.phy_tx_data[p] ^ {64{in.cfg.tx_invert[p]}};
+        seed_ref.seed_ones();
+        dd = seed_ref.descramble(d);
+        seed_words[p]++;
+        if (h != rst_prev_hdr[p] || dd != rst_prev_data[p]) begin
+          lane_log::fail($sformatf(
+                         {
+                           "scrambler in the block reset: lane %0d PHY word descrambles from ",
+                           "the reset state to hdr %b data %h, block was %b %h"
+                         },
+                         p,
+                         h,
+                         dd,
+                         rst_prev_hdr[p],
+                         rst_prev_data[p]
+                         ));
+        end
+      end
+      rst_prev_hdr[p]  = s.tx_blk_hdr[p];
+      rst_prev_data[p] = s.tx_blk_data[p];
+    end
   endfunction
 
   function void sample (end_out_t s, end_in_t in, realtime t);
@@ -106,7 +169,7 @@ class lane_tx_tap;
     for (int p = 0; p < int'(nphy); p++) begin
       inv  = in.cfg.tx_invert[p];
       mode = in.cfg.prbs_lanes[p] ? 2'(in.cfg.prbs_mode) : 2'd0;
-      if (!in.rst_n || mode != prev_mode[p]) begin
+      if (mode != prev_mode[p]) begin
         quiet[p] = 0;
         prbs[p]  = null;
         scr[p].restart();
@@ -115,7 +178,7 @@ class lane_tx_tap;
       end
       prev_mode[p] = mode;
       lb = in.cfg.loopback[p];
-      if (!in.rst_n || lb != prev_lb[p]) lb_quiet[p] = 0;
+      if (lb != prev_lb[p]) lb_quiet[p] = 0;
       else if (lb_quiet[p] < LB_SWITCH_CYC) lb_quiet[p]++;
       prev_lb[p] = lb;
       if (lb || lb_quiet[p] < LB_SWITCH_CYC) begin
@@ -199,12 +262,8 @@ class lane_tx_tap;
     int kind;  // 0 data, 1 AM, 2 SKIP, 3 other
     int k0;
     bit all_am;
-    am_int   = int'(in.cfg.am_interval);
+    am_int = int'(in.cfg.am_interval);
     skip_int = int'(in.cfg.skip_interval);
-    if (!in.rst_n) begin
-      in_data = 0;
-      return;
-    end
     all_am = 1;
     k0 = -1;
     for (int l = 0; l < int'(width); l++) begin
