@@ -45,7 +45,12 @@ Checks common to every test
 ---------------------------
 
 * Scrambler: every PHY word of every lane, transmit inversion undone, descrambled by the
-  bit-serial reference, equals the block given to ``gys_pcs`` one lane cycle earlier.
+  bit-serial reference, equals the block given to ``gys_pcs`` one lane cycle earlier. The
+  reference restarts at each block reset and is exact again one word after the reset's first
+  sampled cycle, whatever the stream before the reset. In the block reset, from its fourth
+  cycle, the scrambler state is the reset state of the ``gys_pcs`` unit page (all ones): every
+  PHY word of a lane neither in PRBS mode nor looped, descrambled from a history of all ones,
+  equals the block given one lane cycle earlier.
 * Data mode on the expected lane map (logical lane *i* on the *i*-th enabled physical lane):
   AM, SKIP and data in the same block time on every active lane; AM fields (logical lane,
   width code, BIP-8 of the data blocks since the previous AM before scrambling, its
@@ -168,11 +173,14 @@ Tests
        report, A fails and reports it again with NO_LOCK; data both ways each time.
    * - ``reset``
      - All lanes; the block reset of both ends from power-up (random initial state), then
-       random traffic both ways and a drain.
-     - While the reset is applied (from its third cycle) neither end has lanes up or a
+       random traffic both ways; a second block reset of both ends with the lanes up and the
+       sources still offering, then random traffic both ways and a drain.
+     - At each reset: while it is applied (from its third cycle) neither end has lanes up or a
        retrain; after it neither end shows a retrain before its lanes are up (the first
-       training after a reset is not a retrain); the link comes up on the trained map; every
-       flit once, no receive error.
+       training after a reset is not a retrain); the link comes up on the trained map; no
+       receive error; every lane of both ends had at least 13 PHY words of the reset checked
+       against the scrambler's reset state and at least 2,000 after it against the reference.
+       After the second reset every flit once.
    * - ``skip_ppm``
      - All lanes, B's lane clock 200 ppm faster (``+ppm=N``), every receive clock at its
        sender's frequency; default intervals (1,024; ``+am_interval=N``); random traffic both

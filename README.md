@@ -306,8 +306,5 @@ Verification gaps:
   bench the first time. The draw repeats only on the sources it was made on; after RTL changes
   `run_mutants --reanchor` moves rows whose text moved, and a row whose text changed needs a new
   draw position. `degrade_status` runs at TESTCHIP, seed 1, only.
-- The lane bench's `reset` test resets only from power-up: a second block reset with the lanes
-  up failed the transmit tap's scrambler check on the first PHY words after the reset
-  (TESTCHIP, seeds 1 and 2); whether the tap or `gys_pcs` is wrong there was not investigated.
 - Verilator's covergroups are read from the coverage files (`dv/bin/cover_report`); no line or
   branch coverage is collected. Not run: coverage closure, formal proofs.
