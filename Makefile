@@ -36,7 +36,8 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 JOBS ?= $(shell nproc)
 
 .PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test test-runs \
-        test-planted synth clean regress coverage formal mutants gl pnr
+        test-planted synth synth-netlist clean regress coverage formal mutants gl \
+        pnr
 
 all: ci
 # Every check runs (-k) in one job pool; the test suite is listed first so that its largest
@@ -126,11 +127,23 @@ pnr:
 # Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
 # syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
 # The flow's make is incremental: it synthesizes again when a source, the SDC or a library is
-# newer than its netlist. SYN_VARIANT names the run (the flow's FLOW_VARIANT).
-SYN_VARIANT ?= base
+# newer than its netlist. SYN_CONFIG picks the configuration (SOCKET by default; TESTCHIP for
+# the gate-level checks of make gl), whose CFG_ overrides reach the flow as VERILOG_TOP_PARAMS
+# ("NAME VALUE" pairs); SYN_VARIANT names the run (the flow's FLOW_VARIANT).
+SYN_CONFIG ?= SOCKET
+SYN_VARIANT ?= $(if $(filter SOCKET,$(SYN_CONFIG)),base,$(shell echo $(SYN_CONFIG) | tr A-Z a-z))
+SYN_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(CFG_$(SYN_CONFIG))))
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/orfs \
-            FLOW_VARIANT=$(SYN_VARIANT)
+            FLOW_VARIANT=$(SYN_VARIANT) \
+            $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 ORFS_OUT = asap7/$(TOP)/$(SYN_VARIANT)
+# The flow's synthesis step alone (the netlist of make gl).
+synth-netlist:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth \
+	  > $(BUILD)/synth_flow_$(SYN_VARIANT).log 2>&1 || \
+	  { tail -30 $(BUILD)/synth_flow_$(SYN_VARIANT).log; exit 1; }
 synth:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }

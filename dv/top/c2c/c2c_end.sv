@@ -137,6 +137,7 @@ module c2c_end #(
       // --- end interrupts ---
   );
 
+`ifndef GYS_GL
   // Probes into the design.
   assign probe.lanes_up = u_dut.lanes_up;
   assign probe.init_done = u_dut.init_done;
@@ -196,5 +197,11 @@ module c2c_end #(
     force u_dut.u_mgmt.lane_cfg.join_hold = tune.join_hold;
     force u_dut.u_mgmt.lane_cfg.watchdog = tune.watchdog;
   end
+`else
+  // Gate level (make gl): u_dut is the synthesized netlist, whose internal names are those of
+  // its flops; the probes read the flops that hold the probed registers (dv/gl/run_gl writes
+  // the assignments from the netlist). The tuning forces need the RTL and are left out.
+  `include "c2c_end_gl_probes.svh"
+`endif
 
 endmodule

@@ -1,0 +1,83 @@
+// c2c_end_gl_probes: the probes of c2c_end (dv/top/c2c) when u_dut is the TESTCHIP netlist
+// (make gl, GYS_GL defined). Included inside c2c_end.
+//
+// The netlist is flat; its flops carry the names of the registers they hold (hierarchical
+// instance path, register, bit). Each GYS_GL_FLOP line below names one probed register: the
+// vector declared here, the register's path in the RTL and its width. dv/gl/gl_probes reads
+// these lines and writes c2c_end_gl_flops.svh, one assignment per bit from the flop's output
+// in the netlist (it fails when a bit has no flop). The probes are then formed from the
+// vectors as the RTL forms them. Probes that only the lane-repair and race tests read (widths,
+// lane failures, training state, SKIP deletions) are tied off: those tests do not run at gate
+// level.
+//
+// GYS_GL_FLOP gl_lanes_up u_phy.u_train.u_fsm.lanes_up_r 1
+// GYS_GL_FLOP gl_rcvd_seen1 u_link.u_replay.rcvd_seen1_r 1
+// GYS_GL_FLOP gl_sent_seen1 u_link.u_replay.sent_seen1_r 1
+// GYS_GL_FLOP gl_credit_r u_fabric.u_credit.u_tx.r_r 22
+// GYS_GL_FLOP gl_credit_c u_fabric.u_credit.u_tx.c_r 22
+// GYS_GL_FLOP gl_grant u_fabric.u_credit.u_rx.g_r 22
+// GYS_GL_FLOP gl_evt_replay u_link.u_replay.evt_replay_r 1
+// GYS_GL_FLOP gl_evt_timer u_link.u_replay.evt_timer_r 1
+// GYS_GL_FLOP gl_evt_nack_sent u_link.u_replay.evt_nack_sent_r 1
+// GYS_GL_FLOP gl_evt_nack_rcvd u_link.u_replay.evt_nack_rcvd_r 1
+// GYS_GL_FLOP gl_evt_tx_data u_link.u_replay.evt_tx_data_r 1
+// GYS_GL_FLOP gl_replay_active u_link.u_replay.replay_active_r 1
+// GYS_GL_FLOP gl_ack_seq u_link.u_replay.ack_r 10
+// GYS_GL_FLOP gl_next_seq u_link.u_replay.sent_r 10
+// GYS_GL_FLOP gl_evt_crc_err u_link.u_rx_check.evt_crc_err_r 1
+// GYS_GL_FLOP gl_evt_dup u_link.u_rx_check.evt_dup_r 1
+// GYS_GL_FLOP gl_evt_retrain u_phy.u_train.u_fsm.evt_retrain_r 1
+
+localparam int unsigned GL_VCS = 2;  // CFG_TESTCHIP, the netlist's configuration
+localparam int unsigned GL_CREDIT_W = gys_pkg::CREDIT_W;
+
+logic [0:0] gl_lanes_up;
+logic [0:0] gl_rcvd_seen1;
+logic [0:0] gl_sent_seen1;
+logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_credit_r;
+logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_credit_c;
+logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_grant;
+logic [0:0] gl_evt_replay;
+logic [0:0] gl_evt_timer;
+logic [0:0] gl_evt_nack_sent;
+logic [0:0] gl_evt_nack_rcvd;
+logic [0:0] gl_evt_tx_data;
+logic [0:0] gl_replay_active;
+logic [gys_pkg::SEQ_W-1:0] gl_ack_seq;
+logic [gys_pkg::SEQ_W-1:0] gl_next_seq;
+logic [0:0] gl_evt_crc_err;
+logic [0:0] gl_evt_dup;
+logic [0:0] gl_evt_retrain;
+
+`include "c2c_end_gl_flops.svh"
+
+assign probe.lanes_up = gl_lanes_up[0];
+assign probe.init_done = gl_rcvd_seen1[0] && gl_sent_seen1[0];
+assign probe.retrain = 1'b0;
+assign probe.evt_replay = gl_evt_replay[0];
+assign probe.evt_timer = gl_evt_timer[0];
+assign probe.evt_nack_sent = gl_evt_nack_sent[0];
+assign probe.evt_crc_err = gl_evt_crc_err[0];
+assign probe.evt_dup = gl_evt_dup[0];
+assign probe.evt_retrain = gl_evt_retrain[0];
+assign probe.evt_nack_rcvd = gl_evt_nack_rcvd[0];
+assign probe.evt_tx_data = gl_evt_tx_data[0];
+assign probe.replay_active = gl_replay_active[0];
+assign probe.ack_seq = gl_ack_seq;
+assign probe.next_seq = gl_next_seq;
+for (genvar v = 0; v < MAX_VCS; v++) begin : g_gl_probe
+  if (v < GL_VCS) begin : g_on
+    // The sender's available credit as gys_credit_tx forms it: (R - C) mod 2048.
+    assign probe.credit_avail[v] = gl_credit_r[v] - gl_credit_c[v];
+    assign probe.grant_cum[v] = gl_grant[v];
+  end else begin : g_off
+    assign probe.credit_avail[v] = '0;
+    assign probe.grant_cum[v] = '0;
+  end
+end
+assign probe.tx_width = '0;
+assign probe.rx_width = '0;
+assign probe.lane_failed = '0;
+assign probe.lane_fail_reason = '0;
+assign probe.train_state = '0;
+assign probe.skip_del = '0;
