@@ -137,28 +137,33 @@ ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/o
             FLOW_VARIANT=$(SYN_VARIANT) \
             $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 ORFS_OUT = asap7/$(TOP)/$(SYN_VARIANT)
+SYN_LOG = $(BUILD)/synth_$(SYN_VARIANT)
+SYN_RES = $(BUILD)/orfs/results/$(ORFS_OUT)
 # The flow's synthesis step alone (the netlist of make gl).
 synth-netlist:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth \
-	  > $(BUILD)/synth_flow_$(SYN_VARIANT).log 2>&1 || \
-	  { tail -30 $(BUILD)/synth_flow_$(SYN_VARIANT).log; exit 1; }
-synth:
-	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
-	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 	@for t in yosys openroad; do \
 	  command -v $$t >/dev/null || { echo "synth: $$t missing"; exit 1; }; done
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth > $(BUILD)/synth_flow.log 2>&1 || \
-	  { tail -30 $(BUILD)/synth_flow.log; exit 1; }
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth > $(SYN_LOG)_flow.log 2>&1 || \
+	  { tail -30 $(SYN_LOG)_flow.log; exit 1; }
+# Then, side by side, the timing and the per-unit statistics (syn/hier_stat.tcl, a second quick
+# Yosys pass on the flow's elaborated design that keeps the units' hierarchy), and the summary.
+synth: synth-netlist
+	@mkdir -p $(SYN_LOG)_hier; \
+	TMPDIR=/tmp GYS_RTLIL=$(SYN_RES)/1_1_yosys_canonicalize.rtlil GYS_OUT=$(SYN_LOG)_hier \
+	  yosys -q -l $(SYN_LOG)_hier/yosys.log -c syn/hier_stat.tcl > /dev/null 2>&1 & hier=$$!; \
 	GYS_LIBS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-LIB_FILES | \
 	  sed -n 's/^LIB_FILES: //p')" \
 	GYS_LEFS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-TECH_LEF print-SC_LEF \
 	  print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*: //p' | tr '\n' ' ')" \
-	GYS_NETLIST=$(BUILD)/orfs/results/$(ORFS_OUT)/1_2_yosys.v GYS_SDC=syn/gys_c2c.sdc \
-	  openroad -no_init -exit syn/sta.tcl > $(BUILD)/synth_sta.log 2>&1 || \
-	  { tail -30 $(BUILD)/synth_sta.log; exit 1; }
-	syn/report.sh $(BUILD)/synth_sta.log $(BUILD)/orfs/reports/$(ORFS_OUT)/synth_stat.txt
+	GYS_NETLIST=$(SYN_RES)/1_2_yosys.v GYS_SDC=syn/gys_c2c.sdc \
+	  openroad -no_init -exit syn/sta.tcl > $(SYN_LOG)_sta.log 2>&1 || \
+	  { tail -30 $(SYN_LOG)_sta.log; wait $$hier; exit 1; }; \
+	wait $$hier || { echo "synth: syn/hier_stat.tcl failed"; tail -20 $(SYN_LOG)_hier/yosys.log; \
+	  exit 1; }
+	syn/report.sh $(SYN_LOG)_sta.log $(BUILD)/orfs/reports/$(ORFS_OUT)/synth_stat.txt \
+	  $(SYN_RES)/1_2_yosys.v $(SYN_LOG)_hier/hier_stat.txt $(SYN_CONFIG)
 
 clean:
 	rm -rf $(BUILD)
