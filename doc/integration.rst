@@ -99,4 +99,48 @@ the credit-report hold (gys_credit_sent_hold) and gys_pcs (the muted PHY word in
 synthesis step takes about 75 minutes on a shared machine, most of it in abc.
 
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
-configured but not timed), TESTCHIP, gate-level simulation.
+configured but not timed).
+
+``make synth SYN_CONFIG=TESTCHIP`` runs the same steps at the TESTCHIP parameters: the
+Makefile passes the overrides of ``CFG_TESTCHIP`` to the flow as ``VERILOG_TOP_PARAMS`` ("NAME
+VALUE" pairs, applied by the slang front end) in the flow variant ``testchip``, beside SOCKET's
+``base``. ``make synth-netlist`` stops after the flow's synthesis step (the netlist of the
+gate-level checks).
+
+Gate level
+----------
+
+``make gl`` (``dv/gl/run_gl``, outside ``make ci``) checks the synthesized TESTCHIP netlist:
+
+1. ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's synthesis of the whole block at the
+   TESTCHIP parameters. The flow's make synthesizes again only when a source is newer than its
+   netlist, so an unchanged design reuses it.
+2. The top-level bench ``dv/top/c2c`` on the netlist, in Verilator (``--timing --x-initial
+   unique``, every flop and RAM word random at start, as in ``make test``), built with
+   ``GYS_GL`` defined. Both ends are ``dv/gl/gys_c2c.sv``: the RTL's parameter and port list
+   around the netlist (its module renamed ``gys_c2c_netlist``). Yosys keeps the port names
+   and writes a packed array port as one vector of the same bits in the same order, so every
+   port connects straight; any parameter set other than TESTCHIP's fails elaboration. The
+   bench's probes of internal registers (link up, the credit counters, the replay and CRC
+   event pulses, the acknowledged and next SEQ) read the netlist's flops that hold them:
+   ``dv/gl/c2c_end_gl_probes.svh`` names each register, and ``dv/gl/gl_probes`` writes one
+   assignment per bit from the netlist's flop names, failing when a bit has no flop. The
+   lane-repair probes are tied off and the tuning forces are left out, so only tests that need
+   neither run at gate level. Test ``linkup``: link up from reset with random skew per lane,
+   one inverted pair per direction and the ends 200 ppm apart, then 40 random messages each
+   way, checked by the reference model (each delivered once and in order, the credit balance,
+   no NACK, replay or duplicate).
+3. Reset from X: ``dv/gl/tb_gl_reset.sv`` in Icarus, which starts every flop and RAM word at
+   X. The block reset is held 16 APB cycles with every input idle, then released; from then on
+   each group of control outputs is sampled at every edge of its clock and must be known from
+   at most 10 cycles of that clock after the release of ``i_rst_n`` (the 2 cycles of the reset
+   synchronizer and 8 more) to the end of the run (4,000 core cycles). Groups: core domain
+   ``o_s_axis_tready``, ``o_m_axis_tvalid``, ``o_axi_awvalid`` with ``o_axi_wvalid``,
+   ``o_axi_bready``, the three interrupts, the sideband outputs; lane domain the PHY
+   transmit headers and data; APB domain ``PREADY`` and ``PSLVERR``. The bench prints the cycle
+   from which each group stayed known.
+
+Cell models: the platform's standard-cell models (``*RVT*.v``) and ``empty.v``, read from
+``FLOW_HOME``; the platform has none of its fake RAMs, whose models are the project's
+(``rtl/common/tech``). ``make gl`` fails when a tool, the netlist, a probe flop, a build or
+either check fails.

@@ -89,6 +89,22 @@ with ``verilator_coverage``, lists every bin with its count and fails when there
 file or a covergroup has no bins (the bench must be built with ``--coverage-user``, from
 ``dv/top/c2c/vflags``). Bins not hit are listed, not failed.
 
+Gate level
+----------
+
+``make gl`` (``dv/gl/run_gl``, outside ``make ci``; the integration page gives the details)
+synthesizes TESTCHIP with the OpenROAD flow, or reuses its netlist when no source is newer, and
+runs two checks on the netlist with the platform's cell models:
+
+* ``c2c`` ``linkup``, seed 1: the top-level bench with the netlist at both ends in place of the
+  RTL (Verilator, random initial state), link up and traffic both ways checked by the reference
+  model, as at RTL; the probes read the netlist's flops (``dv/gl/gl_probes``);
+* ``gl_reset`` (``dv/gl/tb_gl_reset.sv``, Icarus, every flop and RAM word X at start): every
+  control output known from at most 10 cycles of its domain's clock after the reset release to
+  the end of the run.
+
+Either failing, or a missing tool, netlist or probe flop, fails ``make gl``.
+
 Not run yet
 -----------
 
