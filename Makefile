@@ -13,8 +13,10 @@
 #   make regress every seed of every test at both configurations (outside make ci)
 #   make gl     gate-level checks of the synthesized TESTCHIP netlist (dv/gl, outside make ci)
 #   make pnr    layout of TESTCHIP with the OpenROAD flow (syn/pnr.sh, outside make ci)
-#   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
-#               of the netlist at the slow corner (not part of make ci)
+#   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME), static timing
+#               of the netlist at the slow corner and the cells and flops per unit (not part of
+#               make ci); SYN_CONFIG=TESTCHIP for the other configuration; make synth-netlist
+#               stops after the flow's synthesis step
 SHELL := /bin/bash
 TOP := gys_c2c
 FILELIST := rtl/gys_c2c.f
