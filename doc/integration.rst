@@ -101,6 +101,90 @@ synthesis step takes about 75 minutes on a shared machine, most of it in abc.
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
 configured but not timed).
 
+Where the flops are
+~~~~~~~~~~~~~~~~~~~
+
+``syn/report.sh`` ends with a table per unit. Its cells and flops come from a second, quick
+Yosys pass (``syn/hier_stat.tcl``) on the flow's elaborated design of the same run: the units'
+modules keep their hierarchy, everything else is flattened into them, and Yosys's coarse and
+fine synthesis runs without abc, so the cells are Yosys's generic gates (one per gate or flop
+bit), not ASAP7 cells. The pass also lists every flop register with its bits
+(``hier_flops.txt``) and every inferred array with its ports (``hier_mems.txt``). The last
+column counts the flow's own netlist flops by instance name (each flop keeps its register's
+hierarchical name).
+
+SOCKET, measured with ``syn/hier_stat.tcl`` on the elaborated design of the ``make synth`` run
+below (the pass took 43 minutes on a loaded machine): 172,751 flop bits in all, against the
+flow's 171,703 (the flow flattens the whole block first and so removes a few more constant and
+duplicate flops across unit boundaries).
+
+==================  =========  ===========  ========  ==============================================
+Unit                Instances  Cells        Flops     Where the flops are (bits)
+==================  =========  ===========  ========  ==============================================
+gys_rx_buf          1          208,450      41,604    per-VC reassembly buffers 8 x 2,080 (16
+                                                      records of 130 bits), staging FIFOs 8 x 1,040
+                                                      and staging registers 8 x 520, egress beats
+                                                      8 x 512, free-page lists 4 x 896, bank read
+                                                      holds 4 x 520
+gys_tx_qos          1          98,941       31,998    per-VC message queues 8 x 3,205 (5 messages of
+                                                      641 bits), beat assembly 8 x 512, message
+                                                      output 1,280
+gys_dbg             1          88,305       21,517    trace capture FIFO 4,060, lane-event crossing
+                                                      FIFO 2,896, 64 counters of 48 bits and their
+                                                      snapshot 2 x 3,072, counter pipeline 1,024,
+                                                      drain FIFOs 1,504, histogram 512
+gys_pcs             9          65,556       18,252    per lane 2,028: elastic buffer 1,072, transmit
+                                                      and receive 66-bit words, scrambler,
+                                                      descrambler and PRBS states
+gys_async_fifo      4          24,867       12,828    lane-to-core FIFO 8,576 (16 x 536), core-to-lane
+                                                      FIFO 4,104 (8 x 513), two small lane-failure
+                                                      FIFOs
+gys_mlane           1          48,137       11,076    deskew FIFOs 8 x 1,040 (16 blocks of 65 bits),
+                                                      block and row registers
+gys_replay          1          33,812       10,253    staging FIFO 4,096 (8 x 512), output FIFO
+                                                      2,048, first-send times 1,024 (64 x 16), row
+                                                      pipeline 5 x 512, replay-RAM read hold 512
+gys_flit_pack       1          50,281       7,660     two flit buffers 3,840 (2 x 15 slots of 128
+                                                      bits), placement stages 2 x 1,280, 1,024
+gys_regs            1          16,361       7,111     tuning values, shadow and applied (the time-slot
+                                                      table twice 512), their core-domain crossing
+                                                      2 x 1,073
+gys_rx_check        1          22,005       5,472     two flit hold buffers 3,904 (2 x 2,048 less
+                                                      constant bits), slot output 512
+gys_credit          1          18,985       1,632     per-VC counters
+gys_sb              1          6,410        1,417     window and retry buffers, packet registers
+gys_train           1          11,028       1,203     per-lane trackers and timers
+(top level)         --         862          728       credit and parameter crossings
+==================  =========  ===========  ========  ==============================================
+
+About two thirds of the flops are storage arrays (FIFOs, queues, buffers), the rest pipeline
+and control registers, most of them 512 bits wide (one row of eight lanes). Only two arrays are
+over 4,096 bits, and both stay in flops by design:
+
+* ``u_l2c_fifo`` (8,576 bits) and ``u_c2l_fifo`` (4,104 bits), the ``gys_async_fifo`` row
+  crossings between the lane and core domains. Their read is first-word fall-through across the
+  crossing (the head word is on ``o_rd_data`` as soon as the synchronized write pointer shows
+  it). The platform's 1R1W register files have separate read and write clocks, but their read is
+  synchronous: a RAM form needs a prefetch register and adds a read cycle on both directions of
+  the message path, whose idle latency is 56 of at most 60 core cycles (README, Measured
+  results). ``SYNTH_MEMORY_MAX_BITS`` in ``syn/config.mk`` is raised to 8,576 for these two.
+
+Every other array is at most 4,096 bits, which the RAM wrappers keep in flops as well (their
+macro threshold); moving any of them to a macro would also change its access pattern:
+
+* read combinationally, first-word fall-through, with the head used in the cycle it appears:
+  the ``gys_fifo`` instances (deskew, staging, free lists, trace capture, drain, replay staging
+  and output), the per-VC message queues of ``gys_tx_qos`` and the elastic buffers of
+  ``gys_pcs`` (written in the lane's receive clock, read in the lane clock);
+* several ports: each reassembly buffer of ``gys_rx_buf`` takes a page of up to four records in
+  one cycle and reads a window of them at once; the hold buffers of ``gys_rx_check`` have two
+  read ports; the packer's flit buffers are written slot by slot and read whole;
+* every entry at once: the event counters of ``gys_dbg`` (each may count in every cycle; the
+  snapshot copies them all in one cycle) and the tuning tables of ``gys_regs`` (applied
+  together).
+
+No array was moved to a RAM wrapper: none over 4,096 bits has an access pattern that fits one.
+
 ``make synth SYN_CONFIG=TESTCHIP`` runs the same steps at the TESTCHIP parameters: the
 Makefile passes the overrides of ``CFG_TESTCHIP`` to the flow as ``VERILOG_TOP_PARAMS`` ("NAME
 VALUE" pairs, applied by the slang front end) in the flow variant ``testchip``, beside SOCKET's

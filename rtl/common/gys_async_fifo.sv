@@ -93,7 +93,11 @@ module gys_async_fifo #(
   logic rd_empty;
   logic rd_pop;
 
-  logic [WIDTH-1:0] mem_r[DEPTH];  // flop storage, written in i_wr_clk domain
+  // Flop storage, written in the i_wr_clk domain and read through a multiplexer in the
+  // i_rd_clk domain: the read is first-word fall-through across the crossing, so the array stays
+  // in flops whatever its size (a RAM's synchronous read would add a cycle to every crossing;
+  // the chip build's flop-array limit is raised for the two row FIFOs of the top level).
+  logic [WIDTH-1:0] mem_r[DEPTH];
 
   // ---------------------------------------------------------------------------------------
   // Write side
