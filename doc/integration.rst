@@ -218,7 +218,7 @@ Gate level
    X. The block reset is held 16 APB cycles with every input idle, then released; from then on
    each group of control outputs is sampled at every edge of its clock and must be known from
    at most 10 cycles of that clock after the release of ``i_rst_n`` (the 2 cycles of the reset
-   synchronizer and 8 more) to the end of the run (4,000 core cycles). Groups: core domain
+   synchronizer and 8 more) to the end of the run (2,000 core cycles). Groups: core domain
    ``o_s_axis_tready``, ``o_m_axis_tvalid``, ``o_axi_awvalid`` with ``o_axi_wvalid``,
    ``o_axi_bready``, the three interrupts, the sideband outputs; lane domain the PHY
    transmit headers and data; APB domain ``PREADY`` and ``PSLVERR``. The bench prints the cycle

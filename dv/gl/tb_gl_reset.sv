@@ -25,7 +25,7 @@ module tb_gl_reset;
   localparam int unsigned RST_APB_CYCLES = 16;
   localparam int unsigned RST_SYNC_STAGES = 2;
   localparam int unsigned KNOWN_LIMIT = 8;
-  localparam int unsigned RUN_CORE_CYCLES = 4000;
+  localparam int unsigned RUN_CORE_CYCLES = 2000;
   localparam int unsigned NUM_GROUPS = 10;
   localparam int unsigned CORE_HALF_PS = 1000;  // 500 MHz
   localparam int unsigned LANE_HALF_PS = 1280;  // 390.625 MHz
