@@ -50,15 +50,18 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 - `dv/unit/<bench>` unit and cell benches, `dv/env` the top-level environment (VC, APB, trace
   memory and sideband agents, lane and sideband channel models, reference model, covergroups,
   tests), `dv/top/c2c` the top-level bench, `dv/bin` the runner and the covergroup report,
-  `dv/planted` the deliberate test bugs, `dv/known_failures` runs known to fail.
+  `dv/planted` the deliberate test bugs, `dv/known_failures` runs known to fail, `dv/gl` the
+  gate-level checks of `make gl`.
 - `doc/` specification, register map, unit microarchitecture, integration, test plan.
-- `syn/` SDC, OpenROAD flow settings and the timing script; `lint/` waivers and the Yosys check.
+- `syn/` SDC, OpenROAD flow settings, the timing script and the per-unit statistics pass
+  (`syn/hier_stat.tcl`); `lint/` waivers and the Yosys check.
 - `sw/` register header (`gys_c2c_regs.h`) and a small C driver (`gys_c2c_drv.c`, `.h`).
 
 ## How to run
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, gcc (C11, for `sw/`), ccache;
-for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD.
+for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD; for `make gl` also
+Icarus Verilog and the platform's cell models under `FLOW_HOME`.
 
 ```
 make ci          # lint, elab and test; this is the command CI runs (.ci/run)
@@ -67,6 +70,8 @@ make elab        # Yosys reads the whole design for both configurations and chec
 make test        # every self-checking test, fixed seeds, assertions on; planted bugs; cover report
 dv/bin/run_tests cmn_   # only the benches whose name matches
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
+                 # with cells and flops per unit (SYN_CONFIG=TESTCHIP for the other set)
+make gl          # TESTCHIP netlist: top-level linkup test on it, outputs known after reset from X
 ```
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
