@@ -1,32 +1,33 @@
 // c2c_end_gl_probes: the probes of c2c_end (dv/top/c2c) when u_dut is the TESTCHIP netlist
 // (make gl, GYS_GL defined). Included inside c2c_end.
 //
-// The netlist is flat; its flops carry the names of the registers they hold (hierarchical
-// instance path, register, bit). Each GYS_GL_FLOP line below names one probed register: the
-// vector declared here, the register's path in the RTL and its width. dv/gl/gl_probes reads
-// these lines and writes c2c_end_gl_flops.svh, one assignment per bit from the flop's output
-// in the netlist (it fails when a bit has no flop). The probes are then formed from the
-// vectors as the RTL forms them. Probes that only the lane-repair and race tests read (widths,
+// The netlist is flat; each flop is named after the register it holds (hierarchical instance
+// path, register, bit), or after the unit's output port when the register drives one
+// directly. Each GYS_GL_FLOP line below names one probed register: the vector declared here,
+// its names in the RTL (register|output port) and its width. dv/gl/gl_probes reads these
+// lines and writes c2c_end_gl_flops.svh, one assignment per bit from the flop's output in the
+// netlist (it fails when a bit has no flop). The probes are then formed from the vectors as
+// the RTL forms them. Probes that only the lane-repair and race tests read (widths,
 // lane failures, training state, SKIP deletions) are tied off: those tests do not run at gate
 // level.
 //
-// GYS_GL_FLOP gl_lanes_up u_phy.u_train.u_fsm.lanes_up_r 1
+// GYS_GL_FLOP gl_lanes_up u_phy.u_train.u_fsm.lanes_up_r|u_phy.u_train.u_fsm.o_lanes_up 1
 // GYS_GL_FLOP gl_rcvd_seen1 u_link.u_replay.rcvd_seen1_r 1
 // GYS_GL_FLOP gl_sent_seen1 u_link.u_replay.sent_seen1_r 1
 // GYS_GL_FLOP gl_credit_r u_fabric.u_credit.u_tx.r_r 22
 // GYS_GL_FLOP gl_credit_c u_fabric.u_credit.u_tx.c_r 22
-// GYS_GL_FLOP gl_grant u_fabric.u_credit.u_rx.g_r 22
-// GYS_GL_FLOP gl_evt_replay u_link.u_replay.evt_replay_r 1
-// GYS_GL_FLOP gl_evt_timer u_link.u_replay.evt_timer_r 1
-// GYS_GL_FLOP gl_evt_nack_sent u_link.u_replay.evt_nack_sent_r 1
-// GYS_GL_FLOP gl_evt_nack_rcvd u_link.u_replay.evt_nack_rcvd_r 1
-// GYS_GL_FLOP gl_evt_tx_data u_link.u_replay.evt_tx_data_r 1
+// GYS_GL_FLOP gl_grant u_fabric.u_credit.u_rx.g_r|u_fabric.u_credit.u_rx.o_grant_cum 22
+// GYS_GL_FLOP gl_evt_replay u_link.u_replay.evt_replay_r|u_link.u_replay.o_evt_replay 1
+// GYS_GL_FLOP gl_evt_timer u_link.u_replay.evt_timer_r|u_link.u_replay.o_evt_timer_expiry 1
+// GYS_GL_FLOP gl_evt_nack_sent u_link.u_replay.evt_nack_sent_r|u_link.u_replay.o_evt_nack_sent 1
+// GYS_GL_FLOP gl_evt_nack_rcvd u_link.u_replay.evt_nack_rcvd_r|u_link.u_replay.o_evt_nack_rcvd 1
+// GYS_GL_FLOP gl_evt_tx_data u_link.u_replay.evt_tx_data_r|u_link.u_replay.o_evt_tx_data 1
 // GYS_GL_FLOP gl_replay_active u_link.u_replay.replay_active_r 1
 // GYS_GL_FLOP gl_ack_seq u_link.u_replay.ack_r 10
 // GYS_GL_FLOP gl_next_seq u_link.u_replay.sent_r 10
-// GYS_GL_FLOP gl_evt_crc_err u_link.u_rx_check.evt_crc_err_r 1
-// GYS_GL_FLOP gl_evt_dup u_link.u_rx_check.evt_dup_r 1
-// GYS_GL_FLOP gl_evt_retrain u_phy.u_train.u_fsm.evt_retrain_r 1
+// GYS_GL_FLOP gl_evt_crc_err u_link.u_rx_check.evt_crc_err_r|u_link.u_rx_check.o_evt_crc_err 1
+// GYS_GL_FLOP gl_evt_dup u_link.u_rx_check.evt_dup_r|u_link.u_rx_check.o_evt_dup 1
+// GYS_GL_FLOP gl_evt_retrain u_phy.u_train.u_fsm.evt_retrain_r|u_phy.u_train.u_fsm.o_evt_retrain 1
 
 localparam int unsigned GL_VCS = 2;  // CFG_TESTCHIP, the netlist's configuration
 localparam int unsigned GL_CREDIT_W = gys_pkg::CREDIT_W;
