@@ -175,6 +175,8 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
+| flops per unit (hierarchical pass, current RTL) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
