@@ -35,9 +35,9 @@ localparam int unsigned GL_CREDIT_W = gys_pkg::CREDIT_W;
 logic [0:0] gl_lanes_up;
 logic [0:0] gl_rcvd_seen1;
 logic [0:0] gl_sent_seen1;
-logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_credit_r;
-logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_credit_c;
-logic [GL_VCS-1:0][GL_CREDIT_W-1:0] gl_grant;
+logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_r;  // flat, as the netlist numbers the bits
+logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_c;  // flat, as the netlist numbers the bits
+logic [GL_VCS*GL_CREDIT_W-1:0] gl_grant;  // flat, as the netlist numbers the bits
 logic [0:0] gl_evt_replay;
 logic [0:0] gl_evt_timer;
 logic [0:0] gl_evt_nack_sent;
@@ -69,8 +69,9 @@ assign probe.next_seq = gl_next_seq;
 for (genvar v = 0; v < MAX_VCS; v++) begin : g_gl_probe
   if (v < GL_VCS) begin : g_on
     // The sender's available credit as gys_credit_tx forms it: (R - C) mod 2048.
-    assign probe.credit_avail[v] = gl_credit_r[v] - gl_credit_c[v];
-    assign probe.grant_cum[v] = gl_grant[v];
+    assign probe.credit_avail[v] = gl_credit_r[v*GL_CREDIT_W+:GL_CREDIT_W] -
+        gl_credit_c[v*GL_CREDIT_W+:GL_CREDIT_W];
+    assign probe.grant_cum[v] = gl_grant[v*GL_CREDIT_W+:GL_CREDIT_W];
   end else begin : g_off
     assign probe.credit_avail[v] = '0;
     assign probe.grant_cum[v] = '0;
