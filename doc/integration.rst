@@ -189,7 +189,12 @@ No array was moved to a RAM wrapper: none over 4,096 bits has an access pattern 
 Makefile passes the overrides of ``CFG_TESTCHIP`` to the flow as ``VERILOG_TOP_PARAMS`` ("NAME
 VALUE" pairs, applied by the slang front end) in the flow variant ``testchip``, beside SOCKET's
 ``base``. ``make synth-netlist`` stops after the flow's synthesis step (the netlist of the
-gate-level checks).
+gate-level checks). Measured (``make synth SYN_CONFIG=TESTCHIP``, WC, before placement):
+357,274 cells (394,533 with the fanout buffers), 60,893 flops, 16 RAM macros; worst setup slack
+320.8 ps in the core domain (the packer's placement stage), 786.4 ps in the lane domain, 926.3 ps
+in the receive domains, 1115.5 ps in the APB domain, no negative slack (495.7 ps before the
+fanout buffers). The hierarchical pass counts 63,409 flop bits (60,877 flops in the flow's
+netlist).
 
 Gate level
 ----------
@@ -228,3 +233,7 @@ Cell models: the platform's standard-cell models (``*RVT*.v``) and ``empty.v``, 
 ``FLOW_HOME``; the platform has none of its fake RAMs, whose models are the project's
 (``rtl/common/tech``). ``make gl`` fails when a tool, the netlist, a probe flop, a build or
 either check fails.
+
+Measured (``dv/gl/run_gl reset``, the TESTCHIP netlist of the synthesis above): every group of
+control outputs was known from the first edge of its clock after the reset release (already
+during the reset) and stayed known to the end: ``gl_reset`` passed.
