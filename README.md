@@ -176,6 +176,8 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
 | flops per unit (hierarchical pass, current RTL) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
@@ -208,7 +210,10 @@ Missed targets and open items:
   check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the SEQ
   injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the muted PHY
   word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
-  synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
+  synthesized: a SOCKET synthesis of the current RTL was started but had not finished on the
+  loaded machine (it takes about 75 minutes unloaded). The new parts of `make synth` (the
+  per-unit pass and table) have run on TESTCHIP (`make synth SYN_CONFIG=TESTCHIP`) and the
+  per-unit pass alone on SOCKET's elaborated design; not yet through a whole SOCKET `make synth`. Layout (`make pnr`) has not been run; the core
   margin of about 10 % of the period is thin for placement and wires.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
   measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
