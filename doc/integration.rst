@@ -113,10 +113,12 @@ bit), not ASAP7 cells. The pass also lists every flop register with its bits
 column counts the flow's own netlist flops by instance name (each flop keeps its register's
 hierarchical name).
 
-SOCKET, measured with ``syn/hier_stat.tcl`` on the elaborated design of the ``make synth`` run
-below (the pass took 43 minutes on a loaded machine): 172,751 flop bits in all, against the
-flow's 171,703 (the flow flattens the whole block first and so removes a few more constant and
-duplicate flops across unit boundaries).
+SOCKET, measured with ``syn/hier_stat.tcl`` alone on the flow's elaborated design of the current
+RTL (the pass took 43 minutes on a loaded machine; the flow's synthesis of that RTL had not
+finished, so the netlist column is missing): 172,751 flop bits in all, against 171,703 flops in
+the flow's netlist of the previous RTL (below). At TESTCHIP, where both ran, the pass counts
+63,409 and the netlist 60,877: the flow flattens the whole block first and so removes more
+constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check).
 
 ==================  =========  ===========  ========  ==============================================
 Unit                Instances  Cells        Flops     Where the flops are (bits)
