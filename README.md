@@ -279,6 +279,14 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- Gate level (`make gl`, TESTCHIP only): `gl_reset` passed; the top-level `linkup` test on the
+  netlist had not completed (its Verilator build of the two netlist instances was still running
+  on the loaded machine), so no gate-level traffic result yet. The gate-level runs are
+  zero-delay (no SDF, no timing checks), one test on one seed; the lane-repair and race probes
+  are tied off at gate level, so the tests that read them cannot run there. SOCKET has no
+  gate-level check.
+- The per-unit cell counts of `make synth` are Yosys generic gates from the hierarchical pass,
+  not ASAP7 cells; only the flop column compares with the flow's netlist.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
