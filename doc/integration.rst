@@ -238,4 +238,6 @@ either check fails.
 
 Measured (``dv/gl/run_gl reset``, the TESTCHIP netlist of the synthesis above): every group of
 control outputs was known from the first edge of its clock after the reset release (already
-during the reset) and stayed known to the end: ``gl_reset`` passed.
+during the reset) and stayed known to the end: ``gl_reset`` passed. The ``c2c`` ``linkup`` run
+on the netlist has not completed yet: its Verilator build (two netlist instances) was still
+running on the loaded machine.

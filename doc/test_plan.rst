@@ -103,7 +103,9 @@ runs two checks on the netlist with the platform's cell models:
   control output known from at most 10 cycles of its domain's clock after the reset release to
   the end of the run.
 
-Either failing, or a missing tool, netlist or probe flop, fails ``make gl``.
+Either failing, or a missing tool, netlist or probe flop, fails ``make gl``. Run so far:
+``gl_reset`` passed (every group known from the first cycle after the release); ``c2c``
+``linkup`` on the netlist has not completed yet (its build was still running).
 
 Not run yet
 -----------
