@@ -138,9 +138,9 @@ gys_dbg             1          88,305       21,517    trace capture FIFO 4,060, 
 gys_pcs             9          65,556       18,252    per lane 2,028: elastic buffer 1,072, transmit
                                                       and receive 66-bit words, scrambler,
                                                       descrambler and PRBS states
-gys_async_fifo      4          24,867       12,828    lane-to-core FIFO 8,576 (16 x 536), core-to-lane
-                                                      FIFO 4,104 (8 x 513), two small lane-failure
-                                                      FIFOs
+gys_async_fifo      4          24,867       12,828    lane-to-core FIFO 8,576 (16 x 536),
+                                                      core-to-lane FIFO 4,104 (8 x 513), two small
+                                                      lane-failure FIFOs
 gys_mlane           1          48,137       11,076    deskew FIFOs 8 x 1,040 (16 blocks of 65 bits),
                                                       block and row registers
 gys_replay          1          33,812       10,253    staging FIFO 4,096 (8 x 512), output FIFO
@@ -148,9 +148,9 @@ gys_replay          1          33,812       10,253    staging FIFO 4,096 (8 x 51
                                                       pipeline 5 x 512, replay-RAM read hold 512
 gys_flit_pack       1          50,281       7,660     two flit buffers 3,840 (2 x 15 slots of 128
                                                       bits), placement stages 2 x 1,280, 1,024
-gys_regs            1          16,361       7,111     tuning values, shadow and applied (the time-slot
-                                                      table twice 512), their core-domain crossing
-                                                      2 x 1,073
+gys_regs            1          16,361       7,111     tuning values, shadow and applied (the
+                                                      time-slot table twice 512), their core-domain
+                                                      crossing 2 x 1,073
 gys_rx_check        1          22,005       5,472     two flit hold buffers 3,904 (2 x 2,048 less
                                                       constant bits), slot output 512
 gys_credit          1          18,985       1,632     per-VC counters
