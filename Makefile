@@ -13,8 +13,10 @@
 #   make regress every seed of every test at both configurations (outside make ci)
 #   make gl     gate-level checks of the synthesized TESTCHIP netlist (dv/gl, outside make ci)
 #   make pnr    layout of TESTCHIP with the OpenROAD flow (syn/pnr.sh, outside make ci)
-#   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
-#               of the netlist at the slow corner (not part of make ci)
+#   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME), static timing
+#               of the netlist at the slow corner and the cells and flops per unit (not part of
+#               make ci); SYN_CONFIG=TESTCHIP for the other configuration; make synth-netlist
+#               stops after the flow's synthesis step
 SHELL := /bin/bash
 TOP := gys_c2c
 FILELIST := rtl/gys_c2c.f
@@ -36,7 +38,8 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 JOBS ?= $(shell nproc)
 
 .PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test test-runs \
-        test-planted synth clean regress coverage formal mutants gl pnr
+        test-planted synth synth-netlist clean regress coverage formal mutants gl \
+        pnr
 
 all: ci
 # Every check runs (-k) in one job pool; the test suite is listed first so that its largest
@@ -127,26 +130,43 @@ pnr:
 # Synthesis: the flow's synthesis step only (syn/config.mk), then OpenSTA on its netlist with
 # syn/gys_c2c.sdc at the slow corner (syn/sta.tcl, OpenROAD) and the summary (syn/report.sh).
 # The flow's make is incremental: it synthesizes again when a source, the SDC or a library is
-# newer than its netlist. SYN_VARIANT names the run (the flow's FLOW_VARIANT).
-SYN_VARIANT ?= base
+# newer than its netlist. SYN_CONFIG picks the configuration (SOCKET by default; TESTCHIP for
+# the gate-level checks of make gl), whose CFG_ overrides reach the flow as VERILOG_TOP_PARAMS
+# ("NAME VALUE" pairs); SYN_VARIANT names the run (the flow's FLOW_VARIANT).
+SYN_CONFIG ?= SOCKET
+SYN_VARIANT ?= $(if $(filter SOCKET,$(SYN_CONFIG)),base,$(shell echo $(SYN_CONFIG) | tr A-Z a-z))
+SYN_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(CFG_$(SYN_CONFIG))))
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/orfs \
-            FLOW_VARIANT=$(SYN_VARIANT)
+            FLOW_VARIANT=$(SYN_VARIANT) \
+            $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 ORFS_OUT = asap7/$(TOP)/$(SYN_VARIANT)
-synth:
+SYN_LOG = $(BUILD)/synth_$(SYN_VARIANT)
+SYN_RES = $(BUILD)/orfs/results/$(ORFS_OUT)
+# The flow's synthesis step alone (the netlist of make gl).
+synth-netlist:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 	@for t in yosys openroad; do \
 	  command -v $$t >/dev/null || { echo "synth: $$t missing"; exit 1; }; done
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth > $(BUILD)/synth_flow.log 2>&1 || \
-	  { tail -30 $(BUILD)/synth_flow.log; exit 1; }
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_ARGS) synth > $(SYN_LOG)_flow.log 2>&1 || \
+	  { tail -30 $(SYN_LOG)_flow.log; exit 1; }
+# Then, side by side, the timing and the per-unit statistics (syn/hier_stat.tcl, a second quick
+# Yosys pass on the flow's elaborated design that keeps the units' hierarchy), and the summary.
+synth: synth-netlist
+	@mkdir -p $(SYN_LOG)_hier; \
+	TMPDIR=/tmp GYS_RTLIL=$(SYN_RES)/1_1_yosys_canonicalize.rtlil GYS_OUT=$(SYN_LOG)_hier \
+	  yosys -q -l $(SYN_LOG)_hier/yosys.log -c syn/hier_stat.tcl > /dev/null 2>&1 & hier=$$!; \
 	GYS_LIBS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-LIB_FILES | \
 	  sed -n 's/^LIB_FILES: //p')" \
 	GYS_LEFS="$$($(MAKE) -s -C $(FLOW_HOME) $(ORFS_ARGS) print-TECH_LEF print-SC_LEF \
 	  print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*: //p' | tr '\n' ' ')" \
-	GYS_NETLIST=$(BUILD)/orfs/results/$(ORFS_OUT)/1_2_yosys.v GYS_SDC=syn/gys_c2c.sdc \
-	  openroad -no_init -exit syn/sta.tcl > $(BUILD)/synth_sta.log 2>&1 || \
-	  { tail -30 $(BUILD)/synth_sta.log; exit 1; }
-	syn/report.sh $(BUILD)/synth_sta.log $(BUILD)/orfs/reports/$(ORFS_OUT)/synth_stat.txt
+	GYS_NETLIST=$(SYN_RES)/1_2_yosys.v GYS_SDC=syn/gys_c2c.sdc \
+	  openroad -no_init -exit syn/sta.tcl > $(SYN_LOG)_sta.log 2>&1 || \
+	  { tail -30 $(SYN_LOG)_sta.log; wait $$hier; exit 1; }; \
+	wait $$hier || { echo "synth: syn/hier_stat.tcl failed"; tail -20 $(SYN_LOG)_hier/yosys.log; \
+	  exit 1; }
+	syn/report.sh $(SYN_LOG)_sta.log $(BUILD)/orfs/reports/$(ORFS_OUT)/synth_stat.txt \
+	  $(SYN_RES)/1_2_yosys.v $(SYN_LOG)_hier/hier_stat.txt $(SYN_CONFIG)
 
 clean:
 	rm -rf $(BUILD)

@@ -99,4 +99,145 @@ the credit-report hold (gys_credit_sent_hold) and gys_pcs (the muted PHY word in
 synthesis step takes about 75 minutes on a shared machine, most of it in abc.
 
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
-configured but not timed), TESTCHIP, gate-level simulation.
+configured but not timed).
+
+Where the flops are
+~~~~~~~~~~~~~~~~~~~
+
+``syn/report.sh`` ends with a table per unit. Its cells and flops come from a second, quick
+Yosys pass (``syn/hier_stat.tcl``) on the flow's elaborated design of the same run: the units'
+modules keep their hierarchy, everything else is flattened into them, and Yosys's coarse and
+fine synthesis runs without abc, so the cells are Yosys's generic gates (one per gate or flop
+bit), not ASAP7 cells. The pass also lists every flop register with its bits
+(``hier_flops.txt``) and every inferred array with its ports (``hier_mems.txt``). The last
+column counts the flow's own netlist flops by instance name (each flop keeps its register's
+hierarchical name).
+
+SOCKET, measured with ``syn/hier_stat.tcl`` alone on the flow's elaborated design of the current
+RTL (the pass took 43 minutes on a loaded machine; the flow's synthesis of that RTL had not
+finished, so the netlist column is missing): 172,751 flop bits in all, against 171,703 flops in
+the flow's netlist of the previous RTL (below). At TESTCHIP, where both ran, the pass counts
+63,409 and the netlist 60,877: the flow flattens the whole block first and so removes more
+constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check).
+
+==================  =========  ===========  ========  ==============================================
+Unit                Instances  Cells        Flops     Where the flops are (bits)
+==================  =========  ===========  ========  ==============================================
+gys_rx_buf          1          208,450      41,604    per-VC reassembly buffers 8 x 2,080 (16
+                                                      records of 130 bits), staging FIFOs 8 x 1,040
+                                                      and staging registers 8 x 520, egress beats
+                                                      8 x 512, free-page lists 4 x 896, bank read
+                                                      holds 4 x 520
+gys_tx_qos          1          98,941       31,998    per-VC message queues 8 x 3,205 (5 messages of
+                                                      641 bits), beat assembly 8 x 512, message
+                                                      output 1,280
+gys_dbg             1          88,305       21,517    trace capture FIFO 4,060, lane-event crossing
+                                                      FIFO 2,896, 64 counters of 48 bits and their
+                                                      snapshot 2 x 3,072, counter pipeline 1,024,
+                                                      drain FIFOs 1,504, histogram 512
+gys_pcs             9          65,556       18,252    per lane 2,028: elastic buffer 1,072, transmit
+                                                      and receive 66-bit words, scrambler,
+                                                      descrambler and PRBS states
+gys_async_fifo      4          24,867       12,828    lane-to-core FIFO 8,576 (16 x 536),
+                                                      core-to-lane FIFO 4,104 (8 x 513), two small
+                                                      lane-failure FIFOs
+gys_mlane           1          48,137       11,076    deskew FIFOs 8 x 1,040 (16 blocks of 65 bits),
+                                                      block and row registers
+gys_replay          1          33,812       10,253    staging FIFO 4,096 (8 x 512), output FIFO
+                                                      2,048, first-send times 1,024 (64 x 16), row
+                                                      pipeline 5 x 512, replay-RAM read hold 512
+gys_flit_pack       1          50,281       7,660     two flit buffers 3,840 (2 x 15 slots of 128
+                                                      bits), placement stages 2 x 1,280, 1,024
+gys_regs            1          16,361       7,111     tuning values, shadow and applied (the
+                                                      time-slot table twice 512), their core-domain
+                                                      crossing 2 x 1,073
+gys_rx_check        1          22,005       5,472     two flit hold buffers 3,904 (2 x 2,048 less
+                                                      constant bits), slot output 512
+gys_credit          1          18,985       1,632     per-VC counters
+gys_sb              1          6,410        1,417     window and retry buffers, packet registers
+gys_train           1          11,028       1,203     per-lane trackers and timers
+(top level)         --         862          728       credit and parameter crossings
+==================  =========  ===========  ========  ==============================================
+
+About two thirds of the flops are storage arrays (FIFOs, queues, buffers), the rest pipeline
+and control registers, most of them 512 bits wide (one row of eight lanes). Only two arrays are
+over 4,096 bits, and both stay in flops by design:
+
+* ``u_l2c_fifo`` (8,576 bits) and ``u_c2l_fifo`` (4,104 bits), the ``gys_async_fifo`` row
+  crossings between the lane and core domains. Their read is first-word fall-through across the
+  crossing (the head word is on ``o_rd_data`` as soon as the synchronized write pointer shows
+  it). The platform's 1R1W register files have separate read and write clocks, but their read is
+  synchronous: a RAM form needs a prefetch register and adds a read cycle on both directions of
+  the message path, whose idle latency is 56 of at most 60 core cycles (README, Measured
+  results). ``SYNTH_MEMORY_MAX_BITS`` in ``syn/config.mk`` is raised to 8,576 for these two.
+
+Every other array is at most 4,096 bits, which the RAM wrappers keep in flops as well (their
+macro threshold); moving any of them to a macro would also change its access pattern:
+
+* read combinationally, first-word fall-through, with the head used in the cycle it appears:
+  the ``gys_fifo`` instances (deskew, staging, free lists, trace capture, drain, replay staging
+  and output), the per-VC message queues of ``gys_tx_qos`` and the elastic buffers of
+  ``gys_pcs`` (written in the lane's receive clock, read in the lane clock);
+* several ports: each reassembly buffer of ``gys_rx_buf`` takes a page of up to four records in
+  one cycle and reads a window of them at once; the hold buffers of ``gys_rx_check`` have two
+  read ports; the packer's flit buffers are written slot by slot and read whole;
+* every entry at once: the event counters of ``gys_dbg`` (each may count in every cycle; the
+  snapshot copies them all in one cycle) and the tuning tables of ``gys_regs`` (applied
+  together).
+
+No array was moved to a RAM wrapper: none over 4,096 bits has an access pattern that fits one.
+
+``make synth SYN_CONFIG=TESTCHIP`` runs the same steps at the TESTCHIP parameters: the
+Makefile passes the overrides of ``CFG_TESTCHIP`` to the flow as ``VERILOG_TOP_PARAMS`` ("NAME
+VALUE" pairs, applied by the slang front end) in the flow variant ``testchip``, beside SOCKET's
+``base``. ``make synth-netlist`` stops after the flow's synthesis step (the netlist of the
+gate-level checks). Measured (``make synth SYN_CONFIG=TESTCHIP``, WC, before placement):
+357,274 cells (394,533 with the fanout buffers), 60,893 flops, 16 RAM macros; worst setup slack
+320.8 ps in the core domain (the packer's placement stage), 786.4 ps in the lane domain, 926.3 ps
+in the receive domains, 1115.5 ps in the APB domain, no negative slack (495.7 ps before the
+fanout buffers). The hierarchical pass counts 63,409 flop bits (60,877 flops in the flow's
+netlist).
+
+Gate level
+----------
+
+``make gl`` (``dv/gl/run_gl``, outside ``make ci``) checks the synthesized TESTCHIP netlist:
+
+1. ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's synthesis of the whole block at the
+   TESTCHIP parameters. The flow's make synthesizes again only when a source is newer than its
+   netlist, so an unchanged design reuses it.
+2. The top-level bench ``dv/top/c2c`` on the netlist, in Verilator (``--timing --x-initial
+   unique``, every flop and RAM word random at start, as in ``make test``), built with
+   ``GYS_GL`` defined. Both ends are ``dv/gl/gys_c2c.sv``: the RTL's parameter and port list
+   around the netlist (its module renamed ``gys_c2c_netlist``). Yosys keeps the port names
+   and writes a packed array port as one vector of the same bits in the same order, so every
+   port connects straight; any parameter set other than TESTCHIP's fails elaboration. The
+   bench's probes of internal registers (link up, the credit counters, the replay and CRC
+   event pulses, the acknowledged and next SEQ) read the netlist's flops that hold them:
+   ``dv/gl/c2c_end_gl_probes.svh`` names each register, and ``dv/gl/gl_probes`` writes one
+   assignment per bit from the netlist's flop names, failing when a bit has no flop. The
+   lane-repair probes are tied off and the tuning forces are left out, so only tests that need
+   neither run at gate level. Test ``linkup``: link up from reset with random skew per lane,
+   one inverted pair per direction and the ends 200 ppm apart, then 40 random messages each
+   way, checked by the reference model (each delivered once and in order, the credit balance,
+   no NACK, replay or duplicate).
+3. Reset from X: ``dv/gl/tb_gl_reset.sv`` in Icarus, which starts every flop and RAM word at
+   X. The block reset is held 16 APB cycles with every input idle, then released; from then on
+   each group of control outputs is sampled at every edge of its clock and must be known from
+   at most 10 cycles of that clock after the release of ``i_rst_n`` (the 2 cycles of the reset
+   synchronizer and 8 more) to the end of the run (2,000 core cycles). Groups: core domain
+   ``o_s_axis_tready``, ``o_m_axis_tvalid``, ``o_axi_awvalid`` with ``o_axi_wvalid``,
+   ``o_axi_bready``, the three interrupts, the sideband outputs; lane domain the PHY
+   transmit headers and data; APB domain ``PREADY`` and ``PSLVERR``. The bench prints the cycle
+   from which each group stayed known.
+
+Cell models: the platform's standard-cell models (``*RVT*.v``) and ``empty.v``, read from
+``FLOW_HOME``; the platform has none of its fake RAMs, whose models are the project's
+(``rtl/common/tech``). ``make gl`` fails when a tool, the netlist, a probe flop, a build or
+either check fails.
+
+Measured (``dv/gl/run_gl reset``, the TESTCHIP netlist of the synthesis above): every group of
+control outputs was known from the first edge of its clock after the reset release (already
+during the reset) and stayed known to the end: ``gl_reset`` passed. The ``c2c`` ``linkup`` run
+on the netlist has not completed yet: its Verilator build (two netlist instances) was still
+running on the loaded machine.

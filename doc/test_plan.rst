@@ -477,6 +477,23 @@ top-level runs name theirs ``cov_s<SEED>_<test>.dat``, which holds the covergrou
 * The test plan's cover points: the report runs ``dv/bin/cover_report`` on the top-level
   coverage files and fails when a covergroup bin is not hit (``make test`` itself lists the
   bins without failing on one not hit).
+Gate level
+----------
+
+``make gl`` (``dv/gl/run_gl``, outside ``make ci``; the integration page gives the details)
+synthesizes TESTCHIP with the OpenROAD flow, or reuses its netlist when no source is newer, and
+runs two checks on the netlist with the platform's cell models:
+
+* ``c2c`` ``linkup``, seed 1: the top-level bench with the netlist at both ends in place of the
+  RTL (Verilator, random initial state), link up and traffic both ways checked by the reference
+  model, as at RTL; the probes read the netlist's flops (``dv/gl/gl_probes``);
+* ``gl_reset`` (``dv/gl/tb_gl_reset.sv``, Icarus, every flop and RAM word X at start): every
+  control output known from at most 10 cycles of its domain's clock after the reset release to
+  the end of the run.
+
+Either failing, or a missing tool, netlist or probe flop, fails ``make gl``. Run so far:
+``gl_reset`` passed (every group known from the first cycle after the release); ``c2c``
+``linkup`` on the netlist has not completed yet (its build was still running).
 
 Not run yet
 -----------

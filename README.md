@@ -50,9 +50,11 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 - `dv/unit/<bench>` unit and cell benches, `dv/env` the top-level environment (VC, APB, trace
   memory and sideband agents, lane and sideband channel models, reference model, covergroups,
   tests), `dv/top/c2c` the top-level bench, `dv/bin` the runner and the covergroup report,
-  `dv/planted` the deliberate test bugs, `dv/known_failures` runs known to fail.
+  `dv/planted` the deliberate test bugs, `dv/known_failures` runs known to fail, `dv/gl` the
+  gate-level checks of `make gl`.
 - `doc/` specification, register map, unit microarchitecture, integration, test plan.
-- `syn/` SDC, OpenROAD flow settings and the timing script; `lint/` waivers and the Yosys check.
+- `syn/` SDC, OpenROAD flow settings, the timing script and the per-unit statistics pass
+  (`syn/hier_stat.tcl`); `lint/` waivers and the Yosys check.
 - `sw/` register header (`gys_c2c_regs.h`) and a small C driver (`gys_c2c_drv.c`, `.h`).
 
 ## How to run
@@ -60,6 +62,8 @@ at elaboration. SOCKET is the default; TESTCHIP is selected with the overrides i
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, gcc (C11, for `sw/`), ccache;
 for `make formal` SymbiYosys with yosys-abc, yices and bitwuzla;
 for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD.
+for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD; for `make gl` also
+Icarus Verilog and the platform's cell models under `FLOW_HOME`.
 
 ```
 make ci          # lint, elab and test; this is the command CI runs (.ci/run)
@@ -70,6 +74,8 @@ make coverage    # line and branch coverage of the RTL from the coverage files o
 dv/bin/run_tests cmn_   # only the benches whose name matches
 make formal      # SymbiYosys proofs of the small control blocks (dv/formal), one line per proof
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
+                 # with cells and flops per unit (SYN_CONFIG=TESTCHIP for the other set)
+make gl          # TESTCHIP netlist: top-level linkup test on it, outputs known after reset from X
 ```
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
@@ -192,6 +198,10 @@ state) unless the bench column names `make synth`; targets are those of the requ
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
+| flops per unit (hierarchical pass, current RTL) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 
 The `am_far`, `clear_race`, `far_reset` and `sb_repair` rows marked TESTCHIP were taken by
 running the `c2c` bench's TESTCHIP build on those runs of `dv/top/c2c/runs` (seed 1), not in a
@@ -275,7 +285,10 @@ Missed targets and open items:
   check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the SEQ
   injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the muted PHY
   word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
-  synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
+  synthesized: a SOCKET synthesis of the current RTL was started but had not finished on the
+  loaded machine (it takes about 75 minutes unloaded). The new parts of `make synth` (the
+  per-unit pass and table) have run on TESTCHIP (`make synth SYN_CONFIG=TESTCHIP`) and the
+  per-unit pass alone on SOCKET's elaborated design; not yet through a whole SOCKET `make synth`. Layout (`make pnr`) has not been run; the core
   margin of about 10 % of the period is thin for placement and wires.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
   measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
@@ -359,6 +372,14 @@ Verification gaps:
   test yet loses every lane's lock while the link stays out of link reset long enough for a
   report to leave. The SOCKET runs of `am_far`, `clear_race` and `far_reset` (runs file, seed
   1) were not run before the commit; their TESTCHIP runs (seeds 1 to 3) pass.
+- Gate level (`make gl`, TESTCHIP only): `gl_reset` passed; the top-level `linkup` test on the
+  netlist had not completed (its Verilator build of the two netlist instances was still running
+  on the loaded machine), so no gate-level traffic result yet. The gate-level runs are
+  zero-delay (no SDF, no timing checks), one test on one seed; the lane-repair and race probes
+  are tied off at gate level, so the tests that read them cannot run there. SOCKET has no
+  gate-level check.
+- The per-unit cell counts of `make synth` are Yosys generic gates from the hierarchical pass,
+  not ASAP7 cells; only the flop column compares with the flow's netlist.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
