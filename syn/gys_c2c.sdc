@@ -100,20 +100,32 @@ proc gys_ports {pat} {
   return $ports
 }
 
-# Core domain: fabric AXI4-Stream ports, trace AXI4 master, interrupts. The block reset input
-# is asynchronous (gys_rst_sync in every domain); it is given the core clock for a bound.
+# Core domain: fabric AXI4-Stream ports, trace AXI4 master, interrupts, and the sideband
+# outputs (the forwarded clock and the data both come from core-clock flops of gys_sb_phy_tx;
+# the forwarded clock is a signal, not a clock of this block). The block reset input is
+# asynchronous (gys_rst_sync in every domain); it is given the core clock for a bound.
 set core_in [list i_rst_n i_s_axis_* i_m_axis_tready i_axi_*]
-set core_out [list o_s_axis_tready o_m_axis_* o_axi_* o_irq_*]
-# Sideband: the unit is not built yet and its outputs are constant; the ports get the core
-# clock so that they are not unconstrained.
-lappend core_in i_sb_clk i_sb_data
-lappend core_out o_sb_clk o_sb_data
+set core_out [list o_s_axis_tready o_m_axis_* o_axi_* o_irq_* o_sb_clk o_sb_data]
 foreach p $core_in {
   set_input_delay [expr {$io_frac * $core_period}] -clock clk_core [gys_ports $p]
 }
 foreach p $core_out {
   set_output_delay [expr {$io_frac * $core_period}] -clock clk_core [gys_ports $p]
 }
+
+# Sideband inputs: the far end's forwarded clock and data, asynchronous to the core clock and
+# oversampled: each enters the first stage of one gys_sync (meta_r) and nothing else. They are
+# timed as that crossing, not as core-clock inputs: an input delay of zero gives the path its
+# start, and a maximum delay of a quarter of a core period (500 ps) from the pin to the first
+# stage keeps the on-die skew between the two wires within a quarter of a core cycle, small
+# against the stable interval of at least H - 2 core cycles around each sample that the
+# crossing argument of the sideband's unit page gives. The hold
+# check is false: the first stage samples asynchronously. Stated from the pins to the first
+# stages, this bound is more specific than the one to every first stage above and replaces it.
+set sb_in [gys_ports {i_sb_clk i_sb_data}]
+set_input_delay 0.0 -clock clk_core $sb_in
+set_max_delay -ignore_clock_latency [expr {0.25 * $core_period}] -from $sb_in -to $sync_first
+set_false_path -hold -from $sb_in
 
 # Transmit lane domain: PHY transmit blocks and ready.
 set_input_delay [expr {$io_frac * $lane_period}] -clock clk_lane [gys_ports i_phy_tx_ready*]

@@ -1,0 +1,68 @@
+# OpenROAD flow configuration of the TESTCHIP layout on ASAP7, one unit per run.
+# GYS_UNIT names the top of the run: gys_c2c (the whole block at TESTCHIP, synthesis only, for
+# its cell count) or one of the units below at the parameters the TESTCHIP top gives it.
+# Used by syn/pnr.sh:
+#   make -C $FLOW_HOME DESIGN_CONFIG=<root>/syn/pnr.mk GYS_UNIT=<unit> \
+#     WORK_HOME=<root>/build/pnr FLOW_VARIANT=<unit> <step>
+GYS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+GYS_UNIT ?= gys_c2c
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(GYS_UNIT)
+export DESIGN_NICKNAME = gys_c2c
+
+export VERILOG_FILES := $(shell $(GYS_ROOT)/syn/filelist.sh $(GYS_ROOT) rtl/gys_c2c.f)
+export VERILOG_DEFINES = -D GYS_ASAP7_MACROS
+# The whole block takes the block's SDC; a unit takes the unit SDC (its clocks by unit).
+ifeq ($(GYS_UNIT),gys_c2c)
+export SDC_FILE = $(GYS_ROOT)/syn/gys_c2c.sdc
+else
+export SDC_FILE = $(GYS_ROOT)/syn/pnr_unit.sdc
+endif
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# abc's delay target: the fastest clock of the run (core 2,000 ps, lane 2,560 ps).
+GYS_LANE_UNITS = gys_replay gys_rx_check gys_mlane gys_train gys_pcs
+export ABC_CLOCK_PERIOD_IN_PS = $(if $(filter $(GYS_UNIT),$(GYS_LANE_UNITS)),2560,2000)
+export ADDER_MAP_FILE :=
+export SYNTH_MEMORY_MAX_BITS = 8576
+
+# TESTCHIP parameters of the whole block (the Makefile's CFG_TESTCHIP).
+VERILOG_TOP_PARAMS_gys_c2c = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 2048 \
+  TRACE_DEPTH 64 NUM_COUNTERS 8 DESKEW_DEPTH 4
+# Each unit at the values the TESTCHIP top gives it (rtl/top): ROW_W = 64 x NUM_LANES and
+# CFG_ID = {NUM_VCS - 1, NUM_LANES - 1} = 8'h11 = 17; gys_pcs has no parameters.
+VERILOG_TOP_PARAMS_gys_tx_qos = NUM_VCS 2 ROW_W 128
+VERILOG_TOP_PARAMS_gys_flit_pack = ROW_W 128 NUM_VCS 2
+VERILOG_TOP_PARAMS_gys_replay = ROW_W 128 NUM_VCS 2 REPLAY_DEPTH 8 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_credit = NUM_VCS 2 ROW_W 128 RXBUF_BYTES 2048
+VERILOG_TOP_PARAMS_gys_rx_check = ROW_W 128 NUM_VCS 2 REPLAY_DEPTH 8 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_rx_buf = NUM_VCS 2 ROW_W 128 RXBUF_BYTES 2048
+VERILOG_TOP_PARAMS_gys_mlane = NUM_LANES 2 DESKEW_DEPTH 4 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_pcs =
+VERILOG_TOP_PARAMS_gys_train = NUM_LANES 2 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_sb = NUM_LANES 2 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_dbg = NUM_LANES 2 NUM_VCS 2 TRACE_DEPTH 64 NUM_COUNTERS 8 AXI_ADDR_W 48 \
+  AXI_ID_W 4
+VERILOG_TOP_PARAMS_gys_regs = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 2048 \
+  TRACE_DEPTH 64 NUM_COUNTERS 8 DESKEW_DEPTH 4
+GYS_UNITS = gys_tx_qos gys_flit_pack gys_replay gys_credit gys_rx_check gys_rx_buf gys_mlane \
+            gys_pcs gys_train gys_sb gys_dbg gys_regs
+ifeq ($(filter $(GYS_UNIT),gys_c2c $(GYS_UNITS)),)
+$(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
+endif
+export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
+
+GYS_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram_256x128 \
+             fakeram_256x64 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
+             fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(GYS_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(GYS_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
