@@ -110,11 +110,13 @@ if {$unit == "gys_pcs"} {
 #   boundary that meets both halves meets the period;
 # - at a port of the block (io_block, 40 %): the share of the block's SDC (a registered
 #   interface on the other side with some logic and wire).
-# Reset inputs are the outputs of the reset synchronizers of the top level (gys_rst_sync),
-# registers in their own domain: they are timed as unit inputs of that domain.
+# - at a reset input (io_reset, 25 %): the output of a reset synchronizer of the top level
+#   (gys_rst_sync, a register in the reset's domain; the core link reset adds one AND gate)
+#   and the reset's buffer tree across the block; no other logic.
 # ---------------------------------------------------------------------------------------------
 set io_unit 0.5
 set io_block 0.4
+set io_reset 0.25
 
 proc gys_period {clk} {
   return [get_property [get_clocks $clk] period]
@@ -149,8 +151,21 @@ foreach p {i_clk i_clk_core i_clk_lane i_clk_apb i_phy_rx_clk} {
     lappend clk_ports [get_full_name $q]
   }
 }
-# The ports of the main clock: all others but those listed per unit below.
+# The ports of the main clock: all others but the resets and those listed per unit below.
 set other_ports {}
+
+# Resets: i_rst_n and i_link_rst_n in the main clock, the others in the domain they name.
+foreach {p clk} {i_rst_n main i_link_rst_n main i_rst_core_n clk_core i_link_rst_core_n clk_core
+                 i_rst_lane_n clk_lane i_link_rst_lane_n clk_lane i_rst_apb_n clk_apb} {
+  set q [get_ports -quiet $p]
+  if {[llength $q] > 0} {
+    if {$clk == "main"} {
+      set clk $main_clk
+    }
+    gys_io $clk $io_reset [list $p]
+    lappend other_ports {*}$q
+  }
+}
 
 switch $unit {
   gys_tx_qos {
@@ -196,10 +211,10 @@ switch $unit {
     }
   }
   gys_dbg {
-    # Lane-domain events, trace context and round-trip samples, and the lane reset; the
+    # Lane-domain events, trace context and round-trip samples; the
     # trace AXI4 master is a port of the block.
-    gys_io clk_lane $io_unit {i_rst_lane_n i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*}
-    foreach p {i_rst_lane_n i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*} {
+    gys_io clk_lane $io_unit {i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*}
+    foreach p {i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*} {
       lappend other_ports {*}[get_ports $p]
     }
     set axi {o_aw* o_w* i_awready i_wready i_bvalid o_bready i_bid* i_bresp*}
@@ -209,11 +224,11 @@ switch $unit {
     }
   }
   gys_regs {
-    # APB slave (a port of the block) and the APB reset; the lane-domain tuning values,
+    # APB slave (a port of the block); the lane-domain tuning values,
     # controls, status, events and injection hooks; the interrupts are ports of the block.
-    set apb {i_rst_apb_n i_apb_* o_apb_*}
+    set apb {i_apb_* o_apb_*}
     gys_io clk_apb $io_block $apb
-    set lane {i_rst_lane_n i_link_rst_lane_n o_replay_cfg* o_lane_cfg* i_lane_status*
+    set lane {o_replay_cfg* o_lane_cfg* i_lane_status*
               o_sw_retrain o_clear_failed o_force_fail* o_link_disable i_evt_lane* o_inj_flit_crc
               o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*}
     gys_io clk_lane $io_unit $lane
