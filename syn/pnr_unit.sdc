@@ -81,10 +81,14 @@ proc gys_xing {re must} {
   return $cells
 }
 
+# The first-stage bound is stated from the registers only: a first stage's D input also takes
+# the reset of its own domain, which at a unit's port is an input with its own delay (below)
+# and is timed as the synchronous path it is. An asynchronous input port that enters a first
+# stage directly has its own bound below (gys_sb, gys_pcs).
 set sync_first [gys_xing {.*meta_r.*} $multi_clock]
 if {[llength $sync_first] > 0} {
-  set_max_delay -ignore_clock_latency $xing_max -to $sync_first
-  set_false_path -hold -to $sync_first
+  set_max_delay -ignore_clock_latency $xing_max -from [all_registers] -to $sync_first
+  set_false_path -hold -from [all_registers] -to $sync_first
 }
 set bus_src [gys_xing {.*_sync\.src_data_r.*} 0]
 if {[llength $bus_src] > 0} {
@@ -109,7 +113,34 @@ if {$unit == "gys_pcs"} {
 #   port is not known to this run, so each side gets half of the period and a path across the
 #   boundary that meets both halves meets the period;
 # - at a port of the block (io_block, 40 %): the share of the block's SDC (a registered
-#   interface on the other side with some logic and wire).
+#   interface on the other side with some logic and wire);
+# - from a port that is a register of its unit to a load that goes on through logic to a
+#   port (o_ts_wrap is gys_tx_qos's ts_wrap_r, and gys_regs gives the pending time-slot
+#   table through to gys_tx_qos in the wrap cycle; o_lanes_up and o_retrain are gys_train's
+#   lanes_up_r and retrain_r, which gate gys_replay's body ready and row valid and
+#   gys_rx_check's slot path in the same cycle; o_rx_ack_valid and o_rx_ack are
+#   gys_rx_check's registers, which address gys_replay's buffer in the same cycle; the lane
+#   transmit modes, widths and maps are gys_train's registers, which gys_mlane's striping,
+#   row ready and watchdog outputs use in the same cycle): 15 % at the load's input
+#   (clock-to-output, the fanout's buffers and wire, io_reg_in) and 85 % at the register's
+#   output (io_reg_out), so that the two shares add up to the period;
+# - on the register bus from gys_regs to its targets (gys_dbg, gys_sb): the request is a
+#   register of gys_regs through a 2:1 select and the buffers of its fanout to the targets,
+#   and the targets decode it into their register enables: 35 % at the targets' request
+#   inputs (io_req_in), 65 % at gys_regs' request outputs (io_req_out);
+# - on the event outputs (o_evt*, single-cycle pulses to the counters and interrupt causes):
+#   gys_dbg registers every event as it enters (e0_core_r, the lane FIFO's input register)
+#   and gys_regs ORs a few into its interrupt cause registers, so the loads get 30 % at the
+#   sources' outputs (io_evt_out) and the sources, some of which form an event from a
+#   handshake in the same cycle, 70 % at gys_dbg's and gys_regs' event inputs (io_evt_in);
+# - the QoS tuning values from gys_regs to gys_tx_qos: registers of gys_regs, the time-slot
+#   table through the 2:1 select of the wrap (above), into gys_tx_qos' token buckets and
+#   time-slot mask: 35 % at gys_tx_qos' input, 65 % at gys_regs' output;
+# - between gys_credit and gys_tx_qos, one combinational loop per cycle: the available credit
+#   is gys_credit's registers through an 11-bit subtract (30 % at gys_tx_qos' input, 70 % at
+#   gys_credit's output), and a consumption goes through an 11-bit add into gys_credit's
+#   register (25 % at gys_tx_qos' outputs, 75 % at gys_credit's inputs); gys_tx_qos'
+#   arbitration between them keeps 45 % of the period;
 # - at a reset input (io_reset, 25 %): the output of a reset synchronizer of the top level
 #   (gys_rst_sync, a register in the reset's domain; the core link reset adds one AND gate)
 #   and the reset's buffer tree across the block; no other logic.
@@ -117,6 +148,12 @@ if {$unit == "gys_pcs"} {
 set io_unit 0.5
 set io_block 0.4
 set io_reset 0.25
+set io_reg_in 0.15
+set io_reg_out 0.85
+set io_req_in 0.35
+set io_req_out 0.65
+set io_evt_out 0.3
+set io_evt_in 0.7
 
 proc gys_period {clk} {
   return [get_property [get_clocks $clk] period]
@@ -174,6 +211,16 @@ switch $unit {
     lappend other_ports {*}[get_ports i_s_*]
     gys_io clk_core $io_block {o_s_tready*}
     lappend other_ports {*}[get_ports o_s_tready*]
+    # Time-slot wrap to gys_regs, straight from a register (above).
+    gys_io clk_core $io_reg_out {o_ts_wrap}
+    lappend other_ports {*}[get_ports o_ts_wrap]
+    # QoS tuning values from gys_regs (above).
+    gys_io clk_core 0.35 {i_cfg*}
+    lappend other_ports {*}[get_ports i_cfg*]
+    # Credit loop with gys_credit (above).
+    gys_io clk_core 0.3 {i_credit_avail*}
+    gys_io clk_core 0.25 {o_credit_consume*}
+    lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
   }
   gys_rx_buf {
     # Fabric egress AXI4-Stream: ports of the block.
@@ -182,13 +229,23 @@ switch $unit {
   }
   gys_pcs {
     # PHY transmit (lane clock) and receive (receive clock): ports of the block. The signal
-    # detect is an asynchronous level through gys_sync (bounded above); it is given the
-    # receive clock like the other receive inputs.
+    # detect is an asynchronous level into a gys_sync first stage: it is given the receive
+    # clock like the other receive inputs, and the crossing's bound from the pin to the first
+    # stage with a false hold check.
     gys_io clk_lane $io_block {o_phy_tx_*}
     gys_io clk_rx $io_block {i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det}
+    set_max_delay -ignore_clock_latency $xing_max -from [gys_ports i_phy_sig_det] \
+      -to $sync_first
+    set_false_path -hold -from [gys_ports i_phy_sig_det]
     foreach p {o_phy_tx_* i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det} {
       lappend other_ports {*}[get_ports $p]
     }
+  }
+  gys_credit {
+    # Credit loop with gys_tx_qos (above).
+    gys_io clk_core 0.7 {o_avail*}
+    gys_io clk_core 0.75 {i_consume*}
+    lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
   }
   gys_train {
     # PHY transmit ready: a port of the block.
@@ -206,6 +263,9 @@ switch $unit {
     set_max_delay -ignore_clock_latency $sb_max -from $sb_in -to $sync_first
     set_false_path -hold -from $sb_in
     gys_io clk_core $io_block {o_sb_clk o_sb_data}
+    # Register bus requests from gys_regs (above): the SB block and the REMOTE window.
+    gys_io clk_core $io_req_in {i_req_valid i_req* i_win_valid i_win*}
+    lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_win*]
     foreach p {i_sb_clk i_sb_data o_sb_clk o_sb_data} {
       lappend other_ports {*}[get_ports $p]
     }
@@ -213,10 +273,15 @@ switch $unit {
   gys_dbg {
     # Lane-domain events, trace context and round-trip samples; the
     # trace AXI4 master is a port of the block.
-    gys_io clk_lane $io_unit {i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*}
+    gys_io clk_lane $io_unit {i_ctx_lane* i_rtt_valid i_rtt*}
+    gys_io clk_lane $io_evt_in {i_evt_lane*}
     foreach p {i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*} {
       lappend other_ports {*}[get_ports $p]
     }
+    # Register bus request from gys_regs, core events (above).
+    gys_io clk_core $io_req_in {i_req_valid i_req*}
+    gys_io clk_core $io_evt_in {i_evt_core*}
+    lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_evt_core*]
     set axi {o_aw* o_w* i_awready i_wready i_bvalid o_bready i_bid* i_bresp*}
     gys_io clk_core $io_block $axi
     foreach p $axi {
@@ -229,18 +294,61 @@ switch $unit {
     set apb {i_apb_* o_apb_*}
     gys_io clk_apb $io_block $apb
     set lane {o_replay_cfg* o_lane_cfg* i_lane_status*
-              o_sw_retrain o_clear_failed o_force_fail* o_link_disable i_evt_lane* o_inj_flit_crc
+              o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
               o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*}
     gys_io clk_lane $io_unit $lane
     set irq {o_irq_err o_irq_link o_irq_dbg}
     gys_io clk_core $io_block $irq
+    # QoS tuning values to gys_tx_qos (above).
+    gys_io clk_core 0.65 {o_qos_cfg*}
+    lappend other_ports {*}[get_ports o_qos_cfg*]
+    # Events (above).
+    gys_io clk_lane $io_evt_in {i_evt_lane*}
+    gys_io clk_core $io_evt_in {i_evt_core*}
+    lappend other_ports {*}[get_ports i_evt_lane*] {*}[get_ports i_evt_core*]
+    # Register bus requests to gys_dbg and gys_sb (above).
+    set req {o_dbg_req* o_sb_req* o_win_req*}
+    gys_io clk_core $io_req_out $req
+    foreach p $req {
+      lappend other_ports {*}[get_ports $p]
+    }
+    # Time-slot wrap from gys_tx_qos's register (above).
+    gys_io clk_core $io_reg_in {i_ts_wrap}
+    lappend other_ports {*}[get_ports i_ts_wrap]
     foreach p [concat $apb $lane $irq] {
       lappend other_ports {*}[get_ports $p]
     }
   }
 }
 
-# Every other port: between two units, in the main clock.
+# Registered neighbours' ports (above), in the lane domain.
+switch $unit {
+  gys_train {
+    set regs_out {o_lanes_up o_retrain o_tx_mode* o_tx_width* o_tx_map* o_rx_width* o_rx_map*}
+    gys_io clk_lane $io_reg_out $regs_out
+    foreach p $regs_out {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_mlane {
+    set regs_in {i_tx_mode* i_tx_width* i_tx_map* i_rx_width* i_rx_map*}
+    gys_io clk_lane $io_reg_in $regs_in
+    foreach p $regs_in {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_replay {
+    gys_io clk_lane $io_reg_in {i_lanes_up i_retrain i_rx_ack_valid i_rx_ack*}
+    lappend other_ports {*}[get_ports {i_lanes_up i_retrain i_rx_ack_valid i_rx_ack*}]
+  }
+  gys_rx_check {
+    gys_io clk_lane $io_reg_in {i_lanes_up}
+    gys_io clk_lane $io_reg_out {o_rx_ack_valid o_rx_ack*}
+    lappend other_ports {*}[get_ports {i_lanes_up o_rx_ack_valid o_rx_ack*}]
+  }
+}
+
+# Every other port: between two units, in the main clock; the event outputs with their share.
 set done [concat $clk_ports]
 foreach port $other_ports {
   lappend done [get_full_name $port]
@@ -260,12 +368,24 @@ foreach port $rest {
     lappend rest_out $port
   }
 }
+set rest_evt {}
+set rest_other {}
+foreach port $rest_out {
+  if {[string match o_evt* [get_full_name $port]]} {
+    lappend rest_evt $port
+  } else {
+    lappend rest_other $port
+  }
+}
 set d [expr {$io_unit * [gys_period $main_clk]}]
 if {[llength $rest_in] > 0} {
   set_input_delay $d -clock $main_clk $rest_in
 }
-if {[llength $rest_out] > 0} {
-  set_output_delay $d -clock $main_clk $rest_out
+if {[llength $rest_other] > 0} {
+  set_output_delay $d -clock $main_clk $rest_other
+}
+if {[llength $rest_evt] > 0} {
+  set_output_delay [expr {$io_evt_out * [gys_period $main_clk]}] -clock $main_clk $rest_evt
 }
 
 # Drive and load at the ports: a mid-size buffer in, the input of a few gates out.
