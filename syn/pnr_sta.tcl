@@ -1,9 +1,15 @@
 # Timing of one routed unit of make pnr at the slow (WC) and fast (BC) corners, and its counts.
 # Run by syn/pnr.sh inside the flow (make run RUN_SCRIPT=...), after the flow's finish step:
-# the final database and SDC of the flow, the parasitics the flow extracted from the detailed
-# routing (6_final.spef), propagated clocks. Prints GYS_PNR lines for syn/pnr_report.sh.
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# the final database of the flow, the unit SDC as it stands (SDC_FILE, syn/pnr_unit.sdc, read
+# again rather than the flow's copy, so that the figures are against the current constraints),
+# the parasitics the flow extracted from the detailed routing (6_final.spef), propagated
+# clocks. Prints GYS_PNR lines for syn/pnr_report.sh.
+source $::env(SCRIPTS_DIR)/util.tcl
+source_env_var_if_exists PLATFORM_TCL
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db $::env(RESULTS_DIR)/6_final.odb
+read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {![file exists $spef]} {
   error "pnr_sta.tcl: no extracted parasitics $spef"
