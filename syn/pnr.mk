@@ -64,5 +64,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# Hold repair aims 20 ps past zero: the flow repairs against its own parasitic estimates, the
+# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing.
+export HOLD_SLACK_MARGIN = 20
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
