@@ -55,7 +55,10 @@ back the same way: four single-ended wires, no termination or phase relation req
 outputs come from core-clock flops; the forwarded clock runs at the core clock divided by
 2 x ``SB_CTRL[7:0]`` (31.25 MHz at the reset value) and is data, not a clock: it needs no clock
 tree and no clock constraint. Both inputs are asynchronous and enter one ``gys_sync`` each:
-constrain them as false paths to the first synchronizer stage. The two wires of a direction
+constrain them as that crossing, with a maximum delay from the pin to the first synchronizer
+stage and no hold check (``syn/gys_c2c.sdc``: 500 ps, a quarter of a core period, so that the
+two wires' on-die skew stays small against the sampling argument); the outputs are timed as
+core-clock outputs. The two wires of a direction
 may differ in delay by up to a quarter of a sideband period (a half period is at least 8 ns).
 The die-to-die core clocks may differ in frequency and phase. The sideband's unit page gives
 the line format and the timing argument.
@@ -100,3 +103,75 @@ synthesis step takes about 75 minutes on a shared machine, most of it in abc.
 
 Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
 configured but not timed), TESTCHIP, gate-level simulation.
+
+Layout
+------
+
+``make pnr`` (outside ``make ci``; ``syn/pnr.sh``) lays out TESTCHIP, the smallest shipped
+configuration, with the stock OpenROAD flow on ASAP7 through its final step. Synthesized whole
+with the flow's synthesis step (``syn/pnr.mk`` with ``GYS_UNIT=gys_c2c``, the top parameters
+through the flow's ``VERILOG_TOP_PARAMS``), TESTCHIP has 357,274 cells (54,854 um2, 16 RAM
+macros), past the 40,000 cells up to which the block is laid out whole, so it is laid out unit
+by unit: one configuration (``syn/pnr.mk``; ``GYS_UNIT`` names the unit, each at the parameters
+the TESTCHIP top gives it) and one SDC (``syn/pnr_unit.sdc``). ``gys_pcs`` is laid out once
+(one lane); the top level's glue and the two row FIFOs are not laid out.
+
+Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, slow corner WC
+for the flow's optimization and both WC and BC defined, ``NUM_CORES=2`` per layout and at most
+two layouts at a time. ``syn/pnr_unit.sdc`` gives each unit the clocks it has (core 2,000 ps;
+lane and receive 2,560 ps; APB 10,000 ps), the crossings of the block's SDC, and an input or
+output delay on every port, with the share of the period given to the other side and its
+reason in a comment: 50 % between two units by default, 40 % at a port of the block, 25 % at
+a reset input, and shares by connection where one side is a register and the other goes on
+through logic (a registered driver 15 % / 85 %, the register bus 35 % / 65 %, events 30 % /
+70 %, the QoS tuning values 35 % / 65 %, the credit loop between ``gys_credit`` and
+``gys_tx_qos``).
+
+After the flow, ``syn/pnr_sta.tcl`` times each routed unit again against the unit SDC with the
+parasitics the flow extracted from the detailed routing and propagated clocks, at WC and BC,
+and counts cells, area, utilisation and unrouted nets; ``syn/pnr_report.sh`` prints per unit
+those figures, the setup and hold WNS and TNS at each corner and the router's DRC count, and
+fails on a missing report, section or figure, an unparsed line, or a unit that does not pass
+(every net routed, no DRC violation, no negative setup or hold slack at either corner).
+``PNR_UNITS`` picks units, ``PNR_STEP=report`` prints the summary of earlier runs.
+
+Units at TESTCHIP, synthesized by the flow (cells and area from its synthesis report):
+
+==================  ========  ==========  ======
+unit                cells     area um2    macros
+==================  ========  ==========  ======
+gys_tx_qos          46,093    6,600.4     0
+gys_flit_pack       61,269    7,894.7     0
+gys_replay          34,408    5,428.7     2
+gys_credit          4,031     536.4       0
+gys_rx_check        26,674    3,887.1     0
+gys_rx_buf          25,886    7,776.6     12
+gys_mlane           8,687     1,194.1     0
+gys_pcs             13,064    1,792.2     0
+gys_train           2,684     370.0       0
+gys_sb              7,946     1,136.9     0
+gys_dbg             56,352    8,658.3     2
+gys_regs            15,968    2,308.4     0
+==================  ========  ==========  ======
+
+Layout results (``make pnr``, after detailed route, extracted parasitics):
+
+==========  =====  ==========  =====  ==============  ==============  ===  ========
+unit        cells  area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted
+                                      WC / BC         WC / BC
+==========  =====  ==========  =====  ==============  ==============  ===  ========
+gys_train   3,387  438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
+==========  =====  ==========  =====  ==============  ==============  ===  ========
+
+Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
+not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` passes. Not
+finished when these figures were written: ``gys_pcs`` (in detailed routing),
+``gys_credit``; not run yet: the nine other units. ``gys_rx_buf`` reached global routing
+(setup +70.3 ps and hold 0.0 ps after the clock tree, the flow's own report) and was stopped
+to free a layout slot. Before layout, timing of each unit's synthesized netlist against
+``syn/pnr_unit.sdc`` (OpenROAD, WC, fanout buffered, no wires) shows two paths that miss and
+need RTL work, not a budget: the credit loop (``gys_credit``'s available credit, -113.6 ps:
+its 11-bit subtract, ``gys_tx_qos``' arbitration and ``gys_credit``'s 11-bit add in one core
+cycle) and ``gys_flit_pack``'s message ready (-243.2 ps, combinational back to
+``gys_tx_qos``); ``gys_tx_qos`` meets by 28.5 ps and ``gys_rx_check`` by 227.6 ps before
+placement.

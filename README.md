@@ -67,6 +67,7 @@ make elab        # Yosys reads the whole design for both configurations and chec
 make test        # every self-checking test, fixed seeds, assertions on; planted bugs; cover report
 dv/bin/run_tests cmn_   # only the benches whose name matches
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
+make pnr         # TESTCHIP on ASAP7, unit by unit: OpenROAD flow to routing, WC and BC timing
 ```
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
