@@ -202,8 +202,15 @@ Missed targets and open items:
   check) meets every clock, worst 201.3 ps in the core domain; the last RTL changes (the SEQ
   injection's CREDIT VC in gys_replay, the credit-report hold gys_credit_sent_hold, the muted PHY
   word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
-  synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
-  margin of about 10 % of the period is thin for placement and wires.
+  synthesized (synthesis takes about 75 minutes). The core margin of about 10 % of the period is
+  thin for placement and wires.
+- `make pnr` (TESTCHIP, 357,274 cells, so unit by unit) does not pass yet: of the twelve units
+  only `gys_train` has been laid out to the end (passes: setup +27.2 / +190.1 ps, hold +84.5 /
+  +16.6 ps at WC / BC, 0 DRC, every net routed); the others were not finished on a shared
+  machine. Two paths miss already before placement and need RTL work: the credit loop between
+  `gys_credit` and `gys_tx_qos` (-113.6 ps) and `gys_flit_pack`'s message ready (-243.2 ps);
+  `gys_flit_pack` (61,269 cells) and `gys_dbg` (56,352) are past the size that routes in an hour.
+  Figures and the state of each unit: `doc/integration.rst`, layout section.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
   measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
   minutes aimed at. Every top-level test runs on three seeds at both configurations (258 top-level
