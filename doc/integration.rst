@@ -161,12 +161,15 @@ unit        cells  area um2    util   setup WNS ps    hold WNS ps     DRC  unrou
                                       WC / BC         WC / BC
 ==========  =====  ==========  =====  ==============  ==============  ===  ========
 gys_train   3,387  438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
+gys_credit  4,253  571.3       42.9%  -219.5 / 186.9  88.4 / 16.4     0    0
 ==========  =====  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` passes. Not
-finished when these figures were written: ``gys_pcs`` (in detailed routing),
-``gys_credit``; not run yet: the nine other units. ``gys_rx_buf`` reached global routing
+not); area includes the taps; TNS is 0 wherever WNS is positive (``gys_credit`` WC setup TNS
+-1,624.9 ps). ``gys_train`` passes. ``gys_credit`` fails WC setup on its available-credit
+outputs (``o_avail``, the credit loop below). Not finished when these figures were written:
+``gys_pcs`` (in detailed routing), ``gys_mlane`` (started); not run yet: the eight other
+units. ``gys_rx_buf`` reached global routing
 (setup +70.3 ps and hold 0.0 ps after the clock tree, the flow's own report) and was stopped
 to free a layout slot. Before layout, timing of each unit's synthesized netlist against
 ``syn/pnr_unit.sdc`` (OpenROAD, WC, fanout buffered, no wires) shows two paths that miss and

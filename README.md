@@ -205,10 +205,11 @@ Missed targets and open items:
   synthesized (synthesis takes about 75 minutes). The core margin of about 10 % of the period is
   thin for placement and wires.
 - `make pnr` (TESTCHIP, 357,274 cells, so unit by unit) does not pass yet: of the twelve units
-  only `gys_train` has been laid out to the end (passes: setup +27.2 / +190.1 ps, hold +84.5 /
-  +16.6 ps at WC / BC, 0 DRC, every net routed); the others were not finished on a shared
-  machine. Two paths miss already before placement and need RTL work: the credit loop between
-  `gys_credit` and `gys_tx_qos` (-113.6 ps) and `gys_flit_pack`'s message ready (-243.2 ps);
+  `gys_train` and `gys_credit` have been laid out to the end. `gys_train` passes (setup +27.2 /
+  +190.1 ps, hold +84.5 / +16.6 ps at WC / BC, 0 DRC, every net routed); `gys_credit` misses WC
+  setup by 219.5 ps on the credit loop with `gys_tx_qos` (an 11-bit subtract, the arbitration
+  and an 11-bit add in one core cycle), which needs RTL work; the others were not finished on a
+  shared machine. `gys_flit_pack`'s message ready misses by 243.2 ps before placement;
   `gys_flit_pack` (61,269 cells) and `gys_dbg` (56,352) are past the size that routes in an hour.
   Figures and the state of each unit: `doc/integration.rst`, layout section.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
