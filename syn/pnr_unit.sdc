@@ -1,0 +1,393 @@
+# Timing constraints of one Geyser-C2C unit laid out on its own (make pnr, TESTCHIP), ASAP7,
+# units of picoseconds. The unit is the flow's DESIGN_NAME (syn/pnr.mk, GYS_UNIT). The clocks,
+# the crossings and the drive and load are those of the block's SDC (syn/gys_c2c.sdc); what is
+# particular to a unit is which clock each of its clock ports carries and which clock each of
+# its other ports is timed against.
+
+set unit $::env(DESIGN_NAME)
+set core_period 2000.0
+set lane_period 2560.0
+set apb_period 10000.0
+
+proc gys_ports {pat} {
+  set ports [get_ports $pat]
+  if {[llength $ports] == 0} {
+    error "pnr_unit.sdc: no port matches $pat in $::env(DESIGN_NAME)"
+  }
+  return $ports
+}
+
+# ---------------------------------------------------------------------------------------------
+# Clocks. A unit's i_clk is the core clock in the fabric-side units and the management units
+# (gys_sb, gys_dbg), the transmit lane clock in the link and physical-side units. gys_pcs
+# also has its lane's receive clock; gys_dbg the lane clock; gys_regs the APB, core and lane
+# clocks.
+# ---------------------------------------------------------------------------------------------
+set core_units {gys_tx_qos gys_flit_pack gys_credit gys_rx_buf gys_sb gys_dbg}
+set lane_units {gys_replay gys_rx_check gys_mlane gys_train gys_pcs}
+if {[lsearch -exact $core_units $unit] >= 0} {
+  create_clock -name clk_core -period $core_period [gys_ports i_clk]
+  set main_clk clk_core
+} elseif {[lsearch -exact $lane_units $unit] >= 0} {
+  create_clock -name clk_lane -period $lane_period [gys_ports i_clk]
+  set main_clk clk_lane
+} elseif {$unit == "gys_regs"} {
+  create_clock -name clk_core -period $core_period [gys_ports i_clk_core]
+  set main_clk clk_core
+} else {
+  error "pnr_unit.sdc: unit $unit has no clock assignment"
+}
+if {$unit == "gys_pcs"} {
+  create_clock -name clk_rx -period $lane_period [gys_ports i_phy_rx_clk]
+}
+if {$unit == "gys_dbg" || $unit == "gys_regs"} {
+  create_clock -name clk_lane -period $lane_period [gys_ports i_clk_lane]
+}
+if {$unit == "gys_regs"} {
+  create_clock -name clk_apb -period $apb_period [gys_ports i_clk_apb]
+}
+
+# Clock uncertainty: jitter and, before clock tree synthesis, an allowance for the tree's skew.
+set_clock_uncertainty 50.0 [all_clocks]
+
+# Every clock its own asynchronous group with its paths kept (-allow_paths), so that the
+# crossings below are checked against their bounds, as in the block's SDC. In gys_pcs the
+# receive logic runs on the receive clock or, in near-end loopback, on the lane clock through
+# gys_clk_mux; STA sees both clocks on it.
+set groups {}
+foreach clk [all_clocks] {
+  lappend groups -group [get_name $clk]
+}
+if {[llength $groups] > 2} {
+  set_clock_groups -asynchronous -allow_paths -name gys_async {*}$groups
+}
+
+# ---------------------------------------------------------------------------------------------
+# Crossings through the common cells, with the bounds and reasons of the block's SDC: one core
+# period (the shortest period of the block) from the source to the first synchronizer stage,
+# from a bus synchronizer's held source register, from an asynchronous FIFO's or the elastic
+# buffer's storage, and to the first flops of the clock mux; the hold checks of these paths
+# are false (the destination samples asynchronously). A multi-clock unit must have its
+# crossings: an empty match there is an error.
+# ---------------------------------------------------------------------------------------------
+set xing_max $core_period
+set multi_clock [expr {[llength [all_clocks]] > 1}]
+
+proc gys_xing {re must} {
+  set cells [get_cells -quiet -hierarchical -regexp $re]
+  if {[llength $cells] == 0 && $must} {
+    error "pnr_unit.sdc: no cells match $re in $::env(DESIGN_NAME)"
+  }
+  return $cells
+}
+
+# The first-stage bound is stated from the registers only: a first stage's D input also takes
+# the reset of its own domain, which at a unit's port is an input with its own delay (below)
+# and is timed as the synchronous path it is. An asynchronous input port that enters a first
+# stage directly has its own bound below (gys_sb, gys_pcs).
+set sync_first [gys_xing {.*meta_r.*} $multi_clock]
+if {[llength $sync_first] > 0} {
+  set_max_delay -ignore_clock_latency $xing_max -from [all_registers] -to $sync_first
+  set_false_path -hold -from [all_registers] -to $sync_first
+}
+set bus_src [gys_xing {.*_sync\.src_data_r.*} 0]
+if {[llength $bus_src] > 0} {
+  set_max_delay -ignore_clock_latency $xing_max -from $bus_src
+  set_false_path -hold -from $bus_src
+}
+set fifo_mem [gys_xing {.*(u_lane_fifo|u_fail_rep_fifo|u_far_fail_fifo|u_eb)\.mem_r.*} 0]
+if {[llength $fifo_mem] > 0} {
+  set_max_delay -ignore_clock_latency $xing_max -from $fifo_mem
+  set_false_path -hold -from $fifo_mem
+}
+if {$unit == "gys_pcs"} {
+  set cmux_first [gys_xing {.*u_rx_clk_mux\.sync[01]_r\[0\].*} 1]
+  set_max_delay -ignore_clock_latency $xing_max -to $cmux_first
+  set_false_path -hold -to $cmux_first
+}
+
+# ---------------------------------------------------------------------------------------------
+# Ports. Each port is timed against the clock of its interface (below). The share of the
+# period given to the other side:
+# - between two units (io_unit, 50 %): the neighbour's logic between its register and the
+#   port is not known to this run, so each side gets half of the period and a path across the
+#   boundary that meets both halves meets the period;
+# - at a port of the block (io_block, 40 %): the share of the block's SDC (a registered
+#   interface on the other side with some logic and wire);
+# - from a port that is a register of its unit to a load that goes on through logic to a
+#   port (o_ts_wrap is gys_tx_qos's ts_wrap_r, and gys_regs gives the pending time-slot
+#   table through to gys_tx_qos in the wrap cycle; o_lanes_up and o_retrain are gys_train's
+#   lanes_up_r and retrain_r, which gate gys_replay's body ready and row valid and
+#   gys_rx_check's slot path in the same cycle; o_rx_ack_valid and o_rx_ack are
+#   gys_rx_check's registers, which address gys_replay's buffer in the same cycle; the lane
+#   transmit modes, widths and maps are gys_train's registers, which gys_mlane's striping,
+#   row ready and watchdog outputs use in the same cycle): 15 % at the load's input
+#   (clock-to-output, the fanout's buffers and wire, io_reg_in) and 85 % at the register's
+#   output (io_reg_out), so that the two shares add up to the period;
+# - on the register bus from gys_regs to its targets (gys_dbg, gys_sb): the request is a
+#   register of gys_regs through a 2:1 select and the buffers of its fanout to the targets,
+#   and the targets decode it into their register enables: 35 % at the targets' request
+#   inputs (io_req_in), 65 % at gys_regs' request outputs (io_req_out);
+# - on the event outputs (o_evt*, single-cycle pulses to the counters and interrupt causes):
+#   gys_dbg registers every event as it enters (e0_core_r, the lane FIFO's input register)
+#   and gys_regs ORs a few into its interrupt cause registers, so the loads get 30 % at the
+#   sources' outputs (io_evt_out) and the sources, some of which form an event from a
+#   handshake in the same cycle, 70 % at gys_dbg's and gys_regs' event inputs (io_evt_in);
+# - the QoS tuning values from gys_regs to gys_tx_qos: registers of gys_regs, the time-slot
+#   table through the 2:1 select of the wrap (above), into gys_tx_qos' token buckets and
+#   time-slot mask: 35 % at gys_tx_qos' input, 65 % at gys_regs' output;
+# - between gys_credit and gys_tx_qos, one combinational loop per cycle: the available credit
+#   is gys_credit's registers through an 11-bit subtract (30 % at gys_tx_qos' input, 70 % at
+#   gys_credit's output), and a consumption goes through an 11-bit add into gys_credit's
+#   register (25 % at gys_tx_qos' outputs, 75 % at gys_credit's inputs); gys_tx_qos'
+#   arbitration between them keeps 45 % of the period;
+# - at a reset input (io_reset, 25 %): the output of a reset synchronizer of the top level
+#   (gys_rst_sync, a register in the reset's domain; the core link reset adds one AND gate)
+#   and the reset's buffer tree across the block; no other logic.
+# ---------------------------------------------------------------------------------------------
+set io_unit 0.5
+set io_block 0.4
+set io_reset 0.25
+set io_reg_in 0.15
+set io_reg_out 0.85
+set io_req_in 0.35
+set io_req_out 0.65
+set io_evt_out 0.3
+set io_evt_in 0.7
+
+proc gys_period {clk} {
+  return [get_property [get_clocks $clk] period]
+}
+# Input and output delays of the ports matching the patterns, against clock clk, fraction frac.
+proc gys_io {clk frac pats} {
+  set d [expr {$frac * [gys_period $clk]}]
+  foreach p $pats {
+    set ports [gys_ports $p]
+    set ins {}
+    set outs {}
+    foreach port $ports {
+      if {[get_property $port direction] == "input"} {
+        lappend ins $port
+      } else {
+        lappend outs $port
+      }
+    }
+    if {[llength $ins] > 0} {
+      set_input_delay $d -clock $clk $ins
+    }
+    if {[llength $outs] > 0} {
+      set_output_delay $d -clock $clk $outs
+    }
+  }
+}
+
+set clk_ports [list]
+foreach p {i_clk i_clk_core i_clk_lane i_clk_apb i_phy_rx_clk} {
+  set q [get_ports -quiet $p]
+  if {[llength $q] > 0} {
+    lappend clk_ports [get_full_name $q]
+  }
+}
+# The ports of the main clock: all others but the resets and those listed per unit below.
+set other_ports {}
+
+# Resets: i_rst_n and i_link_rst_n in the main clock, the others in the domain they name.
+foreach {p clk} {i_rst_n main i_link_rst_n main i_rst_core_n clk_core i_link_rst_core_n clk_core
+                 i_rst_lane_n clk_lane i_link_rst_lane_n clk_lane i_rst_apb_n clk_apb} {
+  set q [get_ports -quiet $p]
+  if {[llength $q] > 0} {
+    if {$clk == "main"} {
+      set clk $main_clk
+    }
+    gys_io $clk $io_reset [list $p]
+    lappend other_ports {*}$q
+  }
+}
+
+switch $unit {
+  gys_tx_qos {
+    # Fabric ingress AXI4-Stream: ports of the block.
+    gys_io clk_core $io_block {i_s_*}
+    lappend other_ports {*}[get_ports i_s_*]
+    gys_io clk_core $io_block {o_s_tready*}
+    lappend other_ports {*}[get_ports o_s_tready*]
+    # Time-slot wrap to gys_regs, straight from a register (above).
+    gys_io clk_core $io_reg_out {o_ts_wrap}
+    lappend other_ports {*}[get_ports o_ts_wrap]
+    # QoS tuning values from gys_regs (above).
+    gys_io clk_core 0.35 {i_cfg*}
+    lappend other_ports {*}[get_ports i_cfg*]
+    # Credit loop with gys_credit (above).
+    gys_io clk_core 0.3 {i_credit_avail*}
+    gys_io clk_core 0.25 {o_credit_consume*}
+    lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
+  }
+  gys_rx_buf {
+    # Fabric egress AXI4-Stream: ports of the block.
+    gys_io clk_core $io_block {o_m_* i_m_*}
+    lappend other_ports {*}[get_ports o_m_*] {*}[get_ports i_m_*]
+  }
+  gys_pcs {
+    # PHY transmit (lane clock) and receive (receive clock): ports of the block. The signal
+    # detect is an asynchronous level into a gys_sync first stage: it is given the receive
+    # clock like the other receive inputs, and the crossing's bound from the pin to the first
+    # stage with a false hold check.
+    gys_io clk_lane $io_block {o_phy_tx_*}
+    gys_io clk_rx $io_block {i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det}
+    set_max_delay -ignore_clock_latency $xing_max -from [gys_ports i_phy_sig_det] \
+      -to $sync_first
+    set_false_path -hold -from [gys_ports i_phy_sig_det]
+    foreach p {o_phy_tx_* i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det} {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_credit {
+    # Credit loop with gys_tx_qos (above).
+    gys_io clk_core 0.7 {o_avail*}
+    gys_io clk_core 0.75 {i_consume*}
+    lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
+  }
+  gys_train {
+    # PHY transmit ready: a port of the block.
+    gys_io clk_lane $io_block {i_phy_tx_ready*}
+    lappend other_ports {*}[get_ports i_phy_tx_ready*]
+  }
+  gys_sb {
+    # Sideband pins, as in the block's SDC: the inputs are asynchronous and oversampled
+    # through gys_sync, timed as that crossing (input delay zero for a start, a quarter of a
+    # core period from the pin to the first stage, hold false); the outputs are registered in
+    # the core domain and get the block's output share.
+    set sb_in [gys_ports {i_sb_clk i_sb_data}]
+    set_input_delay 0.0 -clock clk_core $sb_in
+    set sb_max [expr {0.25 * $core_period}]
+    set_max_delay -ignore_clock_latency $sb_max -from $sb_in -to $sync_first
+    set_false_path -hold -from $sb_in
+    gys_io clk_core $io_block {o_sb_clk o_sb_data}
+    # Register bus requests from gys_regs (above): the SB block and the REMOTE window.
+    gys_io clk_core $io_req_in {i_req_valid i_req* i_win_valid i_win*}
+    lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_win*]
+    foreach p {i_sb_clk i_sb_data o_sb_clk o_sb_data} {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_dbg {
+    # Lane-domain events, trace context and round-trip samples; the
+    # trace AXI4 master is a port of the block.
+    gys_io clk_lane $io_unit {i_ctx_lane* i_rtt_valid i_rtt*}
+    gys_io clk_lane $io_evt_in {i_evt_lane*}
+    foreach p {i_evt_lane* i_ctx_lane* i_rtt_valid i_rtt*} {
+      lappend other_ports {*}[get_ports $p]
+    }
+    # Register bus request from gys_regs, core events (above).
+    gys_io clk_core $io_req_in {i_req_valid i_req*}
+    gys_io clk_core $io_evt_in {i_evt_core*}
+    lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_evt_core*]
+    set axi {o_aw* o_w* i_awready i_wready i_bvalid o_bready i_bid* i_bresp*}
+    gys_io clk_core $io_block $axi
+    foreach p $axi {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_regs {
+    # APB slave (a port of the block); the lane-domain tuning values,
+    # controls, status, events and injection hooks; the interrupts are ports of the block.
+    set apb {i_apb_* o_apb_*}
+    gys_io clk_apb $io_block $apb
+    set lane {o_replay_cfg* o_lane_cfg* i_lane_status*
+              o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
+              o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*}
+    gys_io clk_lane $io_unit $lane
+    set irq {o_irq_err o_irq_link o_irq_dbg}
+    gys_io clk_core $io_block $irq
+    # QoS tuning values to gys_tx_qos (above).
+    gys_io clk_core 0.65 {o_qos_cfg*}
+    lappend other_ports {*}[get_ports o_qos_cfg*]
+    # Events (above).
+    gys_io clk_lane $io_evt_in {i_evt_lane*}
+    gys_io clk_core $io_evt_in {i_evt_core*}
+    lappend other_ports {*}[get_ports i_evt_lane*] {*}[get_ports i_evt_core*]
+    # Register bus requests to gys_dbg and gys_sb (above).
+    set req {o_dbg_req* o_sb_req* o_win_req*}
+    gys_io clk_core $io_req_out $req
+    foreach p $req {
+      lappend other_ports {*}[get_ports $p]
+    }
+    # Time-slot wrap from gys_tx_qos's register (above).
+    gys_io clk_core $io_reg_in {i_ts_wrap}
+    lappend other_ports {*}[get_ports i_ts_wrap]
+    foreach p [concat $apb $lane $irq] {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+}
+
+# Registered neighbours' ports (above), in the lane domain.
+switch $unit {
+  gys_train {
+    set regs_out {o_lanes_up o_retrain o_tx_mode* o_tx_width* o_tx_map* o_rx_width* o_rx_map*}
+    gys_io clk_lane $io_reg_out $regs_out
+    foreach p $regs_out {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_mlane {
+    set regs_in {i_tx_mode* i_tx_width* i_tx_map* i_rx_width* i_rx_map*}
+    gys_io clk_lane $io_reg_in $regs_in
+    foreach p $regs_in {
+      lappend other_ports {*}[get_ports $p]
+    }
+  }
+  gys_replay {
+    gys_io clk_lane $io_reg_in {i_lanes_up i_retrain i_rx_ack_valid i_rx_ack*}
+    lappend other_ports {*}[get_ports {i_lanes_up i_retrain i_rx_ack_valid i_rx_ack*}]
+  }
+  gys_rx_check {
+    gys_io clk_lane $io_reg_in {i_lanes_up}
+    gys_io clk_lane $io_reg_out {o_rx_ack_valid o_rx_ack*}
+    lappend other_ports {*}[get_ports {i_lanes_up o_rx_ack_valid o_rx_ack*}]
+  }
+}
+
+# Every other port: between two units, in the main clock; the event outputs with their share.
+set done [concat $clk_ports]
+foreach port $other_ports {
+  lappend done [get_full_name $port]
+}
+set rest {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {[lsearch -exact $done [get_full_name $port]] < 0} {
+    lappend rest $port
+  }
+}
+set rest_in {}
+set rest_out {}
+foreach port $rest {
+  if {[get_property $port direction] == "input"} {
+    lappend rest_in $port
+  } else {
+    lappend rest_out $port
+  }
+}
+set rest_evt {}
+set rest_other {}
+foreach port $rest_out {
+  if {[string match o_evt* [get_full_name $port]]} {
+    lappend rest_evt $port
+  } else {
+    lappend rest_other $port
+  }
+}
+set d [expr {$io_unit * [gys_period $main_clk]}]
+if {[llength $rest_in] > 0} {
+  set_input_delay $d -clock $main_clk $rest_in
+}
+if {[llength $rest_other] > 0} {
+  set_output_delay $d -clock $main_clk $rest_other
+}
+if {[llength $rest_evt] > 0} {
+  set_output_delay [expr {$io_evt_out * [gys_period $main_clk]}] -clock $main_clk $rest_evt
+}
+
+# Drive and load at the ports: a mid-size buffer in, the input of a few gates out.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
+set_load 3.0 [all_outputs]

@@ -76,6 +76,7 @@ make formal      # SymbiYosys proofs of the small control blocks (dv/formal), on
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
                  # with cells and flops per unit (SYN_CONFIG=TESTCHIP for the other set)
 make gl          # TESTCHIP netlist: top-level linkup test on it, outputs known after reset from X
+make pnr         # TESTCHIP on ASAP7, unit by unit: OpenROAD flow to routing, WC and BC timing
 ```
 
 `make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
@@ -290,6 +291,16 @@ Missed targets and open items:
   per-unit pass and table) have run on TESTCHIP (`make synth SYN_CONFIG=TESTCHIP`) and the
   per-unit pass alone on SOCKET's elaborated design; not yet through a whole SOCKET `make synth`. Layout (`make pnr`) has not been run; the core
   margin of about 10 % of the period is thin for placement and wires.
+  synthesized (synthesis takes about 75 minutes). The core margin of about 10 % of the period is
+  thin for placement and wires.
+- `make pnr` (TESTCHIP, 357,274 cells, so unit by unit) does not pass yet: of the twelve units
+  `gys_train` and `gys_credit` have been laid out to the end. `gys_train` passes (setup +27.2 /
+  +190.1 ps, hold +84.5 / +16.6 ps at WC / BC, 0 DRC, every net routed); `gys_credit` misses WC
+  setup by 219.5 ps on the credit loop with `gys_tx_qos` (an 11-bit subtract, the arbitration
+  and an 11-bit add in one core cycle), which needs RTL work; the others were not finished on a
+  shared machine. `gys_flit_pack`'s message ready misses by 243.2 ps before placement;
+  `gys_flit_pack` (61,269 cells) and `gys_dbg` (56,352) are past the size that routes in an hour.
+  Figures and the state of each unit: `doc/integration.rst`, layout section.
 - CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
   measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
   minutes aimed at. Every top-level test runs on three seeds at both configurations (258 top-level
