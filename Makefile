@@ -2,15 +2,16 @@
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check, and the
 #               C header and driver of sw/ compiled with gcc -Werror
 #   make elab   Yosys reads the whole design for both configurations and checks it
-#   make test   every self-checking test (dv/unit/*, dv/top/*), fixed seeds, assertions on; then
-#               the deliberate test bugs of dv/planted (each must be caught) and the top-level
-#               covergroup report
+#   make test   the per-landing runs of every self-checking test (dv/unit/*, dv/top/*), fixed
+#               seeds, assertions on; then the deliberate test bugs of dv/planted (each must be
+#               caught) and the top-level covergroup report
 #   make coverage  line and branch coverage of the RTL from the coverage files of the test runs
 #               (dv/bin/cov_report), per unit, against the 90 % thresholds
 #   make formal SymbiYosys proofs of the small control blocks (dv/formal/run_formal)
 #   make mutants one-line RTL faults applied to copies, each caught by its test (dv/mutants)
-#   make ci     lint, elab, test, coverage, formal and mutants
-#   make regress every seed of every test at both configurations (outside make ci)
+#   make ci     lint, elab, test, coverage, formal and mutants in one job pool (.ci/run)
+#   make regress every line of every runs file: the per-landing runs of make test and the
+#               runs marked `regress` (more seeds, the +counters variants; outside make ci)
 #   make gl     gate-level checks of the synthesized TESTCHIP netlist (dv/gl, outside make ci)
 #   make pnr    layout of TESTCHIP with the OpenROAD flow (syn/pnr.sh, outside make ci)
 #   make synth  synthesis of SOCKET on ASAP7 with the OpenROAD flow (FLOW_HOME) and static timing
@@ -35,18 +36,43 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default --error-limit=0
 # this process may use (taskset limits them).
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test test-runs \
-        test-planted synth clean regress coverage formal mutants gl pnr
+# The checks of make ci; each leaves $(BUILD)/ci/<check>.ok when it passed.
+CI_CHECKS := test lint elab coverage formal mutants
+
+.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test \
+        test-checks test-runs test-planted test-cover test-verdict synth clean regress coverage \
+        formal mutants gl pnr $(addprefix ci-,$(CI_CHECKS))
 
 all: ci
-# Every check runs (-k) in one job pool; the test suite is listed first so that its largest
-# builds start at once. Fails if any check fails.
+# Every check runs (-k) in one job pool of JOBS slots; the test runs are listed first so that
+# their largest builds start at once. The runs' verdict is kept apart from their completion
+# (test-runs always completes, test-verdict fails on a failed run), so that the checks that read
+# their files (planted bugs, covergroup report, coverage) or reuse their objects through ccache
+# (planted bugs, mutants) wait for them and still run when one fails. The closing line is the
+# runner's count, with each failed check other than the runs counted as one failed test.
 ci:
-	@t0=$$(date +%s); rc=0; rm -f $(BUILD)/sim/summary; \
+	@t0=$$(date +%s); rc=0; rm -rf $(BUILD)/ci $(BUILD)/sim/summary; mkdir -p $(BUILD)/ci; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || rc=$$?; \
-	echo "make ci: $$(( $$(date +%s) - t0 ))s wall, $(JOBS) jobs, $$([ $$rc -eq 0 ] && echo passed || echo FAILED)"; \
-	[ -f $(BUILD)/sim/summary ] && cat $(BUILD)/sim/summary; exit $$rc
-ci-checks: test lint elab formal mutants
+	failed=""; for c in $(CI_CHECKS); do [ -f $(BUILD)/ci/$$c.ok ] || failed="$$failed $$c"; done; \
+	[ -z "$$failed" ] || rc=1; verdict=passed; [ $$rc -eq 0 ] || verdict="FAILED:$$failed"; \
+	echo "make ci: $$(( $$(date +%s) - t0 ))s wall, $(JOBS) jobs, $$verdict"; \
+	read -r pass _ fail _ < $(BUILD)/sim/summary 2>/dev/null || { pass=0; fail=1; }; \
+	extra=$$(echo $$failed | wc -w); \
+	case " $$failed " in *" test "*) [ "$$fail" -gt 0 ] && extra=$$((extra - 1)) ;; esac; \
+	echo "$$pass passed, $$((fail + extra)) failed"; exit $$rc
+ci-checks: $(addprefix ci-,$(CI_CHECKS))
+ci-lint: lint
+	@touch $(BUILD)/ci/lint.ok
+ci-elab: elab
+	@touch $(BUILD)/ci/elab.ok
+ci-formal: formal
+	@touch $(BUILD)/ci/formal.ok
+ci-test: test-checks
+	@touch $(BUILD)/ci/test.ok
+ci-coverage: test-runs
+	@dv/bin/cov_report && touch $(BUILD)/ci/coverage.ok
+ci-mutants: test-runs
+	+@dv/mutants/run_mutants && touch $(BUILD)/ci/mutants.ok
 
 lint: lint-verilator lint-slang lint-format lint-sw
 lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
@@ -88,21 +114,24 @@ elab-%:
 	  -c lint/elab.tcl > /dev/null 2>&1 || { tail -40 $(BUILD)/elab_$*.log; exit 1; }; \
 	grep -q 'ELAB PASSED' $(BUILD)/elab_$*.log || { tail -40 $(BUILD)/elab_$*.log; exit 1; }
 
-# The runs and the planted bugs share one job pool, so that the planted bug's build overlaps
-# the runs instead of following them (under make ci the pool of make ci, else one of JOBS
-# slots); then the covergroup report of the runs. Recursive recipes (+): the test scheduler
-# joins the pool.
+# The per-landing runs (dv/bin/run_tests, RUN_SET=test), then in the same job pool (under make
+# ci the pool of make ci, else one of JOBS slots) the planted bugs, whose copies reuse the runs'
+# objects through ccache, and the covergroup report of the runs. Recursive recipes (+): the
+# test scheduler joins the pool.
 test:
-	+@case "$$MAKEFLAGS" in *jobserver*) j= ;; *) j=-j$(JOBS) ;; esac; rc=0; \
-	$(MAKE) --no-print-directory -k $$j test-runs test-planted || rc=1; \
-	dv/bin/cover_report || rc=1; \
-	exit $$rc
+	+@case "$$MAKEFLAGS" in *jobserver*) j= ;; *) j=-j$(JOBS) ;; esac; \
+	$(MAKE) --no-print-directory -k $$j test-checks
+test-checks: test-runs test-planted test-cover test-verdict
 test-runs:
-	+@dv/bin/run_tests
-test-planted:
-	@dv/planted/run_planted
+	+@rm -f $(BUILD)/runs.failed; RUN_SET=test dv/bin/run_tests || touch $(BUILD)/runs.failed
+test-planted: test-runs
+	+@dv/planted/run_planted
+test-cover: test-runs
+	@dv/bin/cover_report
+test-verdict: test-runs
+	@[ ! -f $(BUILD)/runs.failed ] || { echo "test runs: FAILED (see the runner's lines)"; exit 1; }
 
-# Every seed of every test at both configurations, outside make ci.
+# Every line of every runs file (both sets), outside make ci.
 regress:
 	+@RUN_SET=regress dv/bin/run_tests
 
