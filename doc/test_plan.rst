@@ -6,12 +6,37 @@ How tests run
 
 ``make test`` runs ``dv/bin/run_tests``: every bench folder under ``dv/unit`` and ``dv/top`` with
 a ``runs`` file is built once per configuration with Verilator (assertions on, random initial
-values of every register) and run once per listed seed. A run passes when it prints
-``TEST PASSED`` and exits cleanly; assertion failures, ``$fatal``, the bench's cycle
-watchdog and the runner's limits (CPU time per run, and a wall-clock guard) fail it. Every
-top-level test runs on three seeds at each configuration. Runs listed in ``dv/known_failures`` are reported but do not fail the suite;
-each is also in the README's known issues with its reason. Measured figures are printed as
-``MEASURED`` lines and collected in ``build/sim/measured.txt``.
+values of every register, line and branch coverage instrumentation) and run once per listed
+seed. A run passes when it prints ``TEST PASSED`` and exits cleanly; assertion failures,
+``$fatal``, the bench's cycle watchdog and the runner's limits (CPU time per run, and a
+wall-clock guard) fail it. Runs listed in ``dv/known_failures`` are reported but do not fail the
+suite; each is also in the README's known issues with its reason. Measured figures are printed
+as ``MEASURED`` lines at the end of the runner's output.
+
+Run sets
+~~~~~~~~
+
+Each ``runs`` line belongs to one of two sets; no test is in neither.
+
+- The per-landing set (``make test``, and so ``make ci``): the lines without a prefix. At the top
+  level every test runs once at SOCKET (seed 1) and on seeds 1 to 3 at TESTCHIP (160 runs). Each
+  unit bench keeps every test at least once at each configuration where it ran before the split:
+  the first seed of each test and configuration, and the seeds that a bench page singles out for
+  a behaviour of their own (``lane``: ``bip`` at SOCKET seeds 4, 7 and 8, ``deskew_max`` at SOCKET
+  seed 5, ``eb_overflow`` seed 2 at both configurations; the ``lane`` run with the largest AM
+  interval and its own ``+cycles``). The ``sb`` bench keeps all of its runs (one seed per test
+  and configuration already). 328 runs in all.
+- The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
+  that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
+  at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the
+  ``+counters`` variants of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
+  configurations; in the per-landing set the counters are still compared with the model by
+  ``random`` and the ``dbg_*`` tests, and event counts by ``reg_credit_thresh`` and
+  ``sb_crc_inject``). 684 runs in all.
+
+No run was shortened: each per-landing run is the same run, with the same plusargs and checks, as
+the line it came from. Figures that the README gives as a range over seeds were measured over the
+seeds that are now in the regression.
 
 Expected values come from reference models and independent implementations written from the
 specification (bit-serial CRC, scrambler and PRBS references, the go-back-N model, the QoS and
@@ -39,9 +64,11 @@ Deliberate test bugs
 --------------------
 
 ``make test`` then runs ``dv/planted/run_planted``: each deliberate test bug of
-``dv/planted/bugs.tsv`` is applied to a copy of the sources under ``build/planted``, the
-top-level bench is built against the copy and one test is run; it must fail, for the reason
-given. The script fails when a planted bug is not caught or is caught for another reason.
+``dv/planted/bugs.tsv`` is applied to a copy of ``rtl`` and ``dv`` under ``build/planted/<n>``
+whose top-level ``runs`` file is the one run of the bug, and the copy's own runner builds and
+runs it, with the runner's flags and through the main tree's ccache, so that the files the edit
+leaves unchanged are not compiled again. The run must fail, for the reason given. The script
+fails when a planted bug is not caught, is caught for another reason, or does not build.
 
 ========================  ============================  ============================  ============
 File                      Old text                      New text                      Test
