@@ -161,7 +161,7 @@ Sequences
 ---------
 
 Every run executes all of them in this order (``runs``: CONFIG 0 seeds 1, 2, 3; CONFIG 1
-seeds 1, 2).
+seeds 1, 2; ``make test`` runs seed 1 of each configuration, ``make regress`` all five).
 
 ==============  ===========================================================================
 Sequence        Content and directed expectations

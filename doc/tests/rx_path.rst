@@ -23,8 +23,9 @@ Runs
 
 The ``runs`` file has one line per run, ``<CONFIG> <SEED> +test=NAME``: SOCKET (``CONFIG`` 0:
 8 VCs, 512-bit rows, 512 pages of four slots) and TESTCHIP (``CONFIG`` 1: 2 VCs, 128-bit rows,
-128 pages of one slot), with several seeds for the random tests. Build and run, as the project's
-runner does::
+128 pages of one slot), with several seeds for the random tests (``make test`` runs the first
+seed of each test and configuration, ``make regress`` every line). Build and run, as the
+project's runner does::
 
    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1fs \
      --x-assign unique --x-initial unique -O2 -CFLAGS -O1 -GCONFIG=<0|1> \

@@ -9,7 +9,8 @@ Every expected value comes from models written from the specification: Unit inte
 header, slot rules, POISON). The units are black boxes; only their ports are used.
 
 Runs: seeds 1 to 5 at CONFIG 0 (SOCKET: 8 VCs, 512-bit rows) and seeds 1 to 4 at CONFIG 1
-(TESTCHIP: 2 VCs, 128-bit rows). Each run executes every test below in order for its seed;
+(TESTCHIP: 2 VCs, 128-bit rows); ``make test`` runs seed 1 of each configuration, ``make
+regress`` all nine. Each run executes every test below in order for its seed;
 ``+test=NAME`` runs the latency test and then only NAME (rates, framing, prio, tokens, rr, ts,
 random, reset, events, qos, token_return). A run takes about 11 s of CPU at SOCKET and 6 s at
 TESTCHIP; the nine runs together about 80 s (55 s of wall time on two jobs with token_return,
