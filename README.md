@@ -199,12 +199,20 @@ loopback of one end with traffic, the credit-flit threshold and timer against th
 sent, and a block reset under traffic; every message is checked delivered exactly once and in
 order, and the credit balance at the end.
 
-`make ci` from a clean clone with an empty HOME (`JOBS=8` on an 8-core machine otherwise idle):
-895 s wall, 524 runs, 524 passed, 0 failed, no known failures, the planted bug caught, every
-covergroup bin hit (`dv/bin/cover_report`). Its CPU time (user + sys of the whole `make ci`)
-was 6,984 s; the runner's share: builds 2,113 s (C++ 2,017 s, the SOCKET top-level bench at
-`-O2`), runs 4,644 s (the longest `sb_errors` at SOCKET, 145 to 163 s each). On two cores
-(`taskset -c 0,1 make ci`, `JOBS=2`) that is about 58 minutes (total CPU over two; not run).
+CI figures: `taskset -c 0,1 bash .ci/run` from a clean clone of the branch with an empty HOME
+(`env -i HOME= PATH=$PATH`), so `JOBS=2`, with empty `build/ccache`; cores 0 and 1 to itself,
+the other six of the 8-core machine loaded by other work (load average 17 to 30), and the
+coverage, formal and mutant scripts replaced by stand-ins (a `verilator_coverage` merge of the
+387 coverage files, 7 s; formal and mutants did nothing), since they were not there yet:
+`make ci` 2,342 s wall (39.0 minutes), passed: 359 runs, 359 passed, 0 failed, the planted bug
+caught (30 s, its copy's C++ 18 s of CPU against 222 s for the runner's own build: ccache), every
+covergroup bin hit. CPU (user + sys of `.ci/run`): 4,439 s. The runner's share 4,304 s: builds
+1,608 s (Verilator runtime 18 s, verilate 100 s, C++ 1,489 s: SOCKET top level 361 s, TESTCHIP
+top level 222 s, the 27 unit builds 906 s), runs 2,697 s (top level SOCKET 40 runs 1,258 s,
+TESTCHIP 120 runs 1,184 s, unit benches 255 s; the longest `sb_errors` at SOCKET, 190 s); lint,
+elab, the planted bug and the reports the other 135 s. Before the run sets and the output groups
+the same `make ci` took 6,984 s of CPU (524 runs; 895 s wall with `JOBS=8`, about 58 minutes
+over two cores).
 
 ## Known issues
 
@@ -220,13 +228,18 @@ Missed targets and open items:
   word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
   synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
   margin of about 10 % of the period is thin for placement and wires.
-- CI time: `make ci` on two cores is estimated at about 58 minutes (6,984 s of CPU over two,
-  measured in an 8-job `make ci` of 895 s wall; a two-core run was not made), six times the ten
-  minutes aimed at. Every top-level test runs on three seeds at both configurations (258 top-level
-  runs); the SOCKET top-level runs take most of it (`sb_errors` 145 to 163 s each, `reg_access`,
-  `sb_crc_inject`, `sb_remote` 65 to 76 s), then the C++ of the two top-level builds (800 s at
-  SOCKET, 464 s at TESTCHIP) and the planted bug's own TESTCHIP build (it could share the runner's
-  objects through ccache with the same compile flags).
+- CI time: `make ci` on two cores took 39.0 minutes (lint, elab, test, with stand-ins for
+  coverage, formal and mutants), 9 minutes over the half hour aimed at before the coverage report,
+  formal (aim 3 minutes) and mutants (aim 8 minutes) are counted: with them about 50 minutes, 20
+  over (within CI's limit of 120). The top-level runs are 2,442 s of CPU, 20 minutes on two cores
+  by themselves, and the fixed part of the per-landing set (every test once at SOCKET, three
+  seeds at TESTCHIP); the six longest SOCKET runs, bound by the sideband's serial rate
+  (`sb_errors` 190 s, `reg_access` 92 s, `sb_crc_inject` 84 s, `sb_remote` 74 s, `dbg_race` 70 s,
+  `sb_stuck` 63 s), are 573 s. What would close it: shorter sideband runs (fewer accesses per
+  run or the shortest forwarded-clock period, where the test's intent allows it; halving the
+  sideband-bound runs at both configurations saves about 4 minutes), a ccache kept between CI runs on the same machine (the builds are 1,608 s of CPU,
+  13 minutes on two cores, almost all of it from the cache when the sources change little), or
+  a per-landing set with fewer TESTCHIP seeds (each seed of every test about 400 s of CPU).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
   core cycles (target 60); not investigated further.
