@@ -233,11 +233,11 @@ Missed targets and open items:
   formal (aim 3 minutes) and mutants (aim 8 minutes) are counted: with them about 50 minutes, 20
   over (within CI's limit of 120). The top-level runs are 2,442 s of CPU, 20 minutes on two cores
   by themselves, and the fixed part of the per-landing set (every test once at SOCKET, three
-  seeds at TESTCHIP); the six longest SOCKET runs, bound by the sideband's serial rate
-  (`sb_errors` 190 s, `reg_access` 92 s, `sb_crc_inject` 84 s, `sb_remote` 74 s, `dbg_race` 70 s,
-  `sb_stuck` 63 s), are 573 s. What would close it: shorter sideband runs (fewer accesses per
-  run or the shortest forwarded-clock period, where the test's intent allows it; halving the
-  sideband-bound runs at both configurations saves about 4 minutes), a ccache kept between CI runs on the same machine (the builds are 1,608 s of CPU,
+  seeds at TESTCHIP); the six longest SOCKET runs (`sb_errors` 190 s, `reg_access` 92 s,
+  `sb_crc_inject` 84 s, `sb_remote` 74 s, `dbg_race` 70 s, `sb_stuck` 63 s) are 573 s, and the
+  four sideband tests among them are bound by the sideband's serial rate. What would close it:
+  shorter sideband runs (fewer accesses per run or the shortest forwarded-clock period, where
+  the test's intent allows it; halving the four at both configurations saves about 3 minutes), a ccache kept between CI runs on the same machine (the builds are 1,608 s of CPU,
   13 minutes on two cores, almost all of it from the cache when the sources change little), or
   a per-landing set with fewer TESTCHIP seeds (each seed of every test about 400 s of CPU).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
