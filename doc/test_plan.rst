@@ -25,7 +25,8 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   a behaviour of their own (``lane``: ``bip`` at SOCKET seeds 4, 7 and 8, ``deskew_max`` at SOCKET
   seed 5, ``eb_overflow`` seed 2 at both configurations; the ``lane`` run with the largest AM
   interval and its own ``+cycles``). The ``sb`` bench keeps all of its runs (one seed per test
-  and configuration already). 328 runs in all.
+  and configuration already), and the common-cell benches every seed (a run takes under a
+  second of CPU beside the build). 359 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
   at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the

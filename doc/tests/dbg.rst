@@ -108,10 +108,11 @@ retrain          dense lane traffic with retrain and link-down events and the la
                  every entry equal to the reference drain, counters exact
 ===============  ==============================================================================
 
-Runs: every test in one run per configuration with seeds 1 and 2 (seed 2 in ``make regress``
-only), and single tests with other seeds (``dv/unit/dbg/runs``). Figures: ``MEASURED dbg drain_beats_per_cycle_x100`` (bursts of 16,
-no back-pressure): 100; ``drain_beats_per_cycle_blen1_x100`` (one-beat bursts): 100;
-``trace_burst_cycles`` 11 [9] with 48 [6] events a cycle, none dropped.
+Runs: every test in one run per configuration with seeds 1 and 2 (seed 2 in ``make regress`` only),
+and single tests with other seeds (``dv/unit/dbg/runs``). Figures: ``MEASURED dbg
+drain_beats_per_cycle_x100`` (bursts of 16, no back-pressure): 100;
+``drain_beats_per_cycle_blen1_x100`` (one-beat bursts): 100; ``trace_burst_cycles`` 11 [9] with 48
+[6] events a cycle, none dropped.
 
 Not covered
 -----------

@@ -131,11 +131,10 @@ with ``verilator_coverage`` and lists every bin with its count, failing when a f
 covergroup's bins are missing. The model's own count of VC x size x poison stays as a
 cross-check (``cover_bins_vc_size_poison``).
 
-Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the
-README gives them. Runs: ``dv/top/c2c/runs``: in ``make test`` every test once at SOCKET (seed 1)
-and on seeds 1 to 3 at TESTCHIP; in ``make regress`` also SOCKET seeds 2 and 3, both
-configurations on seeds 7 and 8, and the ``+counters`` variants on seeds 4 to 6 (:doc:`../test_plan`,
-Run sets).
+Figures are printed as ``MEASURED c2c_<test> ...`` lines and collected by ``make test``; the README
+gives them. Runs: ``dv/top/c2c/runs``: in ``make test`` every test once at SOCKET (seed 1) and on
+seeds 1 to 3 at TESTCHIP; in ``make regress`` also SOCKET seeds 2 and 3, both configurations on
+seeds 7 and 8, and the ``+counters`` variants on seeds 4 to 6 (:doc:`../test_plan`, Run sets).
 
 Register, debug and sideband verification
 -----------------------------------------

@@ -75,32 +75,31 @@ dv/bin/run_tests cmn_   # only the benches whose name matches (RUN_SET=regress: 
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
 ```
 
-Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs
-only in `make regress`, the others also in `make test` (the per-landing set, 328 runs: every
-top-level test once at SOCKET and on three seeds at TESTCHIP, every unit test at least once per
-configuration; `doc/test_plan.rst`, Run sets). `make ci` runs lint, elab, the per-landing runs,
-the planted bugs, the covergroup report, line coverage, formal and mutants in one job pool of
-`JOBS` slots (default: the CPUs the process may use, so `taskset -c 0,1 make ci` uses two), every
-check even when one fails; the planted bugs, the mutants and the coverage report start when the
-runs are done, since they read the runs' files or reuse their objects. The runner builds each
-(bench, CONFIG) once and shares it across that bench's runs; the largest builds start first and a bench's runs
-start as soon as its build is done, in the order of its `runs` file (the longest first). Each
-run is bounded by its CPU time (`RUN_CPU_LIMIT`, seconds, default 400), so that a loaded machine
-does not time runs out, and by a wall-clock guard against a run that waits (`RUN_WALL_LIMIT`,
-default 3600); a missing tool, a build failure, a crash or a time-out fails. The runner prints
-the wall and CPU time of every run and build, the suite's total CPU time and from it the
-estimate of the suite's time on `JOBS` cores. A bench folder may hold a `vflags` file of extra
-Verilator flags (the top-level bench adds `--coverage-user`) and a `cflags` file of make
-variables for its C++ compile per configuration (every build compiles its evaluation code at
-`-O1`: `dv/top/c2c/cflags` gives the measurement). Every build is instrumented for line and
-branch coverage (`--coverage-line`), so the coverage comes from the runs that check the design.
-C++ objects go through ccache (`build/ccache`); the Verilator runtime is compiled into it once
-before the benches. `dv/planted/run_planted` applies each deliberate test bug of
-`dv/planted/bugs.tsv` to a copy of `rtl/` and `dv/` in `build/planted/<n>` and calls the copy's
-runner on the one run of the bug, with the runner's flags and through the main tree's ccache, so
-that the copy compiles only what the edit changed; the named test must fail for the named reason
-(`dv/mutants/run_mutants` runs its mutants the same way). Then `dv/bin/cover_report` prints the bins of
-the top-level covergroups from the coverage files.
+Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs only
+in `make regress`, the others also in `make test` (the per-landing set, 359 runs: every top-level
+test once at SOCKET and on three seeds at TESTCHIP, every unit test at least once per configuration;
+`doc/test_plan.rst`, Run sets). `make ci` runs lint, elab, the per-landing runs, the planted bugs,
+the covergroup report, line coverage, formal and mutants in one job pool of `JOBS` slots (default:
+the CPUs the process may use, so `taskset -c 0,1 make ci` uses two), every check even when one
+fails; the planted bugs, the mutants and the coverage report start when the runs are done, since
+they read the runs' files or reuse their objects. The runner builds each (bench, CONFIG) once and
+shares it across that bench's runs; the largest builds start first and a bench's runs start as soon
+as its build is done, in the order of its `runs` file (the longest first). Each run is bounded by
+its CPU time (`RUN_CPU_LIMIT`, seconds, default 400), so that a loaded machine does not time runs
+out, and by a wall-clock guard against a run that waits (`RUN_WALL_LIMIT`, default 3600); a missing
+tool, a build failure, a crash or a time-out fails. The runner prints the wall and CPU time of every
+run and build, the suite's total CPU time and from it the estimate of the suite's time on `JOBS`
+cores. A bench folder may hold a `vflags` file of extra Verilator flags (the top-level bench adds
+`--coverage-user`) and a `cflags` file of make variables for its C++ compile per configuration
+(every build compiles its evaluation code at `-O1`: `dv/top/c2c/cflags` gives the measurement).
+Every build is instrumented for line and branch coverage (`--coverage-line`), so the coverage comes
+from the runs that check the design. C++ objects go through ccache (`build/ccache`); the Verilator
+runtime is compiled into it once before the benches. `dv/planted/run_planted` applies each
+deliberate test bug of `dv/planted/bugs.tsv` to a copy of `rtl/` and `dv/` in `build/planted/<n>`
+and calls the copy's runner on the one run of the bug, with the runner's flags and through the main
+tree's ccache, so that the copy compiles only what the edit changed; the named test must fail for
+the named reason (`dv/mutants/run_mutants` runs its mutants the same way). Then
+`dv/bin/cover_report` prints the bins of the top-level covergroups from the coverage files.
 
 ## Features that work
 
