@@ -90,15 +90,15 @@ out, and by a wall-clock guard against a run that waits (`RUN_WALL_LIMIT`, defau
 tool, a build failure, a crash or a time-out fails. The runner prints the wall and CPU time of every
 run and build, the suite's total CPU time and from it the estimate of the suite's time on `JOBS`
 cores. A bench folder may hold a `vflags` file of extra Verilator flags (the top-level bench adds
-`--coverage-user`) and a `cflags` file of make variables for its C++ compile per configuration
-(every build compiles its evaluation code at `-O1`: `dv/top/c2c/cflags` gives the measurement).
-Every build is instrumented for line and branch coverage (`--coverage-line`), so the coverage comes
-from the runs that check the design. C++ objects go through ccache (`build/ccache`); the Verilator
-runtime is compiled into it once before the benches. `dv/planted/run_planted` applies each
-deliberate test bug of `dv/planted/bugs.tsv` to a copy of `rtl/` and `dv/` in `build/planted/<n>`
-and calls the copy's runner on the one run of the bug, with the runner's flags and through the main
-tree's ccache, so that the copy compiles only what the edit changed; the named test must fail for
-the named reason (`dv/mutants/run_mutants` runs its mutants the same way). Then
+`--coverage-user`) and a `cflags` file of make variables for its C++ compile per configuration (the
+evaluation code at `-O1`, the register and link benches at `-O0`: each `cflags` file gives its
+measurement). Every build is instrumented for line and branch coverage (`--coverage-line`), so the
+coverage comes from the runs that check the design. C++ objects go through ccache (`build/ccache`);
+the Verilator runtime is compiled into it once before the benches. `dv/planted/run_planted` applies
+each deliberate test bug of `dv/planted/bugs.tsv` to a copy of `rtl/` and `dv/` in
+`build/planted/<n>` and calls the copy's runner on the one run of the bug, with the runner's flags
+and through the main tree's ccache, so that the copy compiles only what the edit changed; the named
+test must fail for the named reason (`dv/mutants/run_mutants` runs its mutants the same way). Then
 `dv/bin/cover_report` prints the bins of the top-level covergroups from the coverage files.
 
 ## Features that work
