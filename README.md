@@ -207,7 +207,7 @@ coverage, formal and mutant scripts replaced by stand-ins (a `verilator_coverage
 caught (30 s, its copy's C++ 18 s of CPU against 222 s for the runner's own build: ccache), every
 covergroup bin hit. CPU (user + sys of `.ci/run`): 4,439 s. The runner's share 4,304 s: builds
 1,608 s (Verilator runtime 18 s, verilate 100 s, C++ 1,489 s: SOCKET top level 361 s, TESTCHIP
-top level 222 s, the 27 unit builds 906 s), runs 2,697 s (top level SOCKET 40 runs 1,258 s,
+top level 222 s, the 25 unit builds 906 s), runs 2,697 s (top level SOCKET 40 runs 1,258 s,
 TESTCHIP 120 runs 1,184 s, unit benches 255 s; the longest `sb_errors` at SOCKET, 190 s); lint,
 elab, the planted bug and the reports the other 135 s. Before the run sets and the output groups
 the same `make ci` took 6,984 s of CPU (524 runs; 895 s wall with `JOBS=8`, about 58 minutes
