@@ -199,19 +199,21 @@ sent, and a block reset under traffic; every message is checked delivered exactl
 order, and the credit balance at the end.
 
 CI figures: `taskset -c 0,1 bash .ci/run` from a clean clone of the branch with an empty HOME
-(`env -i HOME= PATH=$PATH`), so `JOBS=2`, with empty `build/ccache`; cores 0 and 1 to itself,
+(`env -i HOME= PATH=$PATH`), so `JOBS=2`, with an empty `build/ccache`; cores 0 and 1 to itself,
 the other six of the 8-core machine loaded by other work (load average 17 to 30), and the
 coverage, formal and mutant scripts replaced by stand-ins (a `verilator_coverage` merge of the
 387 coverage files, 7 s; formal and mutants did nothing), since they were not there yet:
-`make ci` 2,342 s wall (39.0 minutes), passed: 359 runs, 359 passed, 0 failed, the planted bug
-caught (30 s, its copy's C++ 18 s of CPU against 222 s for the runner's own build: ccache), every
-covergroup bin hit. CPU (user + sys of `.ci/run`): 4,439 s. The runner's share 4,304 s: builds
-1,608 s (Verilator runtime 18 s, verilate 100 s, C++ 1,489 s: SOCKET top level 361 s, TESTCHIP
-top level 222 s, the 25 unit builds 906 s), runs 2,697 s (top level SOCKET 40 runs 1,258 s,
-TESTCHIP 120 runs 1,184 s, unit benches 255 s; the longest `sb_errors` at SOCKET, 190 s); lint,
-elab, the planted bug and the reports the other 135 s. Before the run sets and the output groups
-the same `make ci` took 6,984 s of CPU (524 runs; 895 s wall with `JOBS=8`, about 58 minutes
-over two cores).
+`make ci` 1,941 s wall (32.4 minutes), passed: 359 runs, 359 passed, 0 failed, the planted bug
+caught (35 s; its copy's C++ 22 s of CPU against 163 s for the runner's own build: ccache), every
+covergroup bin hit. CPU (user + sys of `.ci/run`): 3,753 s. The runner's share 3,625 s: builds
+1,414 s (Verilator runtime 13 s, verilate 88 s, C++ 1,312 s: SOCKET top level 288 s, TESTCHIP
+top level 163 s, the 25 unit builds 860 s), runs 2,212 s (top level SOCKET 40 runs 1,050 s,
+TESTCHIP 120 runs 909 s, unit benches 253 s; the longest `sb_errors` at SOCKET, 144 s); lint,
+elab, the planted bug and the reports the other 128 s. The same measurement one commit earlier
+(the register and link benches still at `-O1`) took 2,342 s wall and 4,439 s of CPU, most of the
+difference in the runs (2,697 s): the load on the other cores changes the CPU time of a run by up
+to a quarter. Before the run sets and the output groups `make ci` took 6,984 s of CPU (524 runs;
+895 s wall with `JOBS=8`, about 58 minutes over two cores).
 
 ## Known issues
 
@@ -227,18 +229,20 @@ Missed targets and open items:
   word of gys_pcs in loopback, gys_train's link reset when no lane is left to train) were not
   synthesized (synthesis takes about 75 minutes). Layout (`make pnr`) has not been run; the core
   margin of about 10 % of the period is thin for placement and wires.
-- CI time: `make ci` on two cores took 39.0 minutes (lint, elab, test, with stand-ins for
-  coverage, formal and mutants), 9 minutes over the half hour aimed at before the coverage report,
-  formal (aim 3 minutes) and mutants (aim 8 minutes) are counted: with them about 50 minutes, 20
-  over (within CI's limit of 120). The top-level runs are 2,442 s of CPU, 20 minutes on two cores
-  by themselves, and the fixed part of the per-landing set (every test once at SOCKET, three
-  seeds at TESTCHIP); the six longest SOCKET runs (`sb_errors` 190 s, `reg_access` 92 s,
-  `sb_crc_inject` 84 s, `sb_remote` 74 s, `dbg_race` 70 s, `sb_stuck` 63 s) are 573 s, and the
-  four sideband tests among them are bound by the sideband's serial rate. What would close it:
-  shorter sideband runs (fewer accesses per run or the shortest forwarded-clock period, where
-  the test's intent allows it; halving the four at both configurations saves about 3 minutes), a ccache kept between CI runs on the same machine (the builds are 1,608 s of CPU,
-  13 minutes on two cores, almost all of it from the cache when the sources change little), or
-  a per-landing set with fewer TESTCHIP seeds (each seed of every test about 400 s of CPU).
+- CI time: `make ci` on two cores took 32.4 and 39.0 minutes in two measurements (lint, elab,
+  test, with stand-ins for coverage, formal and mutants), 2.4 to 9 minutes over the half hour
+  aimed at before the coverage report, formal (aim 3 minutes) and mutants (aim 8 minutes) are
+  counted: with them about 44 to 50 minutes, 14 to 20 over (within CI's limit of 120). The
+  top-level runs are 1,959 to 2,442 s of CPU, 16 to 20 minutes on two cores by themselves, and the
+  fixed part of the per-landing set (every test once at SOCKET, three seeds at TESTCHIP); the
+  longest SOCKET runs are `sb_errors` (144 to 190 s), `sb_crc_inject`, `reg_access`, `sb_remote`,
+  `dbg_race` and `sb_stuck` (52 to 92 s), and the four sideband tests among them are bound by the
+  sideband's serial rate. What would close it: shorter sideband runs (fewer accesses per run or
+  the shortest forwarded-clock period, where the test's intent allows it; halving the four at
+  both configurations saves about 3 minutes), a ccache kept between CI runs on the same machine
+  (the builds are 1,414 s of CPU, 12 minutes on two cores, almost all of it from the cache when
+  the sources change little), or a per-landing set with fewer TESTCHIP seeds (each seed of every
+  test 300 to 400 s of CPU).
 - The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
   with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
   core cycles (target 60); not investigated further.
