@@ -300,9 +300,9 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there; none at present).
-- `make regress` has not been run since the run sets were split: its runs that were in the old
-  `make test` passed there, but the top-level tests on seeds 7 and 8 (both configurations) are
-  new and have not been run.
+- `make regress` has not been run whole since the run sets were split: its runs that were in the
+  old `make test` passed there, and the new top-level runs on seeds 7 and 8 passed at TESTCHIP
+  (80 runs, `dv/bin/run_tests c2c` on those lines); at SOCKET they have not been run.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
