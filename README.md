@@ -64,36 +64,56 @@ for `make formal` SymbiYosys with yosys-abc, yices and bitwuzla;
 for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD.
 for `make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD; for `make gl` also
 Icarus Verilog and the platform's cell models under `FLOW_HOME`.
+Tools: Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`,
+SymbiYosys (`sby`, `yosys-smtbmc`) with Yices or Boolector, gcc (C11, for `sw/`), ccache; for
+`make synth` the OpenROAD flow scripts (`FLOW_HOME`), Yosys and OpenROAD. `.ci/run` installs the
+Debian packages among them that are missing and fails when another is missing.
 
 ```
-make ci          # lint, elab and test; this is the command CI runs (.ci/run)
+make ci          # lint, elab, test, coverage, formal, mutants; the command CI runs (.ci/run)
 make lint        # Verilator -Wall and slang on both configurations, Verible format, gcc on sw/
 make elab        # Yosys reads the whole design for both configurations and checks it
 make test        # every self-checking test, fixed seeds, assertions on; planted bugs; cover report
 make coverage    # line and branch coverage of the RTL from the coverage files of make test
 dv/bin/run_tests cmn_   # only the benches whose name matches
 make formal      # SymbiYosys proofs of the small control blocks (dv/formal), one line per proof
+make test        # the per-landing runs, fixed seeds, assertions on; planted bugs; cover report
+make coverage    # line and branch coverage of the RTL from the runs' coverage files
+make formal      # SymbiYosys proofs of the small control blocks
+make mutants     # one-line RTL faults in copies of the sources, each caught by its test
+make regress     # every runs line: the per-landing runs and the `regress` ones (more seeds)
+dv/bin/run_tests cmn_   # only the benches whose name matches (RUN_SET=regress: both sets)
 make synth       # SOCKET on ASAP7: OpenROAD flow synthesis, timing at the slow corner, summary
                  # with cells and flops per unit (SYN_CONFIG=TESTCHIP for the other set)
 make gl          # TESTCHIP netlist: top-level linkup test on it, outputs known after reset from X
 make pnr         # TESTCHIP on ASAP7, unit by unit: OpenROAD flow to routing, WC and BC timing
 ```
 
-`make ci` runs lint, elab and the tests in one job pool of `JOBS` slots (default: the CPUs the
-process may use, so `taskset -c 0,1 make ci` uses two). The runner builds each (bench, CONFIG)
-once and shares it across that bench's runs; the largest builds start first and a bench's runs
-start as soon as its build is done, in the order of its `runs` file (the longest first). Each
-run is bounded by its CPU time (`RUN_CPU_LIMIT`, seconds, default 400), so that a loaded machine
-does not time runs out, and by a wall-clock guard against a run that waits (`RUN_WALL_LIMIT`,
-default 3600); a missing tool, a build failure, a crash or a time-out fails. The runner prints
-the wall and CPU time of every run and build, the suite's total CPU time and from it the
-estimate of the suite's time on `JOBS` cores. A bench folder may hold a `vflags` file of extra
-Verilator flags (the top-level bench adds `--coverage-user`) and a `cflags` file of make
-variables for its C++ compile per configuration (the top-level bench compiles its evaluation
-code at `-O2` at SOCKET, `-O1` elsewhere). Beside the runs, in the same job pool,
-`dv/planted/run_planted` applies each deliberate test bug of `dv/planted/bugs.tsv` to a copy of
-the sources and requires the named test to fail for the named reason; then `dv/bin/cover_report`
-prints the bins of the top-level covergroups from the coverage files.
+Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs only
+in `make regress`, the others also in `make test` (the per-landing set, 359 runs: every top-level
+test once at SOCKET and on three seeds at TESTCHIP, every unit test at least once per configuration;
+`doc/test_plan.rst`, Run sets). `make ci` runs lint, elab, the per-landing runs, the planted bugs,
+the covergroup report, line coverage, formal and mutants in one job pool of `JOBS` slots (default:
+the CPUs the process may use, so `taskset -c 0,1 make ci` uses two), every check even when one
+fails; the planted bugs, the mutants and the coverage report start when the runs are done, since
+they read the runs' files or reuse their objects. The runner builds each (bench, CONFIG) once and
+shares it across that bench's runs; the largest builds start first and a bench's runs start as soon
+as its build is done, in the order of its `runs` file (the longest first). Each run is bounded by
+its CPU time (`RUN_CPU_LIMIT`, seconds, default 400), so that a loaded machine does not time runs
+out, and by a wall-clock guard against a run that waits (`RUN_WALL_LIMIT`, default 3600); a missing
+tool, a build failure, a crash or a time-out fails. The runner prints the wall and CPU time of every
+run and build, the suite's total CPU time and from it the estimate of the suite's time on `JOBS`
+cores. A bench folder may hold a `vflags` file of extra Verilator flags (the top-level bench adds
+`--coverage-user`) and a `cflags` file of make variables for its C++ compile per configuration (the
+evaluation code at `-O1`, the register and link benches at `-O0`: each `cflags` file gives its
+measurement). Every build is instrumented for line and branch coverage (`--coverage-line`), so the
+coverage comes from the runs that check the design. C++ objects go through ccache (`build/ccache`);
+the Verilator runtime is compiled into it once before the benches. `dv/planted/run_planted` applies
+each deliberate test bug of `dv/planted/bugs.tsv` to a copy of `rtl/` and `dv/` in
+`build/planted/<n>` and calls the copy's runner on the one run of the bug, with the runner's flags
+and through the main tree's ccache, so that the copy compiles only what the edit changed; the named
+test must fail for the named reason (`dv/mutants/run_mutants` runs its mutants the same way). Then
+`dv/bin/cover_report` prints the bins of the top-level covergroups from the coverage files.
 
 `make mutants` (`dv/mutants/run_mutants`, part of `make ci`) applies each one-line RTL fault of
 `dv/mutants/mutants.tsv` to a copy of the sources in `build/mutants/<slot>`, runs the copy's own
@@ -273,6 +293,22 @@ covergroup bin hit (`dv/bin/cover_report`). Its CPU time (user + sys of the whol
 was 6,984 s; the runner's share: builds 2,113 s (C++ 2,017 s, the SOCKET top-level bench at
 `-O2`), runs 4,644 s (the longest `sb_errors` at SOCKET, 145 to 163 s each). On two cores
 (`taskset -c 0,1 make ci`, `JOBS=2`) that is about 58 minutes (total CPU over two; not run).
+CI figures: `taskset -c 0,1 bash .ci/run` from a clean clone of the branch with an empty HOME
+(`env -i HOME= PATH=$PATH`), so `JOBS=2`, with an empty `build/ccache`; cores 0 and 1 to itself,
+the other six of the 8-core machine loaded by other work (load average 17 to 30), and the
+coverage, formal and mutant scripts replaced by stand-ins (a `verilator_coverage` merge of the
+387 coverage files, 7 s; formal and mutants did nothing), since they were not there yet:
+`make ci` 1,941 s wall (32.4 minutes), passed: 359 runs, 359 passed, 0 failed, the planted bug
+caught (35 s; its copy's C++ 22 s of CPU against 163 s for the runner's own build: ccache), every
+covergroup bin hit. CPU (user + sys of `.ci/run`): 3,753 s. The runner's share 3,625 s: builds
+1,414 s (Verilator runtime 13 s, verilate 88 s, C++ 1,312 s: SOCKET top level 288 s, TESTCHIP
+top level 163 s, the 25 unit builds 860 s), runs 2,212 s (top level SOCKET 40 runs 1,050 s,
+TESTCHIP 120 runs 909 s, unit benches 253 s; the longest `sb_errors` at SOCKET, 144 s); lint,
+elab, the planted bug and the reports the other 128 s. The same measurement one commit earlier
+(the register and link benches still at `-O1`) took 2,342 s wall and 4,439 s of CPU, most of the
+difference in the runs (2,697 s): the load on the other cores changes the CPU time of a run by up
+to a quarter. Before the run sets and the output groups `make ci` took 6,984 s of CPU (524 runs;
+895 s wall with `JOBS=8`, about 58 minutes over two cores).
 
 ## Known issues
 
@@ -314,6 +350,23 @@ Missed targets and open items:
   receive buffer accepted before a link reset and reports after it has ended (an old entry of
   the router), which the allocation round counts only when reported (test plan, "Formal
   proofs").
+- CI time: `make ci` on two cores took 32.4 and 39.0 minutes in two measurements (lint, elab,
+  test, with stand-ins for coverage, formal and mutants), 2.4 to 9 minutes over the half hour
+  aimed at before the coverage report, formal (aim 3 minutes) and mutants (aim 8 minutes) are
+  counted: with them about 44 to 50 minutes, 14 to 20 over (within CI's limit of 120). The
+  top-level runs are 1,959 to 2,442 s of CPU, 16 to 20 minutes on two cores by themselves, and the
+  fixed part of the per-landing set (every test once at SOCKET, three seeds at TESTCHIP); the
+  longest SOCKET runs are `sb_errors` (144 to 190 s), `sb_crc_inject`, `reg_access`, `sb_remote`,
+  `dbg_race` and `sb_stuck` (52 to 92 s), and the four sideband tests among them are bound by the
+  sideband's serial rate. What would close it: shorter sideband runs (fewer accesses per run or
+  the shortest forwarded-clock period, where the test's intent allows it; halving the four at
+  both configurations saves about 3 minutes), a ccache kept between CI runs on the same machine
+  (the builds are 1,414 s of CPU, 12 minutes on two cores, almost all of it from the cache when
+  the sources change little), or a per-landing set with fewer TESTCHIP seeds (each seed of every
+  test 300 to 400 s of CPU).
+- The idle-message latency at SOCKET depends on where the messages fall in the lane stream:
+  with 1200 instead of 2000 lane cycles between the latency test's messages the worst took 60.2
+  core cycles (target 60); not investigated further.
 
 Design weaknesses:
 
@@ -391,6 +444,9 @@ Verification gaps:
   gate-level check.
 - The per-unit cell counts of `make synth` are Yosys generic gates from the hierarchical pass,
   not ASAP7 cells; only the flop column compares with the flow's netlist.
+- `make regress` has not been run whole since the run sets were split: its runs that were in the
+  old `make test` passed there, and the new top-level runs on seeds 7 and 8 passed at TESTCHIP
+  (80 runs, `dv/bin/run_tests c2c` on those lines); at SOCKET they have not been run.
 - `reg_credit_thresh` predicts one case exactly (no credit flit with the threshold above the
   cap and the longest timer); the other phases are checked against bounds, since the
   specification fixes neither the timing of grants nor the pool's lending. `reg_loopback`
