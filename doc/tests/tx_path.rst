@@ -185,7 +185,9 @@ Tests
 ``qos``
    ``zero_credit`` (a VC's credit gone at a link reset with its messages in both stages; the
    others keep the row output), ``ts_exact`` (grant windows against the time-slot table, exact
-   for a one-cycle window) and ``poison`` (injections against the scoreboard's model).
+   for a one-cycle window) and ``poison`` (injections against the scoreboard's model; after
+   the injection window good messages go on until the model has placed every request, so that
+   none is left armed and unchecked at the drain).
 ``token_return``
    One VC *a* served on its tokens alone: a rate of a third of its round-robin share, bucket
    depth 16 slots, 64-byte messages; every other VC with unlimited tokens and one-beat messages

@@ -22,8 +22,13 @@
 // * poison: poison injections at random times on random VCs under random traffic: the
 //   scoreboard's model poisons the next good message of the VC whose TLAST beat follows the
 //   request, checks it at the port, and the done events must equal the injections it made.
+//   After the window, good messages go on until every request is placed, then the drain.
 class tx_qos_test extends tx_test_base;
   localparam int unsigned HIST = 1 << 16;
+  // Cycles allowed for every pending poison request to reach a good message after the
+  // injection window: a few messages per VC with gaps of up to 20 cycles and rows taken at
+  // no less than half the cycles.
+  localparam longint PLACE_LIMIT = 20000;
 
   function new(tx_env env_);
     super.new(env_);
@@ -256,8 +261,15 @@ class tx_qos_test extends tx_test_base;
     env.phase_begin();
   endtask
 
+  // True while a poison request of some VC waits in the model for a good message.
+  function bit inj_pending();
+    for (int v = 0; v < num_vcs; v++) if (env.sb.inj_armed[v]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task poison();
     longint n_req;
+    longint t0;
     quiet_drivers();
     env.set_qos(flat_qos(16'hFFFF, 64));
     env.pcfg = gys_pkg::pack_cfg_default();
@@ -280,6 +292,19 @@ class tx_qos_test extends tx_test_base;
         n_req++;
       end
       env.run(1);
+    end
+    // A request late in the window may find no good message of its VC after it (the VC
+    // between messages when the drain stops the drivers, or its last message a framing error):
+    // it would stay armed, in the model and in the unit, and go unchecked. Traffic goes on
+    // with good messages only until the model has placed every request, so that each one is
+    // checked at the port (poison bit) and by its done event; a request the unit drops then
+    // shows as a mismatch there.
+    for (int v = 0; v < num_vcs; v++) env.drv[v].p_err_pct = 0;
+    t0 = env.cyc;
+    while (inj_pending()) begin
+      env.run(1);
+      if (env.cyc - t0 > PLACE_LIMIT)
+        tx_log::fail($sformatf("poison: injections not placed in %0d cycles", PLACE_LIMIT));
     end
     env.drain("poison");
     for (int v = 0; v < num_vcs; v++) begin
