@@ -97,12 +97,15 @@ Measured (SOCKET, the whole block, WC, before placement, ``make synth``): worst 
 201.3 ps in the core domain (the packer's placement stage), 782.3 ps in the lane domain,
 926.3 ps in the receive domains, 1042.9 ps in the APB domain, no negative slack (352.1 ps
 before the fanout buffers); 1,185,937 cells (1,296,923 with the fanout buffers), 171,703 flops,
-50 RAM macros. Not synthesized: the last changes to gys_replay (the SEQ injection's CREDIT VC),
-the credit-report hold (gys_credit_sent_hold) and gys_pcs (the muted PHY word in loopback). The
-synthesis step takes about 75 minutes on a shared machine, most of it in abc.
+50 RAM macros. Not synthesized at SOCKET: the RTL changes since that run (the SEQ injection's
+CREDIT VC and the early flit offer of gys_replay, the credit-report hold gys_credit_sent_hold,
+the muted PHY word of gys_pcs in loopback, the lane-state generation and the far end's AM
+interval in gys_train, gys_mlane and gys_sb); a synthesis of the current RTL was started and
+had not finished on the shared machine. The synthesis step takes about 75 minutes on an idle
+machine, most of it in abc.
 
-Not run: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC is
-configured but not timed).
+Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
+is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
 
 Where the flops are
 ~~~~~~~~~~~~~~~~~~~

@@ -526,9 +526,8 @@ Either failing, or a missing tool, netlist or probe flop, fails ``make gl``. Run
 Not run yet
 -----------
 
-Line and branch coverage, the mutant campaign, synthesis and layout are not part of the checks
-yet.
-Line and branch coverage, formal proofs of the small control blocks, synthesis and layout are
-not part of the checks yet.
-Formal proofs of the small control blocks, the mutant campaign, synthesis and layout are not
-part of the checks yet.
+``make regress`` has not been run whole since the run sets were split (its lines that were in
+the earlier per-landing set passed there; the new seeds 7 and 8 passed at TESTCHIP, not yet at
+SOCKET). ``make synth`` of SOCKET has not run through on the current RTL, ``make pnr`` does not
+pass yet (two of twelve units laid out) and the gate-level ``linkup`` of ``make gl`` has not
+completed: the integration page gives the state of each.
