@@ -7,25 +7,20 @@
 GYS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 GYS_UNIT ?= gys_c2c
 
-export PLATFORM = asap7
+include $(GYS_ROOT)/syn/asap7.mk
+
 export DESIGN_NAME = $(GYS_UNIT)
 export DESIGN_NICKNAME = gys_c2c
 
-export VERILOG_FILES := $(shell $(GYS_ROOT)/syn/filelist.sh $(GYS_ROOT) rtl/gys_c2c.f)
-export VERILOG_DEFINES = -D GYS_ASAP7_MACROS
 # The whole block takes the block's SDC; a unit takes the unit SDC (its clocks by unit).
 ifeq ($(GYS_UNIT),gys_c2c)
 export SDC_FILE = $(GYS_ROOT)/syn/gys_c2c.sdc
 else
 export SDC_FILE = $(GYS_ROOT)/syn/pnr_unit.sdc
 endif
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 # abc's delay target: the fastest clock of the run (core 2,000 ps, lane 2,560 ps).
 GYS_LANE_UNITS = gys_replay gys_rx_check gys_mlane gys_train gys_pcs
 export ABC_CLOCK_PERIOD_IN_PS = $(if $(filter $(GYS_UNIT),$(GYS_LANE_UNITS)),2560,2000)
-export ADDER_MAP_FILE :=
-export SYNTH_MEMORY_MAX_BITS = 8576
 
 # TESTCHIP parameters of the whole block (the Makefile's CFG_TESTCHIP).
 VERILOG_TOP_PARAMS_gys_c2c = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 2048 \
@@ -53,17 +48,6 @@ $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
 endif
 export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 
-GYS_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram_256x128 \
-             fakeram_256x64 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
-             fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach m,$(GYS_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(GYS_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
 # Hold repair aims 20 ps past zero: the flow repairs against its own parasitic estimates, the
 # sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing.
 export HOLD_SLACK_MARGIN = 20
