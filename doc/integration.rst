@@ -307,13 +307,16 @@ unit        cells  area um2    util   setup WNS ps    hold WNS ps     DRC  unrou
 ==========  =====  ==========  =====  ==============  ==============  ===  ========
 gys_train   3,387  438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
 gys_credit  4,253  571.3       42.9%  -219.5 / 186.9  88.4 / 16.4     0    0
+gys_pcs     13,573 1,917.7     43.0%  735.7 / 942.6   53.2 / -0.9     0    0
+gys_mlane   10,771 1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 ==========  =====  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive (``gys_credit`` WC setup TNS
--1,624.9 ps). ``gys_train`` passes. ``gys_credit`` fails WC setup on its available-credit
-outputs (``o_avail``, the credit loop below). Not finished when these figures were written:
-``gys_pcs`` (in detailed routing), ``gys_mlane`` (started); not run yet: the eight other
+-1,624.9 ps; ``gys_pcs`` BC hold TNS -1.7 ps). ``gys_train`` and ``gys_mlane`` pass.
+``gys_credit`` fails WC setup on its available-credit outputs (``o_avail``, the credit loop
+below); ``gys_pcs`` misses BC hold by 0.9 ps. Not finished when these figures were written:
+``gys_sb`` and ``gys_regs`` (in detailed routing); not run yet: the six other
 units. ``gys_rx_buf`` reached global routing
 (setup +70.3 ps and hold 0.0 ps after the clock tree, the flow's own report) and was stopped
 to free a layout slot. Before layout, timing of each unit's synthesized netlist against

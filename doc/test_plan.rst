@@ -19,21 +19,21 @@ Run sets
 Each ``runs`` line belongs to one of two sets; no test is in neither.
 
 - The per-landing set (``make test``, and so ``make ci``): the lines without a prefix. At the top
-  level every test runs once at SOCKET (seed 1) and on seeds 1 to 3 at TESTCHIP (160 runs). Each
+  level every test runs once at SOCKET (seed 1) and on seeds 1 to 3 at TESTCHIP (176 runs). Each
   unit bench keeps every test at least once at each configuration where it ran before the split:
   the first seed of each test and configuration, and the seeds that a bench page singles out for
   a behaviour of their own (``lane``: ``bip`` at SOCKET seeds 4, 7 and 8, ``deskew_max`` at SOCKET
   seed 5, ``eb_overflow`` seed 2 at both configurations; the ``lane`` run with the largest AM
   interval and its own ``+cycles``). The ``sb`` bench keeps all of its runs (one seed per test
   and configuration already), and the common-cell benches every seed (a run takes under a
-  second of CPU beside the build). 359 runs in all.
+  second of CPU beside the build). 381 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
   at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the
   ``+counters`` variants of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
   configurations; in the per-landing set the counters are still compared with the model by
   ``random`` and the ``dbg_*`` tests, and event counts by ``reg_credit_thresh`` and
-  ``sb_crc_inject``). 684 runs in all.
+  ``sb_crc_inject``). 730 runs in all.
 
 No run was shortened: each per-landing run is the same run, with the same plusargs and checks, as
 the line it came from. Figures that the README gives as a range over seeds were measured over the
