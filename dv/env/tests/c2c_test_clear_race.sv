@@ -21,18 +21,6 @@ class c2c_test_clear_race extends c2c_test_reg_base;
     super.new(env, "clear_race");
   endfunction
 
-  task automatic wait_up_again(string what);
-    longint unsigned t;
-    t = 0;
-    while (env.link_up() && (t < 20_000)) begin
-      env.lane_cycles(1);
-      t++;
-    end
-    if (env.link_up()) $fatal(1, "%s: %s: the link never went down", name, what);
-    env.wait_link_up(200_000, t);
-    $display("MEASURED %s %s_lane_cycles %0d", name, what, t);
-  endtask
-
   // Both ends up at the full width with no failed lane, within SETTLE_MAX lane cycles.
   task automatic wait_clear_in_force(string what);
     logic [31:0] f[2], st[2];

@@ -51,6 +51,20 @@ class c2c_test_reg_base extends c2c_test_base;
     env.regs[d].check_wr(raw_addr, raw);
   endtask
 
+  // A retrain under way: the link first goes down, then up again; the time from the call to
+  // the link up is a MEASURED figure named after the step.
+  task automatic wait_up_again(string what);
+    longint unsigned t;
+    t = 0;
+    while (env.link_up() && (t < 20_000)) begin
+      env.lane_cycles(1);
+      t++;
+    end
+    if (env.link_up()) $fatal(1, "%s: %s: the link never went down", name, what);
+    env.wait_link_up(200_000, t);
+    $display("MEASURED %s %s_lane_cycles %0d", name, what, t);
+  endtask
+
   // Both ends' SB_STATUS.UP: after a block reset the sideband resynchronizes (SYNC every
   // SB_TIMEOUT core cycles until answered) before remote accesses can succeed.
   task automatic wait_sb_up();

@@ -13,19 +13,6 @@ class c2c_test_reg_repair extends c2c_test_reg_base;
     do_clear = 0;
   endfunction
 
-  task automatic wait_up_again(string what);
-    longint unsigned t;
-    // The link first goes down (the retrain), then up
-    t = 0;
-    while (env.link_up() && (t < 20_000)) begin
-      env.lane_cycles(1);
-      t++;
-    end
-    if (env.link_up()) $fatal(1, "%s: %s: the link never went down", name, what);
-    env.wait_link_up(200_000, t);
-    $display("MEASURED %s %s_lane_cycles %0d", name, what, t);
-  endtask
-
   task automatic check_width(int d, string what);
     logic [31:0] st;
     rd(d, 16'h0400, st);
