@@ -48,8 +48,9 @@ $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
 endif
 export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 
-# Hold repair aims 20 ps past zero: the flow repairs against its own parasitic estimates, the
-# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair aims 50 ps past zero: the flow repairs against its own parasitic estimates, the
+# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing, which at the
+# fast corner took up to 21 ps of a 20 ps margin (gys_pcs, BC hold -0.9 ps).
+export HOLD_SLACK_MARGIN = 50
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
