@@ -48,9 +48,10 @@ $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
 endif
 export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 
-# Hold repair aims 50 ps past zero: the flow repairs against its own parasitic estimates, the
+# Hold repair aims 30 ps past zero: the flow repairs against its own parasitic estimates, the
 # sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing, which at the
-# fast corner took up to 21 ps of a 20 ps margin (gys_pcs, BC hold -0.9 ps).
-export HOLD_SLACK_MARGIN = 50
+# fast corner took up to 21 ps of a 20 ps margin (gys_pcs, BC hold -0.9 ps). 50 ps asked for more
+# hold buffers than the repair may insert (gys_replay, 6,911 at the cap).
+export HOLD_SLACK_MARGIN = 30
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
