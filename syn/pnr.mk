@@ -48,10 +48,11 @@ $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
 endif
 export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 
-# Hold repair aims 30 ps past zero: the flow repairs against its own parasitic estimates, the
-# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing, which at the
-# fast corner took up to 21 ps of a 20 ps margin (gys_pcs, BC hold -0.9 ps). 50 ps asked for more
-# hold buffers than the repair may insert (gys_replay, 6,911 at the cap).
-export HOLD_SLACK_MARGIN = 30
+# Hold repair aims 20 ps past zero: the flow repairs against its own parasitic estimates, the
+# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing. gys_pcs took
+# 21 ps of that margin at the fast corner (BC hold -0.9 ps), so it gets 30 ps. Not more for
+# every unit: at 30 ps gys_replay has 5,725 hold endpoints to repair and its clock-tree step
+# stops at the repair's buffer cap (6,912 buffers), as it does at 50 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,20)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
