@@ -16,16 +16,19 @@ RO       read only; a write completes with PSLVERR and changes nothing
 W1C      read; writing 1 to a bit clears it (a bit set by its cause in the same cycle stays set)
 W1S      write 1 to set a bit of the matching raw register (interrupt test); reads zero
 WO       write only, the write is a command; reads return zero without error
-WC       read; any write (any data, at least one byte enabled) clears the value
+WC       read; any write (any data, at least one byte enabled) clears the value; the write
+         completes once the value is cleared, and a read after it returns the cleared value
 =======  ===================================================================================
 
 APB4 protocol: PREADY is high in the first access cycle (no wait state) for the GEN, TUNE,
 TSTAB and INJ blocks (storage in the APB domain). The STATUS, IRQ, DBG and SB blocks live in
-the core domain: an access waits while it crosses (typically 8 to 12 APB cycles). An access to
-the remote window waits for the far end's answer or for the remote timeout. PSLVERR on an
-unmapped address, on a write to a RO register and on a remote access that fails (timeout, retry
-exhaustion, the far end's PSLVERR, sideband down). PPROT is recorded (``LAST_ACCESS``) and does
-not restrict access. A write with PSTRB all zero does nothing and completes without error.
+the core domain: an access waits while it crosses (typically 8 to 12 APB cycles); a write to
+``PRBS_ERR_CNT`` also waits until the lane domain has cleared the counter (a few APB cycles
+more). An access to the remote window waits for the far end's answer or for the remote timeout.
+PSLVERR on an unmapped address, on a write to a RO register and on a remote access that fails
+(timeout, retry exhaustion, the far end's PSLVERR, sideband down). PPROT is recorded
+(``LAST_ACCESS``) and does not restrict access. A write with PSTRB all zero does nothing and
+completes without error.
 
 Remote accesses from the far end (carried by the sideband) share the register file with the
 local APB: they are served between local accesses, one at a time, in arrival order. A remote

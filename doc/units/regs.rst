@@ -193,8 +193,31 @@ The lane status (``lane_status_t``) and the 16-bit saturating PRBS error counter
 lane cross together through a ``gys_bus_sync`` offered every lane cycle: the core domain holds a
 snapshot at most one round trip old and reads zero until the first one arrives. A write to
 ``PRBS_ERR_CNT[p]`` with any byte enabled crosses as a clear set to the lane domain (an error in
-the clear cycle counts one); a read right after the clear may still return the old value for
-one snapshot round trip.
+the clear cycle counts one).
+
+Read after write. The counter lives in the lane domain and is read through the core domain's
+snapshot, while its clear goes the other way, so two hazards meet: the clear may not yet have
+reached the counter, and the snapshot the core holds may have been taken before the clear even
+after the clear has arrived (the snapshot crossing runs on its own). Both are closed:
+
+* The write is done when it completes: gys_regs_stat holds the answer of a clearing write until
+  ``o_prbs_clr_busy`` of gys_regs_lsnap falls, that is until the clear set has crossed and the
+  lane domain's acknowledge is back (the acknowledge leaves in the cycle the counters load their
+  cleared value). Every error after the write's completion is counted. This is the one STATUS
+  access with a longer wait, documented in the register map; the block already has wait states.
+* The lanes of a set read zero from the cycle after the write until a snapshot taken after the
+  set was applied arrives: the lane side sets a flag with the cleared counters and sends it in
+  the next snapshot it takes (a snapshot taken in the clear cycle itself carries the old counts
+  and no flag). One set is in flight at a time, handed over only once the previous set's flag
+  has arrived, so the one flag always belongs to the set in flight; sets written meanwhile merge
+  and wait.
+
+So a read after the write returns zero or errors counted after the clear, never the count from
+before it. ``PRBS_ERR_CNT`` is the only register of this structure: the GEN, TUNE, TSTAB and INJ
+words are read where they are stored; FRAME_ERR, the IRQ registers and the DBG and SB blocks
+are read and written in the core domain (the lane causes only set IRQ RAW bits, and the W1C
+acts in the core domain, where RAW is held); CMD, FORCE_FAIL and CONTROL's crossings to the lane
+domain are read back from their APB-domain store (CMD and FORCE_FAIL read zero).
 
 Timing
 ------
@@ -218,7 +241,9 @@ outside the link reset, the active table changes only at a swap. gys_regs_core: 
 time, answers only from targets with a request outstanding, one local request at a time, the
 remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending
 lane causes kept until handed over, outputs follow STATUS. gys_regs_inj: one hook pulse at a
-time per domain. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero.
+time per domain. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero;
+one clear set in flight; a written lane reads zero until its clear is seen. gys_regs_stat: one
+request at a time, a clearing write answered only after its clear was acknowledged.
 
 Verification
 ------------
@@ -242,3 +267,6 @@ model written from the *Registers* page (address, access type, reset value, fiel
   spacings (one below the minimum); STOP; clearing REPEAT; INJ_COUNT.
 * ``status``: every STATUS field from random lane and core status, PRBS counts and clear,
   FRAME_ERR clear pulses, CMD, FORCE_FAIL and LINK_DISABLE in the lane domain.
+* ``wr_rd``: read after write of every PRBS_ERR_CNT word, on the APB and the remote port:
+  counted errors, a clearing write and a read in the next transfer; then with an error in every
+  lane cycle across the write (bounds from the bench's count of the errors it drove).

@@ -172,6 +172,7 @@ module gys_regs #(
   lane_status_t                     lane_status_core;
   logic         [MAX_PHY-1:0][15:0] prbs_cnt;
   logic         [NUM_PHY-1:0]       prbs_clr;
+  logic                             prbs_clr_busy;
   logic                             irq_wr;
   logic         [        1:0]       irq_wr_line;
   logic         [        1:0]       irq_wr_word;
@@ -377,6 +378,7 @@ module gys_regs #(
       .i_core_status  (i_core_status),
       .o_frame_err_clr(o_frame_err_clr),
       .o_prbs_clr     (prbs_clr),
+      .i_prbs_clr_busy(prbs_clr_busy),
       .o_irq_wr       (irq_wr),
       .o_irq_wr_line  (irq_wr_line),
       .o_irq_wr_word  (irq_wr_word),
@@ -417,15 +419,16 @@ module gys_regs #(
   gys_regs_lsnap #(
       .NUM_PHY(NUM_PHY)
   ) u_lsnap (
-      .i_clk_lane   (i_clk_lane),
-      .i_rst_lane_n (i_rst_lane_n),
-      .i_lane_status(i_lane_status),
-      .i_prbs_err   (i_evt_lane.prbs_err[NUM_PHY-1:0]),
-      .i_clk_core   (i_clk_core),
-      .i_rst_core_n (i_rst_core_n),
-      .o_lane_status(lane_status_core),
-      .o_prbs_cnt   (prbs_cnt),
-      .i_prbs_clr   (prbs_clr)
+      .i_clk_lane     (i_clk_lane),
+      .i_rst_lane_n   (i_rst_lane_n),
+      .i_lane_status  (i_lane_status),
+      .i_prbs_err     (i_evt_lane.prbs_err[NUM_PHY-1:0]),
+      .i_clk_core     (i_clk_core),
+      .i_rst_core_n   (i_rst_core_n),
+      .o_lane_status  (lane_status_core),
+      .o_prbs_cnt     (prbs_cnt),
+      .i_prbs_clr     (prbs_clr),
+      .o_prbs_clr_busy(prbs_clr_busy)
   );
 
 endmodule

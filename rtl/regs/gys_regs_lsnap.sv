@@ -3,15 +3,19 @@
 //
 // Function:   counts PRBS errors per physical lane (16 bits, saturating) from the lane events;
 //             a clear set from the core domain (a write to PRBS_ERR_CNT) crosses through a
-//             gys_bus_sync and clears those counters (an error in the clear cycle counts one).
-//             The lane status and the counters cross together through a gys_bus_sync that is
-//             offered every cycle, so the core domain holds a snapshot refreshed every round
-//             trip; it reads zero until the first snapshot arrives. Clear sets written while
-//             the previous one is crossing are merged.
+//             gys_bus_sync and clears those counters (an error in the clear cycle counts one);
+//             o_prbs_clr_busy is high until the lane domain has acknowledged it. The lane
+//             status and the counters cross together through a gys_bus_sync offered every
+//             cycle, with a flag on the first snapshot taken after a clear set was applied.
+//             Read after write: a lane written and not yet seen cleared in a snapshot reads
+//             zero, so no read after the write returns the count from before it. One clear set
+//             is in flight at a time; sets written meanwhile merge and wait. Every counter
+//             reads zero until the first snapshot arrives.
 // Latency:    snapshot age at most one round trip (about 2 * (STAGES+1) cycles of each clock);
-//             a clear reaches the counters STAGES+2 lane cycles after its write and shows in
-//             the snapshot one round trip later.
-// Handshakes: i_prbs_clr is a single-cycle core pulse per lane.
+//             busy for about one round trip after a write; the lane reads zero until the
+//             snapshot taken after its clear arrives (about two round trips).
+// Handshakes: i_prbs_clr is a single-cycle core pulse per lane, at least two cycles before the
+//             next read of the counters (gys_regs_stat serves one request at a time).
 module gys_regs_lsnap #(
     parameter int unsigned NUM_PHY = 9
 ) (
@@ -25,7 +29,8 @@ module gys_regs_lsnap #(
     input  logic                                                       i_rst_core_n,
     output gys_reg_pkg::lane_status_t                                  o_lane_status,
     output logic                      [gys_reg_pkg::MAX_PHY-1:0][15:0] o_prbs_cnt,
-    input  logic                      [             NUM_PHY-1:0]       i_prbs_clr
+    input  logic                      [             NUM_PHY-1:0]       i_prbs_clr,
+    output logic                                                       o_prbs_clr_busy
 );
 
   import gys_reg_pkg::*;
@@ -35,29 +40,57 @@ module gys_regs_lsnap #(
   end
 
   typedef logic [MAX_PHY-1:0][15:0] cnt_vec_t;
-  localparam int unsigned SNAP_W = $bits(lane_status_t) + $bits(cnt_vec_t);
+  localparam int unsigned SNAP_W = $bits(lane_status_t) + $bits(cnt_vec_t) + 1;
 
   cnt_vec_t                   cnt_r;
   cnt_vec_t                   cnt_nxt;
-  logic         [NUM_PHY-1:0] clr_pend_r;  // core domain: lanes to clear, not yet handed over
+  logic         [NUM_PHY-1:0] clr_pend_r;  // core domain: lanes written, not yet handed over
+  logic         [NUM_PHY-1:0] clr_pend_nxt;
+  logic         [NUM_PHY-1:0] clr_fly_r;  // core domain: handed over, not yet seen cleared
+  logic         [NUM_PHY-1:0] clr_fly_nxt;
+  logic                       clr_offer;
   logic                       clr_ready;
+  logic                       clr_xfer;
   logic                       clr_valid;
   logic         [NUM_PHY-1:0] clr_data;
   logic         [NUM_PHY-1:0] clr;
+  logic                       done_r;  // lane domain: a set applied, no snapshot taken since
+  logic                       done_nxt;
   logic                       snap_ready;
   logic                       snap_valid;
   lane_status_t               snap_status;
   cnt_vec_t                   snap_cnt;
+  logic                       snap_done;  // the snapshot was taken after the set in flight
   logic                       snap_ok_r;  // a snapshot has arrived since the core reset
+  logic         [NUM_PHY-1:0] stale;  // lanes whose snapshot count predates their clear
 
   // ---------------------------------------------------------------------------------------
-  // Clear sets, core to lane
+  // Clear sets, core to lane. Hazard: the snapshot crossing runs on its own, so a snapshot
+  // arriving after the clear's acknowledge may still have been taken before the clear. Only
+  // a snapshot flagged done, taken after the set was applied, shows it; until then the lanes
+  // of the set read zero. A set is handed over only when the previous one has been seen done,
+  // so the one flag always belongs to the set in flight.
   // ---------------------------------------------------------------------------------------
+  assign clr_offer = (clr_pend_r != '0) && (clr_fly_r == '0);
+  assign clr_xfer  = clr_offer && clr_ready;
+
+  always_comb begin : c_clr_pend
+    clr_pend_nxt = i_prbs_clr | (clr_xfer ? '0 : clr_pend_r);
+  end
+
+  always_comb begin : c_clr_fly
+    clr_fly_nxt = clr_fly_r;
+    if (snap_valid && snap_done) clr_fly_nxt = '0;
+    if (clr_xfer) clr_fly_nxt = clr_pend_r;
+  end
+
   always_ff @(posedge i_clk_core) begin
     if (!i_rst_core_n) begin
       clr_pend_r <= '0;
+      clr_fly_r  <= '0;
     end else begin
-      clr_pend_r <= i_prbs_clr | (clr_ready ? '0 : clr_pend_r);
+      clr_pend_r <= clr_pend_nxt;
+      clr_fly_r  <= clr_fly_nxt;
     end
   end
 
@@ -66,7 +99,7 @@ module gys_regs_lsnap #(
   ) u_clr_sync (
       .i_src_clk  (i_clk_core),
       .i_src_rst_n(i_rst_core_n),
-      .i_src_valid(clr_pend_r != '0),
+      .i_src_valid(clr_offer),
       .o_src_ready(clr_ready),
       .i_src_data (clr_pend_r),
       .i_dst_clk  (i_clk_lane),
@@ -76,6 +109,10 @@ module gys_regs_lsnap #(
   );
 
   assign clr = clr_valid ? clr_data : '0;
+
+  // A clear written is pending or crossing until the lane domain's acknowledge returns: by
+  // then the counters are cleared (the acknowledge leaves with the cleared value's load).
+  assign o_prbs_clr_busy = (clr_pend_r != '0) || !clr_ready;
 
   // ---------------------------------------------------------------------------------------
   // PRBS error counters (lane domain)
@@ -93,11 +130,19 @@ module gys_regs_lsnap #(
     end
   end
 
+  // The flag rises with the cleared counters (same edge) and leaves in the next snapshot
+  // taken; a snapshot taken in the clear cycle itself still holds the old counts and no flag.
+  always_comb begin : c_done
+    done_nxt = clr_valid || (done_r && !snap_ready);
+  end
+
   always_ff @(posedge i_clk_lane) begin
     if (!i_rst_lane_n) begin
-      cnt_r <= '0;
+      cnt_r  <= '0;
+      done_r <= 1'b0;
     end else begin
-      cnt_r <= cnt_nxt;
+      cnt_r  <= cnt_nxt;
+      done_r <= done_nxt;
     end
   end
 
@@ -111,11 +156,11 @@ module gys_regs_lsnap #(
       .i_src_rst_n(i_rst_lane_n),
       .i_src_valid(1'b1),
       .o_src_ready(snap_ready),
-      .i_src_data ({i_lane_status, cnt_r}),
+      .i_src_data ({i_lane_status, cnt_r, done_r}),
       .i_dst_clk  (i_clk_core),
       .i_dst_rst_n(i_rst_core_n),
       .o_dst_valid(snap_valid),
-      .o_dst_data ({snap_status, snap_cnt})
+      .o_dst_data ({snap_status, snap_cnt, snap_done})
   );
 
   always_ff @(posedge i_clk_core) begin
@@ -126,11 +171,16 @@ module gys_regs_lsnap #(
     end
   end
 
-  assign o_lane_status = snap_ok_r ? snap_status : '0;
-  assign o_prbs_cnt    = snap_ok_r ? snap_cnt : '0;
+  assign stale = clr_pend_r | clr_fly_r;
 
-  logic unused_snap_ready;
-  assign unused_snap_ready = snap_ready;
+  always_comb begin : c_prbs_cnt
+    o_prbs_cnt = '0;
+    for (int p = 0; p < NUM_PHY; p++) begin
+      o_prbs_cnt[p] = (snap_ok_r && !stale[p]) ? snap_cnt[p] : '0;
+    end
+  end
+
+  assign o_lane_status = snap_ok_r ? snap_status : '0;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -145,6 +195,16 @@ module gys_regs_lsnap #(
   // A clear set is delivered as a single-cycle pulse.
   a_clr_pulse :
   assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n) (clr != '0) |=> (clr == '0));
+
+  // One set in flight: a set is handed over only after the previous one was seen done.
+  a_one_set :
+  assert property (@(posedge i_clk_core) disable iff (!i_rst_core_n) clr_xfer |-> (clr_fly_r == '0));
+
+  // A written lane reads zero from the next cycle until its clear is seen in a snapshot.
+  for (genvar p = 0; p < NUM_PHY; p++) begin : g_a_stale
+    a_stale_zero :
+    assert property (@(posedge i_clk_core) disable iff (!i_rst_core_n) i_prbs_clr[p] |=> stale[p]);
+  end
 `endif
 
 endmodule

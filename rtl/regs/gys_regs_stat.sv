@@ -6,8 +6,11 @@
 //             and performs the write: FRAME_ERR W1C gives gys_tx_qos clear pulses, a write
 //             to PRBS_ERR_CNT[p] with any byte enabled clears that counter, IRQ RAW is W1C,
 //             EN is RW, SET is W1S. Unmapped words and writes to RO words answer with an
-//             error; a write with no byte enabled does nothing and is no error.
-// Latency:    o_rsp_valid two cycles after i_req_valid.
+//             error; a write with no byte enabled does nothing and is no error. The answer to
+//             a clearing PRBS_ERR_CNT write waits until the lane domain has cleared the
+//             counter (i_prbs_clr_busy low), so the write is done when it completes.
+// Latency:    o_rsp_valid two cycles after i_req_valid; a clearing PRBS_ERR_CNT write until
+//             its clear has crossed and been acknowledged (about 8 more cycles).
 // Handshakes: register bus: i_req_valid strobe with no request outstanding; one o_rsp_valid
 //             strobe per request.
 module gys_regs_stat #(
@@ -31,6 +34,7 @@ module gys_regs_stat #(
     // Clear pulses
     output logic                      [             NUM_VCS-1:0]       o_frame_err_clr,
     output logic                      [             NUM_PHY-1:0]       o_prbs_clr,
+    input  logic                                                       i_prbs_clr_busy,
     // Interrupt block
     output logic                                                       o_irq_wr,
     output logic                      [                     1:0]       o_irq_wr_line,
@@ -88,6 +92,10 @@ module gys_regs_stat #(
   reg_data_t rd_irq;
   irq_vec_t  irq_stat;
   logic      wr;
+  logic      prbs_wr;  // a write that clears a PRBS error counter
+  logic      hold_r;  // its answer waits for the clear to be applied
+  logic      hold_nxt;
+  logic      rsp_v_nxt;
   logic      rsp_v_r;
   reg_rsp_t  rsp_r;
 
@@ -221,11 +229,22 @@ module gys_regs_stat #(
   assign o_irq_wdata   = s1_wdata_r;
   assign o_irq_wmask   = s1_wmask_r;
 
+  assign prbs_wr       = (o_prbs_clr != '0);
+
+  // The clear is pending from the cycle after o_prbs_clr, so busy is high from then until the
+  // lane domain has applied it; the held answer leaves in the cycle after busy falls.
+  always_comb begin : c_rsp_v
+    hold_nxt  = (s1_v_r && prbs_wr) || (hold_r && i_prbs_clr_busy);
+    rsp_v_nxt = (s1_v_r && !prbs_wr) || (hold_r && !i_prbs_clr_busy);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      hold_r  <= 1'b0;
       rsp_v_r <= 1'b0;
     end else begin
-      rsp_v_r <= s1_v_r;
+      hold_r  <= hold_nxt;
+      rsp_v_r <= rsp_v_nxt;
     end
   end
 
@@ -245,7 +264,17 @@ module gys_regs_stat #(
 `ifndef SYNTHESIS
   // One request at a time: none arrives while one is being served.
   a_one_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !s1_v_r && !rsp_v_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid |-> !s1_v_r && !hold_r && !rsp_v_r);
+
+  // A clearing write is pending in the lane snapshot block from the next cycle, so its answer
+  // cannot leave before the clear has been handed over and acknowledged.
+  a_clr_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prbs_wr |=> i_prbs_clr_busy);
+
+  // No answer while a clearing write waits.
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !rsp_v_r);
 
   // Only a STATUS or IRQ address reaches this block.
   a_addr :
