@@ -53,3 +53,13 @@ target can hold its answer.
      - Every STATUS field; PRBS counts, cleared by a write with a byte enabled, kept by one
        without; clear pulses per VC; one retrain and one clear pulse per command bit, the failed
        set, the link-disable level in the lane domain.
+   * - ``wr_rd``
+     - Every PRBS_ERR_CNT word (absent lanes included): a burst of errors, then a clearing write
+       with random data and byte enables and a read in the next transfer, on the APB and on the
+       remote port; then an error in every lane cycle across the write and its read.
+     - The count before the write; zero right after it (register model: WC, the configuration's
+       field bits); under errors, the read right after and the settled count hold no more than
+       the errors driven since the write began, and the settled count every error driven after
+       the write completed (bench's count of the errors it drove). On the remote port the read
+       follows the write's answer within a few core cycles, inside one snapshot round trip, so a
+       snapshot from before the clear would be read back there.

@@ -1,8 +1,9 @@
 // c2c_test_reg_prbs: PRBS-31 on every physical lane of both ends through the lane model
 // (TUNE PRBS, applied): each receiver locks on every lane (LANE_STATUS PRBS lock) and counts
 // no error; one injected PRBS error (INJ kind PRBS_ERR) on one lane of end A is counted once
-// in end B's PRBS_ERR_CNT of that lane and nowhere else; a write clears the count. PRBS off
-// and a block reset, then the link carries traffic.
+// in end B's PRBS_ERR_CNT of that lane and nowhere else; a write clears the count, and the
+// read right after it returns zero. PRBS off and a block reset, then the link carries
+// traffic.
 class c2c_test_reg_prbs extends c2c_test_reg_base;
   function new(c2c_env env);
     super.new(env, "reg_prbs");
@@ -38,8 +39,14 @@ class c2c_test_reg_prbs extends c2c_test_reg_base;
       end
       env.regs[0].check_rd(16'(16'h0480 + 4 * p), v);  // end A: no error
     end
+    // Read after write: the read in the next transfer returns the cleared count (WC, and no
+    // error injected since).
     env.regs[1].check_wr(16'(16'h0480 + 4 * lane), 0);
     rd(1, 16'(16'h0480 + 4 * lane), v);
+    if (v[15:0] != 16'd0) begin
+      $fatal(1, "%s: end B PRBS_ERR_CNT[%0d] = %0d right after its clearing write", name, lane,
+             v[15:0]);
+    end
     $display("MEASURED %s prbs_errors_counted 1", name);
     tune(16'h0138, 0);
     bring_up(0);

@@ -18,4 +18,5 @@ dv/unit/regs/regs_test_irq.sv
 dv/unit/regs/regs_test_remote.sv
 dv/unit/regs/regs_test_inj.sv
 dv/unit/regs/regs_test_status.sv
+dv/unit/regs/regs_test_wr_rd.sv
 dv/unit/regs/tb_regs.sv

@@ -3,8 +3,8 @@
 // the DBG, SB and window ports (reads answer a tag and the address after a random latency,
 // the last word of each answers an error, the window target can hold its answer); every
 // other input is driven by the tests. CONFIG selects the parameter set of gys_cfg_pkg (0
-// SOCKET, 1 TESTCHIP); +test= selects the test (map, apply, irq, remote, inj, status). Prints
-// TEST PASSED when the test ends without a failed check.
+// SOCKET, 1 TESTCHIP); +test= selects the test (map, apply, irq, remote, inj, status, wr_rd).
+// Prints TEST PASSED when the test ends without a failed check.
 module tb_regs #(
     parameter int unsigned CONFIG = 0
 );
@@ -257,6 +257,11 @@ module tb_regs #(
       end
       "status": begin
         regs_test_status t;
+        t = new(env);
+        test = t;
+      end
+      "wr_rd": begin
+        regs_test_wr_rd t;
         t = new(env);
         test = t;
       end
