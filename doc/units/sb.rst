@@ -26,7 +26,7 @@ File (rtl/sb/)               Content
 
 Parameters: ``NUM_LANES`` (2 to ``MAX_LANES``, checked at elaboration) and ``CFG_ID`` (the
 configuration identity sent in the training parameters; it replaces the ``cfg_id`` field of
-``i_local_param``). No RAM; about 1,300 flops.
+``i_local_param``). No RAM; about 1,400 flops (97 of them the event latches).
 
 Line and timing
 ---------------
@@ -111,7 +111,7 @@ REPAIR        7       yes   [3:0] the receiver's transmit physical lane that fai
                             [5:4] the sender's lane-state generation (gys_train)
 REPAIR_ACK    8       yes   [3:0] lane of the repair request delivered
 EVENT         9       yes   [30:0] ``irq_vec_t`` of the sender ([17:0] err, [25:18] link,
-                            [30:26] dbg)
+                            [30:26] dbg): its raw causes ORed with its latched rises
 RD_REQ        10      yes   [3:0] tag, [16:4] word address (byte address bits 14:2)
 WR_REQ        11      yes   [3:0] tag, [16:4] word address, [20:17] byte enables
 WR_DATA       12      yes   [3:0] tag, [35:4] write data; follows its WR_REQ
@@ -191,11 +191,35 @@ Parameters, events, repair (gys_sb_msg)
   ``SB_FAR_INTERVALS``. Mismatch (``SB_STATUS[1]``): the far set is valid and its configuration
   identity, AM interval or SKIP interval differs from this end's; its rise pulses the
   ``param_mismatch`` cause.
-* Events: ``i_irq_raw`` goes out as EVENT at every protocol start and whenever it differs from
-  the value last sent (the value at the time of sending; a bit that rises and is cleared between
-  two sends is not seen). The far end's value is ``o_far_irq_raw`` and ``SB_FAR_IRQ_*``; a rise
-  of any of its err, link or dbg bits other than its own far-end bits (err 17, link 7, dbg 4,
-  so that the ends do not echo each other) pulses ``far_err``, ``far_link`` or ``far_dbg``.
+* Events: an EVENT carries ``i_irq_raw`` (this end's interrupt RAW registers) ORed with the
+  latched rises. Every rise of a bit of ``i_irq_raw`` (high in a cycle after a cycle low) is
+  latched, so a cause that rises and is cleared between two EVENTs is still sent. An EVENT is
+  built (entered into the window) at every protocol start, whenever the value to send differs
+  from the value last sent, and whenever a rise is latched; one EVENT is in the window at a
+  time, so a change made while one is unacknowledged waits one round trip for it.
+
+  Latch and acknowledge. The rises latched when an EVENT is built, and a rise in that very
+  cycle (carried through ``i_irq_raw``), move to a second set, the rises in flight; later rises
+  gather in the latch again. The EVENT is acknowledged when the link's cumulative acknowledge
+  moves the window past its sequence number (gys_sb_link's ``o_base`` passing the number it
+  was given, checked every cycle; the number cannot be given again before four more messages
+  enter the window). The acknowledge clears the rises in flight only. Race: a cause that rises
+  again after its EVENT was built is in the latch, not in flight, so the acknowledge of that
+  EVENT does not clear it, and it forces the next EVENT even when that carries the same value.
+  Retry: the EVENT is resent by the window like every sequenced packet (timeout, selective
+  repeat; ``SB_TIMEOUT``). When the window is emptied (down, resync, disable) the rises in
+  flight return to the latch, and the EVENT of the next protocol start carries them, with the
+  rises latched while the sideband was down.
+
+  So every rising edge is carried by at least one EVENT built in or after its rise cycle and
+  acknowledged by the far end, however short the cause and however many resends it takes; a
+  cause that stays high is sent once and not again, and a latched rise of a cause already low is
+  followed by an EVENT with it low once the first is acknowledged. Two rises of one cause within
+  one round trip reach the far end as one high level (its value shows no low between them), as
+  RAW itself records several causes of one bit as one interrupt.
+* Far end's events: the far end's value is ``o_far_irq_raw`` and ``SB_FAR_IRQ_*``; a rise of
+  any of its err, link or dbg bits other than its own far-end bits (err 17, link 7, dbg 4, so
+  that the ends do not echo each other) pulses ``far_err``, ``far_link`` or ``far_dbg``.
 * Repair: an ``i_fail_report_*`` while up is queued (four entries) and sent as REPAIR
   (``sb_repair_tx``, ``SB_REPAIR_CNT[15:0]``) with the lane and the generation of the
   requesting end's gys_train; a REPAIR received gives ``o_far_fail_*`` (lane and generation,

@@ -104,6 +104,7 @@ module gys_sb #(
   logic                   up;
   logic                   run_start;
   logic      [ WIN_W-1:0] outstanding;
+  seq_t                   base;
   logic                   rmt_tx_valid;
   logic                   rmt_tx_ready;
   msg_t                   rmt_tx_msg;
@@ -189,6 +190,7 @@ module gys_sb #(
       .o_up          (up),
       .o_run_start   (run_start),
       .o_outstanding (outstanding),
+      .o_base        (base),
       .o_evt_tx_pkt  (evt_tx_pkt),
       .o_evt_retry   (evt_retry),
       .o_evt_timeout (evt_timeout),
@@ -235,6 +237,8 @@ module gys_sb #(
       .i_rst_n            (i_rst_n),
       .i_up               (up),
       .i_run_start        (run_start),
+      .i_base             (base),
+      .i_outstanding      (outstanding),
       .i_local_param      (local_param),
       .o_far_param        (o_far_param),
       .o_far_param_valid  (o_far_param_valid),

@@ -11,7 +11,9 @@
 //             An empty window for i_timeout cycles sends a KEEPALIVE; a lone acknowledge waits
 //             i_timeout/16 cycles for a packet to carry it, then goes as ACK. Receive: a
 //             CRC-good packet inside the window is kept in a reorder slot (one held or already
-//             delivered is a duplicate); slots leave in sequence order on o_rx_*.
+//             delivered is a duplicate); slots leave in sequence order on o_rx_*. The window
+//             is [o_base, o_base + o_outstanding): a message accepted gets the number at its
+//             end, and is acknowledged once o_base has moved past it.
 // Latency:    a packet is chosen when the transmitter pulls; delivery one cycle after arrival.
 // Handshakes: i_tx_valid/o_tx_ready (o_tx_ready depends only on state; a source may withdraw
 //             an offer not yet taken); i_pull offers a slot, answered in the same cycle.
@@ -44,6 +46,7 @@ module gys_sb_link (
     output logic                                      o_up,
     output logic                                      o_run_start,
     output logic             [ gys_sb_pkg::WIN_W-1:0] o_outstanding,
+    output gys_sb_pkg::seq_t                          o_base,
     // Events
     output logic                                      o_evt_tx_pkt,
     output logic                                      o_evt_retry,
@@ -444,6 +447,7 @@ module gys_sb_link (
   assign o_up = (state_r == ST_RUN);
   assign o_run_start = run_start_r;
   assign o_outstanding = WIN_W'(count);
+  assign o_base = base_r;
   assign o_evt_tx_pkt = evt_tx_r;
   assign o_evt_retry = evt_retry_r;
   assign o_evt_timeout = evt_timeout_r;

@@ -5,11 +5,13 @@
 //             (o_run_start of gys_sb_link, with the request bit set), whenever it differs from
 //             the set last sent, and when the far end's PARAM0 asks. The far end's set is
 //             applied whole at its PARAM1 (o_far_param_valid); a mismatch of identity, AM or
-//             SKIP interval is a level (o_mismatch) and a pulse on its rise. Events: i_irq_raw
-//             is sent as EVENT at every start and whenever it differs from the value last sent;
-//             the far end's value (o_far_irq_raw) pulses far_err / far_link / far_dbg when one
-//             of its bits rises (the far end's own far-end bits excluded, so the two ends do not
-//             echo each other). Repair: i_fail_report_* while the sideband is up queues a REPAIR
+//             SKIP interval is a level (o_mismatch) and a pulse on its rise. Events: EVENT
+//             carries i_irq_raw with every rise latched until an EVENT built after it is
+//             acknowledged (i_base passes its number), sent at every start, on a change, and for
+//             a rise still latched; one in the window at a time. The far end's value
+//             (o_far_irq_raw) pulses far_err / far_link / far_dbg when one of its bits rises
+//             (its own far-end bits excluded, so the ends do not echo each other). Repair:
+//             i_fail_report_* while the sideband is up queues a REPAIR
 //             (the far end's transmit physical lane); a REPAIR received gives o_far_fail_* and
 //             is answered by REPAIR_ACK (answers close together may merge into one). With the
 //             sideband down a report is not queued: the in-band retrain repairs.
@@ -24,6 +26,8 @@ module gys_sb_msg #(
     // State of the protocol
     input  logic                                            i_up,
     input  logic                                            i_run_start,
+    input  gys_sb_pkg::seq_t                                i_base,
+    input  logic                   [ gys_sb_pkg::WIN_W-1:0] i_outstanding,
     // Training parameters
     input  gys_reg_pkg::sb_param_t                          i_local_param,
     output gys_reg_pkg::sb_param_t                          o_far_param,
@@ -104,6 +108,18 @@ module gys_sb_msg #(
   logic sent_irq_en;
   logic ev_pend_r;
   logic ev_pend_nxt;
+  logic ev_take;
+  irq_vec_t ev_val;  // what an EVENT carries: the causes and the latched rises
+  irq_vec_t ev_raw_r;  // i_irq_raw of the previous cycle
+  irq_vec_t ev_rise;
+  irq_vec_t ev_lat_r;  // rises not carried by the EVENT in the window
+  irq_vec_t ev_lat_nxt;
+  irq_vec_t ev_fly_r;  // rises carried by the EVENT in the window
+  irq_vec_t ev_fly_nxt;
+  logic ev_out_r;  // an EVENT is in the window, not yet acknowledged
+  logic ev_out_nxt;
+  seq_t ev_seq_r;  // its sequence number
+  logic ev_acked;
   logic rack_pend_r;
   logic rack_pend_nxt;
   logic [LANE_W-1:0] rack_lane_r;
@@ -146,7 +162,7 @@ module gys_sb_msg #(
     pick = TX_NONE;
     if (rq_valid) pick = TX_REPAIR;
     else if (rack_pend_r) pick = TX_RACK;
-    else if (ev_pend_r) pick = TX_EVENT;
+    else if (ev_pend_r && !ev_out_r) pick = TX_EVENT;
     else if (p1_pend_r) pick = TX_PARAM1;
     else if (p0_pend_r) pick = TX_PARAM0;
   end
@@ -167,7 +183,7 @@ module gys_sb_msg #(
       end
       TX_EVENT: begin
         o_tx_msg.ptype = T_EVENT;
-        o_tx_msg.pay[IRQ_W-1:0] = i_irq_raw;
+        o_tx_msg.pay[IRQ_W-1:0] = ev_val;
       end
       TX_PARAM1: begin
         o_tx_msg.ptype = T_PARAM1;
@@ -190,6 +206,7 @@ module gys_sb_msg #(
   // The set is captured when PARAM0 leaves, so PARAM1 carries the same snapshot.
   assign sent_param_en = take && (pick == TX_PARAM0);
   assign sent_irq_en   = take && (pick == TX_EVENT);
+  assign ev_take       = sent_irq_en;
 
   always_comb begin : c_pend
     p0_pend_nxt = p0_pend_r;
@@ -206,7 +223,7 @@ module gys_sb_msg #(
     if (!p0_pend_r && !p1_pend_r && (i_local_param != sent_param_r)) p0_pend_nxt = 1'b1;
     if (rx_p0 && i_rx_msg.pay[P_PARAM_REQ] && !p1_pend_nxt) p0_pend_nxt = 1'b1;
     if (sent_irq_en) ev_pend_nxt = 1'b0;
-    if (!ev_pend_r && (i_irq_raw != sent_irq_r)) ev_pend_nxt = 1'b1;
+    if (!ev_pend_r && ((ev_val != sent_irq_r) || (ev_lat_r != '0))) ev_pend_nxt = 1'b1;
     if (take && pick == TX_RACK) rack_pend_nxt = 1'b0;
     if (rx_rep) rack_pend_nxt = 1'b1;
     if (i_run_start) begin
@@ -234,8 +251,61 @@ module gys_sb_msg #(
       ev_pend_r   <= ev_pend_nxt;
       rack_pend_r <= rack_pend_nxt;
       if (sent_param_en) sent_param_r <= i_local_param;
-      if (sent_irq_en) sent_irq_r <= i_irq_raw;
+      if (sent_irq_en) sent_irq_r <= ev_val;
     end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Event latches. A cause that rises and falls between two EVENTs is kept as a latched rise
+  // until an EVENT built in or after its rise cycle is acknowledged. Race: a rise after the
+  // EVENT in the window was built stays latched through its acknowledge (ev_lat_r, not
+  // ev_fly_r) and forces the next EVENT. An EVENT lost with the window (down, resync) returns
+  // its rises to the latch; the protocol start resends. Acknowledge: the window is
+  // [i_base, i_base + i_outstanding); the EVENT's number leaves it when i_base passes it,
+  // checked every cycle, at least four accepts before the number can be given again.
+  // ---------------------------------------------------------------------------------------
+  assign ev_rise  = i_irq_raw & ~ev_raw_r;
+  assign ev_val   = i_irq_raw | ev_lat_r;
+  assign ev_acked = ev_out_r && i_up && ((ev_seq_r - i_base) >= seq_t'(i_outstanding));
+
+  always_comb begin : c_ev_lat
+    ev_lat_nxt = ev_lat_r | ev_rise;
+    ev_fly_nxt = ev_fly_r;
+    ev_out_nxt = ev_out_r;
+    if (ev_take) begin
+      // ev_val carries this cycle's rises through i_irq_raw.
+      ev_lat_nxt = '0;
+      ev_fly_nxt = ev_lat_r | ev_rise;
+      ev_out_nxt = 1'b1;
+    end
+    if (ev_acked) begin
+      ev_fly_nxt = '0;
+      ev_out_nxt = 1'b0;
+    end
+    if (!i_up) begin
+      ev_lat_nxt = ev_lat_r | ev_fly_r | ev_rise;
+      ev_fly_nxt = '0;
+      ev_out_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_raw_r <= '0;
+      ev_lat_r <= '0;
+      ev_fly_r <= '0;
+      ev_out_r <= 1'b0;
+    end else begin
+      ev_raw_r <= i_irq_raw;
+      ev_lat_r <= ev_lat_nxt;
+      ev_fly_r <= ev_fly_nxt;
+      ev_out_r <= ev_out_nxt;
+    end
+  end
+
+  // Datapath: the number the link gives the EVENT it accepts in this cycle.
+  always_ff @(posedge i_clk) begin
+    if (ev_take) ev_seq_r <= i_base + seq_t'(i_outstanding);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -360,6 +430,14 @@ module gys_sb_msg #(
   a_param_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p0_pend_r && p1_pend_r))
   else $error("gys_sb_msg: PARAM0 pending while its PARAM1 is");
+
+  a_ev_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_take |-> !ev_out_r)
+  else $error("gys_sb_msg: EVENT sent while another is unacknowledged");
+
+  a_ev_fly :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ev_out_r |-> (ev_fly_r == '0))
+  else $error("gys_sb_msg: latched rises held for an EVENT not in the window");
 
   a_tx_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_valid |-> i_up || !i_tx_ready)
