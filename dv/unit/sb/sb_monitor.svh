@@ -5,8 +5,9 @@
 class sb_monitor;
   typedef struct {
     bit [47:0]       body;
-    bit              ok;    // CRC good
-    longint unsigned t;     // time of the last bit, ps
+    bit              ok;      // CRC good
+    longint unsigned t;       // time of the last bit, ps
+    longint unsigned t_flag;  // time of the flag's last bit, ps
   } rec_t;
 
   virtual sb_wire_if vif;
@@ -24,6 +25,7 @@ class sb_monitor;
   int unsigned ones = 0;
   int unsigned cnt = 0;
   bit [63:0] pkt;
+  longint unsigned flag_t = 0;
 
   function new(virtual sb_wire_if vif_i, string name_i, bit side_i);
     vif  = vif_i;
@@ -48,6 +50,7 @@ class sb_monitor;
       in_frame = 1'b1;
       ones = 0;
       cnt = 0;
+      flag_t = $time;
       return;
     end
     if (!in_frame) return;
@@ -68,6 +71,7 @@ class sb_monitor;
       in_frame = 1'b0;
       r.body = pkt[63:16];
       r.t = $time;
+      r.t_flag = flag_t;
       r.ok = (sb_pkt::crc16(pkt[63:16]) == pkt[15:0]);
       frames.push_back(r);
       if (r.ok) begin

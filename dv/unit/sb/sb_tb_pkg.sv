@@ -1,7 +1,8 @@
 // sb_tb_pkg: classes of the sideband bench, one per file, in dependency order.
 //
 // Function: packet fields and CRC (from the unit page), channel, monitor, register-bus
-//           driver, register-file model, reference model, environment and tests.
+//           driver, register-file model, reference model, environment and tests (the EVENT
+//           pulse test in its own class, run by sb_test).
 // Latency:  none.
 // Handshakes: none.
 package sb_tb_pkg;
@@ -12,5 +13,6 @@ package sb_tb_pkg;
   `include "sb_regfile.svh"
   `include "sb_ref_model.svh"
   `include "sb_env.svh"
+  `include "sb_test_event_pulse.svh"
   `include "sb_test.svh"
 endpackage

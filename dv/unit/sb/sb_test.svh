@@ -440,6 +440,11 @@ class sb_test;
       "reset": t_reset();
       "enable": t_enable();
       "event_once": t_event_once();
+      "event_pulse": begin
+        sb_test_event_pulse t;
+        t = new(env);
+        t.run();
+      end
       "tput": t_tput(4);
       "tput8": t_tput(8);
       default: env.model.fail($sformatf("unknown test %s", name));
