@@ -23,7 +23,7 @@ WC       read; any write (any data, at least one byte enabled) clears the value;
 APB4 protocol: PREADY is high in the first access cycle (no wait state) for the GEN, TUNE,
 TSTAB and INJ blocks (storage in the APB domain). The STATUS, IRQ, DBG and SB blocks live in
 the core domain: an access waits while it crosses (typically 8 to 12 APB cycles); a write to
-``PRBS_ERR_CNT`` also waits until the lane domain has cleared the counter (a few APB cycles
+``PRBS_ERR_CNT`` also waits until the lane domain has cleared the counter (about two APB cycles
 more). An access to the remote window waits for the far end's answer or for the remote timeout.
 PSLVERR on an unmapped address, on a write to a RO register and on a remote access that fails
 (timeout, retry exhaustion, the far end's PSLVERR, sideband down). PPROT is recorded

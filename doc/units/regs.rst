@@ -204,7 +204,8 @@ after the clear has arrived (the snapshot crossing runs on its own). Both are cl
   ``o_prbs_clr_busy`` of gys_regs_lsnap falls, that is until the clear set has crossed and the
   lane domain's acknowledge is back (the acknowledge leaves in the cycle the counters load their
   cleared value). Every error after the write's completion is counted. This is the one STATUS
-  access with a longer wait, documented in the register map; the block already has wait states.
+  access with a longer wait, documented in the register map; the block already has wait states
+  (register bench, ``wr_rd``: 8 APB wait states at most for a clearing write, 6 for a read).
 * The lanes of a set read zero from the cycle after the write until a snapshot taken after the
   set was applied arrives: the lane side sets a flag with the cleared counters and sends it in
   the next snapshot it takes (a snapshot taken in the clear cycle itself carries the old counts

@@ -130,7 +130,8 @@ Each has its own bench or top-level tests, both configurations:
 - Register unit `gys_regs`: APB4 slave with no wait state for the APB-domain blocks, the map of
   `doc/registers.rst`; shadowed tuning values applied together into the core and lane domains
   (each switching in one cycle; link-reset fields latched during the link reset; the time-slot
-  table double-buffered and swapped at the table wrap); status; three level interrupts with
+  table double-buffered and swapped at the table wrap); status, with a PRBS_ERR_CNT read after
+  its clearing write returning the cleared count; three level interrupts with
   lane causes crossing without loss; error injection (flit CRC, SEQ, dropped ACK or NACK, lane
   bit flip, poison, PRBS error, sideband CRC; one-shot or every N); software retrain, forced lane
   failure, clear-failed, link disable; remote accesses from the far end served beside the local
@@ -147,7 +148,8 @@ Each has its own bench or top-level tests, both configurations:
   oversampled through synchronizers), flag and bit stuffing, 64-bit packets with CRC-16-CCITT, a
   window of four with selective-repeat retry, retry limit, sticky down flag and recovery; remote
   register reads and writes both ways at once, training parameters with the mismatch check,
-  repair requests, interrupt causes of the far end.
+  repair requests, interrupt causes of the far end (every rise latched until an EVENT carrying
+  it is acknowledged, so a one-cycle cause is reported).
 - Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver on an
   integrator's register access hook, compiled by `make lint`.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
@@ -182,6 +184,8 @@ names; targets are those of the requirements.
 | near-end loopback of one end: link up on itself, then back to the far end | SOCKET 282 / 0 to 13, TESTCHIP 318 / 0 to 13 lane cycles | -- | `c2c` reg_loopback |
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
+| one-cycle interrupt-cause pulses at one end, sideband bit errors both ways (2,000 per million bits, H = 4) | 36 of 36 carried to the far end by an acknowledged EVENT sent after the pulse, 5 to 14 resends at the pulsing end (seeds 25 to 30 at both configurations) | -- | `sb` event_pulse |
+| PRBS_ERR_CNT clearing write / STATUS read, APB wait states (APB 100 MHz) | 8 / 6 at most; the read right after the write returns the cleared count | -- | `regs` wr_rd |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace capture, cycles in a row taken without a drop | 11, any number of events each (48 tested) | -- | `dbg` trace_burst |
@@ -326,21 +330,30 @@ Design weaknesses:
   not depend on each other bit by bit, but the blocks should be split.
 - Software that fails every enabled lane (FORCE_FAIL) gets a link reset, which clears the
   software failures with the rest; to keep a lane out, it is disabled in LANE_ENABLE.
-- Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
-  the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB block's.
+- Register unit: the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB
+  block's. A PRBS_ERR_CNT write waits until the lane domain has cleared the counter, so a lane
+  domain held in reset (or without its clock) while the core domain runs holds that write, and
+  the core-domain executor behind it (remote accesses to STATUS, IRQ, DBG, SB), until it runs.
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
   drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
   (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
   crossing. The drain streams one-beat bursts at one per cycle only while each B returns within
   about 8 cycles (8 bursts outstanding).
 - Sideband: the far end's training parameters are only reported (width negotiation stays
-  in-band); an access that fails by timeout may still have been done at the far end; a far-end
-  cause that rises and clears between two EVENT packets is not seen; `SB_TIMEOUT` must exceed
-  the round trip, about 350 x H of the far end (the reset value fits H up to 10).
+  in-band); an access that fails by timeout may still have been done at the far end; one EVENT
+  is in the window at a time, so a cause change waits for the acknowledge of the EVENT before
+  it (one round trip, more with resends), and two rises of one cause within that time reach the
+  far end as one high level (one far-end interrupt); `SB_TIMEOUT` must exceed the round trip,
+  about 350 x H of the far end (the reset value fits H up to 10).
 
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- `sb` event_pulse: that the EVENT carrying a pulse was built after it is judged from the start
+  of its first sending on the wire; an EVENT built just before a pulse and sent after it (a wait
+  for the transmitter) would pass for it. In `regs` wr_rd, a read returning the snapshot from
+  before the clear is caught on the remote port, where the read follows the write's answer within
+  a few core cycles; an APB read arrives later, mostly after the snapshot has caught up.
 - `make regress` has not been run whole since the run sets were split: its lines that were in
   the earlier per-landing set passed there, and the top-level runs on seeds 7 and 8 passed at
   TESTCHIP; at SOCKET they and the new tests' regression seeds have not been run.
