@@ -1,20 +1,21 @@
 // gys_flit_pack: packs messages (two per cycle) into data-flit bodies, double-buffered, and
 // sends them as rows.
 //
-// Function:   stage 1 registers the message pair taken from gys_tx_qos; stage 2
-//             (gys_flit_pack_place) places the pair's slots into the building flit buffer,
-//             a message continuing into the next flit when it does not fit; stage 3 is the
-//             flit buffer (slots, slot codes, TYPE, POISON). Two buffers alternate, one built
-//             while the other is sent; while both are busy the first PRE_SLOTS slots of the
-//             next flit collect in a prefix register. A closed flit leaves as ROWS_PER_FLIT
-//             rows with slots at or above TYPE and their codes zero, and SEQ, ACK, CREDIT and
-//             the CRC field zero. A flit closes when full, right after a poisoned message, or
-//             when no message was taken for flush_timeout cycles and nothing is pending.
-// Latency:    message taken in cycle t: stage 1 t+1, placed and (flush_timeout 0) closed in
-//             t+2, first row offered in t+3.
-// Handshakes: o_msg_ready is high when stage 1 is empty or moves on to stage 2 this cycle,
-//             and low in reset and the cycle after. Rows: o_row_valid holds, with the row,
-//             until i_row_ready; rows of a flit go in order, flits in closing order.
+// Function:   stage 2 (gys_flit_pack_place) places a message pair's slots into the building
+//             flit buffer, a message continuing into the next flit when it does not fit; a
+//             pair taken while stage 2 loads goes straight to stage 2, otherwise it waits in
+//             stage 1, the skid register behind the registered ready. Stage 3 is the flit
+//             buffer (slots, slot codes, TYPE, POISON). Two buffers alternate, one built while
+//             the other is sent; while both are busy the first PRE_SLOTS slots of the next
+//             flit collect in a prefix register. A closed flit leaves as ROWS_PER_FLIT rows
+//             with slots at or above TYPE and their codes zero, and SEQ, ACK, CREDIT and the
+//             CRC field zero. A flit closes when full, right after a poisoned message, or when
+//             no message was taken for flush_timeout cycles and nothing is pending.
+// Latency:    pair taken in cycle t while stage 2 loads: placed and (flush_timeout 0) closed
+//             in t+1, first row offered in t+2; one cycle more per cycle it waits in stage 1.
+// Handshakes: o_msg_ready is a register: high when stage 1 is empty, so that a pair taken in
+//             any cycle has a place; low in reset and the cycle after. Rows: o_row_valid
+//             holds, with the row, until i_row_ready; rows in order, flits in closing order.
 module gys_flit_pack #(
     parameter int unsigned ROW_W   = 512,
     parameter int unsigned NUM_VCS = 8
@@ -72,8 +73,9 @@ module gys_flit_pack #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  // Stage 1
-  logic run_r;  // out of reset for a cycle
+  // Stage 1 (skid register) and the pair offered to stage 2
+  logic ready_r;  // stage 1 empty, out of reset for a cycle
+  logic ready_nxt;
   logic [NMSG-1:0] s1_v_r;
   logic [NMSG-1:0] s1_v_nxt;
   vc_t [NMSG-1:0] s1_vc_r;
@@ -81,6 +83,11 @@ module gys_flit_pack #(
   logic [NMSG-1:0] s1_pois_r;
   logic [NMSG-1:0][MSG_MAX_SLOTS-1:0][SLOT_W-1:0] s1_data_r;
   logic take;  // a pair is taken at the message port
+  logic [NMSG-1:0] nx_v;  // next pair for stage 2: stage 1's, else the one taken now
+  vc_t [NMSG-1:0] nx_vc;
+  mslots_t [NMSG-1:0] nx_slots;
+  logic [NMSG-1:0] nx_pois;
+  logic [NMSG-1:0][MSG_MAX_SLOTS-1:0][SLOT_W-1:0] nx_data;
   // Stage 2
   logic [NMSG-1:0][MSG_MAX_SLOTS-1:0][SLOT_W-1:0] s2_data_r;
   logic load;  // stage 2 takes the stage-1 pair
@@ -124,36 +131,63 @@ module gys_flit_pack #(
   logic evt_to_r;
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: message pair register
+  // Stage 1: skid register. o_msg_ready is stage 1 empty, from a register, so the source's
+  // hand-over, grant-stage and pick enables see no logic of this unit. A pair taken while
+  // stage 2 loads (o_load: the current pair is done or there is none) goes straight to
+  // stage 2, otherwise into stage 1; stage 2 loads stage 1's pair first. Stage 1 is the
+  // margin of the registered ready: it is empty whenever the ready is high, so a pair taken
+  // in any cycle has a place, and the cycle stage 2 takes a waiting pair the ready is still
+  // low. The bypass keeps stage 2 loading one pair per cycle while the flow runs.
   // ---------------------------------------------------------------------------------------
-  assign o_msg_ready = run_r && ((s1_v_r == '0) || load);
-  assign take        = o_msg_ready && i_msg_valid[0];
+  assign o_msg_ready = ready_r;
+  assign take        = ready_r && i_msg_valid[0];
 
   always_comb begin : c_s1
-    s1_v_nxt = s1_v_r;
     if (take) begin
-      s1_v_nxt = i_msg_valid;
+      s1_v_nxt = load ? '0 : i_msg_valid;
     end else if (load) begin
       s1_v_nxt = '0;
+    end else begin
+      s1_v_nxt = s1_v_r;
     end
   end
+
+  assign ready_nxt = !s1_v_nxt[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r  <= 1'b0;
-      s1_v_r <= '0;
+      ready_r <= 1'b0;
+      s1_v_r  <= '0;
     end else begin
-      run_r  <= 1'b1;
-      s1_v_r <= s1_v_nxt;
+      ready_r <= ready_nxt;
+      s1_v_r  <= s1_v_nxt;
     end
   end
 
+  // Loaded at every take; the contents matter only when the pair waits (s1_v_r).
   always_ff @(posedge i_clk) begin
     if (take) begin
       s1_vc_r    <= i_msg_vc;
       s1_slots_r <= i_msg_slots;
       s1_pois_r  <= i_msg_poison;
       s1_data_r  <= i_msg_data;
+    end
+  end
+
+  // The pair stage 2 loads next: stage 1's when one waits, else the port's when it is taken.
+  always_comb begin : c_nx
+    if (s1_v_r[0]) begin
+      nx_v     = s1_v_r;
+      nx_vc    = s1_vc_r;
+      nx_slots = s1_slots_r;
+      nx_pois  = s1_pois_r;
+      nx_data  = s1_data_r;
+    end else begin
+      nx_v     = take ? i_msg_valid : '0;
+      nx_vc    = i_msg_vc;
+      nx_slots = i_msg_slots;
+      nx_pois  = i_msg_poison;
+      nx_data  = i_msg_data;
     end
   end
 
@@ -186,10 +220,10 @@ module gys_flit_pack #(
   ) u_place (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_s1_valid     (s1_v_r),
-      .i_s1_vc        (s1_vc_r),
-      .i_s1_slots     (s1_slots_r),
-      .i_s1_poison    (s1_pois_r),
+      .i_nx_valid     (nx_v),
+      .i_nx_vc        (nx_vc),
+      .i_nx_slots     (nx_slots),
+      .i_nx_poison    (nx_pois),
       .o_load         (load),
       .i_can_write    (can_write),
       .i_flush_ok     (flush_ok),
@@ -206,7 +240,7 @@ module gys_flit_pack #(
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      s2_data_r <= s1_data_r;
+      s2_data_r <= nx_data;
     end
   end
 
@@ -373,8 +407,9 @@ module gys_flit_pack #(
   // The message source holds an offered pair until it is taken (checked once the packer
   // has left reset and is taking messages).
   a_msg_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r && i_msg_valid[0] && !o_msg_ready |=> (i_msg_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_msg_valid[0] && !o_msg_ready |=> (i_msg_valid == $past(
       i_msg_valid
   )) && $stable(
       i_msg_vc
@@ -386,16 +421,29 @@ module gys_flit_pack #(
   else $error("gys_flit_pack: message withdrawn or changed before it was taken");
 
   // A timeout close only after flush_timeout cycles without a message, and only with stage 1
-  // empty.
+  // empty and no pair taken in the cycle.
   a_flush_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close_to |-> (idle_r >= i_cfg.flush_timeout) && (s1_v_r == '0))
+      close_to |-> (idle_r >= i_cfg.flush_timeout) && (s1_v_r == '0) && !take)
   else $error("gys_flit_pack: flit closed by the timeout too early");
 
-  // Stage 1 takes a pair only when it is empty or moving on.
+  // The registered ready is the room of stage 1: high only while stage 1 is empty, so a pair
+  // taken is never lost, and high again the cycle after stage 1 empties.
   a_s1_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (s1_v_r == '0) || load)
-  else $error("gys_flit_pack: stage 1 overwritten");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_ready |-> (s1_v_r == '0))
+  else $error("gys_flit_pack: message ready with stage 1 full");
+
+  a_ready_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (s1_v_r == '0) |-> o_msg_ready)
+  else $error("gys_flit_pack: message ready low with stage 1 empty");
+
+  // A pair waits in stage 1 only behind a pair that stage 2 is still placing.
+  a_s1_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && !load |=> s1_v_r[0] && !o_msg_ready)
+  else $error("gys_flit_pack: a taken pair neither placed nor held in stage 1");
 
   a_s1_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_v_r[1] |-> s1_v_r[0])
@@ -456,7 +504,7 @@ module gys_flit_pack #(
   else $error("gys_flit_pack: POISON without EOM in the last slot");
 
   a_reset_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |-> !o_msg_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) |-> !o_msg_ready)
   else $error("gys_flit_pack: ready right after reset");
 `endif
 

@@ -1,31 +1,32 @@
 // gys_flit_pack_place: stage 2 of the packer: the message pair being placed, the fill of the
 // flit being built, and the slot placement of each cycle.
 //
-// Function:   holds the control part of the pair from stage 1 (valid, VC, slot count, poison,
-//             slots still to place and already placed) and the fill f of the building flit.
-//             Each cycle it places the rest of message 0, then of message 1, into slots
-//             f..14 of a writable buffer, running on into positions 15.. (the first
-//             PRE_SLOTS slots of the next flit) when the flit fills; message 1 waits for the
-//             next flit when message 0 ends poisoned. While the building buffer is still being
-//             sent only prefix slots are placed (into the owner's prefix register); poisoned
-//             messages only into a writable buffer. It gives per position the write enable,
-//             the source (message and slot) and the slot code, and closes the flit when full,
-//             right after a poisoned message, or (i_flush_ok) when nothing is pending.
+// Function:   holds the control part of the pair (valid, VC, slot count, poison, slots still
+//             to place and already placed) and the fill f of the building flit. Each cycle it
+//             places the rest of message 0, then of message 1, into slots f..14 of a writable
+//             buffer, running on into positions 15.. (the first PRE_SLOTS slots of the next
+//             flit) when the flit fills; message 1 waits for the next flit when message 0 ends
+//             poisoned. While the building buffer is still being sent only prefix slots are
+//             placed (into the owner's prefix register); poisoned messages only into a
+//             writable buffer. It gives per position the write enable, the source (message and
+//             slot) and the slot code, and closes the flit when full, right after a poisoned
+//             message, or (i_flush_ok) when nothing is pending and no next pair is offered.
 // Latency:    a pair loaded in cycle t is placed from cycle t+1; a flit closes in the cycle of
 //             the write that fills it.
-// Handshakes: o_load: stage 2 takes the stage-1 pair in this cycle (it is done or empty).
-//             i_can_write low: only prefix slots are placed, nothing closes.
+// Handshakes: o_load: stage 2 takes the next pair (i_nx_*, stage 1's or the one taken at the
+//             message port) in this cycle (it is done or empty). i_can_write low: only
+//             prefix slots are placed, nothing closes.
 module gys_flit_pack_place #(
     parameter int unsigned PRE_SLOTS = 8
 ) (
     // Clock and reset
     input logic i_clk,
     input logic i_rst_n,
-    // Pair from stage 1
-    input logic [1:0] i_s1_valid,
-    input gys_pkg::vc_t [1:0] i_s1_vc,
-    input logic [1:0][gys_pkg::MSG_SLOTS_W-1:0] i_s1_slots,
-    input logic [1:0] i_s1_poison,
+    // Next pair: stage 1's, else the one taken at the message port in this cycle
+    input logic [1:0] i_nx_valid,
+    input gys_pkg::vc_t [1:0] i_nx_vc,
+    input logic [1:0][gys_pkg::MSG_SLOTS_W-1:0] i_nx_slots,
+    input logic [1:0] i_nx_poison,
     output logic o_load,
     // Building-buffer state and flush condition
     input logic i_can_write,
@@ -131,13 +132,13 @@ module gys_flit_pack_place #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Close decision. A flush closes only a non-empty flit with nothing pending in stage 1
-  // or stage 2 after this cycle's writes.
+  // Close decision. A flush closes only a non-empty flit with nothing pending in stage 2
+  // after this cycle's writes and no next pair (none in stage 1, none taken in this cycle).
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_close
     close_full = i_can_write && (fnew >= FLIT_SLOTS);
     close_pois = pend0 || pend1;
-    close_to   = i_can_write && i_flush_ok && (fnew != '0) && done && (i_s1_valid == '0);
+    close_to   = i_can_write && i_flush_ok && (fnew != '0) && done && (i_nx_valid == '0);
   end
 
   assign o_close         = close_full || close_pois || close_to;
@@ -177,9 +178,9 @@ module gys_flit_pack_place #(
     rem_nxt = rem_r;
     off_nxt = off_r;
     if (done) begin
-      v_nxt = i_s1_valid;
+      v_nxt = i_nx_valid;
       for (int m = 0; m < NMSG; m++) begin
-        rem_nxt[m] = i_s1_valid[m] ? i_s1_slots[m] : '0;
+        rem_nxt[m] = i_nx_valid[m] ? i_nx_slots[m] : '0;
         off_nxt[m] = '0;
       end
     end else begin
@@ -215,9 +216,9 @@ module gys_flit_pack_place #(
   // Descriptor fields of the pair: loaded with the pair, no reset needed.
   always_ff @(posedge i_clk) begin
     if (done) begin
-      vc_r    <= i_s1_vc;
-      slots_r <= i_s1_slots;
-      pois_r  <= i_s1_poison;
+      vc_r    <= i_nx_vc;
+      slots_r <= i_nx_slots;
+      pois_r  <= i_nx_poison;
     end
   end
 
