@@ -121,7 +121,9 @@ if {$unit == "gys_pcs"} {
 #   gys_rx_check's slot path in the same cycle; o_rx_ack_valid and o_rx_ack are
 #   gys_rx_check's registers, which address gys_replay's buffer in the same cycle; the lane
 #   transmit modes, widths and maps are gys_train's registers, which gys_mlane's striping,
-#   row ready and watchdog outputs use in the same cycle): 15 % at the load's input
+#   row ready and watchdog outputs use in the same cycle; o_msg_ready is gys_flit_pack's
+#   ready_r, stage 1 of the packer empty, which gates gys_tx_qos's hand-over and through it
+#   its output-stage, grant-stage and pick enables in the same cycle): 15 % at the load's input
 #   (clock-to-output, the fanout's buffers and wire, io_reg_in) and 85 % at the register's
 #   output (io_reg_out), so that the two shares add up to the period;
 # - on the register bus from gys_regs to its targets (gys_dbg, gys_sb): the request is a
@@ -221,6 +223,11 @@ switch $unit {
     gys_io clk_core 0.3 {i_credit_avail*}
     gys_io clk_core 0.25 {o_credit_consume*}
     lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
+  }
+  gys_flit_pack {
+    # Message ready to gys_tx_qos, straight from a register (above).
+    gys_io clk_core $io_reg_out {o_msg_ready}
+    lappend other_ports {*}[get_ports o_msg_ready]
   }
   gys_rx_buf {
     # Fabric egress AXI4-Stream: ports of the block.
