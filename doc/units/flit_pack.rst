@@ -18,8 +18,9 @@ Files
 ===========================  ==================================================================
 Module                       Function
 ===========================  ==================================================================
-``gys_flit_pack``            top: stage 1 (message pair), stage 2 data, stage 3 (prefix and two
-                             flit buffers), buffer states, row output, events
+``gys_flit_pack``            top: the registered message ready, stage 1 (skid register of one
+                             pair), stage 2 data, stage 3 (prefix and two flit buffers), buffer
+                             states, row output, events
 ``gys_flit_pack_place``      stage 2 control: the pair being placed, the fill of the building
                              flit, per-slot write enables, sources and slot codes, the close
                              decision
@@ -34,7 +35,8 @@ Port group                         Width (SOCKET)         Handshake
 ``i_cfg`` (``pack_cfg_t``)         16-bit flush_timeout   static while traffic runs
 ``i_msg_*``, ``o_msg_ready``       two ports: VC, 3-bit   a pair is taken when ``o_msg_ready``
                                    slot count, poison,    and ``i_msg_valid[0]``; port 1 only
-                                   640-bit data           with port 0, different VCs
+                                   640-bit data           with port 0, different VCs;
+                                                          ``o_msg_ready`` is a register
 ``o_row_*``, ``i_row_ready``       512-bit row, last      valid/ready; a row holds until taken;
                                    flag                   rows of a flit in order, flits in
                                                           closing order
@@ -45,26 +47,55 @@ Port group                         Width (SOCKET)         Handshake
 Pipeline
 --------
 
-Three stages from message to row. For a pair taken in cycle *t*:
+Three stages from message to row; stage 1 is a skid register that a pair passes through only
+when stage 2 is busy. For a pair taken in cycle *t*:
 
 =======  ====================================================================================
 Cycle    Work and registers
 =======  ====================================================================================
-t        stage 1 takes the pair (valid, VC, slot count, poison, five slots each) when it is
-         empty or hands its pair on in this cycle.
-t+1      stage 2 loads the pair: ``gys_flit_pack_place`` takes the control part (slots still
-         to place, slots placed), the data moves into ``s2_data_r``.
-t+2      placement: message 0's remaining slots, then message 1's, are written at the fill
-         of the building flit; the slot codes (VC, EOM) are written with them; the flit
-         closes in this cycle when full, poisoned or timed out (stage 3 registers).
-t+3      the closed buffer is offered as its first row on ``o_row_*``.
+t        the pair (valid, VC, slot count, poison, five slots each) is taken. When stage 2
+         loads in this cycle (its pair is done, or it has none) and no pair waits in stage 1,
+         the taken pair goes straight to stage 2; otherwise it goes into stage 1 and stage 2
+         loads it in the first cycle it is done with the pair before.
+t+1      placement (the pair went straight to stage 2): ``gys_flit_pack_place`` holds the
+         control part (slots still to place, slots placed), ``s2_data_r`` the data; message
+         0's remaining slots, then message 1's, are written at the fill of the building flit
+         with their slot codes (VC, EOM); the flit closes in this cycle when full, poisoned or
+         timed out (stage 3 registers).
+t+2      the closed buffer is offered as its first row on ``o_row_*``.
 =======  ====================================================================================
 
-Latency from a message taken to the first row of the flit it closes: **3 core cycles** (measured
-3, poisoned message on an idle path). ``o_msg_ready`` is low in reset and the first cycle after
-it, then high while stage 1 is empty or moving on; stage 2 takes a new pair in the cycle it
-places the last slots of the current one, so one pair per cycle is taken while the buffers
-have room.
+Latency from a message taken to the first row of the flit it closes: **2 core cycles** when
+stage 2 takes the pair in the cycle it is taken (measured 2, poisoned message on an idle path),
+one more for each cycle the pair waits in stage 1 behind a pair that stage 2 is still placing.
+
+Message ready
+-------------
+
+``o_msg_ready`` is the register ``ready_r``: high while stage 1 is empty, low in reset and the
+first cycle after it. No logic of this unit lies between it and the grant enables of
+gys_tx_qos (its hand-over, output-stage, grant-stage and pick enables), so the path from the
+placement decision back to the pick is cut; the port's budget in ``syn/pnr_unit.sdc`` is that
+of a registered driver (85 % of the period to gys_tx_qos, 15 % to this unit).
+
+The margin the registered ready needs is one pair: gys_tx_qos may hand over a pair in any cycle
+the ready is high, before the packer knows whether stage 2 will be free. Stage 1 is that
+margin: the ready is high only while stage 1 is empty, so a pair taken always has a place, in
+stage 2 when stage 2 loads in the same cycle, else in stage 1. A pair that goes into stage 1
+clears the ready from the next cycle; in the cycle stage 2 loads it the ready is still low, and
+in the cycle after it is high again, when the next pair goes straight to stage 2 if stage 2 is
+done with the one it took. So stage 2 loads one pair per cycle while the flow runs and stalls
+only as long as placement stalls (a building buffer still being sent, or a poisoned message 0
+that sends message 1 to the next flit); the packer holds at most two pairs (stages 1 and 2),
+as a stage 1 that every pair passes through would. The stage 1 data are loaded at every take;
+the select of the stage 2 data and descriptor (stage 1 or the message port) is the stage 1
+valid register.
+
+The pair stage 2 loads next (stage 1's, else the one taken in the cycle) also decides whether
+anything is pending for the flush close: a taken pair keeps a partial flit open, as a pair in
+stage 1 does. That adds an input path from ``i_msg_valid`` into the close decision and the
+buffer state registers (497.2 ps of slack before placement at TESTCHIP, section Timing and
+size).
 
 Placement and buffers
 ---------------------
@@ -100,9 +131,10 @@ The building flit closes in the cycle of the write that
 * fills it (15 slots; any excess is in the prefix and becomes the next flit's fill);
 * ends a poisoned message (POISON set, TYPE = the slots used, message 1 of the pair waits);
 * or, when its buffer is writable, it holds at least one slot, nothing of the pair is left to
-  place and stage 1 is empty, and no pair has been taken for ``flush_timeout`` cycles (flush
-  timeout). With ``flush_timeout`` 0 (or 1) a partial flit closes as soon as its last message is
-  placed; with *N* > 1 it closes *N* + 1 cycles after the last pair was taken.
+  place, no pair waits in stage 1 or is taken in the cycle, and no pair has been taken for
+  ``flush_timeout`` cycles (flush timeout). With ``flush_timeout`` 0 a partial flit closes as
+  soon as its last message is placed (on an idle path the cycle after the message is taken);
+  with *N* of 1 or more it closes *N* + 1 cycles after the last pair was taken.
 
 The idle counter counts cycles since the last take and saturates. A closed flit gets TYPE
 (number of slots used) and POISON; its buffer becomes the sent buffer in turn and the other one
@@ -129,8 +161,10 @@ Assertions
 
 * ``gys_flit_pack``: message port rules (port 1 only with port 0, different VCs, 1 to 5 slots,
   VC below ``NUM_VCS``, pair held until taken once out of reset); a timeout close only after
-  ``flush_timeout`` idle cycles with stage 1 empty; stage 1 never overwritten and message 1
-  only with message 0; row held until taken; close and free never on one buffer; a closed flit
+  ``flush_timeout`` idle cycles with stage 1 empty and no pair taken; the ready high only with
+  stage 1 empty (never overwritten) and high again the cycle after stage 1 empties; a pair not
+  loaded into stage 2 when taken held in stage 1; message 1 only with message 0 in stage 1;
+  row held until taken; close and free never on one buffer; a closed flit
   never closed again; no write beyond the prefix while the buffer is busy; prefix state and fill
   consistent; buffer order (a closed flit is the next to send; both closed only in sending
   order); a sent flit has a data TYPE; POISON only with EOM in slot TYPE-1; not ready in the
@@ -151,9 +185,10 @@ the project runner builds a unit bench and run as ``Vtb_tx_path +verilator+rand+
 =============================================================  ===============================
 Figure                                                         Measured
 =============================================================  ===============================
-message taken to first row, poisoned message, idle path        3 cycles [3]
-first beat to first row, flush_timeout 0 (reset value)         7 to 8 cycles [7 to 11]
-the same, flush_timeout 2, 9                                   8 to 9, 15 to 16 cycles
+message taken to first row, poisoned message, idle path        2 cycles [2]
+first beat to first row, flush_timeout 0 (reset value)         6 to 7 cycles [6 to 10]
+the same, flush_timeout 1, 2, 9                                7 to 8, 8 to 9, 15 to 16 cycles
+                                                               [7 to 11, 8 to 12, 16 to 19]
 two or all VCs, 32, 48, 64, 80 bytes and mixed, rows always    3.75 slots/cycle [0.9375], the
 taken                                                          row bound; at least 2.93 [0.73]
                                                                is specified
@@ -167,25 +202,80 @@ SOCKET: that is the port's bound of one 512-bit beat per core cycle (two beats p
 below 2.93; see the gys_tx_qos page, section Measured. It cannot be met at this port width and is
 a missed target for that message size, not a limit of this unit.
 
+Timing and size
+---------------
+
+TESTCHIP (``ROW_W`` 128, ``NUM_VCS`` 2), the flow's synthesis step at the unit's parameters of
+``syn/pnr.mk`` (``GYS_UNIT=gys_flit_pack``), timed with OpenROAD against ``syn/pnr_unit.sdc``
+before placement: slow corner (WC), ideal clocks, no wires, the high-fanout nets buffered by
+``repair_design`` (fanout at most 24), as the pre-placement figures of the *Integration* page,
+section Layout. The earlier RTL (ready through the placement arithmetic) beside it, synthesized
+and timed the same way:
+
+==========================================  ========================  ========================
+Figure                                      ready through placement   ready from a register
+==========================================  ========================  ========================
+worst setup slack, TNS                      -243.2 ps, -243.2 ps      +107.2 ps, 0
+``o_msg_ready`` (50 % / 85 % output delay)  -243.2 ps at 50 %         +143.4 ps at 85 %
+worst register to register                  +462.7 ps                 +470.3 ps
+``i_msg_valid`` to a register               +617.9 ps                 +497.2 ps
+cells (flops), after fanout buffering       61,269 (7,662), 69,756    68,052 (7,662), 76,951
+area of the synthesized cells               7,894.7 um2               8,472.0 um2
+==========================================  ========================  ========================
+
+The worst path is now the row output (``o_row_data`` at the 50 % share between two units: the
+buffer select ``rd_b_r`` through the TYPE mask and the 2:1 and 16:1 multiplexers). The ready's
+path is the register's clock to output (106.6 ps) into the 15 % the register's side has. The
+``i_msg_valid`` input now also reaches the close decision through the pending check (to
+``type_r``, 497.2 ps of slack).
+
+Where the cells are (combinational cells in the fan-in cone of each group of registers or
+outputs, each cell counted in the first cone that holds it; register-enable multiplexers
+included):
+
+=================================================================  =======  ======
+Cone                                                               earlier  now
+=================================================================  =======  ======
+flit buffers: slot multiplexers of positions 0 to 14, prefix copy  29,889   31,596
+prefix register: positions 15 to 22 and the busy-buffer select     10,497   12,847
+stage 2 data: hold, and the stage 1 or message port select         2,858    5,848
+row output: TYPE mask, buffer select, row multiplexer              5,899    5,693
+stage 1 data: hold                                                 2,994    2,992
+slot codes                                                         977      866
+control (placement state, buffer states, idle counter, ready)      494      549
+flops: buffers 3,840, stages 1 and 2 2 x 1,280, prefix 1,024       7,662    7,662
+=================================================================  =======  ======
+
+The stage 2 select is the cost of the bypass (about 2.3 cells per data bit); the slot
+multiplexers of unchanged RTL came out 4,057 cells larger in the new synthesis. About two
+thirds of the unit's cells (44,443 of 68,052) are the per-position slot multiplexing (ten
+sources for each of 23 positions of 128 bits); no saving of area falls out of the ready change.
+
 Choices where the specification is silent
 -----------------------------------------
 
 * Slot order is the hand-over order (port 0 before port 1); the flit format requires only
   per-VC order.
-* ``flush_timeout`` 0 and 1 behave alike (the flit closes in the cycle its last message is
-  placed); the timeout counts whole cycles without a taken pair.
+* ``flush_timeout`` 0 closes a partial flit in the cycle its last message is placed; *N* of 1
+  or more counts whole cycles without a taken pair, from the cycle after the take.
 * A flush close waits while the building buffer is still being sent; the slots collect in the
   prefix meanwhile.
-* The link reset clears the three stages: messages handed over and not yet sent as rows are
-  dropped (gys_tx_qos, on the block reset, keeps its queues). The bench counts them as lost at
-  the link reset.
+* The link reset clears the three stages and the ready: messages handed over and not yet sent
+  as rows are dropped (gys_tx_qos, on the block reset, keeps its queues). The bench counts them
+  as lost at the link reset.
 
 Known limitations
 -----------------
 
-* ``o_msg_ready`` is computed from registers only (stage 1 valid, the stage 2 counts and fill,
-  the buffer states, the idle counter) through the placement arithmetic, and feeds the grant
-  enable of gys_tx_qos: one register-to-register path through both units. Neither unit has been
-  synthesized yet, so it is untimed.
+* The placement arithmetic still decides in the same cycle whether stage 2 loads (``o_load``):
+  it selects between the stage 1 and stage 2 paths of a taken pair, and enables the 1,280 bits
+  of ``s2_data_r`` and the stage 2 descriptor. That path stays inside the unit.
+* ``i_msg_valid`` enters the flush close through the pending check (a taken pair keeps the flit
+  open): gys_tx_qos's output stage and credit check, across the port, into the close decision
+  and the buffer state registers.
 * The row multiplexer selects one row of the whole flit image from two buffers (a 2:1 and a
-  4:1, at TESTCHIP 16:1, multiplexer on each output bit) in front of the core-to-lane FIFO.
+  4:1, at TESTCHIP 16:1, multiplexer on each output bit) in front of the core-to-lane FIFO; it
+  is the unit's worst path before placement (+107.2 ps at TESTCHIP).
+* Size: 68,052 cells at TESTCHIP, past what routes in an hour. The slot multiplexers (a 10:1
+  per bit at each of 23 positions) are most of it; compacting the pair's ten slots once and
+  rotating them by the fill would need far fewer multiplexer inputs, but is not built.
