@@ -90,7 +90,7 @@ module gys_flit_pack #(
   logic [NMSG-1:0][MSG_MAX_SLOTS-1:0][SLOT_W-1:0] nx_data;
   // Stage 2
   logic [NMSG-1:0][MSG_MAX_SLOTS-1:0][SLOT_W-1:0] s2_data_r;
-  logic load;  // stage 2 takes the stage-1 pair
+  logic load;  // stage 2 takes the next pair (nx_*)
   logic can_write;
   logic flush_ok;
   logic [NPOS-1:0] wen;  // positions 0..14 building flit, then the next flit's prefix
