@@ -127,9 +127,11 @@ gys_flit_pack (core)
      output logic                                          o_evt_flit_timeout
    );
 
-* Three pipeline stages from message to row. A flit body is ``ROWS_PER_FLIT`` rows in order,
-  the last with ``o_row_last``; it carries TYPE, POISON, the slot codes and the slots, with SEQ,
-  ACK, CREDIT and the CRC field zero.
+* ``o_msg_ready`` is a register (stage 1 empty). A message pair taken while the placement
+  stage loads reaches the first row in two cycles on an idle path; one cycle more for each cycle
+  it waits in stage 1. A flit body is ``ROWS_PER_FLIT`` rows in order, the last with
+  ``o_row_last``; it carries TYPE, POISON, the slot codes and the slots, with SEQ, ACK, CREDIT
+  and the CRC field zero.
 * A flit closes when its 15 slots are full, right after a poisoned message, or when no message
   has arrived for ``flush_timeout`` cycles (0: as soon as no message is pending).
 * Sustains 2.93 slots per cycle or more (a row per cycle when fed).
