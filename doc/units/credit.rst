@@ -34,10 +34,26 @@ Sender side
 -----------
 
 Per VC, R (11 bits) takes ``i_fe_credit[v]`` when ``i_fe_credit_valid`` is high and the value
-is a forward move from R (``gys_pkg::credit_fwd``, 1 to 1023 ahead); C adds
-``i_consume_slots[v]`` on ``i_consume[v]``. Both are registers, so a consumption or a far-end
-value of cycle *t* is in ``o_avail[v] = (R - C) mod 2048`` from cycle *t+1*. Both clear at block
-or link reset.
+is a forward move from R (``gys_pkg::credit_fwd``, 1 to 1023 ahead). The available credit
+``A = (R - C) mod 2048``, C being the slots consumed since the link reset, is itself a register
+(``avail_r``, driving ``o_avail`` directly); C is not kept. Its next state is A plus the forward
+move (the new R less the old, zero when the value is not taken) less ``i_consume_slots[v]`` on
+``i_consume[v]``, so a consumption or a far-end value of cycle *t* is in ``o_avail[v]`` from
+cycle *t+1*, as with separate R and C. Both registers clear at block or link reset.
+
+Timing: the available credit leaves a flop, so ``gys_tx_qos`` compares a register into its own
+registered credit flags and no subtract, arbitration and add lie between two flops. The far-end
+value is early (a register of the credit crossing) and the consumption late (the hand-over
+follows the packer's ready): A plus the forward move, and its upper eight bits less one, are
+formed first; the consumption (at most five slots) is subtracted from the low three bits and
+the borrow selects the upper bits. The mapping (abc, which does not see the ports' input delays)
+still puts the consumption through the carry chain, about 440 ps at WC. TESTCHIP, the flow's
+synthesis step (``syn/pnr.mk``, ``GYS_UNIT=gys_credit``) timed against ``syn/pnr_unit.sdc``
+before placement (OpenROAD, WC, fanout buffered, no wires): 4,032 cells, worst setup slack
++33.3 ps from ``i_consume`` into the available-credit register (the consumption's budget 72.5 %
+at this unit's input; -16.7 ps at 75 %), +103.6 ps from ``i_fe_credit``, +140.6 ps at
+``o_avail`` (85 %, a registered driver); TNS 0. The earlier form, ``o_avail = R - C`` through
+an 11-bit subtract, missed by 113.6 ps before placement and by 219.5 ps after route.
 
 Receiver side: allocation rule
 ------------------------------

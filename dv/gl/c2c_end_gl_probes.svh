@@ -14,8 +14,7 @@
 // GYS_GL_FLOP gl_lanes_up u_phy.u_train.u_fsm.lanes_up_r|u_phy.u_train.u_fsm.o_lanes_up 1
 // GYS_GL_FLOP gl_rcvd_seen1 u_link.u_replay.rcvd_seen1_r 1
 // GYS_GL_FLOP gl_sent_seen1 u_link.u_replay.sent_seen1_r 1
-// GYS_GL_FLOP gl_credit_r u_fabric.u_credit.u_tx.r_r 22
-// GYS_GL_FLOP gl_credit_c u_fabric.u_credit.u_tx.c_r 22
+// GYS_GL_FLOP gl_credit_avail u_fabric.u_credit.u_tx.avail_r|u_fabric.u_credit.u_tx.o_avail 22
 // GYS_GL_FLOP gl_grant u_fabric.u_credit.u_rx.g_r|u_fabric.u_credit.u_rx.o_grant_cum 22
 // GYS_GL_FLOP gl_evt_replay u_link.u_replay.evt_replay_r|u_link.u_replay.o_evt_replay 1
 // GYS_GL_FLOP gl_evt_timer u_link.u_replay.evt_timer_r|u_link.u_replay.o_evt_timer_expiry 1
@@ -35,8 +34,7 @@ localparam int unsigned GL_CREDIT_W = gys_pkg::CREDIT_W;
 logic [0:0] gl_lanes_up;
 logic [0:0] gl_rcvd_seen1;
 logic [0:0] gl_sent_seen1;
-logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_r;  // flat, as the netlist numbers the bits
-logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_c;  // flat, as the netlist numbers the bits
+logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_avail;  // flat, as the netlist numbers the bits
 logic [GL_VCS*GL_CREDIT_W-1:0] gl_grant;  // flat, as the netlist numbers the bits
 logic [0:0] gl_evt_replay;
 logic [0:0] gl_evt_timer;
@@ -68,9 +66,8 @@ assign probe.ack_seq = gl_ack_seq;
 assign probe.next_seq = gl_next_seq;
 for (genvar v = 0; v < MAX_VCS; v++) begin : g_gl_probe
   if (v < GL_VCS) begin : g_on
-    // The sender's available credit as gys_credit_tx forms it: (R - C) mod 2048.
-    assign probe.credit_avail[v] = gl_credit_r[v*GL_CREDIT_W+:GL_CREDIT_W] -
-        gl_credit_c[v*GL_CREDIT_W+:GL_CREDIT_W];
+    // The sender's available credit, gys_credit_tx's register of (R - C) mod 2048.
+    assign probe.credit_avail[v] = gl_credit_avail[v*GL_CREDIT_W+:GL_CREDIT_W];
     assign probe.grant_cum[v] = gl_grant[v*GL_CREDIT_W+:GL_CREDIT_W];
   end else begin : g_off
     assign probe.credit_avail[v] = '0;

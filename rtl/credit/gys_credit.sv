@@ -1,15 +1,17 @@
 // gys_credit: per-VC credit unit, sender side and receiver side.
 //
 // Function:   sender side (gys_credit_tx): R from the far end's cumulative grants (forward
-//             moves only), C from the arbiter's consumption, o_avail = (R - C) mod 2048.
+//             moves only), C from the arbiter's consumption, o_avail = (R - C) mod 2048 kept
+//             in a register.
 //             Receiver side (gys_credit_rx): this end's cumulative grants G, kept so that the
 //             receive buffer holds every slot granted (page rounding counted), within each VC's
 //             reserve, the shared pool and the cap. Credit-flit request (gys_credit_req): a level
 //             raised by the unreturned-credit threshold or the credit timer, dropped by
 //             i_credit_flit_sent. The link reset clears R, C, G, the outstanding counts and the
 //             request; resident slots keep their space across it.
-// Latency:    o_avail one cycle after a consumption or a far-end value; a freed slot is granted
-//             again 4 to 8 cycles later; the request rises two cycles after its cause.
+// Latency:    o_avail (a register) one cycle after a consumption or a far-end value; a freed
+//             slot is granted again 4 to 8 cycles later; the request rises two cycles after
+//             its cause.
 // Handshakes: o_credit_flit_req level until i_credit_flit_sent, which comes with the counts the
 //             sent flit carried (i_credit_sent_cum); o_evt_credit_flit_req pulses once per rise.
 module gys_credit #(

@@ -4,7 +4,9 @@
 // Reference counts from the unit page, per VC, cleared at block or link reset: R takes a far-end
 // cumulative grant only when it is a forward move of 1 to CREDIT_WINDOW (1023) slots from R;
 // any other value (stale, repeated, or beyond the window) is ignored; C adds each
-// consumption. Properties: o_avail equals R - C modulo 2048 (every accepted value is a forward
+// consumption. Properties: o_avail, the unit's available-credit register (advanced by the
+// forward move and the consumption, no C kept), equals R - C modulo 2048 in every cycle, a
+// consumption or far-end value of cycle t counted from t+1 (every accepted value is a forward
 // move inside the window, and nothing else moves R); o_avail never exceeds CREDIT_WINDOW.
 // Assumptions (interface rules): the reset is asserted in the first cycle; the arbiter consumes
 // 1 to 5 slots, within o_avail; the far end grants at most CREDIT_WINDOW slots beyond what this
@@ -102,7 +104,7 @@ module fv_credit_tx #(
     // Invariants over the internal state, for the induction step (proved as well).
     a_h_counts :
     assert property (@(posedge i_clk) !i_rst_n || ((u_dut.r_r[v] == r_r[v]) &&
-                     (u_dut.c_r[v] == c_r[v])));
+                     (u_dut.avail_r[v] == credit_t'(r_r[v] - c_r[v]))));
 
     a_h_order :
     assert property (@(posedge i_clk) !i_rst_n || (credit_t'(r_r[v] - c_r[v]) <= CREDIT_WINDOW));
