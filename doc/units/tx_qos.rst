@@ -1,11 +1,12 @@
 gys_tx_qos: ingress queues and QoS arbiter
 ==========================================
 
-One instance per link, core clock, reset by the block reset (``i_rst_n``; the link reset does
-not reach it, so queued messages survive a link reset). Ports and handshake rules are those of
-the *Unit interfaces* page, section gys_tx_qos; the framing rules are those of the *Protocol*
-page, section "Messages and framing", and the credit rule that of its section "Credits". This
-page gives the microarchitecture.
+One instance per link, core clock, reset by the block reset (``i_rst_n``). The link reset
+(``i_link_rst_n``) clears only the registered credit flags, since the credit unit's available
+credit is zero in the cycle after it; queued messages survive a link reset. Ports and handshake
+rules are those of the *Unit interfaces* page, section gys_tx_qos; the framing rules are those
+of the *Protocol* page, section "Messages and framing", and the credit rule that of its section
+"Credits". This page gives the microarchitecture.
 
 Parameters: ``NUM_VCS`` (power of two, 1 to 8), ``ROW_W`` (128, 256 or 512), both checked at
 elaboration. Terms: ``BEAT_SLOTS = ROW_W / 128`` (4 at SOCKET, 1 at TESTCHIP), ``QDEPTH = 5``
@@ -40,7 +41,8 @@ Port group                         Width (SOCKET)         Handshake
 ``i_cfg`` (``qos_cfg_t``)          prio, tb_rate,         static while traffic runs
                                    tb_depth, ts_table,
                                    ts_period, ts_en
-``i_credit_avail`` per VC          11 bits                level; counts consumption reported up
+``i_credit_avail`` per VC          11 bits                level, a register of gys_credit;
+                                                          counts consumption reported up
                                                           to the previous cycle
 ``o_credit_consume[_slots]``       1 + 3 bits per VC      pulse in the hand-over cycle
 ``o_msg_*``, ``i_msg_ready``       two ports: VC, 3-bit   both valid ports taken together; port
@@ -65,8 +67,8 @@ t        ``gys_tx_qos_ingress``: framing check of the beat (combinational, from 
          beat index); the entry (five slots, zero above the message, slot count, TUSER of the
          TLAST beat) is written into the VC's queue; ``o_push`` tells
          ``gys_tx_qos_vc``, which writes the slot count into its descriptor copy.
-t+1      ``gys_tx_qos_vc``: the message is counted as queued; the request for the next cycle
-         is computed (queued, credit, time slot, tokens) and registered.
+t+1      ``gys_tx_qos_vc``: the message is counted as queued; the request (queued, time
+         slot, tokens) and the credit flag for the next cycle are computed and registered.
 t+2      ``gys_tx_qos_pick`` grants up to two VCs (combinational from the registered
          requests); the VCs update pointer, slots in flight and bucket; the grant stage
          registers VC, one-hot select and slot count of each grant.
@@ -116,9 +118,10 @@ QoS scheme
 Eligibility
 ~~~~~~~~~~~
 
-A VC requests when it has a complete message queued and not yet granted, ``i_credit_avail`` is
-at least the slots in flight plus the message's slots, and the current time slot allows it. A
-VC without credit, or not allowed, simply does not request: it is never in the ranking and so
+A VC is eligible when it requests (a complete message queued and not yet granted, and the
+current time slot allows it) and its credit flag is set (``i_credit_avail`` at least the slots
+in flight plus the message's slots). Both are registers of ``gys_tx_qos_vc``, and the pick
+ranks only eligible VCs: a VC without credit, or not allowed, is never in the ranking and so
 never blocks another VC.
 
 Classes and round-robin
@@ -168,24 +171,47 @@ every VC is allowed. The block reset starts at entry 0 in the first cycle after 
 Credit accounting of grants in flight
 -------------------------------------
 
-``i_credit_avail`` counts only consumption already reported, so each VC keeps the slots granted
-and not yet handed over (``o_inflight``, at most two messages of five slots: one in the grant
-stage, one in the output stage). The request needs ``i_credit_avail >= in flight + head``. The
-request for cycle *c+1* is computed in cycle *c* twice, as if the VC is not granted in *c*
-(head message, in-flight count as it is) and as if it is (the next message, in flight plus the
+``i_credit_avail`` is a register of the credit unit (``gys_credit_tx``) and counts only
+consumption already reported, so each VC keeps the slots granted and not yet handed over
+(``o_inflight``, at most two messages of five slots: one in the grant stage, one in the output
+stage). The credit flag says ``i_credit_avail >= in flight + head``. The request and the flag
+for cycle *c+1* are computed in cycle *c* twice, as if the VC is not granted in *c* (head
+message, in-flight count as it is) and as if it is (the next message, in flight plus the
 granted message, the bucket after paying), and the grant of *c* selects. So a VC can be granted
-in consecutive cycles and the request is exact although the pick works from registered state.
-At the hand-over the reported slots leave the in-flight count in the same cycle that
-``i_credit_avail`` starts to show them (the credit unit registers the consumption), so the sum
-never counts a message twice or not at all.
+in consecutive cycles and the flag is exact although the pick works from registered state:
+
+* back-to-back grants of one VC: the flag for *c+1* already counts the message granted in *c*;
+* two grants per cycle: they go to different VCs, each VC's flag counts only its own grants;
+* a new head message: a message pushed in *c* is counted from *c+1* and requested from *c+2*,
+  its descriptor read from the register written in *c*;
+* a hand-over in *c*: the reported slots leave the in-flight count in *c+1*, the same cycle
+  that ``i_credit_avail`` starts to show them (the credit unit registers the consumption), so
+  the sum never counts a message twice or not at all and the flag is unchanged by it;
+* a far-end update in *c*: seen in ``i_credit_avail`` from *c+1*, in the flag from *c+2*
+  (credit only rises, so the flag is late by one cycle but never wrong);
+* a link reset in *c*: the credit unit's credit is zero in *c+1*, and the link reset clears
+  every credit flag for *c+1*, so no VC is granted on credit that is gone.
+
+No path runs from the credit unit's register through a compare into the pick: the compares end
+in the credit flags and the output stage's flags (below), and the pick, the grant stage and the
+hand-over start from registers.
 
 Credit fall
 -----------
 
-``i_credit_avail`` may fall (link reset). The output stage is offered only while the credit
-covers each of its messages (they are their VCs' oldest grants, so nothing else of those VCs is
-unreported). When it does not, the next cycle is a flush: no hand-over and no grant; both
-stages empty; every queue rewinds (its messages read and not handed over are at the head
+``i_credit_avail`` falls only by the consumption of messages handed over, or to zero at a link
+reset. The output stage is offered only while the credit covers each of its messages (they are
+their VCs' oldest grants, so nothing else of those VCs is unreported). That check is a
+registered flag per message port, computed in the cycle before: when the stage holds (no
+hand-over, hence no consumption) the flag stays; when it loads the grant stage, the flag of the
+grant-stage message of VC *v* compares ``i_credit_avail[v]`` with its slots plus those of a
+message of *v* handed over from the output stage in that cycle (that consumption shows in
+``i_credit_avail`` one cycle later); a link reset clears the flags; ``i_msg_ready`` only
+selects between the cases. A far-end rise of that cycle is left out, so the flag is never high
+without credit (assertion), and it is low with a message only after a link reset (assertion),
+since a message is granted only with credit for itself and its VC's older messages in flight.
+When the flag of a held message is low, the next cycle is a flush: no hand-over and no grant;
+both stages empty; every queue rewinds (its messages read and not handed over are at the head
 again, in order); every VC's descriptor state returns its grant pointer to its oldest message
 not handed over, its in-flight count to zero and makes no request that cycle. From the cycle
 after, a VC requests its head message again only with credit for it. A VC left with no credit
@@ -226,20 +252,23 @@ Assertions
   of a message not read, a rewind never with a read or commit; queue levels in range; beat
   index in range; an error event only at a
   TLAST beat and never with a push.
-* ``gys_tx_qos_vc``: a grant only of a queued message and only with a registered request;
-  descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over; hand-over
-  report never above the slots in flight; at most ten slots in flight; at most two messages in
-  flight and a refund never above their cost; a request never without credit for its message;
-  granted length legal; bucket never above its depth.
+* ``gys_tx_qos_vc``: a grant only of a queued message and only with a registered request and
+  credit flag; descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over;
+  hand-over report never above the slots in flight; at most ten slots in flight; at most two
+  messages in flight and a refund never above their cost; the credit flag never set without
+  credit for the head message and the slots in flight, neither when computed nor in the cycle
+  it is used; granted length legal; bucket never above its depth.
 * ``gys_tx_qos_pick``: grants one-hot per port and disjoint; port 1 only with port 0; grants
-  only to requesters; work conservation (a request with the grant stage free gives a grant);
-  two requests with pairing open give two grants; port 0 never of a lower class than port 1.
-* ``gys_tx_qos``: no hand-over without credit for all slots; in-flight count equals the slots
-  held in the two stages; consumption of legal length, only in a hand-over cycle and exactly for
-  the VCs handed over; message events with legal slot counts; a grant never beyond the credit
-  seen; port order and different VCs in both stages; the output stage holds until handed over;
-  a granted message is its queue's head with the granted slot count; one-hot selects match the
-  VC numbers; grants only when the grant stage moves on; a flush only after a cycle whose
+  only to requesters and only to VCs with the credit flag; work conservation (an eligible VC
+  with the grant stage free gives a grant); two eligible VCs with pairing open give two grants;
+  port 0 of the highest eligible class, never of a lower class than port 1.
+* ``gys_tx_qos``: no hand-over without credit for all slots; in-flight count equals the slots held
+  in the two stages; consumption of legal length, only in a hand-over cycle and exactly for the VCs
+  handed over; message events with legal slot counts; a grant never beyond the credit of its cycle;
+  the output stage's credit flags never high without credit for the message and low with a message
+  only after a link reset; port order and different VCs in both stages; the output stage holds until
+  handed over; a granted message is its queue's head with the granted slot count; one-hot selects
+  match the VC numbers; grants only when the grant stage moves on; a flush only after a cycle whose
   output stage the credit did not cover.
 
 Measured
@@ -302,11 +331,25 @@ Choices where the specification is silent
 * The credit-stall event counts the oldest message not yet granted, with the slots in flight,
   so a VC whose queue head is granted and whose next message lacks credit also stalls.
 
+Timing
+------
+
+TESTCHIP, the flow's synthesis step (``syn/pnr.mk`` with ``GYS_UNIT=gys_tx_qos``) timed against
+``syn/pnr_unit.sdc`` before placement (OpenROAD, WC, fanout buffered by ``repair_design``, ideal
+clocks, no wires), as on the integration page, section Layout: 46,273 cells, worst setup slack
++19.2 ps, TNS 0. The worst path is ``i_msg_ready`` (the packer's ready, at its 50 % budget)
+through the hand-over AND, the per-VC select and the buffers of the hand-over's fanout to
+``o_credit_consume`` (27.5 % output budget; +69.2 ps at 25 %). The credit loop itself has wide
+margins: from ``i_credit_avail`` (a register of gys_credit, 15 % budget) the latest endpoint, a
+credit flag of ``gys_tx_qos_vc``, meets by 1,272.3 ps; from ``i_link_rst_n`` by 1,318.1 ps. The
+compares end in registered flags, so the available credit no longer runs through the
+arbitration and the consumption within one cycle.
+
 Known limitations
 -----------------
 
 * ``i_msg_ready`` comes from registers of gys_flit_pack through its placement arithmetic
   (no path from the packer's inputs) and gates the hand-over, the grant enable and, through the
   grants, the next-request and bucket logic here: one register-to-register path through both
-  units, with the output-stage enable fanning out to about 1,300 flops at SOCKET. Neither unit
-  has been synthesized yet, so it is untimed.
+  units, with the output-stage enable fanning out to about 1,300 flops at SOCKET. At TESTCHIP
+  this unit meets its budgets before placement (Timing); SOCKET has not been timed on this RTL.

@@ -112,6 +112,7 @@ module gys_c2c_fabric #(
   ) u_tx_qos (
       .i_clk                 (i_clk_core),
       .i_rst_n               (i_rst_core_n),
+      .i_link_rst_n          (i_link_rst_core_n),
       .i_s_tvalid            (i_s_axis_tvalid),
       .o_s_tready            (o_s_axis_tready),
       .i_s_tdata             (i_s_axis_tdata),

@@ -2,25 +2,27 @@
 // (priority, token-bucket reservation, 64-entry time-slot table, round-robin ties).
 //
 // Function:   per VC, gys_tx_qos_ingress checks framing and queues whole messages;
-//             gys_tx_qos_vc keeps the VC's request, credit in flight and bucket; the time-slot
-//             table gives the VCs allowed in the current slot; gys_tx_qos_pick grants up to
-//             two different VCs per cycle; the grant stage reads the granted queue heads into
-//             the output stage, which offers them on message ports 0 and 1.
+//             gys_tx_qos_vc keeps the VC's request, credit flag, credit in flight and bucket;
+//             the time-slot table gives the VCs allowed in the current slot; gys_tx_qos_pick
+//             grants up to two different VCs per cycle; the grant stage reads the granted queue
+//             heads into the output stage, which offers them on message ports 0 and 1.
 // Latency:    TLAST beat taken in cycle t: request registered t+1, grant t+2, output stage
 //             loaded t+3, o_msg_valid from cycle t+4 (four cycles), when credit allows.
 // Handshakes: both message ports are taken together by i_msg_ready. A held message is offered
-//             only while i_credit_avail covers it; when it does not (a fall of the credit at a
-//             link reset) both stages are flushed the next cycle and their messages return to
-//             the heads of their queues, to be granted again on new credit. o_credit_consume
-//             is given in the hand-over cycle. The grant stage moves on only when the output
-//             stage is free or being handed over, the arbiter grants only when it moves on.
+//             only while its registered credit flag (computed the cycle before from the
+//             registered i_credit_avail) covers it; the flag falls only at a link reset, and
+//             then both stages are flushed the next cycle and their messages return to the
+//             heads of their queues. o_credit_consume is given in the hand-over cycle. The
+//             grant stage moves on only when the output stage is free or being handed over,
+//             the arbiter grants only when it moves on.
 module gys_tx_qos #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W   = 512
 ) (
-    // Clock and reset
+    // Clock, block reset and link reset (the link reset clears the credit flags only)
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_link_rst_n,
     // Fabric ingress: AXI4-Stream slave per VC
     input logic [NUM_VCS-1:0] i_s_tvalid,
     output logic [NUM_VCS-1:0] o_s_tready,
@@ -30,7 +32,8 @@ module gys_tx_qos #(
     input logic [NUM_VCS-1:0] i_s_tuser,
     // Tuning values
     input gys_pkg::qos_cfg_t i_cfg,
-    // Credit: available slots per VC, and consumption at each grant
+    // Credit: available slots per VC (a register of the credit unit), consumption at each
+    // hand-over
     input gys_pkg::credit_t [NUM_VCS-1:0] i_credit_avail,
     output logic [NUM_VCS-1:0] o_credit_consume,
     output logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] o_credit_consume_slots,
@@ -109,6 +112,7 @@ module gys_tx_qos #(
   mslots_t [NUM_VCS-1:0]              push_slots;
   // Per-VC state
   logic    [NUM_VCS-1:0]              req;
+  logic    [NUM_VCS-1:0]              crd;
   logic    [NUM_VCS-1:0]              req_tok;
   logic    [NUM_VCS-1:0]              req_big;
   mslots_t [NUM_VCS-1:0]              head_slots;
@@ -154,7 +158,12 @@ module gys_tx_qos #(
   msg_t    [ NPORTS-1:0]              os_data_r;
   msg_t    [ NPORTS-1:0]              os_data;
   logic    [ NPORTS-1:0]              os_poison;
-  logic    [ NPORTS-1:0]              os_crd_ok;
+  logic    [ NPORTS-1:0]              os_crd_r;  // credit covers the output-stage message
+  logic    [ NPORTS-1:0]              os_crd_nxt;
+  logic    [ NPORTS-1:0]              gs_crd;  // credit covers the grant-stage message
+  // Slots of a grant-stage message and of the older message of its VC in the output stage
+  // (the two ports hold different VCs, so at most two messages: ten slots)
+  logic    [ NPORTS-1:0][ INFL_W-1:0] gs_need;
   logic                               os_all_ok;
   logic                               os_adv;  // output stage loads from the grant stage
   logic                               hand;  // hand-over to the packer this cycle
@@ -203,6 +212,7 @@ module gys_tx_qos #(
     ) u_vc (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_link_rst_n      (i_link_rst_n),
         .i_push            (push[v]),
         .i_push_slots      (push_slots[v]),
         .i_grant           (grant[v]),
@@ -213,6 +223,7 @@ module gys_tx_qos #(
         .i_tb_depth        (i_cfg.tb_depth[v]),
         .i_allowed         (allow_nxt[v]),
         .o_req             (req[v]),
+        .o_crd             (crd[v]),
         .o_req_tok         (req_tok[v]),
         .o_req_big         (req_big[v]),
         .o_head_slots      (head_slots[v]),
@@ -292,6 +303,7 @@ module gys_tx_qos #(
       .i_en      (pick_en),
       .i_pair_any(pair_any),
       .i_req     (req),
+      .i_crd     (crd),
       .i_req_tok (req_tok),
       .i_req_big (req_big),
       .i_prio    (prio),
@@ -332,19 +344,52 @@ module gys_tx_qos #(
   // ---------------------------------------------------------------------------------------
   // Stage control. The output stage is offered only while the credit covers each of its
   // messages: they are the oldest grants of their VCs, so nothing else of those VCs is
-  // unreported, and only a credit fall (link reset) can make the check fail. When it fails,
-  // the next cycle flushes both stages: no hand-over, no grant, every message granted and not
-  // handed over returns to the head of its queue and its VC requests again once its credit
-  // covers it. So a VC left without credit (a reserve of zero and no share of the pool) holds
-  // nothing but its own queue, and the credit count is never touched by a returned message.
+  // unreported. The check is a registered flag per port, computed one cycle ahead for the
+  // messages the stage holds in the next cycle:
+  // - the stage holds (no hand-over, so no consumption): the flag stays;
+  // - the stage loads the grant stage: the grant-stage message of VC v needs its slots plus
+  //   those of a message of v handed over from the output stage in this cycle, since that
+  //   consumption is in i_credit_avail only from the next cycle;
+  // - a link reset: the credit unit's credit is zero in the next cycle, the flags clear.
+  // A far-end rise in this cycle is left out (it only adds credit), so the flag is never high
+  // without credit, and it is low with a message only after a link reset: a message is granted
+  // only with credit for it and every older message of its VC in flight (gys_tx_qos_vc), and
+  // the credit falls only by their consumption or to zero at a link reset. When the check
+  // fails the next cycle flushes both stages: no hand-over, no grant, every message granted
+  // and not handed over returns to the head of its queue and its VC requests again once its
+  // credit covers it. So a VC left without credit (a reserve of zero and no share of the
+  // pool) holds nothing but its own queue, and the credit count is never touched by a
+  // returned message. i_msg_ready, the late input, only selects between the two cases.
   // ---------------------------------------------------------------------------------------
-  always_comb begin : c_crd_ok
+  always_comb begin : c_gs_crd
     for (int p = 0; p < NPORTS; p++) begin
-      os_crd_ok[p] = i_credit_avail[os_vc_r[p]] >= credit_t'(os_slots_r[p]);
+      gs_need[p] = INFL_W'(gs_slots_r[p]);
+      for (int q = 0; q < NPORTS; q++) begin
+        if (os_v_r[q] && (os_vc_r[q] == gs_vc_r[p])) gs_need[p] += INFL_W'(os_slots_r[q]);
+      end
+      gs_crd[p] = i_credit_avail[gs_vc_r[p]] >= credit_t'(gs_need[p]);
     end
-    os_all_ok = (!os_v_r[0] || os_crd_ok[0]) && (!os_v_r[1] || os_crd_ok[1]);
   end
 
+  always_comb begin : c_os_crd
+    if (!i_link_rst_n || flush_r) begin
+      os_crd_nxt = '0;
+    end else if (os_adv) begin
+      os_crd_nxt = gs_crd;
+    end else begin
+      os_crd_nxt = os_crd_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      os_crd_r <= '0;
+    end else begin
+      os_crd_r <= os_crd_nxt;
+    end
+  end
+
+  assign os_all_ok = (!os_v_r[0] || os_crd_r[0]) && (!os_v_r[1] || os_crd_r[1]);
   assign flush_nxt = os_v_r[0] && !os_all_ok && !flush_r;
   assign hand = os_v_r[0] && os_all_ok && i_msg_ready && !flush_r;
 
@@ -531,14 +576,40 @@ module gys_tx_qos #(
                       : (o_evt_msg_slots[v] == '0)))
     else $error("gys_tx_qos: VC %0d message event with a bad slot count", v);
 
-    // A grant never exceeds the credit known when its request was registered.
+    // A grant never exceeds the credit of its cycle: the credit flag is computed a cycle
+    // ahead and a link reset clears it.
     a_grant_credit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && grant[v] |-> ({1'b0, $past(
-        i_credit_avail[v]
-    )} >= CRD_X_W'(inflight[v]) + CRD_X_W'(head_slots[v])))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant[v] |-> ({1'b0, i_credit_avail[v]} >= CRD_X_W'(inflight[v]) +
+                      CRD_X_W'(head_slots[v])))
     else $error("gys_tx_qos: VC %0d granted beyond its credit", v);
+  end
+
+  // The output stage's credit flags: never high without credit for the message, and low
+  // with a message only after a link reset (the flags lose nothing but a far-end rise of
+  // their own cycle, which a message granted with credit does not need).
+  logic chk_lrst_r;  // a link reset since the last flush
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_lrst_r <= 1'b0;
+    end else if (!i_link_rst_n) begin
+      chk_lrst_r <= 1'b1;
+    end else if (flush_r) begin
+      chk_lrst_r <= 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_chk_os
+    a_os_crd_sound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        os_v_r[p] && os_crd_r[p] |-> (i_credit_avail[os_vc_r[p]] >= credit_t'(os_slots_r[p])))
+    else $error("gys_tx_qos: output-stage port %0d credit flag without credit", p);
+
+    a_os_crd_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        os_v_r[p] && !os_crd_r[p] |-> chk_lrst_r || !i_link_rst_n)
+    else $error("gys_tx_qos: output-stage port %0d credit flag low without a link reset", p);
   end
 
   // Port 1 only with port 0, and the two of different VCs.

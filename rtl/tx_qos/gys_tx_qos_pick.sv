@@ -1,14 +1,16 @@
 // gys_tx_qos_pick: two-grant priority arbiter with token sub-class and round-robin ties.
 //
-// Function:   from the registered per-VC requests, grants the best and the second-best VC.
-//             The class of a requesting VC is {prio, tokens for the whole message}; a higher
+// Function:   from the registered per-VC requests and credit flags, grants the best and the
+//             second-best VC with both set (a VC without credit is not ranked, so it never
+//             blocks another). The class of a requesting VC is {prio, tokens for the whole message}; a higher
 //             class wins; within a class the least recently granted VC wins (an age matrix,
 //             which is round-robin for any set of requesters). A VC is granted on port 0 when
 //             no other requesting VC outranks it, on port 1 when exactly one does and that one
 //             is of the same class, or has a small message (i_req_big low), or i_pair_any is
 //             set. Work conserving: every requesting VC is ranked, tokens only order it.
 //             Granted VCs become the most recent, the port 1 VC after the port 0 VC.
-// Latency:    combinational grant from the registered requests; the age matrix is registered.
+// Latency:    combinational grant from the registered requests and flags; the age matrix is
+//             registered.
 // Handshakes: i_en low (the grant stage cannot take a grant) forces both grants off and holds
 //             the age matrix.
 module gys_tx_qos_pick #(
@@ -17,10 +19,11 @@ module gys_tx_qos_pick #(
     // Clock and reset
     input  logic                            i_clk,
     input  logic                            i_rst_n,
-    // Requests
+    // Requests and credit flags (registered in gys_tx_qos_vc)
     input  logic                            i_en,
     input  logic                            i_pair_any,
     input  logic         [NUM_VCS-1:0]      i_req,
+    input  logic         [NUM_VCS-1:0]      i_crd,
     input  logic         [NUM_VCS-1:0]      i_req_tok,
     input  logic         [NUM_VCS-1:0]      i_req_big,
     input  logic         [NUM_VCS-1:0][3:0] i_prio,
@@ -55,6 +58,7 @@ module gys_tx_qos_pick #(
   logic [NUM_VCS-1:0][NUM_VCS-1:0] older_r;
   logic [NUM_VCS-1:0][NUM_VCS-1:0] older_nxt;
   logic [NUM_VCS-1:0][NUM_VCS-1:0] older;  // full matrix
+  logic [NUM_VCS-1:0]              elig;  // requesting with credit for its message
   cls_t [NUM_VCS-1:0]              cls;
   logic [NUM_VCS-1:0][NUM_VCS-1:0] above;  // above[i][j]: VC j outranks VC i
   logic [NUM_VCS-1:0][NUM_VCS-1:0] above_cls;  // VC j is of a higher class than VC i
@@ -85,11 +89,13 @@ module gys_tx_qos_pick #(
     end
   end
 
+  assign elig = i_req & i_crd;
+
   always_comb begin : c_above
     for (int i = 0; i < NUM_VCS; i++) begin
       for (int j = 0; j < NUM_VCS; j++) begin
-        above_cls[i][j] = (i != j) && i_req[j] && (cls[j] > cls[i]);
-        above[i][j] = (i != j) && i_req[j] && ((cls[j] > cls[i]) ||
+        above_cls[i][j] = (i != j) && elig[j] && (cls[j] > cls[i]);
+        above[i][j] = (i != j) && elig[j] && ((cls[j] > cls[i]) ||
                                                ((cls[j] == cls[i]) && older[j][i]));
       end
     end
@@ -107,10 +113,10 @@ module gys_tx_qos_pick #(
 
   always_comb begin : c_gnt
     for (int i = 0; i < NUM_VCS; i++) begin
-      gnt0[i] = i_en && i_req[i] && none_above[i];
+      gnt0[i] = i_en && elig[i] && none_above[i];
       // The second grant goes to a lower class only when i_pair_any allows it or the port 0
       // message is small (its VC alone cannot fill the path).
-      gnt1[i] = i_en && i_req[i] && one_above[i] && (i_pair_any || none_cls[i] || !big_above[i]);
+      gnt1[i] = i_en && elig[i] && one_above[i] && (i_pair_any || none_cls[i] || !big_above[i]);
     end
   end
 
@@ -180,15 +186,19 @@ module gys_tx_qos_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (gnt & ~i_req) == '0)
   else $error("gys_tx_qos_pick: grant without a request");
 
-  // Work conserving: a request with the grant stage free always gives a grant.
+  a_gnt_crd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (gnt & ~i_crd) == '0)
+  else $error("gys_tx_qos_pick: grant to a VC without credit");
+
+  // Work conserving: a request with credit and the grant stage free always gives a grant.
   a_work_cons :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && (i_req != '0) |-> o_vld0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && (elig != '0) |-> o_vld0)
   else $error("gys_tx_qos_pick: request left without a grant");
 
-  // Two requests with the grant stage free and pairing open give two grants.
+  // Two requests with credit, the grant stage free and pairing open give two grants.
   a_two_gnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_pair_any && !$onehot0(
-      i_req
+      elig
   ) |-> o_vld1)
   else $error("gys_tx_qos_pick: second request left without a grant");
 
@@ -201,17 +211,18 @@ module gys_tx_qos_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |-> !o_vld0 && !o_vld1)
   else $error("gys_tx_qos_pick: grant while the grant stage is not free");
 
-  // Reference ranking: the highest class among the requesters, and among the requesters other
-  // than the port 0 VC. Port 0 goes to a VC of the first, port 1 to a VC of the second, so a VC
-  // without tokens wins only when no requester of its priority or above has tokens.
+  // Reference ranking: the highest class among the requesters with credit, and among those
+  // other than the port 0 VC. Port 0 goes to a VC of the first, port 1 to a VC of the second,
+  // so a VC without tokens wins only when no requester of its priority or above has tokens,
+  // and a requester without credit changes neither.
   cls_t chk_top0;
   cls_t chk_top1;
   always_comb begin : c_chk_top
     chk_top0 = '0;
     chk_top1 = '0;
     for (int i = 0; i < NUM_VCS; i++) begin
-      if (i_req[i] && (cls[i] > chk_top0)) chk_top0 = cls[i];
-      if (i_req[i] && !gnt0[i] && (cls[i] > chk_top1)) chk_top1 = cls[i];
+      if (i_req[i] && i_crd[i] && (cls[i] > chk_top0)) chk_top0 = cls[i];
+      if (i_req[i] && i_crd[i] && !gnt0[i] && (cls[i] > chk_top1)) chk_top1 = cls[i];
     end
   end
 

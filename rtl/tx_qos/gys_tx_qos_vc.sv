@@ -1,33 +1,32 @@
 // gys_tx_qos_vc: one VC's arbitration state: message descriptors, credit in flight, token
-// bucket, and the registered request the arbiter picks from.
+// bucket, and the registered request and credit flag the arbiter picks from.
 //
-// Function:   keeps the slot counts of the queued messages that are not yet granted (a copy
-//             of the queue order), the slots granted but not yet reported to the credit unit
-//             (in flight), and the token bucket in 1/256 slot units. Each cycle it computes the
-//             request for the next cycle twice, once as if this VC is not granted now and once
-//             as if it is (the next message then being the head, its credit and tokens reduced
-//             by the granted message), and registers the one the grant selects. So the request
-//             is exact for grants in flight although the pick is one cycle behind the state.
-//             Credit: a request needs i_credit_avail >= in flight + head slots. i_credit_avail
-//             reflects consumption up to the previous cycle; credit rises later only help.
+// Function:   keeps the slot counts of the queued messages not yet granted (a copy of the
+//             queue order), the slots granted and not yet reported to the credit unit (in
+//             flight) and the token bucket in 1/256 slot units. Each cycle it computes the next
+//             cycle's request (a message queued, time slot) and credit flag (i_credit_avail >=
+//             in flight + head slots) twice, as if this VC is not granted now and as if it is
+//             (the next message then the head, in flight and bucket after the grant), and
+//             registers the pair the grant selects: exact for back-to-back grants although the
+//             pick works from registers. i_credit_avail (a register of the credit unit) counts
+//             consumption up to the previous cycle; a far-end rise shows one cycle later.
 //             Bucket: B' = max(min(B + tb_rate, 256 * tb_depth) - 256 * granted slots, 0);
-//             what each grant in flight paid is kept and refunded at a flush.
-//             o_req_big: the requested message has BIG_SLOTS slots or more. i_flush (the
-//             owner empties its grant and output stages) returns every message granted and not
-//             handed over to the head: nothing is in flight, the bucket gets back what those
-//             messages paid (capped at its depth) and no request is made that cycle.
-// Latency:    a message pushed in cycle t is requested from cycle t+2, a returned one two
-//             cycles after the flush.
-// Handshakes: i_grant in the cycle the arbiter grants this VC's head message (o_head_slots);
-//             i_rep_slots are the slots handed over this cycle (zero when none); no grant and
-//             no hand-over with i_flush.
+//             what each grant in flight paid is refunded at a flush. i_flush returns every
+//             message granted and not handed over to the head (nothing in flight, no request
+//             that cycle); a link reset (the credit unit's credit is zero the next cycle)
+//             clears the credit flag. o_req_big: the requested message has BIG_SLOTS slots.
+// Latency:    a message pushed in cycle t is requested from t+2, a returned one two cycles
+//             after the flush.
+// Handshakes: i_grant in the cycle the arbiter grants the head (o_head_slots); i_rep_slots the
+//             slots handed over this cycle (zero when none); no grant or hand-over with i_flush.
 module gys_tx_qos_vc #(
     parameter int unsigned QDEPTH    = 4,
     parameter int unsigned BIG_SLOTS = 4
 ) (
-    // Clock and reset
+    // Clock, block reset and link reset
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    input  logic                                        i_link_rst_n,
     // Queue push report
     input  logic                                        i_push,
     input  logic             [gys_pkg::MSG_SLOTS_W-1:0] i_push_slots,
@@ -41,8 +40,9 @@ module gys_tx_qos_vc #(
     input  logic             [                    15:0] i_tb_rate,
     input  logic             [                    11:0] i_tb_depth,
     input  logic                                        i_allowed,
-    // Request to the arbiter (registered) and the head slot count
+    // Request and credit flag to the arbiter (registered) and the head slot count
     output logic                                        o_req,
+    output logic                                        o_crd,
     output logic                                        o_req_tok,
     output logic                                        o_req_big,
     output logic             [gys_pkg::MSG_SLOTS_W-1:0] o_head_slots,
@@ -105,8 +105,10 @@ module gys_tx_qos_vc #(
   infl_t                infl_nxt;
   tok_t                 tok_r;
   tok_t                 tok_nxt;
-  logic                 req_r;
+  logic                 req_r;  // a message queued and not granted, in its time slot
   logic                 req_nxt;
+  logic                 crd_r;  // credit for the slots in flight and the requested message
+  logic                 crd_nxt;
   logic                 rtok_r;
   logic                 rtok_nxt;
   logic                 rbig_r;  // the requested message has at least BIG_SLOTS slots
@@ -202,7 +204,7 @@ module gys_tx_qos_vc #(
   // bit wider than any operand so that the top bit is the sign. i_grant, which arrives late
   // from the arbiter, only selects at the end.
   // ---------------------------------------------------------------------------------------
-  always_comb begin : c_tok
+  always_comb begin : c_tok_sum
     tok_depth = tok_x_t'({i_tb_depth, TOK_FRAC'(0)});
     cost0     = tok_x_t'({s0, TOK_FRAC'(0)});
     cost1     = cost0 + tok_x_t'({s1, TOK_FRAC'(0)});
@@ -219,14 +221,18 @@ module gys_tx_qos_vc #(
     end else begin
       tok_paid = gain_c0[TOK_X_W-1] ? '0 : tok_t'(gain_c0);
     end
+    // min(G, D) >= c is G >= c and D >= c.
+    tok0_ok = !gain_c0[TOK_X_W-1] && !dep_c0[TOK_X_W-1];
+    tok1_ok = !gain_c1[TOK_X_W-1] && !dep_c1[TOK_X_W-1];
+  end
+
+  // The bucket's next value: the flush, the grant or the gain alone, selected last.
+  always_comb begin : c_tok_nxt
     if (i_flush) begin
       tok_nxt = tok_flush;
     end else begin
       tok_nxt = i_grant ? tok_paid : tok_cap;
     end
-    // min(G, D) >= c is G >= c and D >= c.
-    tok0_ok = !gain_c0[TOK_X_W-1] && !dep_c0[TOK_X_W-1];
-    tok1_ok = !gain_c1[TOK_X_W-1] && !dep_c1[TOK_X_W-1];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -239,13 +245,14 @@ module gys_tx_qos_vc #(
   // min(G + refund, D) equals the bucket had the returned grants not been made, gains capped
   // at the depth in between.
   // ---------------------------------------------------------------------------------------
+  assign nif = qn_r - num_r;
+
   always_comb begin : c_paid
     if (tok_over) begin
       paid = dep_c0[TOK_X_W-1] ? paid_t'(tok_depth) : paid_t'(cost0);
     end else begin
       paid = gain_c0[TOK_X_W-1] ? paid_t'(tok_gain) : paid_t'(cost0);
     end
-    nif    = qn_r - num_r;
     // With a hand-over in the same cycle the oldest leaves and the second moves down.
     pd_at1 = hand ? (nif == cnt_t'(NIF)) : (nif != '0);
     pd_nxt = pd_r;
@@ -287,13 +294,28 @@ module gys_tx_qos_vc #(
       rtok_nxt = tok0_ok;
       rbig_nxt = s0 >= mslots_t'(BIG_SLOTS);
     end else if (i_grant) begin
-      req_nxt  = i_allowed && (num_r >= cnt_t'(2)) && crd1_ok;
+      req_nxt  = i_allowed && (num_r >= cnt_t'(2));
       rtok_nxt = tok1_ok;
       rbig_nxt = s1 >= mslots_t'(BIG_SLOTS);
     end else begin
-      req_nxt  = i_allowed && (num_r != '0) && crd0_ok;
+      req_nxt  = i_allowed && (num_r != '0);
       rtok_nxt = tok0_ok;
       rbig_nxt = s0 >= mslots_t'(BIG_SLOTS);
+    end
+  end
+
+  // Credit flag of the next cycle. A grant now makes the next message the head, with the
+  // granted one in flight (crd1_ok); a consumption now lowers i_credit_avail and the in-flight
+  // count together in the next cycle, so it does not change the flag; a far-end rise now is
+  // seen one cycle later. A link reset now leaves zero credit in the next cycle, and a flush
+  // is followed by a cycle without a request, so both clear the flag.
+  always_comb begin : c_crd
+    if (!i_link_rst_n || i_flush) begin
+      crd_nxt = 1'b0;
+    end else if (i_grant) begin
+      crd_nxt = crd1_ok;
+    end else begin
+      crd_nxt = crd0_ok;
     end
   end
 
@@ -312,6 +334,7 @@ module gys_tx_qos_vc #(
       infl_r  <= '0;
       tok_r   <= '0;
       req_r   <= 1'b0;
+      crd_r   <= 1'b0;
       rtok_r  <= 1'b0;
       rbig_r  <= 1'b0;
       stall_r <= 1'b0;
@@ -325,6 +348,7 @@ module gys_tx_qos_vc #(
       infl_r  <= infl_nxt;
       tok_r   <= tok_nxt;
       req_r   <= req_nxt;
+      crd_r   <= crd_nxt;
       rtok_r  <= rtok_nxt;
       rbig_r  <= rbig_nxt;
       stall_r <= stall_nxt;
@@ -333,6 +357,7 @@ module gys_tx_qos_vc #(
   end
 
   assign o_req              = req_r;
+  assign o_crd              = crd_r;
   assign o_req_tok          = rtok_r;
   assign o_req_big          = rbig_r;
   assign o_inflight         = infl_r;
@@ -348,10 +373,10 @@ module gys_tx_qos_vc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (num_r != '0))
   else $error("gys_tx_qos_vc: grant without a queued message");
 
-  // The arbiter grants only a registered request.
+  // The arbiter grants only a registered request with its credit flag.
   a_grant_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> req_r)
-  else $error("gys_tx_qos_vc: grant without a request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> req_r && crd_r)
+  else $error("gys_tx_qos_vc: grant without a request or without credit");
 
   // Descriptor counts within the queue depth, no push into a full set; a flush comes with
   // no grant and no hand-over.
@@ -375,10 +400,18 @@ module gys_tx_qos_vc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) infl_r <= infl_t'(2 * MSG_MAX_SLOTS))
   else $error("gys_tx_qos_vc: more slots in flight than two messages");
 
-  a_req_credit :
+  // The flag is set only with credit for the head and the slots in flight: computed for the
+  // next cycle, and true in the cycle it is used (the credit falls only by the consumption
+  // that also leaves the in-flight count, or to zero at a link reset, which clears the flag).
+  a_crd_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_nxt |-> (crd_t'(i_credit_avail) >= need0))
-  else $error("gys_tx_qos_vc: request without credit for the head message");
+      crd_nxt && !i_grant |-> (crd_t'(i_credit_avail) >= need0))
+  else $error("gys_tx_qos_vc: credit flag set without credit for the head message");
+
+  a_crd_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_r && crd_r |-> (crd_t'(i_credit_avail) >= need0))
+  else $error("gys_tx_qos_vc: credit flag high without credit for the head message");
 
   // A granted message has a legal length.
   a_grant_len :

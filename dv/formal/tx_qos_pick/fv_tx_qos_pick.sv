@@ -1,16 +1,19 @@
 // fv_tx_qos_pick: formal harness of gys_tx_qos_pick (SymbiYosys, tx_qos_pick.sby).
 //
-// The pick ranks the registered requests of gys_tx_qos_vc: a VC requests only with credit for
-// its head message and the messages in flight, and in its time slot; its token bit says the
-// bucket covers the message. Properties: each port's grant is one-hot or zero, the ports grant
-// different VCs, port 1 only with port 0, nothing while the grant stage is not free; a grant
-// only to a requesting VC (so never to a VC without credit); port 0 to a VC of the highest
-// requesting class (so a VC without tokens wins only when no requester of its priority or
-// above has tokens), port 1 to the highest class of the others, and to a lower class than
-// port 0 only when pairing is open or the port 0 message is small; work conserving (a request
-// gets port 0, a second request gets port 1 when pairing is open); the index outputs match.
-// Assumptions: the reset is asserted in the first cycle; requests, token bits, priorities and
-// the enables are free (they are registers of the unit with no rule between them).
+// The pick ranks the registered requests and credit flags of gys_tx_qos_vc: a VC requests with
+// a message queued in its time slot, its credit flag says the credit covers its head message
+// and the messages in flight, its token bit says the bucket covers the message. A VC is
+// eligible with both the request and the flag. Properties: each port's grant is one-hot or
+// zero, the ports grant different VCs, port 1 only with port 0, nothing while the grant stage
+// is not free; a grant only to a requesting VC and only to a VC with its credit flag; port 0
+// to a VC of the highest eligible class (so a VC without tokens wins only when no eligible VC
+// of its priority or above has tokens, and a VC without credit blocks no other), port 1 to the
+// highest class of the other eligible VCs, and to a lower class than port 0 only when pairing
+// is open or the port 0 message is small; work conserving (an eligible VC gets port 0, a
+// second gets port 1 when pairing is open); the index outputs match.
+// Assumptions: the reset is asserted in the first cycle; requests, credit flags, token bits,
+// priorities and the enables are free (they are registers of the unit with no rule between
+// them).
 module fv_tx_qos_pick #(
     parameter int unsigned NUM_VCS = 4
 ) (
@@ -21,6 +24,7 @@ module fv_tx_qos_pick #(
     input logic                    i_en,
     input logic                    i_pair_any,
     input logic [NUM_VCS-1:0]      i_req,
+    input logic [NUM_VCS-1:0]      i_crd,
     input logic [NUM_VCS-1:0]      i_req_tok,
     input logic [NUM_VCS-1:0]      i_req_big,
     input logic [NUM_VCS-1:0][3:0] i_prio
@@ -38,6 +42,7 @@ module fv_tx_qos_pick #(
   gys_pkg::vc_t               idx1;
   logic                       init_r = 1'b1;  // first cycle of the proof (formal initial value)
   cls_t         [NUM_VCS-1:0] cls;
+  logic         [NUM_VCS-1:0] elig;  // requesting with its credit flag
   logic         [NUM_VCS-1:0] top0;  // no requester of a higher class than the VC
   logic         [NUM_VCS-1:0] top1;  // no requester but the port 0 VC of a higher class
   logic         [NUM_VCS-1:0] one_hot_ok;
@@ -52,6 +57,7 @@ module fv_tx_qos_pick #(
       .i_en      (i_en),
       .i_pair_any(i_pair_any),
       .i_req     (i_req),
+      .i_crd     (i_crd),
       .i_req_tok (i_req_tok),
       .i_req_big (i_req_big),
       .i_prio    (i_prio),
@@ -67,19 +73,21 @@ module fv_tx_qos_pick #(
     init_r <= 1'b0;
   end
 
-  // Reference ranking, written from the unit page: class = {priority, tokens}.
+  // Reference ranking, written from the unit page: class = {priority, tokens}, among the VCs
+  // that request with credit.
   always_comb begin : c_ref
     n_req = 0;
     for (int unsigned i = 0; i < NUM_VCS; i++) begin
-      cls[i] = {i_prio[i], i_req_tok[i]};
-      n_req += int'(i_req[i]);
+      cls[i]  = {i_prio[i], i_req_tok[i]};
+      elig[i] = i_req[i] && i_crd[i];
+      n_req += int'(elig[i]);
     end
     for (int unsigned i = 0; i < NUM_VCS; i++) begin
       top0[i] = 1'b1;
       top1[i] = 1'b1;
       for (int unsigned j = 0; j < NUM_VCS; j++) begin
-        if (i_req[j] && (cls[j] > cls[i])) top0[i] = 1'b0;
-        if (i_req[j] && !gnt0[j] && (j != i) && (cls[j] > cls[i])) top1[i] = 1'b0;
+        if (elig[j] && (cls[j] > cls[i])) top0[i] = 1'b0;
+        if (elig[j] && !gnt0[j] && (j != i) && (cls[j] > cls[i])) top1[i] = 1'b0;
       end
     end
   end
@@ -111,8 +119,11 @@ module fv_tx_qos_pick #(
   a_gnt_req :
   assert property (@(posedge i_clk) !i_rst_n || (((gnt0 | gnt1) & ~i_req) == '0));
 
+  a_gnt_crd :
+  assert property (@(posedge i_clk) !i_rst_n || (((gnt0 | gnt1) & ~i_crd) == '0));
+
   a_work_cons :
-  assert property (@(posedge i_clk) !i_rst_n || !i_en || (i_req == '0) || vld0);
+  assert property (@(posedge i_clk) !i_rst_n || !i_en || (elig == '0) || vld0);
 
   a_two_gnt :
   assert property (@(posedge i_clk) !i_rst_n || !i_en || !i_pair_any || (n_req < 2) || vld1);
@@ -139,6 +150,11 @@ module fv_tx_qos_pick #(
 
     c_gnt1 :
     cover property (@(posedge i_clk) i_rst_n && gnt1[i] && !i_pair_any);
+
+    // A VC of a higher class requests without credit: a lower class is granted port 0.
+    c_no_crd_passed :
+    cover property (@(posedge i_clk) i_rst_n && i_req[i] && !i_crd[i] && vld0 &&
+                    (cls[i] > cls[idx0]));
   end
 
   // Invariant over the internal state, for the induction step (proved as well): the age

@@ -2,7 +2,8 @@
 // level (o_msg_* to i_msg_*). The stimulus, the credit model (sender side of gys_credit), the
 // reference models and the checks are classes run by tx_env; tx_test holds the sequences.
 // CONFIG selects the parameter set of gys_cfg_pkg (0 SOCKET, 1 TESTCHIP). The block reset goes
-// to gys_tx_qos and the link reset to gys_flit_pack, as at the top level. Prints TEST PASSED
+// to gys_tx_qos, the link reset to gys_flit_pack and to gys_tx_qos' credit flags, as at the top
+// level. Prints TEST PASSED
 // when every test of the seed has passed; any failed check prints TEST FAILED
 // with its reason and ends the run (tx_log).
 module tb_tx_path #(
@@ -72,6 +73,7 @@ module tb_tx_path #(
   ) u_qos (
       .i_clk                 (vif.clk),
       .i_rst_n               (vif.rst_n),
+      .i_link_rst_n          (vif.link_rst_n),
       .i_s_tvalid            (vif.s_tvalid[NUM_VCS-1:0]),
       .o_s_tready            (s_tready),
       .i_s_tdata             (s_tdata),
