@@ -136,11 +136,16 @@ if {$unit == "gys_pcs"} {
 # - the QoS tuning values from gys_regs to gys_tx_qos: registers of gys_regs, the time-slot
 #   table through the 2:1 select of the wrap (above), into gys_tx_qos' token buckets and
 #   time-slot mask: 35 % at gys_tx_qos' input, 65 % at gys_regs' output;
-# - between gys_credit and gys_tx_qos, one combinational loop per cycle: the available credit
-#   is gys_credit's registers through an 11-bit subtract (30 % at gys_tx_qos' input, 70 % at
-#   gys_credit's output), and a consumption goes through an 11-bit add into gys_credit's
-#   register (25 % at gys_tx_qos' outputs, 75 % at gys_credit's inputs); gys_tx_qos'
-#   arbitration between them keeps 45 % of the period;
+# - between gys_credit and gys_tx_qos, the credit loop: the available credit o_avail is a
+#   register of gys_credit (gys_credit_tx's avail_r) that gys_tx_qos compares into its
+#   registered credit flags and the credit-stall events, so it is a registered driver (15 % at
+#   gys_tx_qos' input, 85 % at gys_credit's output); a consumption is gys_tx_qos' hand-over,
+#   the packer's ready (a port between two units, 50 %) through an AND with registered flags,
+#   the per-VC select and the buffers of the hand-over's fanout (the queue commits), into
+#   gys_credit's subtract of at most five slots from the available-credit register, whose
+#   abc mapping puts the consumption through the carry chain: the remaining half of the
+#   period is split 22.5 % in gys_tx_qos, 27.5 % in gys_credit (27.5 % at gys_tx_qos'
+#   outputs, 72.5 % at gys_credit's inputs);
 # - at a reset input (io_reset, 25 %): the output of a reset synchronizer of the top level
 #   (gys_rst_sync, a register in the reset's domain; the core link reset adds one AND gate)
 #   and the reset's buffer tree across the block; no other logic.
@@ -217,9 +222,10 @@ switch $unit {
     # QoS tuning values from gys_regs (above).
     gys_io clk_core 0.35 {i_cfg*}
     lappend other_ports {*}[get_ports i_cfg*]
-    # Credit loop with gys_credit (above).
-    gys_io clk_core 0.3 {i_credit_avail*}
-    gys_io clk_core 0.25 {o_credit_consume*}
+    # Credit loop with gys_credit (above): the available credit from its register, the
+    # consumption from the hand-over.
+    gys_io clk_core $io_reg_in {i_credit_avail*}
+    gys_io clk_core 0.275 {o_credit_consume*}
     lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
   }
   gys_rx_buf {
@@ -242,9 +248,10 @@ switch $unit {
     }
   }
   gys_credit {
-    # Credit loop with gys_tx_qos (above).
-    gys_io clk_core 0.7 {o_avail*}
-    gys_io clk_core 0.75 {i_consume*}
+    # Credit loop with gys_tx_qos (above): the available credit straight from its register,
+    # the consumption into the carry-select subtract.
+    gys_io clk_core $io_reg_out {o_avail*}
+    gys_io clk_core 0.725 {i_consume*}
     lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
   }
   gys_train {
