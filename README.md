@@ -185,7 +185,7 @@ names; targets are those of the requirements.
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace capture, cycles in a row taken without a drop | 11, any number of events each (48 tested) | -- | `dbg` trace_burst |
-| one VC served on its tokens, a granted message returned at each of 60 link resets | 0.1093 slots/core cycle for 0.1094 reserved | within the bucket depth | `tx_path` token_return |
+| one VC served on its tokens, a granted message returned at each of 60 link resets | 0.1090 slots/core cycle for 0.1094 reserved | within the bucket depth | `tx_path` token_return |
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
@@ -259,9 +259,12 @@ Missed targets, open items and features not built:
   on the current RTL (above).
 - `make pnr` does not pass: TESTCHIP is 357,274 cells, so it runs unit by unit; of the twelve
   units `gys_train` passes (setup +27.2 / +190.1 ps, hold +84.5 / +16.6 ps at WC / BC, 0 DRC,
-  every net routed) and `gys_credit` misses WC setup by 219.5 ps (TNS -1,624.9 ps) on the credit
+  every net routed) and `gys_credit` missed WC setup by 219.5 ps (TNS -1,624.9 ps) on the credit
   loop with `gys_tx_qos` (an 11-bit subtract, the arbitration and an 11-bit add in one core
-  cycle at the unit's port budgets), which needs RTL work; `gys_flit_pack`'s message ready
+  cycle); the loop is now registered (the available credit a register of `gys_credit_tx`,
+  registered credit flags in `gys_tx_qos`), and before placement `gys_credit` meets by 33.3 ps
+  and `gys_tx_qos` by 19.2 ps at the new port budgets, but neither has been laid out again
+  (units: `doc/units/credit.rst`, `doc/units/tx_qos.rst`); `gys_flit_pack`'s message ready
   misses by 243.2 ps before placement; the other ten units were not laid out to the end
   (`gys_flit_pack`, 61,269 cells, and `gys_dbg`, 56,352, are past the size that routes in an
   hour). State per unit: `doc/integration.rst`, Layout.
@@ -321,9 +324,10 @@ Design weaknesses:
   with a slower core clock a request may get one unneeded credit flit (harmless). The framer's
   report ports keep their names `o_credit_flit_sent` and `o_credit_sent_cum` although they
   report every control flit.
-- `gys_tx_qos_vc`: Verilator reports a block-level combinational loop (UNOPTFLAT, in the
-  coverage-instrumented builds) on `tok_flush` through three next-state blocks; the signals do
-  not depend on each other bit by bit, but the blocks should be split.
+- `gys_replay`: Verilator reports a block-level combinational loop (UNOPTFLAT, in the
+  coverage-instrumented `c2c` builds of both configurations) on `replay_go` through `sel`,
+  `rtmr_expire` and `replay_want`, across the blocks at lines 312 and 461 of the source; not
+  looked into.
 - Software that fails every enabled lane (FORCE_FAIL) gets a link reset, which clears the
   software failures with the rest; to keep a lane out, it is disabled in LANE_ENABLE.
 - Register unit: a PRBS_ERR_CNT read right after its clearing write may return the old value;
@@ -355,9 +359,11 @@ Verification gaps:
   lane-repair and race probes are tied off there. The per-unit cell counts of `make synth` are
   Yosys generic gates of the hierarchical pass; only the flop column compares with the netlist.
 - Formal: the free list (`gys_rx_buf_free`) is proved at four pages per bank and only bounded
-  (16 cycles) at eight; the pick's "never to a VC without credit" rests on grant within request,
-  and that a VC requests only with credit is an assertion of `gys_tx_qos_vc` checked in
-  simulation only; the `gys_sb_link` proof takes its keepalive decision from the block.
+  (16 cycles) at eight; the pick is proved to grant only VCs whose registered credit flag is
+  set, but that the flag is set only with credit for the head message and the slots in flight
+  is an assertion of `gys_tx_qos_vc` (and of `gys_tx_qos`, for the grant and the output stage)
+  checked in simulation only; the `gys_sb_link` proof takes its keepalive decision from the
+  block.
 - Mutants: two of the 30 are waived (M04: the receive buffer's write starvation guard forced on
   costs only read bandwidth, and no TESTCHIP rx_path check has a bandwidth bound it misses;
   M27: a reset value of `gys_dbg` replaced before any consumer can be enabled). The campaign
