@@ -243,8 +243,9 @@ Printed as ``MEASURED tx_path <name> <value>``:
 * ``ts_grant_after_slot_end_ready_cycles`` (bound LW) and ``ts_grant_after_slot_end_cycles``.
 * ``credit_stall_cycles_serial``: total of the exact stall counts of the events test.
 * ``token_return_share`` (the reserved share within the bucket depth and two messages over the
-  window) and ``token_return_returned_msgs`` (at least 20): 0.1093 [0.1094] slots per cycle for
-  0.1094 reserved, 60 [36] returns at seed 1 (every seed within 0.0001 of the reservation).
+  window) and ``token_return_returned_msgs`` (at least 20): 0.1090 [0.1094] slots per cycle for
+  0.1094 reserved, 60 [45] returns at seed 1 (SOCKET 0.0004 below the reservation since the
+  link reset clears the credit flags; the other seeds were within 0.0001 before that change).
 * ``tready_low_min_queued_msgs``: measured 4 in every run (the unit's queue depth).
 
 Interpretations where the specification is silent

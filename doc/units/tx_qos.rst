@@ -293,9 +293,9 @@ one VC, 80-byte messages, from a full queue (9 cycles)         3.89 slots/cycle 
 half the VCs without credit, the others backlogged             3.75 slots/cycle to the others
 one VC's credit gone at a link reset with its messages in      3.75 slots/cycle [0.94] to the
 both stages, the others backlogged                             others (``zero_credit``)
-one VC on its tokens alone (a third of its round-robin         0.1093 slots/cycle [0.1094] for
+one VC on its tokens alone (a third of its round-robin         0.1090 slots/cycle [0.1094] for
 share), a link reset while its message waits in the output     a reservation of 0.1094
-stage (60 [36] returns over 12,000 [36,000] cycles)            (``token_return``; with no
+stage (60 [45] returns over 12,000 [36,000] cycles)            (``token_return``; with no
                                                                refund 0.0890 [0.1083])
 =============================================================  ===============================
 

@@ -14,9 +14,8 @@
 //             what each grant in flight paid is refunded at a flush. i_flush returns every
 //             message granted and not handed over to the head (nothing in flight, no request
 //             that cycle); a link reset (the credit unit's credit is zero the next cycle)
-//             clears the credit flag. o_req_big: the requested message has BIG_SLOTS slots.
-// Latency:    a message pushed in cycle t is requested from t+2, a returned one two cycles
-//             after the flush.
+//             clears the credit flag. o_req_big: the requested message has BIG_SLOTS or more.
+// Latency:    a message pushed in cycle t is requested from t+2, a returned one from flush+2.
 // Handshakes: i_grant in the cycle the arbiter grants the head (o_head_slots); i_rep_slots the
 //             slots handed over this cycle (zero when none); no grant or hand-over with i_flush.
 module gys_tx_qos_vc #(
