@@ -229,6 +229,9 @@ switch $unit {
     gys_io clk_core $io_reg_in {i_credit_avail*}
     gys_io clk_core 0.275 {o_credit_consume*}
     lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
+    # The packer's message ready, straight from its register (above).
+    gys_io clk_core $io_reg_in {i_msg_ready}
+    lappend other_ports {*}[get_ports i_msg_ready]
   }
   gys_flit_pack {
     # Message ready to gys_tx_qos, straight from a register (above).
