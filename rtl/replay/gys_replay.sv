@@ -458,9 +458,12 @@ module gys_replay #(
     end
   end
 
+  // The expiry feeds the framer decision, whose replay start clears the timer: two blocks, so
+  // that the timer's next state is not on the decision's path.
+  assign rtmr_expire = (out_cnt_r != '0) && !stop && (i_cfg.replay_timer != '0) &&
+      (rtmr_r >= i_cfg.replay_timer);
+
   always_comb begin : c_rtmr
-    rtmr_expire = (out_cnt_r != '0) && !stop && (i_cfg.replay_timer != '0) &&
-        (rtmr_r >= i_cfg.replay_timer);
     rtmr_nxt = rtmr_r;
     if ((out_cnt_r == '0) || ack_fwd || (start_replay && replay_go) || rtmr_expire) begin
       rtmr_nxt = '0;
