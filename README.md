@@ -328,10 +328,6 @@ Design weaknesses:
   with a slower core clock a request may get one unneeded credit flit (harmless). The framer's
   report ports keep their names `o_credit_flit_sent` and `o_credit_sent_cum` although they
   report every control flit.
-- `gys_replay`: Verilator reports a block-level combinational loop (UNOPTFLAT, in the
-  coverage-instrumented `c2c` builds of both configurations) on `replay_go` through `sel`,
-  `rtmr_expire` and `replay_want`, across the blocks at lines 312 and 461 of the source; not
-  looked into.
 - Software that fails every enabled lane (FORCE_FAIL) gets a link reset, which clears the
   software failures with the rest; to keep a lane out, it is disabled in LANE_ENABLE.
 - Register unit: the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB
