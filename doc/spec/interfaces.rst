@@ -600,7 +600,8 @@ gys_train (lane)
     before any far-end TS since the block reset: the far end has trained its lanes again
     since (gys_train unit page, Far-end return).
   * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, returns
-    to full width, modulo 4), sent in every TS.
+    to full width, one step at most between two TS or reports sent, modulo 256), sent in
+    every TS.
   * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
     reason other than FAR_REQ (so that a request never bounces back); the lane number is the
     far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it

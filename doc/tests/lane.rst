@@ -171,6 +171,16 @@ Tests
        its hold end, B with NO_TRAIN (2), both report it; the spare is in use. After the
        second clear B keeps the lane failed (returned once already: the hold-off) and gives no
        report, A fails and reports it again with NO_LOCK; data both ways each time.
+   * - ``gen_clears``
+     - All lanes. Five rounds; in round *k* (1 to 5) B's software clears (so that B may return
+       lanes again), A's software fails the unused spare and a used lane together (B fails both
+       as not trained, recording A's generation), then A's software clears *k* times, 8 cycles
+       apart: the first while A is up, the others in A's drain, A in data mode throughout
+       (checked at each clear), so all *k* changes fall between two of A's TS.
+     - Each round: A retrains with cause CLEAR_FAILED, B with FAR_TS1; B takes both lanes back
+       on A's TS1: full width on every lane, no failed lane at either end, no fail report,
+       data both ways. A generation that steps at every change and wraps at four (two bits)
+       brings back B's recorded value in round 4, and B keeps the lanes failed.
    * - ``reset``
      - All lanes; the block reset of both ends from power-up (random initial state), then
        random traffic both ways; a second block reset of both ends with the lanes up and the

@@ -107,8 +107,11 @@ Cycle A (from the ``gys_pcs`` output registers):
   with the block in ``o_rx_ts``; a data-header block whose complement is such a TS gives the
   complemented (true) fields with ``o_rx_ts_inv``. Inverted decode is off on the physical
   lanes that carry an active logical lane while aligned: their polarity was set during training,
-  and a data block whose complement happens to match (24 fixed bits: about 50 per second per
-  lane at line rate) must not look like a TS (it would read as a far-end retrain request).
+  and a data block whose complement happens to match (the eight-bit type, one of two
+  values, and the ten-bit pattern: about 3,000 per second per lane at line rate) must not
+  look like a TS (it would read as a far-end retrain request). On the other lanes such a
+  false inverted TS can only come before alignment and is a bad TS to the training tracker
+  (it restarts the readiness count, which no longer matters there).
   Normal TS decode (control header) stays on everywhere.
 * Lane map: logical lane *l* takes physical lane ``i_rx_map[l]`` and writes its deskew FIFO
   (``gys_fifo``, ``DESKEW_DEPTH`` entries of 65 bits: AM flag and block) when active

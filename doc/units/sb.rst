@@ -108,7 +108,7 @@ PARAM0        5       yes   [8:0] good lanes, [9] spare available, [11:10] width
                             configuration identity, [20] ready, [21] request (send yours)
 PARAM1        6       yes   [15:0] AM interval, [31:16] SKIP interval; completes the set
 REPAIR        7       yes   [3:0] the receiver's transmit physical lane that failed here,
-                            [5:4] the sender's lane-state generation (gys_train)
+                            [11:4] the sender's lane-state generation (gys_train)
 REPAIR_ACK    8       yes   [3:0] lane of the repair request delivered
 EVENT         9       yes   [30:0] ``irq_vec_t`` of the sender ([17:0] err, [25:18] link,
                             [30:26] dbg)

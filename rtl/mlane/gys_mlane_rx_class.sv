@@ -8,7 +8,7 @@
 //           inverted ones (header SH_DATA, complemented payload), reported with the true fields
 //           and o_rx_ts_inv. Inverted TS decode is off on the physical lanes that carry an
 //           aligned logical lane (i_no_inv): their data blocks must not be taken for inverted TS
-//           (24 fixed bits), and their polarity is set long before.
+//           (18 fixed bits), and their polarity is set long before.
 // Latency:  o_keep/o_am combinational; TS outputs and events 1 lane cycle (registered).
 // Handshakes: i_blk_valid marks a block. o_rx_ts_valid and o_evt_bad_ctrl are single-cycle
 //           pulses; o_rx_ts and o_rx_ts_inv hold until the next TS.

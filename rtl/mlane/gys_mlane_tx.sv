@@ -80,6 +80,10 @@ module gys_mlane_tx #(
         ((NUM_LANES & (NUM_LANES - 1)) == 0))) begin : g_bad_param
     $error("gys_mlane_tx: NUM_LANES must be a power of two from 2 to MAX_LANES");
   end
+  // The TS and AM formats fill the block payload exactly (lane format page).
+  if (($bits(ts_blk_t) != $bits(blk_t)) || ($bits(am_blk_t) != $bits(blk_t))) begin : g_bad_fmt
+    $error("gys_mlane_tx: TS or AM format is not one block payload");
+  end
 
   // Last block time of a flit and block times per row, at width code w.
   function automatic bt_t bt_last(width_e w);

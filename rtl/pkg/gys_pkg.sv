@@ -178,25 +178,27 @@ package gys_pkg;
   } am_blk_t;
 
   // Training sequence payload (TS1 and TS2). The last member is payload bit 0.
-  localparam logic [15:0] TS_PATTERN = 16'h4A5B;
+  localparam int unsigned TS_PATTERN_W = 10;
+  localparam logic [TS_PATTERN_W-1:0] TS_PATTERN = 10'h25B;
   // AM interval field of a TS: the sender's am_interval in units of 32 data blocks.
   localparam int unsigned TS_AM_W = 11;
   localparam int unsigned TS_AM_LSB = 5;  // am_interval bits below this are not carried
-  // Lane-state generation of an end: counts its software clears, link resets and returns to
-  // full width (modulo 4). Carried in its TS and in its repair requests, so that the far end
-  // knows when this end trains its lanes again and can ignore a request older than that.
-  localparam int unsigned LSG_W = 2;
+  // Lane-state generation of an end: steps at its software clears, link resets and returns to
+  // full width, at most once between two of its TS or repair requests (modulo 256). Carried in
+  // its TS and in its repair requests, so that the far end knows when this end trains its
+  // lanes again and can ignore a request older than that.
+  localparam int unsigned LSG_W = 8;
   typedef logic [LSG_W-1:0] lsg_t;
   typedef struct packed {
-    logic [15:0]          pattern;   // TS_PATTERN
-    logic [7:0]           cfg_id;    // configuration identity
-    logic [MAX_PHY-1:0]   rx_good;   // far-end physical lanes this end receives well
-    logic [TS_AM_W-1:0]   am_int;    // am_interval / 32 of the sender's transmit side
-    lsg_t                 lsg;       // the sender's lane-state generation
-    width_e               width;     // TS2: the width this end transmits at
-    logic [LANE_ID_W-1:0] phy_lane;  // physical transmit lane number
-    logic [LANE_ID_W-1:0] log_lane;  // TS2: logical lane number, LANE_UNUSED if not used
-    btype_e               btype;     // BT_TS1 or BT_TS2
+    logic [TS_PATTERN_W-1:0] pattern;   // TS_PATTERN
+    logic [7:0]              cfg_id;    // configuration identity
+    logic [MAX_PHY-1:0]      rx_good;   // far-end physical lanes this end receives well
+    logic [TS_AM_W-1:0]      am_int;    // am_interval / 32 of the sender's transmit side
+    lsg_t                    lsg;       // the sender's lane-state generation
+    width_e                  width;     // TS2: the width this end transmits at
+    logic [LANE_ID_W-1:0]    phy_lane;  // physical transmit lane number
+    logic [LANE_ID_W-1:0]    log_lane;  // TS2: logical lane number, LANE_UNUSED if not used
+    btype_e                  btype;     // BT_TS1 or BT_TS2
   } ts_blk_t;
 
   // Lane transmit mode chosen by gys_train for each physical lane.

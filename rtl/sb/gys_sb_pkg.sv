@@ -63,7 +63,7 @@ package gys_sb_pkg;
   localparam int unsigned P_RDATA = 5;  // [36:5]
   localparam int unsigned P_SYNC_R = 0;
   localparam int unsigned P_LANE = 0;  // [3:0]
-  localparam int unsigned P_LSG = 4;  // REPAIR: [5:4] the receiver's lane-state generation
+  localparam int unsigned P_LSG = 4;  // REPAIR: [11:4] the sender's lane-state generation
   localparam int unsigned P_PARAM_REQ = 21;  // PARAM0 [21]: please send yours
 
   // Sideband events (core clock, single-cycle pulses), given to evt_core at the top level.

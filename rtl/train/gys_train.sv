@@ -571,6 +571,17 @@ module gys_train #(
   // ---------------------------------------------------------------------------------------
   // Fail reports and return to full width
   // ---------------------------------------------------------------------------------------
+  // A lane in a TS mode sends a TS block this cycle (or a SKIP): gys_mlane builds it from the
+  // mode and the generation of the same cycle.
+  logic ts_tx;
+
+  always_comb begin : c_ts_tx
+    ts_tx = 1'b0;
+    for (int p = 0; p < NUM_PHY; p++) begin
+      ts_tx |= (o_tx_mode[p] == LTX_TS1) || (o_tx_mode[p] == LTX_TS2);
+    end
+  end
+
 
   gys_train_ctl #(
       .NUM_LANES(NUM_LANES)
@@ -590,6 +601,7 @@ module gys_train #(
       .i_clear            (i_clear_failed || !o_link_rst_n),
       .i_sw_clear         (i_clear_failed),
       .i_link_reset       (o_state == STATE_RESET),
+      .i_ts_tx            (ts_tx),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),
       .i_returned         (returned),

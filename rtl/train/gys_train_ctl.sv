@@ -7,12 +7,12 @@
 //             drops them. Return to width: while up below the widest width, a failed lane
 //             with signal detect and lock counts its stable cycles; the first at RETURN_CYCLES
 //             pulses o_return_now, o_return_set names those at half, taken in at any retrain
-//             from the up state. Generations: this end's (o_lsg: clears, link resets, returns),
-//             the far end's from its TS. Far-end return: a failed lane (not by software) with
-//             FAR_TS1_CNT good TS1 of a far-end generation other than the one when it failed
-//             leaves the failed set (o_far_back), in any state but link reset; one return per
-//             lane until a link reset or clear. o_far_fail_ok: a far-end request of the far
-//             end's current generation.
+//             from the up state. Generations: this end's (o_lsg: clears, link resets, returns;
+//             one step at most between two TS or reports sent), the far end's from its TS.
+//             Far-end return: a failed lane (not by software) with FAR_TS1_CNT good TS1 of a
+//             far-end generation other than the one when it failed leaves the failed set
+//             (o_far_back), in any state but link reset; one return per lane until a link
+//             reset or clear. o_far_fail_ok: a far-end request of the far end's generation.
 // Latency:    a report leaves LOST_HOLD + 1 cycles after the last failure; o_return_now is
 //             registered; o_far_back and o_far_fail_ok are combinational from registers.
 // Handshakes: a report is selected only with i_report_ready high and none in flight, so the
@@ -37,6 +37,7 @@ module gys_train_ctl #(
     input logic i_clear,
     input logic i_sw_clear,  // software clear of the failed set (pulse)
     input logic i_link_reset,  // the state machine is in link reset (failed set cleared)
+    input logic i_ts_tx,  // some lane is in a TS mode: its TS block carries o_lsg
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
     input logic [NUM_LANES:0] i_returned,
@@ -75,6 +76,10 @@ module gys_train_ctl #(
   // PCS, about 16 to 30 cycles apart at most.
   localparam int unsigned LOST_HOLD = 64;
   localparam int unsigned LH_W = $clog2(LOST_HOLD + 1);
+  // Cycles in a TS mode after which a TS block with the current generation has left: a SKIP
+  // takes the place of a TS in one block time, never in two in a row.
+  localparam int unsigned PUB_CYCLES = 2;
+  localparam int unsigned PUB_W = $clog2(PUB_CYCLES + 1);
 
   typedef logic [LANE_ID_W-1:0] lane_id_t;
 
@@ -146,23 +151,52 @@ module gys_train_ctl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Lane-state generation. This end's counts the events after which it trains lanes it had
+  // Lane-state generation. This end's steps at the events after which it trains lanes it had
   // failed: a software clear, a link reset (its first cycle) and a return to full width (a
-  // lane leaving the failed set other than by a far-end return). The far end's is the one of
-  // its last good TS on any lane; it is unknown after the block reset until a TS arrives.
+  // lane leaving the failed set other than by a far-end return). It steps only once its
+  // current value has left in a TS block (PUB_CYCLES in a TS mode) or in a report: a value
+  // that never left cannot be held by the far end, so later events merge into that step and
+  // however many events fall between two TS or reports sent, the generation moves by one.
+  // The far end's is the one of its last good TS on any lane; it is unknown after the block
+  // reset until a TS arrives.
   // ---------------------------------------------------------------------------------------
   logic               lrst_d_r;
   lsg_t               lsg_r;
   lsg_t               lsg_nxt;
+  logic               lsg_ev;  // an event that makes the far end's record of lsg_r stale
+  logic               lsg_step;
+  logic [  PUB_W-1:0] pub_cnt_r;  // TS-mode cycles since the last step, saturating
+  logic [  PUB_W-1:0] pub_cnt_nxt;
+  logic               pub_rep_r;  // a report has left since the last step
+  logic               pub_rep_nxt;
+  logic               pub_now;  // the current generation has left
   lsg_t               far_lsg_r;
   lsg_t               far_lsg_nxt;
   logic               far_lsg_v_r;
   logic               far_lsg_v_nxt;
   logic [NUM_PHY-1:0] far_back;
+  logic [NUM_PHY-1:0] sel;
+
+  assign lsg_ev = i_sw_clear || (i_link_reset && !lrst_d_r) || ((i_returned & ~far_back) != '0);
+
+  // The TS block of this cycle and a report selected in this cycle carry lsg_r as well.
+  always_comb begin : c_pub
+    pub_now = pub_rep_r || (sel != '0) || (pub_cnt_r == PUB_W'(PUB_CYCLES))
+           || (i_ts_tx && (pub_cnt_r == PUB_W'(PUB_CYCLES - 1)));
+    lsg_step = lsg_ev && pub_now;
+    pub_cnt_nxt = pub_cnt_r;
+    pub_rep_nxt = pub_rep_r || (sel != '0);
+    if (lsg_step) begin
+      pub_cnt_nxt = '0;
+      pub_rep_nxt = 1'b0;
+    end else if (i_ts_tx && (pub_cnt_r != PUB_W'(PUB_CYCLES))) begin
+      pub_cnt_nxt = pub_cnt_r + PUB_W'(1);
+    end
+  end
 
   always_comb begin : c_lsg
     lsg_nxt = lsg_r;
-    if (i_sw_clear || (i_link_reset && !lrst_d_r) || ((i_returned & ~far_back) != '0)) begin
+    if (lsg_step) begin
       lsg_nxt = lsg_r + lsg_t'(1);
     end
   end
@@ -242,7 +276,6 @@ module gys_train_ctl #(
   logic     [NUM_PHY-1:0] new_fail;
   logic     [NUM_PHY-1:0] pend_r;
   logic     [NUM_PHY-1:0] pend_nxt;
-  logic     [NUM_PHY-1:0] sel;
   lane_id_t [NUM_PHY-1:0] last_far_r;
   lane_id_t               rep_lane;
   logic                   rep_valid_r;
@@ -321,6 +354,8 @@ module gys_train_ctl #(
       quiet_r     <= '0;
       lrst_d_r    <= 1'b1;
       lsg_r       <= '0;
+      pub_cnt_r   <= '0;
+      pub_rep_r   <= 1'b0;
       far_lsg_r   <= '0;
       far_lsg_v_r <= 1'b0;
       fail_lsg_r  <= '0;
@@ -339,6 +374,8 @@ module gys_train_ctl #(
       quiet_r     <= quiet_nxt;
       lrst_d_r    <= i_link_reset;
       lsg_r       <= lsg_nxt;
+      pub_cnt_r   <= pub_cnt_nxt;
+      pub_rep_r   <= pub_rep_nxt;
       far_lsg_r   <= far_lsg_nxt;
       far_lsg_v_r <= far_lsg_v_nxt;
       for (int p = 0; p < NUM_PHY; p++) begin
@@ -399,6 +436,20 @@ module gys_train_ctl #(
   a_far_fail_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_far_fail_ok |-> far_lsg_v_r)
   else $error("gys_train_ctl: far-end request taken before any far-end TS");
+  // The generation moves by one at most, only at an event, and only after its value has
+  // left in a TS block or a report.
+  a_lsg_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lsg_nxt != lsg_r) |-> (lsg_ev && (lsg_nxt == lsg_r + lsg_t'(1))))
+  else $error("gys_train_ctl: generation moved without an event");
+  a_lsg_pub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lsg_nxt != lsg_r) |-> (pub_rep_r || (sel != '0) || (pub_cnt_r + PUB_W'(i_ts_tx)
+      >= PUB_W'(PUB_CYCLES))))
+  else $error("gys_train_ctl: generation stepped before its value left");
+  a_pub_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_cnt_r <= PUB_W'(PUB_CYCLES))
+  else $error("gys_train_ctl: TS-mode count out of range");
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_fb_chk
     a_far_back_sw :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -175,13 +175,13 @@ class lane_env;
       if (s.rx_ts_inv[p]) ts_inv_seen[e][p]++;
       if (inv_quiet[e][p] < 32) continue;
       ts = s.rx_ts[p];
-      if (ts[63:48] != P_TS || (ts[7:0] != T_TS1 && ts[7:0] != T_TS2)) begin
+      if (ts[63:54] != P_TS || (ts[7:0] != T_TS1 && ts[7:0] != T_TS2)) begin
         lane_log::fail($sformatf("TS reported on lane %0d with a wrong pattern or type: %h", p, ts
                        ));
       end
-      if (ts[47:40] != cfg_id) begin
+      if (ts[53:46] != cfg_id) begin
         lane_log::fail($sformatf(
-                       "TS on lane %0d carries configuration %h, expected %h", p, ts[47:40], cfg_id
+                       "TS on lane %0d carries configuration %h, expected %h", p, ts[53:46], cfg_id
                        ));
       end
       if (ts_check_phy[e][p] && ts[15:12] != 4'(p)) begin
@@ -194,8 +194,9 @@ class lane_env;
                        s.rx_ts_inv[p]
                        ));
       end
-      // Bits 30:18 carry the sender's AM interval and lane-state generation (lane format
-      // page), checked at the top level (am_far, clear_race); no bit is reserved.
+      // Bits 45:18 carry the sender's good receive lanes, AM interval and lane-state
+      // generation (lane format page), checked at the top level (am_far, clear_race) and by
+      // the training tests; no bit is reserved.
       if (ts[7:0] == T_TS2) begin
         ts2_seen[e][p]++;
         if (ts_check_phy[e][p] && (ts[11:8] != exp_log_lane(

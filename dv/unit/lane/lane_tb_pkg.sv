@@ -31,7 +31,7 @@ package lane_tb_pkg;
   localparam bit [7:0] T_TS1 = 8'h55;
   localparam bit [7:0] T_TS2 = 8'h66;
   localparam bit [31:0] P_AM = 32'hC3A5_0F96;
-  localparam bit [15:0] P_TS = 16'h4A5B;
+  localparam bit [9:0] P_TS = 10'h25B;
   localparam bit [1:0] H_DATA = 2'b01;
   localparam bit [1:0] H_CTRL = 2'b10;
   // CRC-32 of 252 zero bytes, the worked example of the flit format page (null idle flit).
@@ -245,6 +245,7 @@ package lane_tb_pkg;
   `include "lane_test_eb.svh"
   `include "lane_test_num.svh"
   `include "lane_test_far_back.svh"
+  `include "lane_test_gen.svh"
   `include "lane_test_reset.svh"
 
 endpackage

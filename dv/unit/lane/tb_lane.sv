@@ -519,6 +519,7 @@ module tb_lane #(
       "clear_one_way":
       t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_ONE_WAY);
       "reset": t = lane_test_reset::new(env, clk_if, name);
+      "gen_clears": t = lane_test_gen::new(env, clk_if, name);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
