@@ -104,6 +104,11 @@ far_reset           sideband up; B's traffic drained, then a block reset of   re
                     up at full width with no failed lane; traffic after the   by A (none)
                     relink delivered exactly (what the reset clears as in
                     ``reset``, both monitors muted 3,000 lane cycles)
+far_reset_stagger   as far_reset, A's transmit lanes going down one by one,   as far_reset
+                    6 lane cycles apart in a random order, A's reset 4,000
+                    lane cycles after the last (lanes back while A is in
+                    reset): B's lanes lose lock apart, still no repair
+                    request (the lost-link hold)
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

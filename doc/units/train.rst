@@ -274,8 +274,9 @@ Software and far-end controls
   FAR_REQ is queued in a pending set; one report at a time, lowest lane first, once no lane
   has newly failed for ``LOST_HOLD`` = 64 cycles, and only while ``i_fail_report_ready`` is
   high and no report left in the cycle before (the report register writes the crossing one
-  cycle after the choice, so the room seen then is still there). Lanes failing together wait in the set: no report is
-  lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS fails all nine lanes). In
+  cycle after the choice, so the room seen then is still there). Lanes failing together wait
+  in the set: no report is lost (``gys_c2c``'s 4-deep FIFO to the sideband fills when PRBS
+  fails all nine lanes). In
   S_RESET the pending set is emptied, and a pending lane that leaves the failed set (software
   clear, return) leaves it: such a report would name a lane that both ends train again. A
   report already in the report register, and those already in ``gys_c2c``'s FIFO, still reach
@@ -285,8 +286,13 @@ Software and far-end controls
   the lane skew and the PCS lock-loss window, well inside ``LOST_HOLD``, and while no enabled
   lane has block lock the pending set is emptied, so no report leaves for them; the link
   reset that follows (no lane left to train) clears the failed set, and the far end, reset
-  or not, ignores any older request by its generation. The hold delays a real lane repair
-  report by 64 lane cycles, against the sideband's packet time of about 1,000 lane cycles.
+  or not, ignores any older request by its generation. Lanes of a lost link that lose lock a
+  few lane cycles apart (a far-end PHY whose lanes drop one after another) need the hold:
+  without it the first lane's report leaves while the others still have lock (top-level
+  ``far_reset_stagger``: the far end's lanes down 6 lane cycles apart, its block reset 4,000
+  lane cycles later). The hold delays
+  a real lane repair report by 64 lane cycles, against the sideband's packet time of about
+  1,000 lane cycles.
   The lane number reported is the last TS ``phy_lane`` received on that wire since the block
   reset (the trackers' value is kept past their clear at each attempt start), or this
   end's number if none. A far-end request never produces a report, so a request cannot bounce
@@ -320,17 +326,23 @@ sends TS on a wire only while that lane is a training lane there, and ``LTX_OFF`
 (LIDLE, no SKIP) once it has failed it. Which TS1 mean that the far end has cleared its failed
 lanes since this end failed the lane is told by the *lane-state generation*:
 
-* Each end counts (``o_tx_ts_lsg``, 2 bits, modulo 4) the events after which it trains lanes
-  it had failed: its ``i_clear_failed``, the first cycle of each of its link resets, and each
-  return to full width (lanes leaving the failed set other than by a far-end return). It sends
-  the count in every TS (lane format page, field 19:18) and in every repair request it makes
-  (``o_fail_report_lsg``).
-* Each end keeps the far end's count from the last good TS on any enabled lane (unknown after
-  the block reset until the first one), and per failed lane the far end's count at the edge
-  the lane failed.
+* Each end keeps a generation (``o_tx_ts_lsg``, ``LSG_W`` = 8 bits, modulo 256) that steps at
+  the events after which it trains lanes it had failed: its ``i_clear_failed``, the first
+  cycle of each of its link resets, and each return to full width (lanes leaving the failed
+  set other than by a far-end return). It steps only once its current value has left this
+  end: in a TS block (some lane in a TS mode for ``PUB_CYCLES`` = 2 cycles since the last
+  step, the cycle of the event included: gys_mlane builds the TS of a cycle from that cycle's
+  mode and generation, and a SKIP takes at most one block time of any two) or in a fail
+  report (one selected since the last step or in the cycle of the event). An event while the
+  value has not left merges into the step already taken. The value goes in every TS (lane
+  format page, bits 25:18) and in every repair request this end makes (``o_fail_report_lsg``;
+  REPAIR payload bits 11:4, gys_sb unit page). A block reset restarts it at zero.
+* Each end keeps the far end's generation from the last good TS on any enabled lane (unknown
+  after the block reset until the first one), and per failed lane the far end's generation at
+  the edge the lane failed.
 
 Rule (``gys_train_ctl``): per physical lane a count of good TS1 (the tracker's TS1 pulse:
-pattern, type, configuration identity and lane number checked) that carry a far-end count
+pattern, type, configuration identity and lane number checked) that carry a far-end generation
 other than the one recorded when the lane failed, 0 to ``FAR_TS1_CNT`` = 4. It rises by one
 per such TS1 in any state but S_RESET while the lane is failed, enabled, not failed by
 software (reason other than SW_FORCE), not yet returned, with synchronized signal detect and
@@ -346,10 +358,42 @@ not used: it is cleared only at the attempt start, so it may date from the attem
 lane failed.
 
 A repair request from the far end (``i_far_fail_valid``) counts only when its generation
-(``i_far_fail_lsg``, the far end's count when it made the request) equals the far end's count
-in its last TS, and not before the first far-end TS since the block reset: a request made
-before the far end's last clear, link reset or return names a lane the far end has trained
-again since, and is ignored. The in-band training repairs whatever such a request would have.
+(``i_far_fail_lsg``, the far end's generation when it made the request) equals the far end's
+generation in its last TS, and not before the first far-end TS since the block reset: a
+request made before the far end's last clear, link reset or return names a lane the far end
+has trained again since, and is ignored. The in-band training repairs whatever such a request
+would have.
+
+Why a change cannot hide. Let X be the far end, Y this end, with lane *p* failed at Y and the
+generation *g* of X's last TS before the failure recorded for it. A change at X (clear, link
+reset, return) is hidden when the TS1 that Y counts on *p* carry *g* again: when X's generation
+took a multiple of 256 steps between sending the TS that Y recorded and sending those TS1.
+Likewise a stale request passes when X stepped a multiple of 256 times between the request
+and X's last TS at Y.
+
+* One far-end TS interval (from one TS that X sends to the next) holds one step at most,
+  whatever the number and kind of events in it: the first event steps, the new value has not
+  left, and every later event merges into it. This covers every run of events without TS
+  between them: a link reset or link disable of any length with software clearing during it,
+  several clears and a return inside one drain, a link reset right after a clear. The next
+  TS then carries a value X has not sent in its last 255 steps, so no such run can hide a
+  change, at any length the timers and software allow. The lane bench's ``gen_clears``
+  makes one to five clears inside one such interval; a generation that steps per event and
+  wraps at four hides the fourth.
+* Merging loses nothing Y could tell: Y records generations only from TS, and compares a
+  request's only with a TS's, so a value that never left is known to nobody. A report counts
+  as leaving because a request carries the value: a request made between two events of one
+  interval carries the first step's value, the second event steps past it, and X's next TS
+  make the request stale.
+* Across intervals a hidden change takes 256 steps, so at least 255 TS intervals of X, each
+  with TS sent and each closed by a new clear, link reset or return, in none of which Y counts
+  four TS1 on *p* with another value. After a clear or a link reset X trains every enabled lane
+  it has, *p* included, and sends TS1 on it for its whole hold (``HOLD_CYCLES`` = 128) and
+  more; Y counts them in any state but link reset while *p* is locked with signal detect
+  there, and its own link reset clears *p* and the record. So the 255 intervals must pass
+  while Y cannot receive on *p* (the wire from X broken or without lock at Y) and Y keeps
+  *p* failed: in practice X's software clearing 255 times during such a fault (each clear a
+  register write and a retrain of X). That is the one remaining case (Known limitations).
 
 Ordering hazards, with X the end whose software clears and Y the far end (cycles from X's
 clear, *L* the one-way latency of the section below):
@@ -558,7 +602,8 @@ In every module, inside ``ifndef SYNTHESIS``:
   each once until a clear; a return retrain always has a lane to take in; a far-end return
   names failed enabled lanes not yet returned and not failed by software, never in S_RESET; a
   far-end request is taken only with a known far-end generation; the far-end TS1 count stays
-  in range.
+  in range; this end's generation moves only at an event, by one, and only once its value has
+  left in a TS block or a report; the TS-mode count stays in range.
 * gys_train: the good receive set has no bits past ``NUM_LANES``; each lane in data mode is in
   the transmit map; the latched receive map and the transmit map put each logical lane in use
   on a distinct legal physical lane of the used set, and the receive used set has one lane per
@@ -581,6 +626,10 @@ Known limitations
   the deskew's alignment timeouts (no block popped for 128 lane cycles, or no AM for twice the
   AM interval plus 64 data blocks: gys_mlane unit page), which lose alignment; the FSM retrains
   with cause ALIGN_LOST. A timeout names no lane.
+* Lane-state generation: a failed lane whose wire from the far end cannot deliver TS (broken,
+  no lock) while the far end's software clears 256 times, or a multiple of 256, and which then
+  recovers before any other change at the far end, still sees the old generation and stays
+  failed until the next clear or link reset at either end (section Far-end return).
 * NUM_TIMEOUT names only ready lanes without 16 identical TS2. A far end whose numbering is
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until

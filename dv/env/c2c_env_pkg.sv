@@ -78,5 +78,6 @@ package c2c_env_pkg;
   `include "tests/c2c_test_am_far.sv"
   `include "tests/c2c_test_clear_race.sv"
   `include "tests/c2c_test_far_reset.sv"
+  `include "tests/c2c_test_far_reset_stagger.sv"
   // ---- end ----
 endpackage

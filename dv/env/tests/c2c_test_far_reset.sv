@@ -11,13 +11,22 @@ class c2c_test_far_reset extends c2c_test_reg_base;
   localparam longint unsigned MUTE_CYCLES = 3000;
   localparam longint unsigned SB_WAIT = 20_000;  // lane cycles of margin for late requests
 
-  function new(c2c_env env);
-    super.new(env, "far_reset");
+  function new(c2c_env env, string n = "far_reset");
+    super.new(env, n);
   endfunction
+
+  // A's transmit lanes going down before A's block reset, and back before its release: none
+  // here (A's reset stops every lane in the same cycle); a derived test staggers them.
+  virtual task automatic lanes_down();
+  endtask
+
+  virtual task automatic lanes_back();
+  endtask
 
   // Block reset of end A only, as the environment's reset of both ends does it for one end.
   task automatic reset_a();
     for (int d = 0; d < 2; d++) env.mon[d].abort();
+    lanes_down();
     #(c2c_env::RST_SKEW_PS);
     env.ctrl.rst_n_a = 1'b0;
     env.lane[0].tx_ready = 1'b0;
@@ -25,6 +34,7 @@ class c2c_test_far_reset extends c2c_test_reg_base;
     env.drv[0].abort();
     env.lane_cycles(32);
     env.regs[0].reset();
+    lanes_back();
     #(c2c_env::RST_SKEW_PS);
     env.ctrl.rst_n_a = 1'b1;
     env.lane_cycles(16);

@@ -470,6 +470,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "far_reset_stagger": begin
+        c2c_test_far_reset_stagger t;
+        t = new(env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();
