@@ -121,7 +121,9 @@ Each has its own bench or top-level tests, both configurations:
   when a failed lane comes back, the cause of the last retrain); each end's AM interval sent in
   its TS, so the far end's deskew counts it (the two ends may differ); a lane-state generation in
   every TS and sideband repair request, so a CLEAR_FAILED wins at both ends against a far-end
-  retrain and a stale request; no repair request for a lost link (every lane losing lock);
+  retrain and a stale request, however many clears, link resets or returns fall between two
+  TS of an end; no repair request for a lost link (every lane losing lock, also a few lane
+  cycles apart);
   software and sideband lane controls (force fail, clear failed, link disable, far-end repair).
 - Receive: shared buffer of one-row pages on single-port RAM banks, per-VC page lists and
   reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
@@ -176,6 +178,8 @@ names; targets are those of the requirements.
 | AM_INTERVAL 256 at one end, 2048 at the other, 30,000 lane cycles of full load | 0 retrains at either end, nothing lost | -- | `c2c` am_far |
 | CLEAR_FAILED with the far end's own retrain 3 to 5 lane cycles before or after it; with the repair request delivered 2,650 to 2,750 lane cycles after the clear | no failed lane, full width at both ends, within 200 / 0 lane cycles of the check | -- | `c2c` clear_race |
 | block reset of one end under traffic, sideband up | 0 repair requests sent and received, no failed lane, full width | -- | `c2c` far_reset |
+| the same, that end's lanes lost 6 lane cycles apart 4,000 lane cycles before its reset | 0 repair requests sent and received, no failed lane, full width (SOCKET and TESTCHIP); with the lost-link hold removed, 2 requests sent (TESTCHIP) | -- | `c2c` far_reset_stagger |
+| one to five software clears at one end between two of its TS, after the far end failed two lanes | both lanes back at both ends, full width, in every round (SOCKET and TESTCHIP); with the earlier 2-bit generation the lanes stay failed after four (TESTCHIP) | -- | `lane` gen_clears |
 | a lane dies under load, sideband up / sideband stuck (same seed) | 404 / 404 lane cycles to link up again (TESTCHIP 402 / 402) | <= 8192 | `c2c` sb_repair |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
@@ -191,7 +195,7 @@ names; targets are those of the requirements.
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement (an earlier RTL: known issues) | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same earlier RTL) | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
-| flops per unit (hierarchical pass, current RTL) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| flops per unit (hierarchical pass, RTL before the 8-bit lane-state generation) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
@@ -255,8 +259,10 @@ Missed targets, open items and features not built:
   gys_replay, the lane-state generation and AM-interval exchange, the credit-report hold, the
   muted loopback word and the SEQ injection's CREDIT VC); a synthesis of the current RTL was
   started and had not finished on the shared machine, so neither its timing nor the new report
-  (cells and flops per unit, netlist column) has run through at SOCKET. TESTCHIP is synthesized
-  on the current RTL (above).
+  (cells and flops per unit, netlist column) has run through at SOCKET. TESTCHIP was
+  synthesized, and `gys_train` laid out, on the RTL before the 8-bit lane-state generation
+  (wider generation registers in gys_train, the sideband and the report FIFOs since; the flop
+  table, the TESTCHIP rows and the layout of `gys_train` are not re-run).
 - `make pnr` does not pass: TESTCHIP is 357,274 cells, so it runs unit by unit; of the twelve
   units `gys_train` passes (setup +27.2 / +190.1 ps, hold +84.5 / +16.6 ps at WC / BC, 0 DRC,
   every net routed) and `gys_credit` misses WC setup by 219.5 ps (TNS -1,624.9 ps) on the credit
@@ -289,15 +295,23 @@ Missed targets, open items and features not built:
 
 Design weaknesses:
 
-- Lane-state generation: 2 bits, so four clears, link resets or returns at one end between a
-  lane's failure and the far end's next TS would hide the change and leave the lane failed.
+- Lane-state generation: 8 bits, stepping once at most between two TS or repair requests an
+  end sends, so no run of clears, link resets or returns between two of its TS can hide a
+  change (`gen_clears`). A change still hides after 256 steps (or a multiple) of the far end
+  while this end cannot receive on the failed lane: for instance the far end's software
+  clearing 256 times while the wire from it is broken; the lane then stays failed until the
+  next clear or link reset at either end (unit page train, Far-end return). The TS pattern
+  gave six of its sixteen bits to the generation (ten bits now), so before alignment a data
+  block passes for an inverted TS about once in 131,072 instead of once in 8.4 million (the
+  training tracker takes it as a bad TS; the aligned lanes have inverted decode off).
 - AM interval: each end sends its own in every TS in units of 32 data blocks (the register's bits
   4:0 are ignored) and the deskew uses the far end's; the sideband's training-parameter mismatch
   flag still reports two different AM intervals, although they work together. With the far
   end's `am_interval` 0 the lane behind an alignment loss is found by majority, none at x2.
 - Lost link: repair reports wait until no lane has newly failed for 64 lane cycles and are
   dropped while no enabled lane has lock, so every real repair report leaves 64 lane cycles
-  later than before; a lost link whose lanes lose lock more than 64 lane cycles apart, or where
+  later than before (lanes lost a few lane cycles apart need it: `far_reset_stagger` fails
+  without it); a lost link whose lanes lose lock more than 64 lane cycles apart, or where
   one enabled lane keeps its lock, is still reported lane by lane (the far end's link reset or
   block reset then makes such requests stale through the generation).
 - Elastic-buffer overflow: every lane of a direction shares the two clocks, so several buffers
@@ -347,8 +361,6 @@ Verification gaps:
 - The same bench and seed can take a different course with and without `--coverage-line`
   (seen in `tx_path`, whose poison test had a timing hole that this exposed and that is now
   closed); the cause is not known, so a seed's outcome may change with build flags.
-- `far_reset` passes with and without the lost-link hold of gys_train (checked at TESTCHIP seed
-  1 with the hold removed), so it does not show that the hold is needed.
 - Latency sweep: end A to end B only; at TESTCHIP the offsets are not locked to the flit grid
   (16 lane cycles there) and no target applies.
 - Gate level: zero-delay (no SDF, no timing checks), TESTCHIP only, one test on one seed; the
