@@ -365,9 +365,10 @@ has trained again since, and is ignored. The in-band training repairs whatever s
 would have.
 
 Why a change cannot hide. Let X be the far end, Y this end, with lane *p* failed at Y and the
-generation *g* of X's last TS before the failure recorded for it. A change at X (clear, link
-reset, return) is hidden when the TS1 that Y counts on *p* carry *g* again: when X's generation
-took a multiple of 256 steps between sending the TS that Y recorded and sending those TS1.
+generation *g* of the last TS that Y received from X before the failure recorded for it. A
+change at X (clear, link reset, return) is hidden when the TS1 that Y counts on *p* carry *g*
+again: when X's generation took a multiple of 256 steps between sending the TS that Y
+recorded and sending those TS1.
 Likewise a stale request passes when X stepped a multiple of 256 times between the request
 and X's last TS at Y.
 
@@ -399,10 +400,10 @@ Ordering hazards, with X the end whose software clears and Y the far end (cycles
 clear, *L* the one-way latency of the section below):
 
 * Only a far end with a new generation returns a lane. X drains and sends TS1 from about 65
-  on every enabled lane, with X's new count; they reach Y at 65 + *L*, normally while Y is up,
-  and start Y's drain (64 cycles): the count reaches 4 within 4 blocks plus the lane skew (at
-  most ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain carry
-  the far end's old count: they never return a lane. So a lane this end has failed itself
+  on every enabled lane, with X's new generation; they reach Y at 65 + *L*, normally while Y
+  is up, and start Y's drain (64 cycles): the count reaches 4 within 4 blocks plus the lane
+  skew (at most ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain carry
+  the far end's old generation: they never return a lane. So a lane this end has failed itself
   (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken back
   by the far end's reaction; the far end finds it silent in that attempt and fails it too.
 * Both ends retraining in turn: Y's lane is back before Y's hold starts, so Y sends TS1 on it
