@@ -11,6 +11,7 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    architecture
    spec/flit
    spec/lane
+   spec/fec
    spec/protocol
    spec/interfaces
    spec/errors
