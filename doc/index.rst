@@ -23,6 +23,7 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    units/flit_pack
    units/replay
    units/rx_check
+   units/fec
    units/pcs
    units/mlane
    units/train

@@ -200,12 +200,12 @@ Order and bounds:
   one lane cycle.
 * Any flit's final copy (the corrected copy of a flit that needed correction included) leaves
   with its last row at most ``ROWS_PER_FLIT + 16`` lane cycles after its last row arrived
-  (``gys_fec_pkg::DEC_MAX_LAT``); the unit page gives the exact pipeline.
+  (``gys_fec_pkg::dec_max_lat(ROW_W)``); the unit page gives the exact pipeline.
 * Throughput: one row per lane cycle in and out, flits back to back with no bubble, in both
   modes; every row is taken (no backpressure). The held mode's buffer never overflows.
 * A flit cut short (a first row inside an open flit) is abandoned: no verdict; in the held mode
-  its rows are not sent. ``i_rx_lanes_up`` low discards every flit not yet sent and returns to
-  the pass mode.
+  its rows are not sent. A row without the first flag outside a flit is dropped.
+  ``i_rx_lanes_up`` low discards every flit not yet sent and returns to the pass mode.
 
 Decoder pipeline
 ----------------
@@ -250,13 +250,13 @@ search evaluates every position of a row at once as the row passes. Resulting fi
 * the corrected copy of a flit (pass mode before it): its first row leaves at *t+14*, its last
   at ``t + 13 + R`` (15, 17 and 29 lane cycles for ROW_W = 1024, 512 and 128), its verdict one
   cycle later; every flit in the held mode leaves its last row by ``t + 13 + R`` as well, within
-  the bound ``DEC_MAX_LAT = R + 16``;
+  the bound ``dec_max_lat(ROW_W) = R + 16``;
 * throughput: a flit may enter every *R* cycles (every cycle a row); the solver takes a new flit
   every cycle, so back-to-back flits that all need correction keep the rate;
 * buffer: at most ``2R + 12`` rows are held at any time (a flit is read out at the latest 10
   cycles after its last row, so the oldest row kept is at most ``2R + 11`` cycles old); the ring
-  has ``FEC_BUF_ROWS`` = the power of two at or above that (16, 32 and 64 rows for ROW_W =
-  1024, 512 and 128).
+  has ``gys_fec_pkg::buf_rows(ROW_W)`` rows, the power of two at or above that (16, 32 and 64
+  rows for ROW_W = 1024, 512 and 128).
 
 Encoder
 -------
