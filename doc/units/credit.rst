@@ -73,6 +73,14 @@ Each step is one add or compare of at most 14 bits. Between the sample and the a
 move slots from ``out`` to ``res`` (c unchanged) and frees lower ``c``; E changes only at the
 apply. So the room only grows after the sample, and a grant sized from the sample keeps the rule.
 
+The one receipt that raises ``c`` is one that finds no outstanding credit: after a link reset,
+which clears ``out``, gys_rx_buf still reports the slots it took before the reset, up to the
+first cycle after it (gys_rx_buf unit page, Link reset). The round holds at the sample phase
+while the link reset is applied, and the first round after it applies nothing (no grant, loan or
+return): every report up to that round's apply phase is in ``res`` at the second round's sample,
+whose grant is the first. The first grant after a link reset therefore comes 8 cycles after it
+ends (an apply phase 4 cycles later than without the rule).
+
 The pool lends to VCs that deliver to the fabric ("consuming"): freed slots of a *limited* VC
 earn growth credit; at the apply it borrows one page per SPR slots of growth credit, at most four
 pages per round. When the pool holds at least ``4 * NUM_VCS`` pages every candidate borrows; else
@@ -145,7 +153,8 @@ A report waits at most one busy time of the crossing.
 Latency
 -------
 
-``o_avail``: one cycle. A freed slot is granted again 4 to 8 cycles later (the round). The
+``o_avail``: one cycle. A freed slot is granted again 4 to 8 cycles later (the round); the first
+grant after a link reset comes at the apply phase of the second round, 8 cycles after it. The
 credit-flit request rises two cycles after the grant that crosses the threshold.
 
 Measured (smoke benches, SOCKET, reset values of ``credit_cfg_default``)
@@ -184,8 +193,10 @@ Choices where the specification is silent
   ``credit_timer = 0`` expires at once.
 * Tuning values are taken as steady. A smaller reserve or cap takes effect within two rounds and
   never revokes credit already granted; the conservation assertions assume steady values.
-* Slots reported received in the first cycles after a link reset (accepted by the buffer before
-  it) are added to ``res``; ``out`` saturates at zero.
+* Slots reported received during a link reset and in the first round after it (accepted by the
+  buffer before it) are added to ``res``; ``out`` saturates at zero. The formal harness
+  (dv/formal/credit_rx) takes such reports in the link reset and in the four cycles after it;
+  gys_rx_buf makes them up to the first cycle after it.
 * A far end that sends beyond its credit is legal stimulus (a credit overrun): its slots are
   added to ``res`` as received, ``out`` saturates at zero, and gys_rx_buf drops what its page
   guard cannot hold (``o_evt_overrun``). Slots received beyond ``out``, 15 cycles or more after a
@@ -199,10 +210,10 @@ Assertions
   ``o_avail`` never above 1023 (the largest cap).
 * ``gys_credit_rx``: conservation (G equals outstanding plus received since the link reset, less
   the receipts that found no outstanding credit); freed never above resident; outstanding never
-  above the cap; while every sender kept the rule, resident and outstanding of all VCs fit
-  USABLE pages with page rounding and one partial page per VC counted, and resident slots fit
-  the buffer; lent pages sum to the pool count and fit the pages not reserved; borrow grant
-  consistent.
+  above the cap; no grant in the first round after a block or link reset; while every sender kept
+  the rule, resident and outstanding of all VCs fit USABLE pages with page rounding and one partial
+  page per VC counted, and resident slots fit the buffer; lent pages sum to the pool count and fit
+  the pages not reserved; borrow grant consistent.
 * ``gys_credit_req``: event only with the request; the request drops after a report and holds
   otherwise.
 * ``gys_credit_sent_hold``: a waiting report is offered until the crossing takes it; the

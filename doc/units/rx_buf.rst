@@ -4,8 +4,9 @@ gys_rx_buf: shared receive buffer, reassembly and egress
 Ports and handshakes are those of the *Unit interfaces* page, section gys_rx_buf; the egress
 rules are those of the *Protocol* page, section "Messages and framing"; slots, EOM, POISON and
 the five-slot length rule are those of the *Flit format* page. Core clock domain. The block reset
-clears everything; the link reset clears only the counts of the grant check (the buffer keeps and
-delivers what it holds).
+clears everything; the link reset clears the counts of the grant check, and the buffer keeps and
+delivers what it holds but for two cases of entries in its input register (section "Choices
+where the specification is silent", Link reset).
 
 Terms: ``SPR = ROW_W / 128`` slots per row (4 at SOCKET, 1 at TESTCHIP); a *page* is one row,
 ``NUM_PAGES = RXBUF_BYTES / ROW_BYTES`` pages (512 at SOCKET, 128 at TESTCHIP).
@@ -52,7 +53,8 @@ queue.
 Ingress pipeline
 ----------------
 
-1. **Input register** (``in_*_r``): the entry from the lane-to-core FIFO.
+1. **Input register** (``in_*_r``): the entry from the lane-to-core FIFO. An entry offered
+   while the link reset is applied is taken and dropped.
 2. **Router** (stage 1, ``gys_rx_buf_route``, registered at its end): for each position its VC
    and its rank among the entry's slots of that VC; per VC the slot count and whether the tail
    page fills (``fill + count >= SPR``). An entry has at most SPR slots and the fill is below
@@ -74,7 +76,10 @@ Ingress pipeline
    margin of ``min(SPR, NUM_VCS)`` pages, the most one entry can commit. With grants that keep
    the buffer's capacity (see the gys_credit unit page) the commit check never fails; it keeps
    the free list and page lists consistent whatever the grants are. The router keeps a mirror
-   of every VC's fill.
+   of every VC's fill. ``o_rcvd_slots[v]``, the slots of the VC stored (admitted and
+   committed), is a registered pulse of the edge where the router decides: one cycle after
+   that edge the slots are counted in gys_credit's resident slots, whether stage 2 holds or
+   not.
 3. **Staging** (stage 2, ``gys_rx_buf_stage`` per VC): the slot of rank *k* goes to staging
    position ``(fill + k) mod SPR``. If the page fills, the full page (old staged slots below the
    old fill, new slots from the fill up) is pushed into the pending queue and the slots beyond
@@ -82,8 +87,8 @@ Ingress pipeline
    above the old fill always belongs to the filling page, one below it to the next page, because
    at most SPR slots arrive. Message framing walks the VC's slots in position order with the
    open-message length: a slot ends its message on EOM or when it is the fifth slot; a fifth
-   slot without EOM is marked poisoned and ``o_evt_len_err[v]`` pulses. ``o_rcvd_slots[v]`` and
-   the count of message ends stored are registered pulses of this stage.
+   slot without EOM is marked poisoned and ``o_evt_len_err[v]`` pulses. The count of message
+   ends stored is a registered pulse of this stage.
 4. **Bank writer** (``gys_rx_buf_bank``): one full page per cycle, see the bank schedule.
 5. **Page list append**: the written page is appended to its VC's chain in the same edge.
 
@@ -210,12 +215,24 @@ Choices where the specification is silent
   no per-VC page guarantee is needed. Dropped slots are not counted in ``o_rcvd_slots`` nor in
   ``received``. A dropped message end merges the rest of its message with the next one; the
   length rule bounds the result at five slots.
-* **Link reset.** ``received`` and the room clear with it. An entry taken before the link reset
-  and still waiting in the router when the reset is applied (the pipeline stalls) is marked old:
-  it passes without the grant check and is not counted in ``received``, since its slots were
-  granted before the reset. Entries decided earlier are already past the check. An entry taken
-  while the link reset is applied meets a zero grant and is dropped. The runs of the rx_path
-  bench did not reach the old-entry case (no stall coincided with a link reset).
+* **Link reset.** ``received`` and the room clear with it. The entry in the router in the first
+  cycle of the link reset is decided against the room of the grants before it. An entry that
+  the pipeline holds in the router in a cycle of the link reset is marked old: when it moves on
+  during the link reset it passes without the grant check and is not counted in ``received``,
+  since its slots were granted before the reset. An old entry still in the router in the first
+  cycle after the link reset (the pipeline held through all of it) is dropped there: no page is
+  committed, no fill moves, nothing is reported, no event. The hazard it closes: gys_credit
+  counts a slot from its report on, clears the outstanding credit at the link reset and sizes a
+  round's grant from a sample taken three cycles before the grant; a slot of before the reset
+  reported after the sample raises the committed slots beyond that sample, so the grant could
+  exceed the VC's entitlement by those slots. With the report at the router's decision and the
+  old entry dropped, the last slots of before the reset are reported at the latest in the first
+  cycle after the link reset, which gys_credit's first round after the reset (it grants
+  nothing) counts before its first grant; stage 2, which may still hold an entry decided before
+  the reset, has reported it already. An entry offered while the link reset is applied is taken
+  and dropped (it would meet a zero grant). The top level's link reset lasts 16 lane cycles or
+  more and a stall at most a few cycles, so the drop is rare there; the rx_path test
+  ``reset_entry`` reaches it with link resets of one to three cycles at SOCKET.
 * **Free list.** Kept as one queue per bank (together one free list of all pages) so that the
   writer can choose a bank without readers and every bank can return the page it read in the
   same cycle.
@@ -227,10 +244,12 @@ Choices where the specification is silent
 Assertions
 ----------
 
-* ``gys_rx_buf``: input entry held until taken; a stall only with a page waiting; one pending
+* ``gys_rx_buf``: input entry held until taken (but in a link reset, which clears the
+  lane-to-core FIFO); a stall only with a page waiting; one pending
   page popped per cycle.
 * ``gys_rx_buf_route``: slot VC in range; uncommitted pages never above the reset value; at most
-  ``min(SPR, NUM_VCS)`` pages fill per entry; an old entry stays until it advances; per VC the
+  ``min(SPR, NUM_VCS)`` pages fill per entry; an old entry stays until it advances or is
+  dropped, and is stored only while the link reset is applied; per VC the
   room within 0..1023, the current grant less ``received`` within 0..1023 outside the link
   reset (no slot stored beyond the grant), and the slots stored in an entry within the room.
 * ``gys_rx_buf_stage``: no push into a full pending queue; router fill equals the staging fill;
@@ -255,13 +274,13 @@ Reset
 
 Block reset, synchronous, active low. Every control register is reset: the input valid and slot
 tags, ``received`` and the room of the grant check (both also cleared by the link reset), the
-old-entry flag, the stage-2 registers, fills, open-message lengths, counts and events, the pending
-queues, free-list counters and queues, page-list counts and head flags, the fetcher's offset and
-read-return state, the slot-queue pointers and occupancy, the stored-message count, TVALID, TKEEP,
-TLAST, TUSER and the beat length. ``o_m_tvalid`` is also masked by ``i_rst_n`` itself, so it is low
-in every cycle the reset is asserted, including those before the first reset edge. Left without
-reset (datapath, read only where a reset counter marks it valid): slot data and the framing bits
-stored beside it (staging rows, pending pages, slot queues, RAM banks), page numbers in the head and
-tail registers, head queues and the link RAM, the input data register and TDATA. All assertions are
-disabled while ``i_rst_n`` is low and read no datapath state that a reset counter does not qualify,
-so none fires from the random state before the first reset.
+old-entry flag, the received-slot report, the stage-2 registers, fills, open-message lengths, counts
+and events, the pending queues, free-list counters and queues, page-list counts and head flags, the
+fetcher's offset and read-return state, the slot-queue pointers and occupancy, the stored-message
+count, TVALID, TKEEP, TLAST, TUSER and the beat length. ``o_m_tvalid`` is also masked by ``i_rst_n``
+itself, so it is low in every cycle the reset is asserted, including those before the first reset
+edge. Left without reset (datapath, read only where a reset counter marks it valid): slot data and
+the framing bits stored beside it (staging rows, pending pages, slot queues, RAM banks), page
+numbers in the head and tail registers, head queues and the link RAM, the input data register and
+TDATA. All assertions are disabled while ``i_rst_n`` is low and read no datapath state that a reset
+counter does not qualify, so none fires from the random state before the first reset.

@@ -12,8 +12,9 @@
 //             whose cap limits it returns a page per round when it has two spare.
 // Latency:    a four-cycle round: sample (0), room (1), grant size (2), apply (3). Between the
 //             sample and the apply the room only grows (receipts keep c, frees lower it), so a
-//             grant computed from the sample is safe. A freed slot is re-granted 4 to 8 cycles
-//             later.
+//             grant computed from the sample is safe. The first round after a link reset grants
+//             nothing: slots the buffer took before the reset and reports in it are resident
+//             by the next sample. A freed slot is re-granted 4 to 8 cycles later.
 // Handshakes: none. Tuning values are taken as steady; a smaller reserve or cap takes effect
 //             within two rounds and never revokes credit already granted.
 module gys_credit_rx #(
@@ -94,6 +95,8 @@ module gys_credit_rx #(
   // ---------------------------------------------------------------------------------------
   phase_t                         phase_r;
   phase_t                         phase_nxt;
+  logic                           first_r;  // the first round after a link reset
+  logic                           first_nxt;
   logic                           apply;
   pg_t              [NUM_VCS-1:0] rsv_r;  // effective reserve, pages
   sum_t                           sumres_r;
@@ -147,18 +150,26 @@ module gys_credit_rx #(
   logic                           b_valid;
   logic                           b_take;
 
-  assign apply = (phase_r == PH_APPLY) && i_link_rst_n;
+  assign apply = (phase_r == PH_APPLY) && i_link_rst_n && !first_r;
 
   // ---------------------------------------------------------------------------------------
-  // Round phase: held at the sample phase during link reset
+  // Round phase: held at the sample phase during link reset. The first round after it
+  // applies nothing. Hazard: the buffer reports the slots it took before the link reset up to
+  // the first cycle after it, and a receipt beyond the (cleared) outstanding credit raises
+  // c; one in the cycles of a round's sample to its apply would not be in the sample. Reports
+  // up to the first apply phase are resident at the second round's sample, whose grant is
+  // the first.
   // ---------------------------------------------------------------------------------------
   assign phase_nxt = phase_r + phase_t'(1);  // two-bit count: wraps from the apply phase
+  assign first_nxt = first_r && (phase_r != PH_APPLY);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_rst_n) begin
       phase_r <= PH_SAMPLE;
+      first_r <= 1'b1;
     end else begin
       phase_r <= phase_nxt;
+      first_r <= first_nxt;
     end
   end
 
@@ -514,6 +525,11 @@ module gys_credit_rx #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_rst_n) out_r[v] <= cap_r[v])
     else $error("gys_credit_rx: VC %0d outstanding credit above its cap", v);
   end
+
+  // The first round after a block or link reset grants nothing.
+  a_first_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_r |-> (g_r == '0) && (out_r == '0))
+  else $error("gys_credit_rx: grant in the first round after a link reset");
 
   a_b_gnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid |-> b_gnt[b_idx])

@@ -10,11 +10,14 @@
 //             ceil(n/SPR) pages (the tail page is in flops, pages are freed when read).
 // Latency:    from the edge that accepts an entry to o_m_tvalid: 5 cycles for a message whose
 //             end is in the partial tail page (staging copy), 8 to 9 for one read from the RAM.
-// Handshakes: i_slot_valid/o_slot_ready (AXI rules). o_slot_ready falls only while a VC whose
+// Handshakes: i_slot_valid/o_slot_ready (AXI rules; the link reset may withdraw an offered
+//             entry, it clears the lane-to-core FIFO). o_slot_ready falls only while a VC whose
 //             pending queue is full fills another page; it is driven from flops through a few
-//             gates. AXI4-Stream masters per VC, independent. o_rcvd_slots, o_freed_slots and
-//             the events are single-cycle registered outputs. The link reset clears only the
-//             grant check's counts; the buffer keeps and delivers what it holds.
+//             gates. AXI4-Stream masters per VC, independent. o_rcvd_slots (at the router's
+//             decision), o_freed_slots and the events are single-cycle registered outputs. The
+//             link reset clears the grant check's counts; the buffer keeps and delivers what it
+//             holds, but for entries offered during the link reset and an entry that a stall
+//             keeps in the router through all of it (both dropped, never reported).
 module gys_rx_buf #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
@@ -98,6 +101,7 @@ module gys_rx_buf #(
   logic               [      SPR-1:0]                         s2_poison;
   vvec_t                                                      s2_overrun;
   logic                                                       s2_fire;
+  logic                                                       in_drop;
   vvec_t                                                      overrun_r;
   vvec_t                                                      overrun_nxt;
   logic               [   FREE_W-1:0]                         freed_pages;
@@ -134,11 +138,15 @@ module gys_rx_buf #(
   assign o_slot_ready = adv;
   assign s2_fire      = s2_valid && adv;
 
+  // An entry offered while the link reset is applied is taken and dropped (it would meet a
+  // zero grant); one the router drops at the end of a link reset leaves the input register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
     end else if (adv) begin
-      in_valid_r <= i_slot_valid;
+      in_valid_r <= i_slot_valid && i_link_rst_n;
+    end else if (in_drop) begin
+      in_valid_r <= 1'b0;
     end
   end
 
@@ -180,6 +188,7 @@ module gys_rx_buf #(
       .i_valid      (in_valid_r),
       .i_tag        (in_tag_r),
       .i_freed_pages(freed_pages),
+      .o_drop       (in_drop),
       .o_valid      (s2_valid),
       .o_mask       (s2_mask),
       .o_rank       (s2_rank),
@@ -188,7 +197,8 @@ module gys_rx_buf #(
       .o_cmp        (s2_cmp),
       .o_eom        (s2_eom),
       .o_poison     (s2_poison),
-      .o_overrun    (s2_overrun)
+      .o_overrun    (s2_overrun),
+      .o_rcvd       (o_rcvd_slots)
   );
 
   assign overrun_nxt = s2_fire ? s2_overrun : '0;
@@ -226,7 +236,6 @@ module gys_rx_buf #(
         .o_pend_data  (pend_data[v]),
         .o_pend_full  (pend_full[v]),
         .o_pend_empty (pend_empty[v]),
-        .o_rcvd       (o_rcvd_slots[v]),
         .o_ends       (ends[v]),
         .o_evt_len_err(o_evt_len_err[v])
     );
@@ -331,8 +340,9 @@ module gys_rx_buf #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The link reset clears the lane-to-core FIFO, whose valid then falls whatever o_slot_ready.
   a_in_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_rst_n)
       i_slot_valid && !o_slot_ready |=> i_slot_valid)
   else $error("gys_rx_buf: slot entry withdrawn before it was taken");
 

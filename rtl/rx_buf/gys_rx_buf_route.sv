@@ -10,12 +10,13 @@
 //             count of uncommitted free pages, in VC order; a VC whose page cannot be committed
 //             has all its slots of the entry dropped (overrun). The free count lags the commits
 //             by one cycle (registered counts keep the adders off the decision path); a margin
-//             covers the lag.
-// Latency:    one cycle: outputs are registered at the edge where the entry advances. The
-//             check of an entry uses the grant of the cycle the entry was taken in, and every
-//             slot stored before it.
-// Handshakes: i_adv is the pipeline advance; the entry moves when i_adv is high. Outputs hold
-//             while i_adv is low.
+//             covers the lag. An entry still waiting here when a link reset ends is dropped.
+// Latency:    one cycle: outputs are registered at the edge where the entry advances, o_rcvd
+//             counts the slots stored at that edge. The check of an entry uses the grant of the
+//             cycle the entry was taken in, and every slot stored before it.
+// Handshakes: i_adv is the pipeline advance; the entry moves when i_adv is high. Stage-2
+//             outputs hold while i_adv is low; o_rcvd is a pulse. o_drop: the entry leaves
+//             without advancing (the caller clears its valid).
 module gys_rx_buf_route #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
@@ -37,6 +38,8 @@ module gys_rx_buf_route #(
     input  gys_pkg::slot_tag_t [    SPR-1:0]             i_tag,
     // Pages returned to the free list this cycle
     input  logic               [ FREE_W-1:0]             i_freed_pages,
+    // The stage-1 entry is dropped at the end of a link reset (the caller clears its valid)
+    output logic                                         o_drop,
     // Entry of stage 2 (registered)
     output logic                                         o_valid,
     output logic               [NUM_VCS-1:0][   SPR-1:0] o_mask,
@@ -46,7 +49,9 @@ module gys_rx_buf_route #(
     output logic               [NUM_VCS-1:0]             o_cmp,
     output logic               [    SPR-1:0]             o_eom,
     output logic               [    SPR-1:0]             o_poison,
-    output logic               [NUM_VCS-1:0]             o_overrun
+    output logic               [NUM_VCS-1:0]             o_overrun,
+    // Slots of each VC stored at the last edge (registered pulse, to gys_credit)
+    output logic               [NUM_VCS-1:0][ CNT_W-1:0] o_rcvd
 );
 
   // ---------------------------------------------------------------------------------------
@@ -92,7 +97,9 @@ module gys_rx_buf_route #(
   cnt_t    [NUM_VCS-1:0]          allow;  // slots of VC v the grant admits in this entry
   logic    [NUM_VCS-1:0]          gdrop;  // a slot of the VC is beyond its grant
   cnt_t    [NUM_VCS-1:0]          cnt;  // admitted slots of the VC
-  cnt_t    [NUM_VCS-1:0]          stored;  // slots of the VC stored at this edge
+  cnt_t    [NUM_VCS-1:0]          kept;  // slots of the VC stored at this edge
+  cnt_t    [NUM_VCS-1:0]          kept_r;
+  cnt_t    [NUM_VCS-1:0]          stored;  // ... counted against the grants since the link reset
   logic    [NUM_VCS-1:0]          need;  // the VC's tail page fills with this entry
   logic    [NUM_VCS-1:0]          drop;  // no free page for the VC's filling page
   logic    [NUM_VCS-1:0]          cmp;
@@ -100,8 +107,9 @@ module gys_rx_buf_route #(
   credit_t [NUM_VCS-1:0]          rcvd_nxt;
   credit_t [NUM_VCS-1:0]          room_r;  // grant of the last cycle less rcvd_r
   credit_t [NUM_VCS-1:0]          room_nxt;
-  logic                           old_r;  // the stage-1 entry was taken before a link reset
+  logic                           old_r;  // the stage-1 entry waited through a link reset cycle
   logic                           old_nxt;
+  logic                           drop_old;  // ... and is still here when the link reset ends
   fill_t   [NUM_VCS-1:0]          fill_r;
   fill_t   [NUM_VCS-1:0]          fill_sum;  // (fill + count) mod SPR
   fill_t   [NUM_VCS-1:0]          fill_nxt;
@@ -126,7 +134,8 @@ module gys_rx_buf_route #(
   logic    [    SPR-1:0]          s2_poison_r;
   logic    [    SPR-1:0]          s2_poison_nxt;
 
-  assign fire = i_adv && i_valid;
+  assign drop_old = old_r && i_link_rst_n;
+  assign fire     = i_adv && i_valid && !drop_old;
 
   // ---------------------------------------------------------------------------------------
   // Classification
@@ -154,8 +163,8 @@ module gys_rx_buf_route #(
   // Grant check. room_r is the VC's grant less its slots stored before this entry, so the
   // slot of rank k is within the grant when room_r - k is in 1..CREDIT_WINDOW: the first
   // min(room_r, SPR) slots pass, none when room_r is above the window. An entry taken before
-  // a link reset that began while it waited here belongs to the grants before that reset: it
-  // passes unchecked and is not counted against the new grants.
+  // a link reset that began while it waited here (old_r) belongs to the grants before that
+  // reset: it passes unchecked and is not counted against the new grants.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_allow
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -250,7 +259,8 @@ module gys_rx_buf_route #(
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_stored
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      stored[v] = (fire && !old_r && !drop[v]) ? cnt[v] : '0;
+      kept[v]   = (fire && !drop[v]) ? cnt[v] : '0;
+      stored[v] = old_r ? '0 : kept[v];
     end
   end
 
@@ -268,18 +278,28 @@ module gys_rx_buf_route #(
     end
   end
 
-  // The entry in stage 1 when the link reset is applied, and not advancing, is an old one.
-  assign old_nxt = !fire && (old_r || (!i_link_rst_n && i_valid));
+  // Link reset hazard. The credit unit counts a slot from the cycle after its report, and
+  // counts the slots reported while the link reset is applied, or in the first grant round
+  // after it, before it grants anything. The report is therefore made here, registered at the
+  // edge that stores the slots (stage 2, which may stall, comes later), and an entry that the
+  // stall keeps here through the whole link reset is dropped in the first cycle after it
+  // (drop_old): its report could come at any later cycle, while the new grants count every
+  // slot in the buffer. Dropped here, it has committed no page and moved no fill. The entry
+  // here in a link reset cycle that does not advance is an old one.
+  assign old_nxt = i_valid && !fire && !i_link_rst_n;
+  assign o_drop  = drop_old;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rcvd_r <= '0;
       room_r <= '0;
       old_r  <= 1'b0;
+      kept_r <= '0;
     end else begin
       rcvd_r <= rcvd_nxt;
       room_r <= room_nxt;
       old_r  <= old_nxt;
+      kept_r <= kept;
     end
   end
 
@@ -298,7 +318,7 @@ module gys_rx_buf_route #(
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else if (i_adv) begin
-      s2_valid_r <= i_valid;
+      s2_valid_r <= i_valid && !drop_old;
     end
   end
 
@@ -344,6 +364,7 @@ module gys_rx_buf_route #(
   assign o_eom      = s2_eom_r;
   assign o_poison   = s2_poison_r;
   assign o_overrun  = s2_overrun_r;
+  assign o_rcvd     = kept_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -372,6 +393,12 @@ module gys_rx_buf_route #(
   a_old_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) old_r |-> i_valid)
   else $error("gys_rx_buf_route: entry of before the link reset lost");
+
+  // Slots of an entry from before a link reset are stored only while the link reset is
+  // applied, so their report comes at the latest in the first cycle after it.
+  a_old_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && old_r) |-> !i_link_rst_n)
+  else $error("gys_rx_buf_route: entry of before the link reset stored after it");
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk
     // Slots stored since the link reset never exceed the grant: the remaining grant, and the

@@ -8,8 +8,8 @@
 //             remaining slots start the next tail page. Message framing: a slot ends its message
 //             on EOM or when it is the fifth slot (length rule: poisoned, o_evt_len_err).
 //             Each stored slot keeps its end and poison bits beside its data.
-// Latency:    staging and pending queue update at the edge of i_fire; o_ends, o_rcvd and
-//             o_evt_len_err are registered and pulse the cycle after.
+// Latency:    staging and pending queue update at the edge of i_fire; o_ends and o_evt_len_err
+//             are registered and pulse the cycle after.
 // Handshakes: i_fire must not push a page while the pending queue is full (the caller stalls
 //             the entry, see o_pend_full); o_pend_valid/i_pend_pop is a first-word fall-through
 //             queue read by the bank writer.
@@ -44,7 +44,6 @@ module gys_rx_buf_stage #(
     output logic                                   o_pend_full,
     output logic                                   o_pend_empty,
     // Counts and events (registered pulses)
-    output logic [ CNT_W-1:0]                      o_rcvd,
     output logic [ CNT_W-1:0]                      o_ends,
     output logic                                   o_evt_len_err
 );
@@ -86,13 +85,10 @@ module gys_rx_buf_stage #(
   len_t                             len_r;  // slots of this VC's open message
   len_t                             len_nxt;
   cnt_t                             ends;
-  cnt_t                             rcvd;
   logic                             len_err;
   cnt_t                             ends_r;
-  cnt_t                             rcvd_r;
   logic                             len_err_r;
   cnt_t                             ends_nxt;
-  cnt_t                             rcvd_nxt;
   logic                             len_err_nxt;
   logic                             pend_wr_ready;
   logic                             pend_rd_valid;
@@ -113,14 +109,12 @@ module gys_rx_buf_stage #(
     len_t l;
     l       = len_r;
     ends    = '0;
-    rcvd    = '0;
     len_err = 1'b0;
     for (int unsigned p = 0; p < SPR; p++) begin
       pos_rec[p].data   = i_data[p];
       pos_rec[p].last   = i_eom[p] || (l == LEN_LAST);
       pos_rec[p].poison = (i_eom[p] && i_poison[p]) || (!i_eom[p] && (l == LEN_LAST));
       if (i_mask[p]) begin
-        rcvd = rcvd + cnt_t'(1);
         if (pos_rec[p].last) begin
           ends = ends + cnt_t'(1);
           l    = '0;
@@ -180,17 +174,14 @@ module gys_rx_buf_stage #(
 
   // Counts of this entry, zero when no entry fires.
   assign ends_nxt    = i_fire ? ends : '0;
-  assign rcvd_nxt    = i_fire ? rcvd : '0;
   assign len_err_nxt = i_fire && len_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ends_r    <= '0;
-      rcvd_r    <= '0;
       len_err_r <= 1'b0;
     end else begin
       ends_r    <= ends_nxt;
-      rcvd_r    <= rcvd_nxt;
       len_err_r <= len_err_nxt;
     end
   end
@@ -219,7 +210,6 @@ module gys_rx_buf_stage #(
   assign o_pend_empty  = !pend_rd_valid;
   assign o_stg         = stg_r;
   assign o_fill        = fill_r;
-  assign o_rcvd        = rcvd_r;
   assign o_ends        = ends_r;
   assign o_evt_len_err = len_err_r;
 
@@ -235,9 +225,12 @@ module gys_rx_buf_stage #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire |-> (i_fill == fill_r))
   else $error("gys_rx_buf_stage: router fill differs from the staging fill");
 
+  int unsigned mask_cnt;  // slots of this VC in the entry
+  assign mask_cnt = $countones(i_mask);
+
   a_cmp_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fire |-> (i_cmp == ((int'(i_fill) + int'(rcvd)) >= SPR)))
+      i_fire |-> (i_cmp == ((int'(i_fill) + mask_cnt) >= SPR)))
   else $error("gys_rx_buf_stage: page completion does not match the slot count");
 
   a_len_range :
