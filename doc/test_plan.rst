@@ -196,7 +196,8 @@ benches that contain the module.
        pages with page rounding and one partial page per VC; resident slots fit the buffer;
        outstanding credit never above the cap.
      - Steady tuning values; receipts only within the outstanding credit, and during a link
-       reset only of slots outstanding before it; frees only of resident slots.
+       reset and in the four cycles after it only of slots outstanding before it; frees only of
+       resident slots.
      - smtbmc bitwuzla, k-induction depth 1 (immediate assertions; invariants: the unit's counts
        are the reference counts, committed slots within the entitlement, the sample of the
        round and the room, grant and return flag derived from it, the pool within the pages not
@@ -230,13 +231,11 @@ the ``cmn_rr_arb`` and ``cmn_fifo`` benches on the new assertions (``a_wait_boun
 
 What the proofs do not cover:
 
-* ``gys_credit_rx``: slots that ``gys_rx_buf`` accepted before a link reset and reports after
-  the reset has ended (an entry marked old in the router, *gys_rx_buf* unit page, "Link reset")
-  are outside the harness's receipt rule. The allocation rule counts such slots only when they
-  are reported; one reported between the sample and the apply of the first round after the
-  reset is not in that round's room. The margin pages of the buffer beyond the usable ones may
-  absorb it; neither the proof nor the rx_path bench (which does not reach the old-entry case)
-  shows it.
+* ``gys_credit_rx``: the harness takes reports of slots from before a link reset up to four
+  cycles after it (the unit's first round, which grants nothing); that ``gys_rx_buf`` makes
+  none later (it reports at the router's decision and drops an entry held there through the
+  whole link reset, *gys_rx_buf* unit page, "Link reset") is its assertion ``a_old_in_reset``,
+  checked in simulation, and the rx_path test ``reset_entry``, not proved.
 * ``gys_rx_buf_free`` is proved at four pages per bank and bounded at eight; TESTCHIP has 32
   per bank (four banks), SOCKET 128.
 * ``gys_tx_qos_pick`` takes its requests as given: that a VC requests only with credit for its
@@ -248,7 +247,9 @@ What the proofs do not cover:
 Figures of the last run of ``make formal``: 30 tasks, all PASS, 121.7 s of CPU and 153.2 s wall
 in all, on a machine shared with other jobs (so the wall times exceed the CPU times). CPU time is
 user plus system time of ``sby`` and its solvers; the aim is three minutes of CPU for all proofs
-together.
+together. The ``credit_rx`` rows are of a later run of that block alone (``dv/formal/run_formal
+credit_rx``, 174.4 s of CPU for its four tasks, load average above 20), after its assumption
+took reports after a link reset; with them the whole set is about 220 s of CPU, beyond the aim.
 
 .. list-table::
    :header-rows: 1
@@ -262,23 +263,23 @@ together.
    * - ``credit_rx``
      - ``prove_tc``
      - PASS
-     - 39.4
+     - 85.7
      - --
    * - ``credit_rx``
      - ``prove_s4``
      - PASS
-     - 30.4
+     - 59.9
      - --
    * - ``credit_rx``
      - ``cover_tc``
      - PASS
-     - 3.2
-     - 5 covers reached
+     - 14.8
+     - 6 covers reached
    * - ``credit_rx``
      - ``cover_s4``
      - PASS
-     - 2.7
-     - 5 covers reached
+     - 13.9
+     - 6 covers reached
    * - ``credit_tx``
      - ``prove``
      - PASS

@@ -10,10 +10,11 @@
 // Assumptions (interface rules of the unit): the reset is asserted in the first cycle; the
 // tuning values are steady (the unit page: "Tuning values are taken as steady"); the buffer
 // reports a slot received only within the outstanding credit (a sender keeping the rule and
-// the buffer's grant check), and during a link reset only slots still outstanding from before
-// it (slots the buffer accepted before the reset and reports late); it frees only resident
-// slots. Receipts of slots granted before a link reset after that reset has ended are outside
-// these rules (test plan, section "Formal proofs").
+// the buffer's grant check), and during a link reset and in the LATE_CYCLES cycles after it
+// only slots still outstanding from before it (slots the buffer accepted before the reset and
+// reports late: gys_rx_buf reports them up to the first cycle after it, the credit unit counts
+// them up to its first apply phase); it frees only resident slots. Slots outstanding from
+// before a link reset and not reported by then are never reported.
 module fv_credit_rx #(
     parameter  int unsigned NUM_VCS     = 2,
     parameter  int unsigned ROW_W       = 128,
@@ -39,6 +40,7 @@ module fv_credit_rx #(
   localparam int unsigned MAX_CMT = (SPR < NUM_VCS) ? SPR : NUM_VCS;
   localparam int unsigned USABLE = NUM_PAGES - (2 * MAX_CMT + 2 * NUM_VCS);
   localparam int unsigned W = 16;  // wide enough for every sum below
+  localparam int unsigned LATE_CYCLES = 4;  // the first grant round after a link reset
 
   typedef logic [W-1:0] n_t;
   typedef logic signed [W-1:0] s_t;
@@ -51,6 +53,9 @@ module fv_credit_rx #(
   logic [gys_cfg_pkg::MAX_VCS-1:0][9:0] rsv_cfg_r;  // tuning values of the first cycle
   logic [gys_cfg_pkg::MAX_VCS-1:0][10:0] cap_cfg_r;
   logic link_up_q;  // the link was up in the previous cycle
+  logic [2:0] rel_r;  // cycles since the link reset ended, saturating at LATE_CYCLES
+  logic late;  // a report of slots from before the link reset may come (reset or after it)
+  logic trk_q;  // old_r holds the slots outstanding from before the link reset
   n_t [NUM_VCS-1:0] res_r;  // resident slots
   credit_t [NUM_VCS-1:0] rcvd_cum_r;  // slots received since the link reset
   n_t [NUM_VCS-1:0] out;  // outstanding credit
@@ -96,14 +101,16 @@ module fv_credit_rx #(
   // ---------------------------------------------------------------------------------------
   // Reference counts
   // ---------------------------------------------------------------------------------------
+  assign late = !i_link_rst_n || (rel_r < 3'(LATE_CYCLES));
+
   always_comb begin : c_ref
     pages_cmt = '0;
     pages_res = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       out[v] = n_t'(credit_t'(grant_cum[v] - rcvd_cum_r[v]));
       // Outstanding from before the link reset: taken in its first cycle.
-      old[v] = link_up_q ? out[v] : old_r[v];
-      cmt[v] = res_r[v] + (i_link_rst_n ? out[v] : old[v]);
+      old[v] = trk_q ? old_r[v] : out[v];
+      cmt[v] = res_r[v] + (late ? old[v] : out[v]);
       cap[v] = (int'(i_cap_slots[v]) > 1023) ? n_t'(1023) : n_t'(i_cap_slots[v]);
       if (cmt[v] != '0) pages_cmt += ((cmt[v] + n_t'(SPR - 1)) >> SH) + n_t'(1);
       pages_res += (res_r[v] + n_t'(SPR - 1)) >> SH;
@@ -115,19 +122,30 @@ module fv_credit_rx #(
       res_r     <= '0;
       old_r     <= '0;
       link_up_q <= 1'b0;
+      trk_q     <= 1'b0;
     end else begin
       link_up_q <= i_link_rst_n;
+      trk_q     <= late;
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         res_r[v] <= res_r[v] + n_t'(i_rcvd_slots[v]) - n_t'(i_freed_slots[v]);
-        old_r[v] <= i_link_rst_n ? '0 : old[v] - n_t'(i_rcvd_slots[v]);
+        old_r[v] <= late ? old[v] - n_t'(i_rcvd_slots[v]) : '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_rst_n) begin
+      rel_r <= '0;
+    end else if (rel_r != 3'(LATE_CYCLES)) begin
+      rel_r <= rel_r + 3'd1;
+    end
+  end
+
+  // Slots received since the link reset: the late reports of older slots are not among them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_rst_n) begin
       rcvd_cum_r <= '0;
-    end else begin
+    end else if (!late) begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         rcvd_cum_r[v] <= rcvd_cum_r[v] + credit_t'(i_rcvd_slots[v]);
       end
@@ -147,7 +165,7 @@ module fv_credit_rx #(
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     always_comb begin : m_rcvd_granted
-      assume (!i_rst_n || (n_t'(i_rcvd_slots[v]) <= (i_link_rst_n ? out[v] : old[v])));
+      assume (!i_rst_n || (n_t'(i_rcvd_slots[v]) <= (late ? old[v] : out[v])));
     end
 
     always_comb begin : m_freed_resident
@@ -220,6 +238,14 @@ module fv_credit_rx #(
     assert (!i_rst_n || (age_r == 2'd0) || (u_dut.phase_r == 2'd0) || link_up_q);
   end
 
+  // The first round after a block or link reset covers the late reports and grants nothing.
+  always_comb begin : a_h_first
+    assert (!i_rst_n || ((rel_r <= 3'(LATE_CYCLES)) &&
+                         (u_dut.first_r == (rel_r < 3'(LATE_CYCLES))) &&
+                         ((rel_r >= 3'(LATE_CYCLES)) || (u_dut.phase_r == rel_r[1:0])) &&
+                         (!u_dut.first_r || ((u_dut.g_r == '0) && (u_dut.out_r == '0)))));
+  end
+
   always_comb begin : a_h_rsv
     assert (!i_rst_n || (age_r == 2'd0) || (u_dut.rsv_r == u_dut.rsv_nxt));
   end
@@ -264,8 +290,10 @@ module fv_credit_rx #(
       assert (!i_rst_n || (cmt[v] == '0) || (s_t'(cmt[v]) <= h_es[v]));
     end
 
+    // A late report in the first round may raise the committed slots; that round grants
+    // nothing.
     always_comb begin : a_h_monotone
-      assert (!i_rst_n || (u_dut.phase_r == 2'd0) ||
+      assert (!i_rst_n || (u_dut.phase_r == 2'd0) || u_dut.first_r ||
                      ((h_c[v] <= h_c0_r[v]) && (h_es[v] >= h_es0_r[v]) &&
                       (h_capr[v] >= h_capr0_r[v])));
     end
@@ -300,6 +328,11 @@ module fv_credit_rx #(
 
   c_link_reset_late :
   cover property (@(posedge i_clk) i_rst_n && !i_link_rst_n && (old[0] != '0) &&
+                  (i_rcvd_slots[0] != '0));
+
+  // A slot from before the link reset reported after it has ended.
+  c_after_reset_late :
+  cover property (@(posedge i_clk) i_rst_n && i_link_rst_n && trk_q && (old[0] != '0) &&
                   (i_rcvd_slots[0] != '0));
 
   c_regrant :
