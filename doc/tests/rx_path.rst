@@ -36,9 +36,9 @@ Every run starts from a random initial state, applies a block reset first and fa
 1,500,000 cycles (watchdog) or when a drain does not finish within its bound. A check that fails
 prints ``TEST FAILED <test>: <reason> (cycle N)`` and ends the run; an RTL assertion ends it with
 Verilator's error; ``TEST PASSED`` is printed only when no check failed (a failed-check flag, so
-a failure in the end-of-test checks cannot be followed by it). The 47 runs take 40 to 65 s of
-CPU together, depending on the load of the machine (the longest, ``random`` at SOCKET, about 5
-s); the bench builds in about a minute per configuration.
+a failure in the end-of-test checks cannot be followed by it). The 30 runs of the per-landing
+set took 39 s of CPU together in the last run (the longest, ``reset_entry`` at SOCKET, 6.6 s);
+the bench builds in 100 to 140 s of CPU per configuration.
 
 Bench structure
 ---------------
@@ -57,17 +57,24 @@ One class per file:
   positions per flit, only entries with a valid slot). Entries wait out the data half of the
   round trip and are driven under AXI rules. Pacing: one flit per flit time at the line rate (one
   entry per lane cycle, the core clock 1.28 times the lane clock), or one entry per core cycle.
-  A VC can be set to send without credit (overrun stimulus).
+  A VC can be set to send without credit (overrun stimulus). It also models the buffer's input
+  register (gys_rx_buf unit page, Ingress pipeline and Link reset): an entry taken there goes on
+  to the router in the first later cycle with ``o_slot_ready`` high, and one that the pipeline
+  holds through every cycle of a link reset is dropped in the first cycle after it; what goes on
+  feeds the reference model and the credit check's count of slots taken.
 * ``rx_ref_model``: reassembly by the rules of gys_rx_buf: a VC's slots up to its EOM slot make
   a message with that slot's poison; a fifth slot without EOM ends the message, poisoned, and
-  counts a length error. Fed with every entry the buffer takes; cleared only by a block reset.
+  counts a length error. Fed with every entry the buffer's router takes; cleared only by a
+  block reset.
 * ``rx_scoreboard``: egress monitor and scoreboard (below).
 * ``rx_credit_check``: the receiver-side credit balance (below).
 * ``rx_cflit``: the framer's side of the credit flit and the request rules (below).
 * ``rx_avail_model``: the sender side of gys_credit (below).
 * ``rx_env``: runs everything once per core cycle (inputs 1 time unit after the rising edge,
   sampling 2 time units before the next one), drives TREADY, tuning values and both resets,
-  enforces the watchdog and runs the end-of-test checks; ``rx_test``: the tests.
+  enforces the watchdog and runs the end-of-test checks; it can also start a link reset in the
+  cycle of a pipeline stall (``o_slot_ready`` low at the drive point); ``rx_test``: the tests;
+  ``rx_test_reset_entry``: the ``reset_entry`` test (a subclass of ``rx_test``).
 
 What is checked
 ---------------
@@ -99,6 +106,8 @@ Credit balance, every cycle and VC (Protocol, "Credits"), with G unwrapped from 
   ``ceil(c / SLOTS_PER_ROW) + 1`` pages, with ``c`` = slots held plus granted not yet received,
   never above the number of pages (a VC holding *n* slots uses at most ``ceil(n /
   SLOTS_PER_ROW) + 1`` pages, Unit interfaces, gys_rx_buf);
+* where a test sets a VC's entitlement (``reset_entry``), that VC's ``c`` never above
+  ``(E - 1) x SLOTS_PER_ROW`` slots (gys_credit unit page, allocation rule);
 * the balance ``o_held_slots`` = granted minus freed (resident plus outstanding, gys_credit unit
   page, receiver side: resident and the grant are registers and the status is one cycle old, so
   the value of cycle *t* is the grant of cycle *t-1* less the slots freed up to cycle *t-2*,
@@ -167,6 +176,24 @@ Tests
    Forty link resets under traffic, half clean (nothing on the way) and half cutting entries on
    the way and a message in the middle, with random VCs holding their slots in the buffer across
    the reset for up to 2,300 cycles; the new grants must fit beside the resident slots.
+``reset_entry``
+   Link resets that land while an entry is in the buffer's router, with each VC's entitlement known:
+   the reserves fill the usable pages (``NUM_PAGES - 2 x min(SLOTS_PER_ROW, NUM_VCS) - 2 x
+   NUM_VCS``, gys_credit unit page), so the pool lends nothing and E is the reserve (61 pages: 240
+   slots at SOCKET, 60 at TESTCHIP), the cap 1023. Per-VC bound above, checked every cycle. 120
+   rounds: traffic at one entry per cycle with TREADY 70 to 100 %, then a link reset while an entry
+   is in the input register. In a third of the rounds every egress is first stopped until the VCs
+   hold their entitlements and then released with TREADY high (the fetchers read the banks while
+   entries arrive, and the bank writer falls behind), and the link reset starts in the first cycle
+   with ``o_slot_ready`` low and an entry in the input register (seen at the drive point), so the
+   router holds an old entry; with a one-cycle reset it is dropped, with a longer one it may move on
+   in the reset. In three rounds of four every egress is stopped from the reset on (no free hides an
+   excess). The link reset lasts 1 to 3 cycles (three rounds of four) or 16 to 23, then 60 to 260
+   cycles of traffic; drained at the end. Fails unless there were 60 link resets or more, half of
+   them with an entry in the router and half short, and every VC reached its entitlement; at SOCKET
+   also unless 5 resets started in a stall and old entries were both taken in a reset and dropped
+   after one (at TESTCHIP, two VCs on four banks, the writer does not fall behind and no stall was
+   found).
 ``block_reset``
    Thirty block resets at random moments under traffic; everything restarts and is checked from
    scratch.
@@ -240,13 +267,11 @@ Figure                                        SOCKET             TESTCHIP
 ``latency_entry_to_tvalid_page`` / ``_tail``  5 / 5 (8)          5 / none (8)
 ============================================  =================  =================
 
-Every run of the ``runs`` file passes (45 of 47) except ``overrun`` at TESTCHIP (``1 1`` and
-``1 2``): the VC that keeps the rule sees ``o_evt_overrun`` while it holds 36 slots and has 51
-granted on the way, all within its grants, because the rule breaker has taken the shared pages
-and gys_rx_buf, which has no view of the grants, protects only a fixed number of pages per VC.
-The Unit interfaces page asks for an overrun to be dropped "without harm to other VCs"; these
-runs stay in the suite until the design meets it. At SOCKET the same test passes (no VC that
-keeps the rule loses a slot, and the overrunning VC empties completely after its release).
+The 30 runs of the per-landing set pass at both configurations (seed 1, this version); the
+``regress`` lines were not run on it. ``reset_entry`` fails on the version before the fix of the
+link reset (report of the stored slots at stage 2, no drop, grants in the first round after the
+reset): at SOCKET a VC held 244 slots granted and held against its entitlement of 240, at
+TESTCHIP 61 against 60.
 
 Bench self-test: ``+bench_mutate=NAME`` corrupts one model so that the run must fail:
 ``data`` (one predicted bit), ``poison`` (one predicted poison), ``drop`` (one predicted
@@ -269,5 +294,8 @@ Not checked
 * The pool's lending policy beyond its outcomes: the reserve each VC reaches, the one-VC rate,
   the fit in the buffer.
 * Slot tags of a VC at or above NUM_VCS (gys_rx_check drops such flits before the buffer).
+* Entries offered while the link reset is applied (the bench offers none, as the lane-to-core
+  FIFO, in reset then, offers none at the top level); at TESTCHIP an entry held in the router
+  through a link reset (no stall was found there).
 * The exact cycle of ``o_rcvd_slots``, ``o_freed_slots`` and ``o_evt_msg_out`` beyond the bounds
   above (counts are exact at the end of each test).

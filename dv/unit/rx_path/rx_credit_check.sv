@@ -5,8 +5,11 @@
 // received never above the cap; the buffer never reports more slots received than it took, nor
 // more freed than received; and, summed over the VCs, what is granted and held fits the buffer
 // with page rounding counted (a VC holding n slots uses at most ceil(n / SLOTS_PER_ROW) + 1
-// pages). A link reset clears G but not the buffer: slots taken before it and reported after
-// it count as held, not as received against the new grants. Event counts are kept for the
+// pages). A test may also set a VC's entitlement in slots (ent_bound, from the tuning values
+// and the credit unit page): granted and held slots of the VC then never exceed it. A link
+// reset clears G but not the buffer: slots taken before it and reported after it count as
+// held, not as received against the new grants. Slots count as taken when the buffer's router
+// takes them from its input register (the sender's model of it). Event counts are kept for the
 // end-of-test checks. A VC marked break_rule in the sender is left out of the grant checks.
 // Balance: o_held_slots is resident plus outstanding (received less freed, plus granted less
 // received), that is granted less freed, saturated at 2047; the resident count and the grant
@@ -31,10 +34,12 @@ class rx_credit_check;
   longint rcvd_sr[NV];
   longint rcvd_all[NV];
   longint freed_all[NV];
-  longint acc_all[NV];  // slots the buffer took (valid and ready)
+  longint acc_all[NV];  // slots the buffer's router took
   longint acc_sr[NV];
   longint pre_pend[NV];  // taken before the link reset, not yet reported received
   longint max_hold[NV];  // largest granted-and-held (G - freed) seen
+  longint ent_bound[NV];  // the VC's entitlement in slots, (E - 1) * SLOTS_PER_ROW; -1: none
+  longint n_ent_top[NV];  // cycles the VC's granted and held slots were at ent_bound
   longint n_overrun[NV];
   longint n_len_err[NV];
   longint n_msg_out[NV];
@@ -60,6 +65,7 @@ class rx_credit_check;
     num_pages = num_pages_;
     err = "";
     mutate = "";
+    for (int v = 0; v < NV; v++) ent_bound[v] = -1;
     block_reset();
   endfunction
 
@@ -86,6 +92,7 @@ class rx_credit_check;
       n_len_err[v] = 0;
       n_msg_out[v] = 0;
       max_hold[v] = 0;
+      n_ent_top[v] = 0;
     end
     rst_cyc = 0;
     max_pages = 0;
@@ -228,6 +235,15 @@ class rx_credit_check;
       check_held(v);
       c = (acc_all[v] - freed_all[v]) + (g_sr[v] - acc_sr[v]);
       if (c > max_hold[v]) max_hold[v] = c;
+      if (ent_bound[v] >= 0 && c > ent_bound[v])
+        fail($sformatf(
+             "VC %0d: %0d slots granted and held, its entitlement is %0d (cycle %0d)",
+             v,
+             c,
+             ent_bound[v],
+             cyc
+             ));
+      if (ent_bound[v] >= 0 && c == ent_bound[v]) n_ent_top[v]++;
       if (c > 0) pages += (c + spr - 1) / spr + 1;
     end
     if (all_rule) begin

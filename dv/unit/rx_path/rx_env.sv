@@ -35,6 +35,13 @@ class rx_env;
   bit failed;
   longint n_link_resets;
   longint n_block_resets;
+  // Link reset on a stall: when armed, a link reset of stall_rst_len cycles starts in the first
+  // cycle in which the pipeline holds (o_slot_ready low, seen at the drive point) with an entry
+  // in the buffer's input register, so the router holds that entry in the reset's first cycle.
+  bit stall_rst_arm;
+  int unsigned stall_rst_len;
+  int unsigned stall_rst_left;
+  longint n_stall_rst;
   // Bench self-test: +bench_mutate=NAME corrupts one model so that the run must fail (data,
   // poison, drop, credit, window, thresh, held, carried).
   string mutate;
@@ -68,6 +75,10 @@ class rx_env;
     failed = 1'b0;
     n_link_resets = 0;
     n_block_resets = 0;
+    stall_rst_arm = 1'b0;
+    stall_rst_len = 1;
+    stall_rst_left = 0;
+    n_stall_rst = 0;
     if (!$value$plusargs("bench_mutate=%s", mutate)) mutate = "";
     ref_m.mutate = mutate;
     snd.mutate = mutate;
@@ -101,6 +112,19 @@ class rx_env;
   endfunction
 
   function void drive();
+    if (stall_rst_left != 0) begin
+      stall_rst_left--;
+      if (stall_rst_left == 0) link_rst_n = 1'b1;
+    end else if (stall_rst_arm && active() && snd.in_valid && vif.slot_ready === 1'b0) begin
+      stall_rst_arm = 1'b0;
+      link_rst_n = 1'b0;
+      stall_rst_left = stall_rst_len;
+      snd.n_in_reset++;
+      snd.n_in_stall++;
+      snd.link_reset();
+      n_link_resets++;
+      n_stall_rst++;
+    end
     vif.rst_n = rst_n;
     vif.link_rst_n = link_rst_n;
     vif.credit_cfg = ccfg;
@@ -152,6 +176,7 @@ class rx_env;
     rst_n = 1'b0;
     link_rst_n = 1'b0;
     snd.link_reset();
+    snd.clear_input();
     ref_m.clear();
     sb.clear();
     n_block_resets++;
@@ -160,8 +185,14 @@ class rx_env;
     link_rst_n = 1'b1;
   endtask
 
+  // The link reset starts with the next cycle; an entry in the buffer's input register then is
+  // in the router at the link reset.
   task link_reset(int unsigned n);
     link_rst_n = 1'b0;
+    if (snd.in_valid) begin
+      snd.n_in_reset++;
+      if (!vif.slot_ready) snd.n_in_stall++;
+    end
     snd.link_reset();
     n_link_resets++;
     run(n);

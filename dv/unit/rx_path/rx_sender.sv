@@ -8,6 +8,9 @@
 // cuts each flit into slot entries of SLOTS_PER_ROW positions as gys_rx_check does (16
 // positions, only entries with a valid slot sent). The entries wait out the data half of the
 // round trip in a channel queue, then the class drives them into gys_rx_buf under AXI rules.
+// An entry the buffer takes goes to the reference model when the buffer's router takes it from
+// the input register (unit page, ingress pipeline): in the first later cycle with o_slot_ready
+// high; one that waited through a whole link reset is dropped in the first cycle after it.
 // Pacing: one flit per flit time at the line rate (one entry per lane cycle, the core clock
 // 1.28 times the lane clock), or as fast as the buffer takes entries. A VC marked break_rule
 // sends without credit (overrun stimulus).
@@ -60,7 +63,17 @@ class rx_sender;
   longint n_ent_acc;
   longint n_valid_cyc;
   longint n_ready_low;
-  longint acc_cyc[NV];  // slots of each VC accepted in the cycle just sampled
+  longint acc_cyc[NV];  // slots of each VC the router took in the cycle just sampled
+  // The buffer's input register: the entry taken and not yet passed to the router; old: it
+  // waited in a link reset cycle
+  bit in_valid;
+  bit in_old;
+  tagvec_t in_tag;
+  datvec_t in_data;
+  longint n_in_reset;  // entries in the input register in the first cycle of a link reset
+  longint n_in_stall;  // ... while the pipeline held (o_slot_ready low in the cycle before)
+  longint n_old_kept;  // entries that waited in a link reset cycle, taken before its end
+  longint n_old_drop;  // entries that waited through a whole link reset, dropped
   longint last_acc_cyc;  // sample cycle of the last entry taken
   bit last_acc_eom;  // that entry held an EOM slot
 
@@ -87,6 +100,15 @@ class rx_sender;
     end
     link_reset();
     clear_counts();
+    clear_input();
+  endfunction
+
+  // Block reset: the buffer's input register empties.
+  function void clear_input();
+    in_valid = 1'b0;
+    in_old   = 1'b0;
+    in_tag   = '0;
+    in_data  = '0;
   endfunction
 
   function void clear_counts();
@@ -94,6 +116,10 @@ class rx_sender;
     n_ent_acc = 0;
     n_valid_cyc = 0;
     n_ready_low = 0;
+    n_in_reset = 0;
+    n_in_stall = 0;
+    n_old_kept = 0;
+    n_old_drop = 0;
   endfunction
 
   // The far end's link layer restarts: grants and consumption clear, entries on the way and the
@@ -276,20 +302,43 @@ class rx_sender;
     end
   endfunction
 
+  // The input register in one cycle (link_up: the link reset is not applied): the entry leaves
+  // for the router when the pipeline advances (o_slot_ready high), is dropped when it waited
+  // through a link reset that has now ended, and otherwise waits.
+  function void input_reg(bit link_up);
+    for (int v = 0; v < NV; v++) acc_cyc[v] = 0;
+    if (!in_valid) return;
+    if (link_up && in_old) begin
+      in_valid = 1'b0;
+      n_old_drop++;
+    end else if (vif.slot_ready) begin
+      for (int unsigned p = 0; p < spr; p++) begin
+        if (in_tag[p].valid) acc_cyc[in_tag[p].vc]++;
+      end
+      ref_m.take_entry(in_tag, in_data);
+      if (in_old) n_old_kept++;
+      in_valid = 1'b0;
+    end else if (!link_up) begin
+      in_old = 1'b1;
+    end
+  endfunction
+
   // Once per cycle at the sample point: entry transfer, and the grants on their way back.
   function void sample (longint cyc, bit link_up);
-    for (int v = 0; v < NV; v++) acc_cyc[v] = 0;
+    input_reg(link_up);
     if (vif.slot_valid) begin
       n_valid_cyc++;
       if (vif.slot_ready) begin
-        for (int unsigned p = 0; p < spr; p++) begin
-          if (ch_tag[0][p].valid) acc_cyc[ch_tag[0][p].vc]++;
-        end
         last_acc_eom = 1'b0;
         for (int unsigned p = 0; p < spr; p++)
         last_acc_eom |= ch_tag[0][p].valid && ch_tag[0][p].eom;
         last_acc_cyc = cyc;
-        ref_m.take_entry(ch_tag[0], ch_data[0]);
+        if (link_up) begin
+          in_valid = 1'b1;
+          in_old   = 1'b0;
+          in_tag   = ch_tag[0];
+          in_data  = ch_data[0];
+        end
         void'(ch_cyc.pop_front());
         void'(ch_tag.pop_front());
         void'(ch_data.pop_front());

@@ -115,13 +115,18 @@ class rx_test;
       "vc_alone": t_vc_alone();
       "reserve": t_reserve();
       "latency": t_latency();
-      default: env.fail($sformatf("unknown test %s", name));
+      default: t_other();
     endcase
     env.final_checks();
     $display("rx_path: %0d cycles, %0d messages delivered, %0d link resets, %0d block resets",
              env.cyc, env.sb.out_all(), env.n_link_resets, env.n_block_resets);
     $display("rx_path: credit balance (o_held_slots) checked %0d times since the last block reset",
              env.cc.n_held_checks);
+  endtask
+
+  // A test of a file of its own (a subclass) overrides this.
+  virtual task t_other();
+    env.fail($sformatf("unknown test %s", name));
   endtask
 
   // All VCs, random sizes, poison, split messages, partial flits, random TREADY with stalls,

@@ -138,11 +138,18 @@ module tb_rx_path #(
   initial begin
     rx_env env;
     rx_test test;
+    rx_test_reset_entry test_re;
+    string name;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    env  = new(vif, CONFIG);
-    test = new(env);
+    env = new(vif, CONFIG);
+    if ($value$plusargs("test=%s", name) && name == "reset_entry") begin
+      test_re = new(env);
+      test = test_re;
+    end else begin
+      test = new(env);
+    end
     test.run();
     if (!env.failed) $display("TEST PASSED");
     $finish;
