@@ -311,11 +311,14 @@ Design weaknesses:
   relinks at full width when the looped end comes back (`reg_loopback`). The specification says
   nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
   changes (the test drains the link before each switch).
-- Receive credit: the receive buffer's router can hold an entry from before a link reset and
-  report its slots after the reset has ended; the allocation round counts them only when
-  reported, so a report between the round's sample and its apply could let a grant exceed the
-  entitlement by those slots (the buffer's spare pages may absorb it). Found by reading for the
-  `gys_credit_rx` proof, whose assumption leaves the case out; no test reaches it.
+- Link reset in the receive buffer: an entry that a pipeline stall keeps in the router through a
+  whole link reset is dropped in the first cycle after it, and an entry offered during a link
+  reset is taken and dropped; neither is counted by any event. Without the drop its report could
+  come after the first grant that the credit unit sizes from its sample. At the top level the
+  link reset lasts 16 lane cycles or more and a stall a few cycles, so the drop is rare there;
+  the first grant after a link reset comes 8 core cycles after it (the first round grants
+  nothing). The Unit interfaces page, gys_rx_buf, still says that slots taken before a link
+  reset are stored and delivered, without these two cases.
 - Credit flits: the spacing of standalone credit flits (16 lane cycles) and the bound on a
   waiting credit report (8 lane cycles) are set for the 500 MHz core and 390.625 MHz lane clocks:
   with a slower core clock a request may get one unneeded credit flit (harmless). The framer's
@@ -354,10 +357,15 @@ Verification gaps:
 - Gate level: zero-delay (no SDF, no timing checks), TESTCHIP only, one test on one seed; the
   lane-repair and race probes are tied off there. The per-unit cell counts of `make synth` are
   Yosys generic gates of the hierarchical pass; only the flop column compares with the netlist.
-- Formal: the free list (`gys_rx_buf_free`) is proved at four pages per bank and only bounded
-  (16 cycles) at eight; the pick's "never to a VC without credit" rests on grant within request,
-  and that a VC requests only with credit is an assertion of `gys_tx_qos_vc` checked in
-  simulation only; the `gys_sb_link` proof takes its keepalive decision from the block.
+- Formal: the `gys_credit_rx` harness takes reports of slots from before a link reset up to four
+  cycles after it; that `gys_rx_buf` makes none later is its assertion `a_old_in_reset` and the
+  rx_path test `reset_entry`, checked in simulation only; with that assumption its two proofs took
+  146 s of CPU (85.7 and 59.9 s, load average above 20, against 70 s before), so `make formal` is
+  about 220 s of CPU, above the three minutes aimed at. The free list (`gys_rx_buf_free`) is proved
+  at four pages per bank and only bounded (16 cycles) at eight; the pick's "never to a VC without
+  credit" rests on grant within request, and that a VC requests only with credit is an assertion of
+  `gys_tx_qos_vc` checked in simulation only; the `gys_sb_link` proof takes its keepalive decision
+  from the block.
 - Mutants: two of the 30 are waived (M04: the receive buffer's write starvation guard forced on
   costs only read bandwidth, and no TESTCHIP rx_path check has a bandwidth bound it misses;
   M27: a reset value of `gys_dbg` replaced before any consumer can be enabled). The campaign
