@@ -9,6 +9,9 @@
 // as they leave, to count SKIP blocks that leave in the block time of another lane's AM.
 // A corruption flips scrambled payload bit 0 or 5 of the block: the descrambler's copies
 // (39 and 58 bits later) stay inside the same block, so exactly that block is hit.
+// Each flit header seen on logical lane 0 also feeds the link-layer view of c2c_lane_if
+// (flit kinds, new and resent SEQs, the receiver of the protocol page); every fault the view
+// cannot place in a flit is counted there.
 `timescale 1ps / 1fs
 module c2c_lane_channel #(
     parameter int unsigned NUM_PHY = 9,
@@ -111,6 +114,7 @@ module c2c_lane_channel #(
       logic [SCR_ST_W+63:0] ext;
       logic [63:0] d;
       cls_e cls;
+      bit hit;
       raw = {i_tx_data[p], i_tx_hdr[p]};
       // Descramble the entering block (x^58+x^39+1, self-synchronizing).
       ext = {raw[WORD_W-1:2], dsc_st};
@@ -125,14 +129,29 @@ module c2c_lane_channel #(
           grid_lane = d[11:8];
           grid_width = d[15:14];
           grid_bt = 0;
+          // Logical lane 0 moves with a retrain: the last lane to name it carries it
+          if (d[11:8] == '0) begin
+            ctl.carries_lane0 = '0;
+            ctl.carries_lane0[p] = 1'b1;
+            ctl.data_mode = 1'b1;
+          end
           if (ctl.am_corrupt[p]) begin
             raw[2] ^= 1'b1;
             ctl.am_corrupted[p]++;
+            ctl.faults_untracked++;
           end
         end else if (d[7:0] == gys_pkg::BT_SKIP) begin
           cls = CLS_SKIP;
         end else begin
           grid_ok = 1'b0;
+          // Training or lane idle on the lane of logical lane 0 after data mode: the
+          // transmitter retrains or takes a link reset.
+          if (ctl.data_mode && ctl.carries_lane0[p]) begin
+            ctl.trainings_seen++;
+            if (!ctl.link_active) ctl.trainings_idle++;
+            ctl.after_training = 1'b1;
+            ctl.data_mode = 1'b0;
+          end
         end
       end else if ((raw[1:0] == gys_pkg::SH_DATA) && grid_ok) begin
         // Row block 0 of a flit (flit bits 0..63, the header) is logical lane 0's block in the
@@ -140,17 +159,24 @@ module c2c_lane_channel #(
         if ((grid_lane == '0) && (grid_bt == 0)) begin
           ctl.flits_seen++;
           ctl.last_flit_type = (d[3:0] != gys_pkg::FTYPE_CTRL) ? int'(d[3:0]) : 16 + int'(d[7:4]);
+          hit = 1'b0;
           if (d[3:0] != gys_pkg::FTYPE_CTRL) begin
             ctl.data_flits_seen++;
             if ((ctl.corrupt_seq_cnt != 0) && (int'(d[14:5]) == ctl.corrupt_seq)) begin
               raw[7] ^= 1'b1;
               ctl.corrupt_seq_cnt--;
               ctl.flits_corrupted++;
+              hit = 1'b1;
             end
-          end else if ((d[7:4] == gys_pkg::CK_NACK) && (ctl.corrupt_nack_cnt != 0)) begin
-            raw[7] ^= 1'b1;
-            ctl.corrupt_nack_cnt--;
-            ctl.nacks_corrupted++;
+            ctl.data_flit(int'(d[14:5]), hit);
+          end else begin
+            if ((d[7:4] == gys_pkg::CK_NACK) && (ctl.corrupt_nack_cnt != 0)) begin
+              raw[7] ^= 1'b1;
+              ctl.corrupt_nack_cnt--;
+              ctl.nacks_corrupted++;
+              hit = 1'b1;
+            end
+            ctl.ctrl_flit(int'(d[7:4]), hit);
           end
         end
         grid_bt = (grid_bt + 1) % (FLIT_BLKS >> grid_width);
@@ -171,6 +197,7 @@ module c2c_lane_channel #(
       if ((ctl.ber_ppm[p] != 0) && ($urandom_range(999_999, 0) < ctl.ber_ppm[p] * WORD_W)) begin
         nflip++;
       end
+      ctl.faults_untracked += nflip;
       for (int i = 0; i < int'(nflip); i++) begin
         w[$urandom_range(WORD_W-1, 0)] ^= 1'b1;
         ctl.bits_flipped[p]++;
@@ -182,8 +209,12 @@ module c2c_lane_channel #(
         w[2+$urandom_range(5, 0)] ^= 1'b1;
         ctl.flip_data_req[p]--;
         ctl.bits_flipped[p]++;
+        ctl.data_block_hits++;
       end
-      if (ctl.dead[p]) w = {$urandom(), $urandom(), 2'($urandom())};
+      if (ctl.dead[p]) begin
+        w = {$urandom(), $urandom(), 2'($urandom())};
+        ctl.faults_untracked++;
+      end
       word <= w;
       o_sig_det[p] <= !ctl.dead[p];
       o_rx_valid[p] <= 1'b1;

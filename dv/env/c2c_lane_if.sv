@@ -3,6 +3,14 @@
 `timescale 1ps / 1fs
 interface c2c_lane_if;
   localparam int unsigned MAX_PHY = gys_pkg::MAX_PHY;
+  // Event codes of the trace entries the link-layer view gives (the event list)
+  localparam logic [8:0] EVT_PACK_FLIT = 9'h001;
+  localparam logic [8:0] EVT_TX_CTRL = 9'h021;
+  localparam logic [8:0] EVT_ACK_SENT = 9'h027;
+  localparam logic [8:0] EVT_RX_DATA = 9'h02C;
+  localparam logic [8:0] EVT_RX_CTRL = 9'h02D;
+  localparam logic [8:0] EVT_SEQ_GAP = 9'h02F;
+  localparam logic [8:0] EVT_EPISODE = 9'h031;
 
   int unsigned skew_bits[MAX_PHY];  // stream delay per lane, in bits
   int unsigned delay_words;  // channel delay of every lane, in words
@@ -35,6 +43,133 @@ interface c2c_lane_if;
   longint unsigned last_am[MAX_PHY];  // lane cycle (channel clock) of the last AM leaving
   longint unsigned cycle;
   longint unsigned skip_del_at_am[MAX_PHY];  // of those, deleted by the receiving elastic buffer
+  // Link-layer view of the flits entering the channel (the far end's transmit port), counted
+  // from the start of the run; the counter and trace checks take differences. Transmit side:
+  // flits per control kind, data flits with the next new SEQ (the others are resends), replay
+  // runs (a data flit whose SEQ does not follow the last data flit's), and the number of times
+  // the lane carrying logical lane 0 left data mode (a retrain or a link reset; the training
+  // after a block reset is not counted).
+  longint unsigned ctrl_seen[16];
+  longint unsigned new_data_seen;
+  longint unsigned replay_runs_seen;
+  longint unsigned trainings_seen;
+  longint unsigned trainings_idle;  // of those, before the link layer ran (no retrain there)
+  longint unsigned link_inits_seen;  // trainings followed by CK_INIT: link resets, SEQ from 0
+  int tx_high;  // last new SEQ sent (ACK_NONE after a link reset)
+  int tx_prev;  // SEQ of the last data flit sent
+  bit after_training;  // no non-null control flit yet since the last training
+  bit link_active;  // a data flit or a non-null control flit other than CK_INIT since the init
+  bit data_mode;  // an AM of logical lane 0 seen since the last training block on its lane
+  logic [MAX_PHY-1:0] carries_lane0;  // the lane whose AM last named logical lane 0
+  // Faults the link-layer model cannot place in a flit: random and one-shot word flips, dead
+  // lanes, corrupted AMs (each counted once per word it hits); and one-shot flips of a data
+  // block's payload, each in exactly one flit the model does not identify.
+  longint unsigned faults_untracked;
+  longint unsigned data_block_hits;
+  // The receiver of the protocol page applied to these flits and to the model's own header
+  // corruptions (corrupt_seq, corrupt_nack): valid while no other fault, injection, retrain
+  // or link reset touched the direction (the checks test that).
+  int rx_last;  // L: last accepted SEQ
+  bit rx_episode;
+  longint unsigned rx_accepted;
+  longint unsigned rx_ctrl_good;
+  longint unsigned rx_crc_err;
+  longint unsigned rx_seq_gap;
+  longint unsigned rx_dup;
+  longint unsigned rx_episodes;
+  // While log_on: the events of the trace's transmit and receive groups that these flits give,
+  // with the time the flit's first block entered the channel (the trace check's expected
+  // entries): PACK_FLIT (a new data flit), TX_CTRL and ACK_SENT of the sending end, RX_DATA,
+  // RX_CTRL, SEQ_GAP and EPISODE of the receiving end (the receiver model's, valid under the
+  // same conditions).
+  bit log_on;
+  logic [8:0] log_code[$];
+  realtime log_t[$];
+
+  function automatic void log(logic [8:0] code);
+    if (!log_on) return;
+    log_code.push_back(code);
+    log_t.push_back($realtime);
+  endfunction
+
+  // Link-layer state back to that of a link reset (a block reset of both ends).
+  function automatic void link_restart();
+    tx_high = gys_pkg::ACK_NONE;
+    tx_prev = gys_pkg::ACK_NONE;
+    rx_last = gys_pkg::ACK_NONE;
+    rx_episode = 1'b0;
+    after_training = 1'b0;
+    link_active = 1'b0;
+    data_mode = 1'b0;
+    carries_lane0 = '0;
+  endfunction
+
+  // One data flit with SEQ seq entering the channel; hit: the model corrupted it.
+  function automatic void data_flit(int seq, bit hit);
+    int e;
+    link_active = 1'b1;
+    if (seq == (tx_high + 1) % 1024) begin
+      new_data_seen++;
+      log(EVT_PACK_FLIT);
+      tx_high = seq;
+    end
+    if (seq != (tx_prev + 1) % 1024) replay_runs_seen++;
+    tx_prev = seq;
+    e = (rx_last + 1) % 1024;
+    if (hit) begin
+      rx_crc_err++;
+      rx_error();
+    end else if (seq == e) begin
+      rx_accepted++;
+      log(EVT_RX_DATA);
+      rx_last = seq;
+      rx_episode = 1'b0;
+    end else if (((seq - e + 1024) % 1024) <= 511) begin
+      rx_seq_gap++;
+      log(EVT_SEQ_GAP);
+      rx_error();
+    end else begin
+      rx_dup++;
+    end
+  endfunction
+
+  // One control flit of kind k; hit: the model corrupted it.
+  function automatic void ctrl_flit(int unsigned k, bit hit);
+    ctrl_seen[k]++;
+    if (k == gys_pkg::CK_NULL) return;
+    log(EVT_TX_CTRL);
+    if (k == gys_pkg::CK_ACK) log(EVT_ACK_SENT);
+    // CK_INIT after a training is a link reset when the link layer had run before it (and
+    // the handshake after a training that never brought the link up otherwise)
+    if (after_training) begin
+      after_training = 1'b0;
+      if ((k == gys_pkg::CK_INIT) && link_active) begin
+        link_inits_seen++;
+        link_active = 1'b0;
+        tx_high = gys_pkg::ACK_NONE;
+        tx_prev = gys_pkg::ACK_NONE;
+        rx_last = gys_pkg::ACK_NONE;
+        rx_episode = 1'b0;
+      end
+    end
+    if (k != gys_pkg::CK_INIT) link_active = 1'b1;
+    if (hit) begin
+      rx_crc_err++;
+      rx_error();
+    end else begin
+      rx_ctrl_good++;
+      log(EVT_RX_CTRL);
+    end
+  endfunction
+
+  // An error at the receiver opens an episode unless one is open.
+  function automatic void rx_error();
+    if (!rx_episode) begin
+      rx_episodes++;
+      log(EVT_EPISODE);
+    end
+    rx_episode = 1'b1;
+  endfunction
 
   initial begin
     for (int p = 0; p < MAX_PHY; p++) begin
@@ -51,6 +186,22 @@ interface c2c_lane_if;
       skip_del_at_am[p] = 0;
     end
     am_corrupt = '0;
+    foreach (ctrl_seen[k]) ctrl_seen[k] = 0;
+    new_data_seen = 0;
+    replay_runs_seen = 0;
+    trainings_seen = 0;
+    trainings_idle = 0;
+    link_inits_seen = 0;
+    faults_untracked = 0;
+    data_block_hits = 0;
+    rx_accepted = 0;
+    rx_ctrl_good = 0;
+    rx_crc_err = 0;
+    rx_seq_gap = 0;
+    rx_dup = 0;
+    rx_episodes = 0;
+    log_on = 1'b0;
+    link_restart();
     corrupt_seq = -1;
     corrupt_seq_cnt = 0;
     corrupt_nack_cnt = 0;
