@@ -18,7 +18,7 @@ class c2c_env;
   // --- register ports: APB agents with the register models (register verification) ---
   virtual c2c_apb_if apb[2];
   c2c_reg_agent regs[2];
-  c2c_cnt_check cnt;  // the debug unit's counters checked at the end of the test (wanted())
+  c2c_cnt_check cnt;  // the debug unit's counters checked at the end of every test (wanted())
   virtual c2c_sb_if sb[2];  // sb[0]: the sideband from A to B; sb[1]: the reverse
   c2c_axi_mem_slave axi[2];  // trace memory of each end
   c2c_sb_monitor sbmon_tx[2];  // sideband packets of direction d as end d sends them
@@ -92,15 +92,16 @@ class c2c_env;
     lane_cycles(cycles);
     model.clear();
     clear_probes();
+    for (int d = 0; d < 2; d++) lane[d].link_restart();
     regs_reset();  // register models back to their reset values
     #(RST_SKEW_PS);
     ctrl.rst_n_a = 1'b1;
     ctrl.rst_n_b = 1'b1;
     for (int d = 0; d < 2; d++) mon[d].resume();
     lane_cycles(16);
+    cnt_start();  // counters programmed and cleared before the first flit
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
-    cnt_start();  // counters programmed while the link trains
   endtask
 
   // A number below n from the thread's generator. Under Verilator 5.052 the low bits of this
@@ -279,16 +280,16 @@ class c2c_env;
     end
   endtask
 
-  // Programs the counters of both ends in the background (the link takes longer to come up
-  // than the writes take); the end check fails if they were not programmed.
+  // Programs and clears the counters of both ends at once while the PHYs' transmit ready is
+  // low, so that the counters, the model and the lane models all start before the first flit
+  // (this holds the link in reset for the writes: SOCKET's 64 counters take about 1.3 us).
   task automatic cnt_start();
     if (cnt == null) return;
-    for (int d = 0; d < 2; d++) begin
-      fork
-        automatic int dd = d;
-        cnt.setup(regs[dd], dd);
-      join_none
-    end
+    fork
+      cnt.setup(regs[0], 0);
+      cnt.setup(regs[1], 1);
+    join
+    cnt.take_base(lane);
   endtask
 
   // Traffic must not start before the counters count: waits for both ends' programming.
@@ -299,7 +300,7 @@ class c2c_env;
 
   task automatic cnt_end_check(string name);
     if (cnt == null) return;
-    cnt.check(regs, model, probe, name);
+    cnt.check(regs, model, lane, name);
   endtask
 
   function void regs_reset();

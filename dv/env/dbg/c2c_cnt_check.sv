@@ -1,134 +1,434 @@
-// c2c_cnt_check: the debug unit's event counters of both ends against the reference model.
-// After every block reset it programs each end's counters (CNT_SEL: event code and enable)
-// with a plan that fits the configuration's counter count, while the link trains and before
-// any traffic; at the end of a test it takes a snapshot (DBG_CMD) and compares every CNT_VAL
-// with the model's prediction: messages and slots accepted per VC at the sender, messages
-// delivered per VC at the receiver, replays, NACKs sent and received, timer expiries and the
-// injections the test requested; data flits sent equal data flits received when the run had
-// no error; the counts the model does not predict (CRC errors, duplicates, retrains) must
-// equal the design's own event pulses seen by the probes.
+// c2c_cnt_check: the debug unit's event counters of both ends against the bench's own view.
+// After every block reset, before the PHYs' transmit ready rises (so before the first flit),
+// it programs every counter of each end (CNT_SEL) with a plan chosen by test, clears them and
+// takes the lane models' counts; at the end of the test it takes a snapshot (DBG_CMD) and
+// compares every CNT_VAL with its prediction. Sources: the reference model (messages and slots
+// accepted per VC, messages delivered per VC, the NACK, replay and timer counts of the errors
+// the test causes), the register agents (injections requested), and the lane models (flits
+// entering each channel by kind, new and resent data flits, replay runs, retrains, and the
+// receiver of the protocol page applied to those flits). A count with no prediction in a run
+// (a fault the lane model cannot place in a flit, a link reset, a retrain) is set aside and
+// listed with its reason; events the stimulus never causes (framing errors, bad control
+// flits, overruns) must stay at zero.
 class c2c_cnt_check;
   typedef enum int {
     P_MSG_IN,
     P_SLOTS_IN,
     P_MSG_OUT,
+    P_FRAME_ERR,
+    P_RXB_OVERRUN,
+    P_PACK_FLIT,
     P_TX_DATA,
-    P_RX_DATA,
+    P_TX_CTRL,
     P_REPLAY,
     P_REPLAY_FLIT,
     P_TIMER,
     P_NACK_SENT,
     P_NACK_RCVD,
-    P_CRC_ERR,
-    P_DUP,
-    P_RETRAIN,
+    P_ACK_SENT,
     P_INJ_CRC,
     P_INJ_SEQ,
     P_INJ_ACK_DROP,
-    P_INJ_NACK_DROP
+    P_INJ_NACK_DROP,
+    P_RX_DATA,
+    P_RX_CTRL,
+    P_CRC_ERR,
+    P_SEQ_GAP,
+    P_DUP,
+    P_EPISODE,
+    P_BAD_CTRL,
+    P_BAD_SLOT,
+    P_SLOT_OVERFLOW,
+    P_ALIGN_LOST,
+    P_RETRAIN,
+    P_LANE_FAIL,
+    P_LINK_DOWN
   } pred_e;
+
+  // Plans: which events come first, for the configurations with few counters.
+  typedef enum int {
+    PLAN_TRAFFIC,
+    PLAN_CONTROL,
+    PLAN_LINK,
+    PLAN_INJECT,
+    PLAN_LANES
+  } plan_e;
+
+  // Lane-model counts of one direction (c2c_lane_if), at the clear and at the check.
+  typedef enum int {
+    W_DATA,
+    W_NEW,
+    W_REPLAY_RUNS,
+    W_CTRL,
+    W_ACK,
+    W_NACK,
+    W_TRAININGS,
+    W_TRAININGS_IDLE,
+    W_LINK_INITS,
+    W_UNTRACKED,
+    W_BLOCK_HITS,
+    W_NACK_HITS,
+    W_RX_ACC,
+    W_RX_CTRL,
+    W_RX_CRC,
+    W_RX_GAP,
+    W_RX_DUP,
+    W_RX_EPISODES,
+    W_NUM
+  } wire_e;
 
   int unsigned num_vcs;
   int unsigned num_counters;
+  string test;
+  plan_e plan_sel;
   pred_e what[$];
   int unsigned vc[$];
   logic [8:0] code[$];
   bit programmed[2];
-  realtime t_programmed[2];
+  longint unsigned base[2][W_NUM];
 
-  // Whether a run checks the counters: with +counters, and without it in the tests listed here
-  // (the debug-unit tests and the random test, where the cost is small; the bench page gives
-  // it); +nocounters turns the check off.
+  // Tests whose counters the bench cannot predict, with the reason (the bench page lists
+  // them); "" for the others.
+  static function string excluded(string t);
+    case (t)
+      "far_reset":
+      return "block reset of one end alone: its counters restart, the far end's do not";
+      "reg_loopback": return "near-end loopback: the looped flits never cross the lane model";
+      "reg_credit_thresh", "sb_crc_inject": return "the test programs and clears counters itself";
+      default: return "";
+    endcase
+  endfunction
+
+  // Whether a run checks the counters: every test but the excluded ones; +nocounters turns
+  // the check off.
   static function bit wanted();
     string t;
     if ($test$plusargs("nocounters")) return 0;
-    if ($test$plusargs("counters")) return 1;
-    if (!$value$plusargs("test=%s", t)) return 0;
-    return ((t.len() > 4) && (t.substr(0, 3) == "dbg_")) || (t == "random");
+    if (!$value$plusargs("test=%s", t)) t = "linkup";
+    return excluded(t) == "";
+  endfunction
+
+  static function plan_e plan_of(string t);
+    case (t)
+      "crc_error", "ber", "nack_in_replay", "seq_wrap", "dbg_drain": return PLAN_LINK;
+      "reg_inject", "reg_timer": return PLAN_INJECT;
+      "latency", "linkup", "one_vc", "reg_flush", "dbg_hist_near", "dbg_hist_far", "sb_remote":
+      return PLAN_CONTROL;
+      "lane_death", "degrade", "degrade_status", "width_return", "join_late_within",
+          "join_late_beyond", "am_watchdog", "am_watchdog_stuck", "death_in_replay", "clear_race",
+          "sb_repair", "reg_repair", "reg_clear_failed", "dbg_race", "dbg_trace", "am_far":
+      return PLAN_LANES;
+      default: return PLAN_TRAFFIC;
+    endcase
   endfunction
 
   function new(int unsigned cfg);
     num_vcs = gys_cfg_pkg::NUM_VCS_TAB[cfg];
     num_counters = gys_cfg_pkg::NUM_COUNTERS_TAB[cfg];
+    if (!$value$plusargs("test=%s", test)) test = "linkup";
+    plan_sel = plan_of(test);
     plan();
   endfunction
 
-  function void add(pred_e p, logic [8:0] c, int unsigned v = 0);
-    if (what.size() >= num_counters) return;
+  function int index_of(pred_e p, int unsigned v = 0);
+    foreach (what[i]) if ((what[i] == p) && (vc[i] == v)) return i;
+    return -1;
+  endfunction
+
+  // One counter; an event already planned or a counter beyond the last is left out.
+  function void add(pred_e p, int unsigned v = 0);
+    logic [8:0] c;
+    if ((what.size() >= num_counters) || (index_of(p, v) >= 0)) return;
+    case (p)
+      P_MSG_IN:        c = 9'h040 + 9'(v);
+      P_SLOTS_IN:      c = 9'h048 + 9'(v);
+      P_FRAME_ERR:     c = 9'h050 + 9'(v);
+      P_MSG_OUT:       c = 9'h070 + 9'(v);
+      P_RXB_OVERRUN:   c = 9'h078 + 9'(v);
+      P_PACK_FLIT:     c = 9'h001;
+      P_TX_DATA:       c = 9'h020;
+      P_TX_CTRL:       c = 9'h021;
+      P_REPLAY:        c = 9'h022;
+      P_REPLAY_FLIT:   c = 9'h023;
+      P_TIMER:         c = 9'h024;
+      P_NACK_SENT:     c = 9'h025;
+      P_NACK_RCVD:     c = 9'h026;
+      P_ACK_SENT:      c = 9'h027;
+      P_INJ_CRC:       c = 9'h028;
+      P_INJ_SEQ:       c = 9'h029;
+      P_INJ_ACK_DROP:  c = 9'h02A;
+      P_INJ_NACK_DROP: c = 9'h02B;
+      P_RX_DATA:       c = 9'h02C;
+      P_RX_CTRL:       c = 9'h02D;
+      P_CRC_ERR:       c = 9'h02E;
+      P_SEQ_GAP:       c = 9'h02F;
+      P_DUP:           c = 9'h030;
+      P_EPISODE:       c = 9'h031;
+      P_BAD_CTRL:      c = 9'h032;
+      P_BAD_SLOT:      c = 9'h033;
+      P_SLOT_OVERFLOW: c = 9'h034;
+      P_ALIGN_LOST:    c = 9'h035;
+      P_RETRAIN:       c = 9'h036;
+      P_LANE_FAIL:     c = 9'h037;
+      default:         c = 9'h038;  // P_LINK_DOWN
+    endcase
     what.push_back(p);
     code.push_back(c);
     vc.push_back(v);
   endfunction
 
-  // The same plan at both ends; per-VC counters first, so that a small configuration keeps
-  // the message counts.
-  function void plan();
-    for (int v = 0; v < int'(num_vcs); v++) begin
-      add(P_MSG_IN, 9'h040 + 9'(v), v);
-      add(P_MSG_OUT, 9'h070 + 9'(v), v);
-    end
-    add(P_TX_DATA, 9'h020);
-    add(P_RX_DATA, 9'h02C);
-    add(P_REPLAY, 9'h022);
-    add(P_NACK_SENT, 9'h025);
-    for (int v = 0; v < int'(num_vcs); v++) add(P_SLOTS_IN, 9'h048 + 9'(v), v);
-    add(P_NACK_RCVD, 9'h026);
-    add(P_TIMER, 9'h024);
-    add(P_REPLAY_FLIT, 9'h023);
-    add(P_CRC_ERR, 9'h02E);
-    add(P_DUP, 9'h030);
-    add(P_RETRAIN, 9'h036);
-    add(P_INJ_CRC, 9'h028);
-    add(P_INJ_SEQ, 9'h029);
-    add(P_INJ_ACK_DROP, 9'h02A);
-    add(P_INJ_NACK_DROP, 9'h02B);
+  function void add_vcs(pred_e p);
+    for (int v = 0; v < int'(num_vcs); v++) add(p, v);
   endfunction
 
-  task automatic setup(c2c_reg_agent ag, int e);
-    programmed[e] = 0;
-    for (int c = 0; c < what.size(); c++)
-      ag.check_wr(16'(16'h1100 + 4 * c), 32'h1_0000 | 32'(code[c]));
-    // Clear all counters: nothing may have counted before the enables.
-    ag.check_wr(16'h1004, 32'h1);
-    programmed[e]   = 1;
-    t_programmed[e] = $realtime;
+  // The plan's events first (eight fit at TESTCHIP), then every other event, so that SOCKET's
+  // 64 counters hold them all; the zero-predicted per-VC error counts fill the rest.
+  function void plan();
+    case (plan_sel)
+      PLAN_CONTROL: begin
+        add(P_TX_CTRL);
+        add(P_RX_CTRL);
+        add(P_ACK_SENT);
+        add(P_PACK_FLIT);
+        add(P_TX_DATA);
+        add(P_RX_DATA);
+        add_vcs(P_MSG_IN);
+      end
+      PLAN_LINK: begin
+        add(P_REPLAY);
+        add(P_REPLAY_FLIT);
+        add(P_NACK_SENT);
+        add(P_NACK_RCVD);
+        add(P_CRC_ERR);
+        add(P_EPISODE);
+        add(P_DUP);
+        add(P_SEQ_GAP);
+      end
+      PLAN_INJECT: begin
+        add(P_INJ_CRC);
+        add(P_INJ_SEQ);
+        add(P_INJ_ACK_DROP);
+        add(P_INJ_NACK_DROP);
+        add(P_REPLAY);
+        add(P_TIMER);
+        add(P_NACK_SENT);
+        add(P_NACK_RCVD);
+      end
+      PLAN_LANES: begin
+        add(P_RETRAIN);
+        add(P_TX_DATA);
+        add(P_RX_DATA);
+        add(P_REPLAY);
+        add(P_REPLAY_FLIT);
+        add(P_TX_CTRL);
+        add(P_MSG_IN, 0);
+        add(P_MSG_OUT, 0);
+      end
+      default: begin
+        add_vcs(P_MSG_IN);
+        add_vcs(P_MSG_OUT);
+        add_vcs(P_SLOTS_IN);
+        add(P_TX_DATA);
+        add(P_RX_DATA);
+      end
+    endcase
+    add_vcs(P_MSG_IN);
+    add_vcs(P_SLOTS_IN);
+    add_vcs(P_MSG_OUT);
+    for (int p = P_PACK_FLIT; p <= P_LINK_DOWN; p++) add(pred_e'(p));
+    add_vcs(P_FRAME_ERR);
+    add_vcs(P_RXB_OVERRUN);
+  endfunction
+
+  static function void wire_now(virtual c2c_lane_if l, output longint unsigned w[W_NUM]);
+    w[W_DATA] = l.data_flits_seen;
+    w[W_NEW] = l.new_data_seen;
+    w[W_REPLAY_RUNS] = l.replay_runs_seen;
+    w[W_CTRL] = 0;
+    for (int k = 1; k < 16; k++) w[W_CTRL] += l.ctrl_seen[k];
+    w[W_ACK] = l.ctrl_seen[gys_pkg::CK_ACK];
+    w[W_NACK] = l.ctrl_seen[gys_pkg::CK_NACK];
+    w[W_TRAININGS] = l.trainings_seen;
+    w[W_TRAININGS_IDLE] = l.trainings_idle;
+    w[W_LINK_INITS] = l.link_inits_seen;
+    w[W_UNTRACKED] = l.faults_untracked;
+    w[W_BLOCK_HITS] = l.data_block_hits;
+    w[W_NACK_HITS] = l.nacks_corrupted;
+    w[W_RX_ACC] = l.rx_accepted;
+    w[W_RX_CTRL] = l.rx_ctrl_good;
+    w[W_RX_CRC] = l.rx_crc_err;
+    w[W_RX_GAP] = l.rx_seq_gap;
+    w[W_RX_DUP] = l.rx_dup;
+    w[W_RX_EPISODES] = l.rx_episodes;
+  endfunction
+
+  // Bulk accesses back to back: the check's cost is its register accesses.
+  task automatic fast(c2c_reg_agent ag, bit on, inout int unsigned saved);
+    if (on) begin
+      saved = ag.drv.back_to_back_pct;
+      ag.drv.back_to_back_pct = 100;
+    end else begin
+      ag.drv.back_to_back_pct = saved;
+    end
   endtask
 
-  function int index_of(pred_e p);
-    foreach (what[i]) if (what[i] == p) return i;
-    return -1;
+  // Programs and clears end e's counters. Called with the PHYs' transmit ready low: no flit
+  // has been sent since the block reset, so the lane models' counts start here too.
+  task automatic setup(c2c_reg_agent ag, int e);
+    int unsigned saved;
+    programmed[e] = 0;
+    fast(ag, 1, saved);
+    for (int c = 0; c < what.size(); c++)
+      ag.check_wr(16'(16'h1100 + 4 * c), 32'h1_0000 | 32'(code[c]));
+    ag.check_wr(16'h1004, 32'h1);
+    fast(ag, 0, saved);
+    programmed[e] = 1;
+  endtask
+
+  // The lane models' counts at the clear (both directions).
+  function void take_base(virtual c2c_lane_if lane[2]);
+    for (int d = 0; d < 2; d++) wire_now(lane[d], base[d]);
   endfunction
 
-  // The prediction for counter c of end e; returns 0 when the model has none (then `known`
-  // is 0 and the caller compares with another source).
-  function longint unsigned predict(int c, int e, c2c_ref_model m, virtual c2c_probe_if pr[2],
-                                    c2c_reg_agent ag, output bit known);
+  function longint unsigned injections(c2c_reg_agent ag);
+    longint unsigned n;
+    n = ag.inj_repeat;
+    for (int k = 0; k <= int'(gys_reg_pkg::INJ_POISON); k++) n += ag.inj_kinds[k];
+    return n;
+  endfunction
+
+  // Injections other than single flit CRC errors and ACK or NACK suppressions, at either end.
+  function bit crc_other_inj(c2c_reg_agent ag[2]);
+    for (int e = 0; e < 2; e++) begin
+      if (ag[e].inj_repeat != 0) return 1;
+      for (int k = 0; k <= int'(gys_reg_pkg::INJ_POISON); k++) begin
+        if ((k != int'(gys_reg_pkg::INJ_FLIT_CRC)) && (k != int'(gys_reg_pkg::INJ_ACK_DROP)) &&
+            (k != int'(gys_reg_pkg::INJ_NACK_DROP)) && (ag[e].inj_kinds[k] != 0))
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The prediction for counter c of end e; known is 0 with the reason when there is none;
+  // at_least: the prediction is a lower bound. t: what end e sent into its channel, r: what it
+  // received, both since the clear. The transmit events count the framer's decisions: a
+  // retrain drops the flits in the transmit pipeline after the framer counted them, so with a
+  // retrain the flits seen on the wire bound those counts from below. An injected SEQ error
+  // sends a wrong SEQ, which the SEQ-based counts of the wire would take for a replay.
+  function longint unsigned predict(pred_e p, int unsigned v, int e, c2c_ref_model m,
+                                    c2c_reg_agent ag[2], longint unsigned t[W_NUM],
+                                    longint unsigned r[W_NUM], bit lanes_quiet, output bit known,
+                                    output bit at_least, output string why);
+    bit inj;
+    bit rx_exact;
+    bit crc_exact;
     bit clean;
-    clean = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0);
+    bit seq_ok;
+    bit far_seq_ok;
+    inj = (injections(ag[0]) + injections(ag[1])) != 0;
+    seq_ok = (ag[e].inj_kinds[gys_reg_pkg::INJ_SEQ] == 0) && (ag[e].inj_repeat == 0);
+    far_seq_ok = (ag[1-e].inj_kinds[gys_reg_pkg::INJ_SEQ] == 0) && (ag[1-e].inj_repeat == 0);
+    // The receiver model is exact when the lane model placed every fault in a flit itself;
+    // the CRC errors also when the only injections are single flit CRC errors at the far end
+    // (one CRC error each) and suppressed ACK or NACK flits (a flit not sent)
+    crc_exact = (r[W_UNTRACKED] == 0) && (r[W_TRAININGS] == 0) && !crc_other_inj(ag);
+    rx_exact = crc_exact && (r[W_BLOCK_HITS] == 0) && !inj;
+    clean = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0) &&
+        (m.timer_episodes[0] == 0) && (m.timer_episodes[1] == 0);
     known = 1;
-    case (what[c])
-      P_MSG_IN:        return m.sent_msgs[e][vc[c]];
-      P_SLOTS_IN:      return m.sent_slots[e][vc[c]];
-      P_MSG_OUT:       return m.delivered[1-e][vc[c]];
-      P_REPLAY:        if (!m.unpredicted_errors) return m.episodes[e] + 0;
-      P_NACK_SENT:     if (!m.unpredicted_errors) return m.episodes[1-e] - m.nack_drops[1-e];
-      P_NACK_RCVD:     if (!m.unpredicted_errors) return m.episodes[e] - m.nack_drops[e];
-      P_TIMER:         if (m.inj_predicted || clean) return m.pred_timer[e];
-      P_REPLAY_FLIT:   if (clean) return 0;
-      P_CRC_ERR:       return pr[e].n_crc_err;
-      P_DUP:           return pr[e].n_dup;
-      P_RETRAIN:       return pr[e].n_retrain;
-      P_INJ_CRC:       return ag.inj_kinds[gys_reg_pkg::INJ_FLIT_CRC];
-      P_INJ_SEQ:       return ag.inj_kinds[gys_reg_pkg::INJ_SEQ];
-      P_INJ_ACK_DROP:  if (ag.inj_repeat == 0) return ag.inj_kinds[gys_reg_pkg::INJ_ACK_DROP];
-      P_INJ_NACK_DROP: return ag.inj_kinds[gys_reg_pkg::INJ_NACK_DROP];
-      default:         ;
+    at_least = 0;
+    why = "";
+    case (p)
+      P_MSG_IN: return m.sent_msgs[e][v];
+      P_SLOTS_IN: return m.sent_slots[e][v];
+      P_MSG_OUT: return m.delivered[1-e][v];
+      P_FRAME_ERR, P_RXB_OVERRUN, P_BAD_CTRL, P_BAD_SLOT, P_SLOT_OVERFLOW: return 0;
+      P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT: begin
+        at_least = (t[W_TRAININGS] != 0);
+        case (p)
+          P_TX_DATA: return t[W_DATA];
+          P_TX_CTRL: return t[W_CTRL];
+          P_ACK_SENT: return t[W_ACK];
+          default: return t[W_NACK];
+        endcase
+      end
+      P_REPLAY_FLIT: begin
+        at_least = (t[W_TRAININGS] != 0);
+        if (seq_ok) return t[W_DATA] - t[W_NEW];
+        why = "injected SEQ errors";
+      end
+      P_INJ_CRC: return ag[e].inj_kinds[gys_reg_pkg::INJ_FLIT_CRC];
+      P_INJ_SEQ: return ag[e].inj_kinds[gys_reg_pkg::INJ_SEQ];
+      P_INJ_NACK_DROP: return ag[e].inj_kinds[gys_reg_pkg::INJ_NACK_DROP];
+      P_INJ_ACK_DROP: begin
+        if (ag[e].inj_repeat == 0) return ag[e].inj_kinds[gys_reg_pkg::INJ_ACK_DROP];
+        why = "repeated injections";
+      end
+      P_PACK_FLIT: begin
+        if (!seq_ok) why = "injected SEQ errors";
+        else if (t[W_LINK_INITS] == 0) return t[W_NEW];
+        else why = "link reset: flits in the packer and row FIFOs lost";
+      end
+      P_RX_DATA: begin
+        if (!far_seq_ok) why = "injected SEQ errors at the far end";
+        else if (r[W_LINK_INITS] == 0) return r[W_NEW];
+        else why = "link reset: flits in the replay buffer lost";
+      end
+      P_REPLAY: begin
+        if ((t[W_TRAININGS] == 0) && seq_ok) return t[W_REPLAY_RUNS];
+        if (!m.unpredicted_errors) return m.episodes[e] + m.timer_episodes[e];
+        why = "retrain or SEQ injection with errors the model does not count";
+      end
+      P_TIMER: begin
+        if (!m.unpredicted_errors) return m.timer_episodes[e] + m.pred_timer[e];
+        why = "errors the model does not count";
+      end
+      P_NACK_RCVD: begin
+        if ((r[W_UNTRACKED] == 0) && (r[W_BLOCK_HITS] == 0) && (r[W_TRAININGS] == 0) && !inj)
+          return r[W_NACK] - r[W_NACK_HITS];
+        if (!m.unpredicted_errors) return m.episodes[e] - m.nack_drops[e];
+        why = "NACK flits may meet faults the model does not place";
+      end
+      P_RX_CTRL: begin
+        if (rx_exact) return r[W_RX_CTRL];
+        why = "faults the lane model does not place in a flit, injections or a retrain";
+      end
+      P_CRC_ERR: begin
+        if (crc_exact)
+          return r[W_RX_CRC] + r[W_BLOCK_HITS] + ag[1-e].inj_kinds[gys_reg_pkg::INJ_FLIT_CRC];
+        why = "random or lane faults, injections or a retrain";
+      end
+      P_EPISODE: begin
+        if (rx_exact) return r[W_RX_EPISODES];
+        if (!m.unpredicted_errors) return m.episodes[1-e];
+        why = "errors the model does not count";
+      end
+      P_SEQ_GAP, P_DUP: begin
+        if (rx_exact) return (p == P_DUP) ? r[W_RX_DUP] : r[W_RX_GAP];
+        if (clean) return 0;
+        why = "data flits hit by faults the lane model does not place";
+      end
+      P_RETRAIN: begin
+        // Every retrain of an end trains its transmit lanes: none on its channel, none at the
+        // end. The training phases on the wire do not give the retrain starts (a restart within
+        // one phase, a phase at one end only before the link layer ran)
+        if (t[W_TRAININGS] == 0) return 0;
+        why = "the wire shows training phases, not retrain starts";
+      end
+      P_ALIGN_LOST, P_LANE_FAIL, P_LINK_DOWN: begin
+        if (lanes_quiet) return 0;
+        why = "lane faults or retrains";
+      end
+      default: why = "no prediction";
     endcase
     known = 0;
     return 0;
   endfunction
 
   task automatic snapshot(c2c_reg_agent ag, output longint unsigned v[]);
+    int unsigned saved;
+    fast(ag, 1, saved);
     ag.check_wr(16'h1004, 32'h2);
     v = new[what.size()];
     foreach (what[c]) begin
@@ -140,14 +440,23 @@ class c2c_cnt_check;
       if (err) $fatal(1, "%s: CNT_VAL[%0d] high read gave PSLVERR", ag.name, c);
       v[c] = {hi[15:0], lo};
     end
+    fast(ag, 0, saved);
   endtask
 
-  task automatic check(c2c_reg_agent ag[2], c2c_ref_model m, virtual c2c_probe_if pr[2],
+  function string cname(int c);
+    if (what[c] inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN})
+      return $sformatf("%s[%0d]", what[c].name(), vc[c]);
+    return what[c].name();
+  endfunction
+
+  task automatic check(c2c_reg_agent ag[2], c2c_ref_model m, virtual c2c_lane_if lane[2],
                        string name);
     longint unsigned v[2][];
-    bit clean;
+    longint unsigned w[2][W_NUM];
+    bit lanes_quiet;
     int unsigned n;
-    clean = !m.unpredicted_errors && (m.episodes[0] == 0) && (m.episodes[1] == 0);
+    int unsigned n_bound;
+    string aside;
     for (int e = 0; e < 2; e++) begin
       if (!programmed[e]) $fatal(1, "%s: counters of end %0d never programmed", name, e);
     end
@@ -156,32 +465,49 @@ class c2c_cnt_check;
       snapshot(ag[0], v[0]);
       snapshot(ag[1], v[1]);
     join
+    for (int d = 0; d < 2; d++) begin
+      wire_now(lane[d], w[d]);
+      for (int i = 0; i < int'(W_NUM); i++) w[d][i] -= base[d][i];
+    end
+    lanes_quiet = 1;
+    for (int d = 0; d < 2; d++) begin
+      if ((w[d][W_TRAININGS] != 0) || (w[d][W_UNTRACKED] != 0)) lanes_quiet = 0;
+    end
     n = 0;
+    n_bound = 0;
+    aside = "";
     for (int e = 0; e < 2; e++) begin
       foreach (what[c]) begin
         bit known;
+        bit at_least;
+        string why;
         longint unsigned want;
-        want = predict(c, e, m, pr, ag[e], known);
+        want = predict(what[c], vc[c], e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why);
         if (!known) continue;
         n++;
-        if (v[e][c] != want) begin
-          $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the model predicts %0d", name,
-                 e, c, what[c].name(), code[c], v[e][c], want);
-        end
-      end
-      // Data flits: what one end sent the other received, when nothing was lost
-      if ((index_of(P_TX_DATA) >= 0) && (index_of(P_RX_DATA) >= 0)) begin
-        longint unsigned tx, rx;
-        tx = v[e][index_of(P_TX_DATA)];
-        rx = v[1-e][index_of(P_RX_DATA)];
-        n++;
-        if (clean ? (tx != rx) : (tx < rx)) begin
-          $fatal(1, "%s: end %0d sent %0d data flits, end %0d received %0d", name, e, tx, 1 - e,
-                 rx);
+        if (at_least) n_bound++;
+        if (at_least ? (v[e][c] < want) : (v[e][c] != want)) begin
+          $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %s%0d",
+                 name, e, c, cname(c), code[c], v[e][c], at_least ? "at least " : "", want);
         end
       end
     end
-    $display("%s: %0d counter values of %0d counters per end match the model", name, n,
-             what.size());
+    // Every event of the list, planned or not (VC 0 for the per-VC ones): those the bench
+    // cannot predict in this run, with the reason
+    for (int e = 0; e < 2; e++) begin
+      for (int p = P_MSG_IN; p <= P_LINK_DOWN; p++) begin
+        bit known;
+        bit at_least;
+        string why;
+        pred_e ev;
+        ev = pred_e'(p);
+        void'(predict(ev, 0, e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why));
+        if (!known) aside = {aside, $sformatf(" end %0d %s (%s);", e, ev.name(), why)};
+      end
+    end
+    if (n == 0) $fatal(1, "%s: no counter predicted", name);
+    $display("%s: %0d counter values of %0d counters per end match the bench's predictions %s",
+             name, n, what.size(), $sformatf("(%0d of them lower bounds)", n_bound));
+    if (aside != "") $display("%s: events not predicted in this run:%s", name, aside);
   endtask
 endclass

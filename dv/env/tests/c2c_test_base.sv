@@ -18,7 +18,7 @@ class c2c_test_base;
     env.reset_both();
     env.wait_link_up(200_000, link_up_cycles);
     $display("MEASURED %s link_up_lane_cycles %0d", name, link_up_cycles);
-    env.cnt_wait();  // --- counters programmed before traffic (+counters) ---
+    env.cnt_wait();  // counters programmed before traffic
   endtask
 
   virtual task run();
@@ -26,7 +26,7 @@ class c2c_test_base;
     body();
     env.wait_drained(200_000);
     env.final_checks();
-    env.cnt_end_check(name);  // --- counters against the model (+counters) ---
+    env.cnt_end_check(name);  // counters against the bench's predictions
     begin
       int unsigned hit;
       int unsigned all;
