@@ -2,7 +2,8 @@
 // written from the specification. It predicts, per direction and VC, the messages the far end
 // must deliver and their order (each exactly once), the slots each VC consumes (and so the
 // credit balance at quiescence), and the replay count when the test fixes the errors it
-// injects. The scoreboard functions compare the design's deliveries against it.
+// injects. The scoreboard functions compare the design's deliveries against it; while log_on it
+// keeps the messages' core-domain events per end for the trace check.
 class c2c_ref_model;
   localparam int unsigned MAX_VCS = gys_cfg_pkg::MAX_VCS;
 
@@ -50,6 +51,13 @@ class c2c_ref_model;
   // monitor must see them (d itself normally; 1 for end A's messages in A's near-end
   // loopback, where A's own masters deliver them). Slots stay counted at the sender.
   int unsigned dest[2];
+  // While log_on, per end: the core-domain events the traffic gives at that end, as trace
+  // entries (code, count, time of the handshake): MSG_IN and SLOTS_IN where the last beat of
+  // a message is accepted, MSG_OUT where the last beat is delivered.
+  bit log_on;
+  logic [8:0] log_code[2][$];
+  int unsigned log_count[2][$];
+  realtime log_t[2][$];
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
@@ -74,6 +82,7 @@ class c2c_ref_model;
     end
     dest[0] = 0;
     dest[1] = 1;
+    log_on = 0;
     latency_min_ps = 1.0e30;
     latency_max_ps = 0.0;
     latency_samples = 0;
@@ -93,7 +102,16 @@ class c2c_ref_model;
     // --- end injections ---
   endfunction
 
+  function void log(int unsigned e, logic [8:0] code, int unsigned count);
+    if (!log_on) return;
+    log_code[e].push_back(code);
+    log_count[e].push_back(count);
+    log_t[e].push_back($realtime);
+  endfunction
+
   function void sent(int unsigned dir, c2c_msg m);
+    log(dir, 9'h040 + 9'(m.vc), 1);
+    log(dir, 9'h048 + 9'(m.vc), m.slots());
     expected[dest[dir]][m.vc].push_back(m);
     sent_msgs[dest[dir]][m.vc]++;
     sent_slots[dir][m.vc] += m.slots();
@@ -120,6 +138,7 @@ class c2c_ref_model;
           1, "dir %0d vc %0d: %s differs from expected %s: %s", dir, m.vc, m.sprint(), e.sprint(), d
       );
     delivered[dir][m.vc]++;
+    log(1 - dir, 9'h070 + 9'(m.vc), 1);
     cov_msg[dir][m.vc][m.slots()][m.poison]++;
     if (cov != null) cov.sample_msg(dir, m.vc, m.slots(), m.poison);
     if (m.t_valid > e.t_accept) begin

@@ -36,6 +36,8 @@ class c2c_evt_watch;
   longint unsigned n_new;  // data flits sent for the first time while enabled (new SEQs)
   longint unsigned lane_cycle;
   longint unsigned core_cycle;
+  realtime t_core_first;  // time of core cycle 1 and of the latest, for core_at()
+  realtime t_core_last;
 
   function new(virtual c2c_probe_if probe, virtual c2c_vc_if core, virtual c2c_ctrl_if ctrl,
                int unsigned end_idx);
@@ -75,8 +77,20 @@ class c2c_evt_watch;
       @(posedge core.clk);
       if (in_reset()) core_cycle = 0;
       else core_cycle++;
+      if (core_cycle == 1) t_core_first = $realtime;
+      t_core_last = $realtime;
     end
   endtask
+
+  // The end's core-cycle count at time t (not after the latest edge): the edges since the
+  // reset's release up to t, from the measured period of the end's core clock.
+  function longint core_at(realtime t);
+    realtime period;
+    if (core_cycle < 2) return 0;
+    period = (t_core_last - t_core_first) / real'(core_cycle - 1);
+    if (t < t_core_first) return 0;
+    return longint'($floor((t - t_core_first) / period)) + 1;
+  endfunction
 
   function void add(logic [8:0] code);
     evt_t e;
