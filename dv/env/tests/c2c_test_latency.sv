@@ -1,7 +1,7 @@
-// c2c_test_latency: one message at a time on an idle link over a zero-delay channel, end A to
-// end B, first beat accepted at the slave to first beat valid at the far master (the bench's
-// driver and monitor), in core cycles, swept over the message's arrival phase. Target at
-// SOCKET: at most 60 core cycles for the worst message of the sweep.
+// c2c_test_latency: one message at a time on an idle link over a zero-delay channel, first
+// beat accepted at the slave to first beat valid at the far master (the bench's driver and
+// monitor), in core cycles, swept over the message's arrival phase, end A to end B and at
+// SOCKET also end B to end A. Target at SOCKET: at most 60 core cycles for the worst message.
 // Grid sweep: end A's clocks are exact, 25 lane cycles are 32 core cycles, and at x8 a flit is
 // 4 lane cycles, so the flit grid and the two clocks repeat every 100 lane cycles, 128 core
 // cycles. From a reference lane edge where a flit starts on the wire and the lane cycle count
@@ -14,7 +14,7 @@
 // 3 lane cycles before to 3 after the next AM, one core cycle apart, and the same around the
 // next SKIP (the event times predicted from the last two, the offsets reported against the
 // event seen).
-// The far end's clocks drift against end A's (200 ppm lane, 100 ppm core), so the receive
+// The far end's clocks drift against the sender's (200 ppm lane, 100 ppm core), so the receive
 // side's crossings take changing phases over the run. The model checks every message.
 class c2c_test_latency extends c2c_test_base;
   localparam real CORE_PERIOD_PS = 2000.0;
@@ -54,6 +54,7 @@ class c2c_test_latency extends c2c_test_base;
   int ev_after[2];
   int ev_at[2];
   bit exact_grid;  // SOCKET: offsets against the flit grid, retaken when the grid shifted
+  int unsigned dir;  // the direction swept: 0 end A to end B, 1 end B to end A
 
   function string ev_name(int e);
     return (e == EV_AM) ? "AM" : "SKIP";
@@ -63,31 +64,41 @@ class c2c_test_latency extends c2c_test_base;
     super.new(env, "latency");
   endfunction
 
-  // Records the first data flit start after arming, and every AM and SKIP leaving lane 0.
+  // Records the first data flit start after arming, and every AM and SKIP leaving lane 0, in
+  // the lane stream of the direction swept (it follows a change of direction).
   task automatic watch_wire();
     longint unsigned f;
     longint unsigned am;
     longint unsigned sk;
-    f  = env.lane[0].data_flits_seen;
-    am = env.lane[0].last_am[0];
-    sk = env.lane[0].last_skip[0];
+    int unsigned cur;
+    cur = dir;
+    f   = env.lane[cur].data_flits_seen;
+    am  = env.lane[cur].last_am[0];
+    sk  = env.lane[cur].last_skip[0];
     forever begin
-      @(posedge env.probe[0].clk_lane);
-      if (env.lane[0].data_flits_seen != f) begin
-        f = env.lane[0].data_flits_seen;
+      @(posedge env.probe[cur].clk_lane);
+      if (dir != cur) begin
+        cur = dir;
+        f   = env.lane[cur].data_flits_seen;
+        am  = env.lane[cur].last_am[0];
+        sk  = env.lane[cur].last_skip[0];
+        continue;
+      end
+      if (env.lane[cur].data_flits_seen != f) begin
+        f = env.lane[cur].data_flits_seen;
         if (hdr_armed) begin
           hdr_armed = 0;
           hdr_time  = $realtime;
         end
       end
-      if (env.lane[0].last_am[0] != am) begin
-        am = env.lane[0].last_am[0];
+      if (env.lane[cur].last_am[0] != am) begin
+        am = env.lane[cur].last_am[0];
         ev_time[EV_AM][1] = ev_time[EV_AM][0];
         ev_time[EV_AM][0] = $realtime;
         ev_count[EV_AM]++;
       end
-      if (env.lane[0].last_skip[0] != sk) begin
-        sk = env.lane[0].last_skip[0];
+      if (env.lane[cur].last_skip[0] != sk) begin
+        sk = env.lane[cur].last_skip[0];
         ev_time[EV_SKIP][1] = ev_time[EV_SKIP][0];
         ev_time[EV_SKIP][0] = $realtime;
         ev_count[EV_SKIP]++;
@@ -95,14 +106,14 @@ class c2c_test_latency extends c2c_test_base;
     end
   endtask
 
-  // One message, end A to end B, pushed to the driver now; returns once delivered (the model
-  // has checked it) with its latency and the time its flit started on the wire.
+  // One message in the direction swept, pushed to the driver now; returns once delivered (the
+  // model has checked it) with its latency and the time its flit started on the wire.
   task automatic send_one(int unsigned i, int unsigned nbytes, output real lat, output c2c_msg m,
                           output realtime t_hdr);
     m = env.make_msg(i % env.num_vcs, nbytes, 0);
     env.model.latency_max_ps = 0.0;
     hdr_armed = 1;
-    env.drv[0].push(m);
+    env.drv[dir].push(m);
     env.wait_drained(DELIVER_MAX);
     if (hdr_armed) $fatal(1, "latency: message %0d delivered without a data flit seen", i);
     t_hdr = hdr_time;
@@ -114,20 +125,20 @@ class c2c_test_latency extends c2c_test_base;
     n_msgs++;
   endtask
 
-  // A lane edge of end A where the lane cycle count is a multiple of PHASE_LANE_CYCLES and, at
-  // SOCKET, a flit starts on the wire.
+  // A lane edge of the sending end where its lane cycle count is a multiple of
+  // PHASE_LANE_CYCLES and, at SOCKET, a flit starts on the wire.
   task automatic wait_grid_ref();
     longint unsigned f;
     longint unsigned t;
-    f = env.lane[0].flits_seen;
+    f = env.lane[dir].flits_seen;
     t = 0;
     forever begin
-      @(posedge env.probe[0].clk_lane);
+      @(posedge env.probe[dir].clk_lane);
       t++;
       if (t > REF_WAIT_MAX) $fatal(1, "latency: no flit start on the reference phase");
-      if ((env.lane[0].flits_seen != f) || !exact_grid) begin
-        f = env.lane[0].flits_seen;
-        if (env.probe[0].lane_cycles % PHASE_LANE_CYCLES == 0) break;
+      if ((env.lane[dir].flits_seen != f) || !exact_grid) begin
+        f = env.lane[dir].flits_seen;
+        if (env.probe[dir].lane_cycles % PHASE_LANE_CYCLES == 0) break;
       end
     end
   endtask
@@ -144,7 +155,7 @@ class c2c_test_latency extends c2c_test_base;
         wait_grid_ref();
         t_ref = $realtime;
         ev0   = ev_count[EV_AM] + ev_count[EV_SKIP];
-        repeat (k) @(env.vif[0].cb);
+        repeat (k) @(env.vif[dir].cb);
         send_one(n_msgs, MSG_BYTES, lat, m, t_hdr);
         $display("latency grid k %0d try %0d: accept +%0.0f ps, flit on the wire +%0.0f ps, %s", k,
                  r, m.t_accept - t_ref, t_hdr - m.t_accept, $sformatf("%0.1f core cycles",
@@ -187,7 +198,7 @@ class c2c_test_latency extends c2c_test_base;
     t_want = t_ev - to_wire + j * CORE_PERIOD_PS;
     // The driver drives the message after the next core edge and it is accepted at the one
     // after that.
-    while ($realtime + 2 * CORE_PERIOD_PS < t_want) @(env.vif[0].cb);
+    while ($realtime + 2 * CORE_PERIOD_PS < t_want) @(env.vif[dir].cb);
     c0 = ev_count[e];
     send_one(n_msgs, MSG_BYTES, lat, m, t_hdr);
     if (ev_count[e] == c0) $fatal(1, "latency: the %s awaited did not come", ev_name(e));
@@ -211,9 +222,13 @@ class c2c_test_latency extends c2c_test_base;
                                            t_hdr - m.t_accept, lat / CORE_PERIOD_PS));
   endtask
 
-  virtual task body();
-    bring_up(0);
-    env.lane_cycles(3000);
+  // The sweep of direction d: the grid offsets, then the messages around an AM and a SKIP;
+  // the figures are printed with the suffix sfx. From end B the grid is B's: its lane and core
+  // clocks are 200 and 100 ppm off end A's, 25 lane cycles are 32.01 core cycles, so the
+  // offsets drift by about one core cycle per hundred messages (the sweep still takes every
+  // phase); latencies are counted in cycles of 2000 ps.
+  task automatic sweep(int unsigned d, string sfx);
+    dir      = d;
     lat_min  = 1.0e30;
     lat_max  = 0.0;
     lat_sum  = 0.0;
@@ -226,11 +241,9 @@ class c2c_test_latency extends c2c_test_base;
       ev_after[e]  = 0;
       ev_at[e]     = 0;
     end
-    hdr_armed  = 0;
-    exact_grid = (env.cfg == gys_cfg_pkg::CFG_SOCKET);
-    fork
-      watch_wire();
-    join_none
+    hdr_armed = 0;
+    // The watcher takes the new direction at its next edge
+    env.lane_cycles(2);
     grid_sweep();
     for (int j = -EVENT_SPAN; j <= EVENT_SPAN; j++) begin
       event_msg(EV_AM, j);
@@ -238,18 +251,44 @@ class c2c_test_latency extends c2c_test_base;
     end
     for (int e = 0; e < 2; e++) begin
       if ((ev_before[e] == 0) || (ev_after[e] == 0)) begin
-        $fatal(1, "latency: no message just before and just after a %s (%0d before, %0d after)",
-               ev_name(e), ev_before[e], ev_after[e]);
+        $fatal(1, "latency%s: no message just before and just after a %s (%0d before, %0d after)",
+               sfx, ev_name(e), ev_before[e], ev_after[e]);
       end
     end
-    $display("MEASURED c2c_latency sweep_messages %0d", n_msgs);
-    $display("MEASURED c2c_latency idle_message_core_cycles_min %0.1f", lat_min / CORE_PERIOD_PS);
-    $display("MEASURED c2c_latency idle_message_core_cycles_mean %0.1f",
+    $display("MEASURED c2c_latency sweep_messages%s %0d", sfx, n_msgs);
+    $display("MEASURED c2c_latency idle_message_core_cycles_min%s %0.1f", sfx,
+             lat_min / CORE_PERIOD_PS);
+    $display("MEASURED c2c_latency idle_message_core_cycles_mean%s %0.1f", sfx,
              lat_sum / real'(n_msgs) / CORE_PERIOD_PS);
-    $display("MEASURED c2c_latency idle_message_core_cycles_max %0.1f", lat_max / CORE_PERIOD_PS);
-    if ((env.cfg == gys_cfg_pkg::CFG_SOCKET) && (lat_max / CORE_PERIOD_PS > TARGET_CYCLES)) begin
-      $fatal(1, "latency %0.1f core cycles, target at most %0.0f", lat_max / CORE_PERIOD_PS,
-             TARGET_CYCLES);
+    $display("MEASURED c2c_latency idle_message_core_cycles_max%s %0.1f", sfx,
+             lat_max / CORE_PERIOD_PS);
+  endtask
+
+  virtual task body();
+    real worst[2];
+    bring_up(0);
+    env.lane_cycles(3000);
+    exact_grid = (env.cfg == gys_cfg_pkg::CFG_SOCKET);
+    dir = 0;
+    fork
+      watch_wire();
+    join_none
+    sweep(0, "");
+    worst[0] = lat_max;
+    worst[1] = 0.0;
+    // End B to end A: the target holds for both directions (SOCKET)
+    if (env.cfg == gys_cfg_pkg::CFG_SOCKET) begin
+      env.lane_cycles(SETTLE_CYCLES);
+      sweep(1, "_b_to_a");
+      worst[1] = lat_max;
+    end
+    if (env.cfg == gys_cfg_pkg::CFG_SOCKET) begin
+      for (int d = 0; d < 2; d++) begin
+        if (worst[d] / CORE_PERIOD_PS > TARGET_CYCLES) begin
+          $fatal(1, "latency %s: %0.1f core cycles, target at most %0.0f",
+                 (d == 0) ? "A to B" : "B to A", worst[d] / CORE_PERIOD_PS, TARGET_CYCLES);
+        end
+      end
     end
   endtask
 endclass
