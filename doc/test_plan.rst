@@ -30,10 +30,9 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
   at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the
-  ``+counters`` variants of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
-  configurations; in the per-landing set the counters are still compared with the model by
-  ``random`` and the ``dbg_*`` tests, and event counts by ``reg_credit_thresh`` and
-  ``sb_crc_inject``). 730 runs in all.
+  ``+counters`` lines of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
+  configurations; the counter check now runs in every top-level test but four, so the plusarg
+  changes nothing and these lines are more seeds of the same runs). 730 runs in all.
 
 No run was shortened: each per-landing run is the same run, with the same plusargs and checks, as
 the line it came from. Figures that the README gives as a range over seeds were measured over the
@@ -107,6 +106,18 @@ RX_DATA count              every data flit sent counted, not   ``dbg_trace``: "e
                            per VC (P_MSG_OUT)                  0 counter 1 (P_MSG_OUT, code
                                                                0x070): 473, the model predicts 474"
 =========================  ==================================  ====================================
+
+The checks against the lane models' link-layer view failed for real while they were written
+(TESTCHIP, seed 1), each on a behaviour the bench first predicted wrong and now handles as the
+bench page says: ``lane_death`` "end 0 counter 1 (P_TX_DATA, code 0x020): 288, the bench
+predicts 287" (the framer counts a flit the retrain drops in the transmit pipeline: a lower
+bound after a retrain), ``reg_inject`` "end 0 counter 4 (P_REPLAY, code 0x022): 4, the bench
+predicts 6" (an injected SEQ error looks like two replay runs on the wire), ``degrade``
+"P_RETRAIN ...: 2, the bench predicts 3" and ``clear_race`` "4, ... 3" (training phases are not
+retrain starts), ``dbg_trace`` "entry 0 code 0x02d ts 2956, -311 core cycles after the bench's
+observation 0 of the code" (the link-init handshake's CK_INIT flits in place of null flits
+while the traces were armed; the test now ends the handshake first and fails if a flit passes
+during the arming).
 
 Top-level cover points
 ----------------------

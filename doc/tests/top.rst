@@ -43,12 +43,14 @@ Test                What                                                      Fi
 ==================  ========================================================  ======================
 linkup              link up from reset, random skew, one inverted pair per    lane cycles to link up
                     direction, 200 ppm; traffic both ways
-latency             one 80-byte message at a time on an idle, zero-delay      worst of the sweep at
-                    link, A to B: 128 core-cycle offsets against the flit     most 60 core cycles
-                    grid and the two clocks (100 lane cycles), then 9 around  (SOCKET); minimum,
-                    an AM and 9 around a SKIP (one core cycle apart); with    mean, maximum and the
-                    ``+lat_stages`` the bench's stage monitor splits each     stage ranges printed
-                    message into seven stages (architecture, latency budget)
+latency             one 80-byte message at a time on an idle, zero-delay      worst of each sweep
+                    link, A to B: 128 core-cycle offsets against the flit     at most 60 core
+                    grid and the two clocks (100 lane cycles), then 9 around  cycles (SOCKET);
+                    an AM and 9 around a SKIP (one core cycle apart); then    minimum, mean,
+                    at SOCKET the same sweep B to A (B's clocks set the       maximum of each
+                    grid); with ``+lat_stages`` the bench's stage monitor     direction
+                    splits each A-to-B message into seven stages              (``_b_to_a``) and
+                    (architecture, latency budget)                            the stage ranges
 throughput          both directions, all VCs, 80-byte messages, saturated     at least 0.68 msg per
                                                                               lane cycle (SOCKET)
 one_vc              one VC, 160-lane-cycle round trip, 64-byte then 80-byte   0.68 (SOCKET), and
@@ -186,13 +188,22 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   the sideband's page (flag, bit stuffing, abort on six 1s, 64 bits) and its own bit-serial
   CRC-16-CCITT, checked at start against the page's check values; the sideband tests compare
   SB_TX_PKTS, SB_RX_PKTS and SB_CRC_ERRS with the frames it decoded.
-* ``c2c_cnt_check`` (``+counters``, and without it in every ``dbg_*`` and ``random`` run;
-  ``+nocounters`` turns it off): after each block reset the counters of both ends are
-  programmed (CNT_SEL) while the link trains; at the end of the test a snapshot (DBG_CMD) is
-  compared with the reference model: messages and slots per VC at the sender, messages per VC at
-  the receiver, replays, NACKs sent and received, timer expiries and injections; data flits sent
-  equal those received in a run without errors; the counts the model does not predict equal the
-  design's own event pulses. Both ends' snapshots are read at once.
+* ``c2c_cnt_check`` in every test but those listed under "Counters" below (``+nocounters``
+  turns it off): after each block reset of both ends, with the PHYs' transmit ready still low
+  (no flit sent yet), every counter of both ends is programmed (CNT_SEL) and cleared; at the
+  end of the test a snapshot (DBG_CMD) is compared with the bench's predictions, taken from the
+  reference model, the register agents and the lane models' link-layer view (below). Both ends
+  are programmed and read at once, with back-to-back APB transfers.
+* Link-layer view of each lane model (``c2c_lane_if``): from the flit headers it sees entering
+  the channel it counts, per direction, the control flits by kind, the data flits, those with
+  the next new SEQ (the others are resends), the replay runs (a data flit whose SEQ does not
+  follow the last one's), and the retrains (the lane carrying logical lane 0 leaving data
+  mode), telling a link reset (CK_INIT next, SEQ from 0) from a retrain (CK_RESYNC next). It
+  applies the receiver of the specification (protocol page, Receiver) to those flits and to its
+  own header corruptions: accepted data flits, CRC errors, sequence gaps, duplicates, error
+  episodes, good control flits. That receiver is exact while the direction has no fault the
+  lane model cannot place in a flit (random or one-shot word flips, payload flips of a data
+  block, dead lanes, corrupted AMs, all counted), no register injection and no retrain.
 * ``c2c_rtt_watch`` per end: the ACK round trips measured by the bench, as the replay unit's
   page defines a sample (one per ACK progress, lane cycles from the first sending of the newest
   flit released to the cycle the ACK is taken). Every lane cycle it reads the probes' next SEQ
@@ -208,16 +219,34 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   lane cycle and the end's core-cycle count from its block reset's release: TX_DATA, REPLAY,
   REPLAY_FLIT (a data flit sent without the next SEQ moving), TIMER_EXPIRY, NACK_SENT,
   NACK_RCVD, CRC_ERR, DUP, RETRAIN, LANE_FAIL (a lane newly in the failed set).
-* ``c2c_trace_check``: the drained entries one by one against those events. The marker and the
-  codes the probes do not show (TX_CTRL, ACK_SENT, RX_DATA, RX_CTRL, SEQ_GAP, EPISODE,
-  ALIGN_LOST) are set aside and counted; the codes the scenario never causes (the INJ events,
-  BAD_CTRL, BAD_SLOT, SLOT_OVERFLOW, LINK_DOWN) are expected to be absent. Every other entry
-  must be the next expected event (code, lane flag, count 1, index 0), the counts equal, events
-  of one lane cycle sharing a timestamp, later cycles later ones, and each timestamp 1 to 5 core
-  cycles after the end's core-cycle count at the probe's edge (the count starts at the reset's
-  release, the timestamp after the core reset synchronizer; measured 2 to 3 at both
-  configurations). Of the codes set aside, RX_DATA is compared by count: the new SEQs the far
-  end sent in the capture (each accepted once, in order).
+* ``c2c_trace_check``: the drained entries one by one against those events. The codes the
+  scenario never causes (the INJ events, BAD_CTRL, BAD_SLOT, SLOT_OVERFLOW, LINK_DOWN,
+  FRAME_ERR, INJ_POISON, RXB_OVERRUN, RXB_LEN_ERR, and ALIGN_LOST in a capture without a retrain
+  or lane fault) are expected to be absent. Every other entry of these codes must be the next
+  expected event (code, lane flag, count 1, index 0), the counts equal, events of one lane cycle
+  sharing a timestamp, later cycles later ones, and each timestamp 1 to 5 core cycles after the
+  end's core-cycle count at the probe's edge (the count starts at the reset's release, the
+  timestamp after the core reset synchronizer; measured 2 to 3 at both configurations). The
+  same codes are also counted against the lane models (data flits, resends and NACK flits sent,
+  exact without a retrain in the capture and a lower bound with one; replay runs; CRC errors
+  and duplicates of the receiver model where it holds).
+* ``c2c_trace_check``, timed codes: PACK_FLIT, TX_CTRL and ACK_SENT of the end's channel, and
+  RX_DATA, RX_CTRL, SEQ_GAP and EPISODE of the far end's (lane models, receiver model), and
+  MSG_IN, SLOTS_IN and MSG_OUT (reference model, at the last beat's handshake) are compared per
+  code in order: the counts equal, the count field (the slots for SLOTS_IN) and the index (the
+  VC), and each timestamp in a window of the end's core-cycle count at the bench's observation.
+  The windows (timestamp minus that count, core cycles) are transmit (TX_CTRL, ACK_SENT) -64
+  to 8, packer (PACK_FLIT) -96 to 0, receive 0 to 96, ingress -4 to 16, egress -16 to 16. The
+  bench sees a flit where it enters the channel, not at the packer, the framer or the receive
+  check, and models none of the pipelines between (row FIFO and the wait for a flit boundary,
+  lane transmit path; skew, elastic buffer, deskew, CRC stages) cycle by cycle: the windows
+  cover those distances, a flit time at x1 and the random skew of each run included, and the
+  order and count within a code are exact. The receive codes are set aside (counted, reported) in a
+  capture whose far channel had a fault the lane model cannot place, or a retrain; RX_DATA is
+  then compared by count with the new SEQs the far end sent. Still set aside and counted:
+  PACK_TIMEOUT and CREDIT_REQ (timing of the packer's flush and of the credit unit's requests,
+  which the bench does not model), CREDIT_STALL and TOKEN_EMPTY (per-cycle waiting), and
+  ALIGN_LOST in a capture with a retrain or lane fault.
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
@@ -310,28 +339,152 @@ sb_crc_inject      sideband CRC injection, single at each end before a remote  f
                    INJ_COUNT equal to the injections applied
 =================  ==========================================================  =====================
 
-Runs of ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks; every
-``dbg_*`` and ``random`` run has them without the plusarg. Cost (the ``make test`` build of the
-bench run by hand, seed 1, each run with the check against the same run with ``+nocounters``;
-wall times on a loaded machine): at TESTCHIP (8 counters; measured while the two ends were still
-read one after the other) 3 to 4 us of simulated time and 0.5 to 1.3 s of wall time per run, 5
-to 15 % (random 23 against 21 us, dbg_race 71 against 67 us, latency 58 against 54 us); at
-SOCKET (38 counters programmed and read per end, low and high word, both ends at once) 10 to
-15 us: dbg_hist_near 44 against 34 us, random 37 against 22 us and 26 against 15 s of CPU time
-(the short random test pays most: its traffic waits for the programming, and the snapshot
-takes 77 register accesses per end). The other tests keep it off: the register-access test
-checks LAST_ACCESS after each of its own accesses, which the background programming would
-disturb, and the rest were not rerun with it (``crc_error``, ``reg_repair`` and ``latency``
-passed with it at TESTCHIP). Wall times of the new runs in ``make test``
-(``dv/bin/run_tests``, two jobs): TESTCHIP 6 to 12 s, SOCKET 25 to 37 s.
+Counters
+~~~~~~~~
+
+Every top-level test compares the debug unit's counters at its end (``c2c_cnt_check``), but:
+
+* ``far_reset``: a block reset of end A alone restarts A's counters and not B's, and the test's
+  own reset path does not reprogram them;
+* ``reg_loopback``: in near-end loopback A's flits never cross the lane model, so neither the
+  link-layer view nor the model's direction keys describe what A's counters see;
+* ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
+  (their own event counts are compared there).
+
+Plans: SOCKET's 64 counters hold MSG_IN, SLOTS_IN and MSG_OUT of every VC, PACK_FLIT and every
+singleton from TX_DATA to LINK_DOWN (0x020 to 0x038), FRAME_ERR of every VC and RXB_OVERRUN of
+VCs 0 to 5, in every test. TESTCHIP's 8 take the plan of the test (then in this order):
+
+=======  ====================================================  ===============================
+plan     counters                                              tests
+=======  ====================================================  ===============================
+traffic  MSG_IN, MSG_OUT, SLOTS_IN per VC, TX_DATA, RX_DATA    the others
+control  TX_CTRL, RX_CTRL, ACK_SENT, PACK_FLIT, TX_DATA,       latency, linkup, one_vc,
+         RX_DATA, MSG_IN per VC                                reg_flush, dbg_hist_*, sb_remote
+link     REPLAY, REPLAY_FLIT, NACK_SENT, NACK_RCVD, CRC_ERR,   crc_error, ber, nack_in_replay,
+         EPISODE, DUP, SEQ_GAP                                 seq_wrap, dbg_drain
+inject   INJ_CRC, INJ_SEQ, INJ_ACK_DROP, INJ_NACK_DROP,        reg_inject, reg_timer
+         REPLAY, TIMER_EXPIRY, NACK_SENT, NACK_RCVD
+lanes    RETRAIN, TX_DATA, RX_DATA, REPLAY, REPLAY_FLIT,       lane_death, degrade*,
+         TX_CTRL, MSG_IN and MSG_OUT of VC 0                   width_return, join_late_*,
+                                                               am_watchdog*, death_in_replay,
+                                                               clear_race, sb_repair,
+                                                               reg_repair, reg_clear_failed,
+                                                               dbg_race, dbg_trace, am_far
+=======  ====================================================  ===============================
+
+Predictions (end e; "its channel" carries what e sends, "the far channel" what it receives;
+counts since the clear):
+
+==========================  ===================================  ==============================
+event                       prediction                           no prediction (set aside) when
+==========================  ===================================  ==============================
+MSG_IN, SLOTS_IN            messages, slots the model saw        --
+                            accepted at e
+MSG_OUT                     messages delivered at e              --
+FRAME_ERR, RXB_OVERRUN,     zero: the stimulus has no framing    --
+BAD_CTRL, BAD_SLOT,         error, no sender exceeds its
+SLOT_OVERFLOW               credit, every corrupted flit fails
+                            its CRC
+TX_DATA, TX_CTRL,           flits of the kind entering its       a lower bound when its channel
+ACK_SENT, NACK_SENT         channel                              retrained (flits dropped in
+                                                                 the transmit pipeline were
+                                                                 counted by the framer)
+REPLAY_FLIT                 data flits less new SEQs, its        lower bound as above; SEQ
+                            channel                              injection at e
+PACK_FLIT                   new SEQs entering its channel        link reset of its channel, SEQ
+                                                                 injection at e
+RX_DATA                     new SEQs entering the far channel    link reset, SEQ injection at
+                            (each accepted once)                 the far end
+REPLAY                      replay runs of its channel; with a   a retrain or SEQ injection
+                            retrain or SEQ injection the         with random errors
+                            model's episodes and timer episodes
+TIMER_EXPIRY                the model's timer episodes and       random errors or lane loss
+                            suppressed NACKs
+NACK_RCVD                   NACK flits of the far channel less   random errors or lane loss
+                            those the lane model corrupted;
+                            else the model's episodes
+RX_CTRL, CRC_ERR, SEQ_GAP,  the receiver model of the far        a fault it cannot place,
+DUP, EPISODE                channel (CRC_ERR adds the payload    an injection or a retrain
+                            flips, one flit each); EPISODE else  (CRC_ERR, RX_CTRL); random
+                            the model's episodes, SEQ_GAP and    errors (the others)
+                            DUP else zero in a run without
+                            errors
+RETRAIN                     zero when its channel did not train  its channel trained: the wire
+                            (every retrain trains the end's      shows training phases, not
+                            transmit lanes)                      retrain starts (a restart
+                                                                 within one phase; the
+                                                                 watchdog's restart before
+                                                                 the link layer ran counts at
+                                                                 one end only)
+ALIGN_LOST, LANE_FAIL,      zero without a retrain or lane       a retrain or lane fault in
+LINK_DOWN                   fault in either channel              either channel
+INJ_CRC, INJ_SEQ,           injections the register agent        INJ_ACK_DROP with repeating
+INJ_ACK_DROP,               requested (single ones)              injections
+INJ_NACK_DROP
+==========================  ===================================  ==============================
+
+Each run prints the events it could not predict, with the reason, and the number of values
+compared (lower bounds counted apart). By test (``make test``, TESTCHIP seed 1; the list of a
+run covers every event, programmed or not):
+
+===================================  ==========================================================
+tests                                events set aside
+===================================  ==========================================================
+linkup, latency, throughput, one_vc, none
+random, reset, nack_in_replay,
+seq_wrap, skip_at_am, reg_access,
+reg_flush, reg_qos, reg_tslot,
+reg_prbs, sb_remote, sb_errors,
+sb_stuck, dbg_hist_near,
+dbg_hist_far
+crc_error, dbg_drain                 RX_CTRL, SEQ_GAP, DUP (payload flips in flits the lane
+                                     model does not identify; dbg_drain's injected CRC error)
+reg_inject                           CRC_ERR, RX_CTRL, SEQ_GAP, DUP (injections), PACK_FLIT,
+                                     REPLAY_FLIT, RX_DATA (SEQ injections)
+reg_timer                            CRC_ERR, RX_CTRL, PACK_FLIT, REPLAY_FLIT, RX_DATA,
+                                     INJ_ACK_DROP (repeating ACK suppression)
+ber, join_late_beyond                CRC_ERR, RX_CTRL, SEQ_GAP, DUP, EPISODE, NACK_RCVD,
+                                     TIMER_EXPIRY (random errors, a dead lane), ALIGN_LOST,
+                                     LANE_FAIL, LINK_DOWN
+join_late_within                     CRC_ERR, RX_CTRL, ALIGN_LOST, LANE_FAIL, LINK_DOWN (a
+                                     lane without signal before it joins)
+am_watchdog, am_watchdog_stuck,      RETRAIN, CRC_ERR, RX_CTRL, ALIGN_LOST, LANE_FAIL,
+am_far                               LINK_DOWN (corrupted AMs, a training; am_far's link
+                                     reset before any traffic)
+lane_death, degrade,                 RETRAIN, REPLAY, TIMER_EXPIRY, NACK_RCVD, CRC_ERR,
+degrade_status, width_return,        RX_CTRL, SEQ_GAP, DUP, EPISODE, ALIGN_LOST, LANE_FAIL,
+death_in_replay, clear_race,         LINK_DOWN; TX_DATA, TX_CTRL, ACK_SENT, NACK_SENT and
+sb_repair, reg_repair,               REPLAY_FLIT compared as lower bounds (retrains, dying
+reg_clear_failed, dbg_race,          lanes)
+dbg_trace
+far_reset, reg_loopback,             every event (no counter check, above)
+reg_credit_thresh, sb_crc_inject
+===================================  ==========================================================
+
+Never programmed: PACK_TIMEOUT and CREDIT_REQ (the flush timer's and the
+credit unit's timing, which the bench does not model; ``reg_credit_thresh`` bounds
+CREDIT_REQ), the sideband events (the sideband tests compare SB_TX_PKTS, SB_RX_PKTS and
+SB_CRC_ERRS with the packet monitors), CREDIT_STALL and TOKEN_EMPTY (per-cycle waits),
+INJ_POISON, RXB_LEN_ERR, the per-lane groups (lock, SKIP insertion and deletion follow the
+200 ppm and the skew), and RXB_OVERRUN of VCs 6 and 7 (no counter left at SOCKET).
+
+Cost: an access to the DBG block waits for the core domain (8 to 12 APB cycles), so the
+programming, which holds the PHYs' transmit ready low after each block reset, takes about
+6.5 us at SOCKET (64 writes and a clear per end, both ends at once) and 0.9 us at TESTCHIP,
+and the snapshot, two words per counter, about 13 us and 1.7 us. Measured by hand on the
+``make test`` builds, seed 1, the same run without and with the check (``+nocounters``), CPU
+time: SOCKET ``linkup`` 6.1 s against 23.6 s; TESTCHIP ``linkup`` 1.8 s against 2.1 s,
+``random`` 5.7 and 6.4 s against 7.1 s, ``crc_error`` 7.2 s against 7.2 s. At SOCKET the
+check costs about 17 s of CPU per run, about 600 s over the per-landing set's 40 SOCKET runs
+(six of which paid part of it before), at TESTCHIP under a second per run.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
-Not covered here: the far end's near-end loopback, trace entries of the
-codes the probes do not show (control flits, ACK flits, data accepted, error episodes,
-alignment lost) and of the core-domain groups (0, 1, 5, 6) one by one, a second lane death, and
-line or branch coverage. Tuning values beyond the forced ones above are covered by the register
-tests; near-end loopback and PRBS modes at the top level are covered there too, and by the lane
-bench.
+Not covered here: the far end's near-end loopback, trace entries of the sideband group (1) and
+the per-lane groups (7 to 9), the trace's PACK_TIMEOUT, CREDIT_REQ, CREDIT_STALL and
+TOKEN_EMPTY entries (counted only), a second lane death, and line or branch coverage. Tuning
+values beyond the forced ones above are covered by the register tests; near-end loopback and
+PRBS modes at the top level are covered there too, and by the lane bench.
 
 ``reg_loopback``: the specification keeps the ingress queues across a link reset and loses (and
 counts) what the packer, the row FIFOs and the replay buffer hold; it says nothing of messages

@@ -162,7 +162,7 @@ names; targets are those of the requirements.
 | figure (SOCKET) | measured | target | bench |
 |---|---|---|---|
 | both directions, all VCs, 80-byte messages | 0.749 msg/lane cycle each way | >= 0.68 | `c2c` throughput |
-| one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 178 messages of 80 bytes) | 57.1 core cycles (minimum 51.2, mean 54.1) | <= 60 | `c2c` latency |
+| one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 80-byte messages), A to B (173 messages) / B to A (174) | 57.3 core cycles (minimum 50.8, mean 54.1) / 55.6 (minimum 48.0, mean 51.2) | <= 60 | `c2c` latency |
 | one VC, 160-cycle round trip, 64-byte messages | 0.936 msg/lane cycle | >= 0.68 | `c2c` one_vc |
 | one VC, 160-cycle round trip, 80-byte messages | 0.640 msg/lane cycle | port bound 0.64 | `c2c` one_vc |
 | one corrupted flit, full load, 100-cycle round trip | 120 to 122 lane cycles lost | <= 140 | `link` |
@@ -189,6 +189,7 @@ names; targets are those of the requirements.
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
+| trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement (an earlier RTL: known issues) | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same earlier RTL) | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
 | flops per unit (hierarchical pass, current RTL) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
@@ -275,7 +276,12 @@ Missed targets, open items and features not built:
   `sb_errors`, `sb_crc_inject`, `reg_access` and `sb_remote`, bound by the sideband's serial
   rate. What would close it: shorter sideband runs where their intent allows (about 3 minutes),
   a ccache kept between CI runs on the same machine (the builds are 1,618 s of CPU), or fewer
-  TESTCHIP seeds per landing.
+  TESTCHIP seeds per landing. Not yet in these figures (not re-measured): the counter check in every
+  top-level test adds about 17 s of CPU per SOCKET run (the DBG block's 64 counters are
+  programmed and read through the core-domain crossing, about 20 us of simulated time; SOCKET
+  `linkup` 23.6 s against 6.1 s), about 600 s over the per-landing set, and under a second
+  per TESTCHIP run; the latency test's sweep from B to A doubles the SOCKET latency run (251 s
+  of CPU). Reading only the low word of each counter would save a third of those accesses.
 - Sideband repair ahead of queued packets: not built. A priority or reserved slot cannot make
   the sideband path faster than the in-band repair: one 64-bit packet alone is about 75 bit
   periods of 2H core cycles (about 940 lane cycles at the reset divider H = 8, 470 at the
@@ -366,12 +372,27 @@ Verification gaps:
   neither the timing of grants nor the pool's lending). `reg_loopback` changes LOOPBACK only
   while LINK_DISABLE holds the link down and does not predict replay or NACK counts during the
   loopback; the muted PHY word is not checked under transmit polarity inversion.
-- Not tested at the top level: the far end's near-end loopback; trace entries are compared one
-  by one only for the lane events the probes show (`dbg_trace`), not for control and ACK flits
-  sent, flits received, sequence gaps, error episodes, alignment lost or the core-domain groups
-  (counted only); counters are compared with the model in the `dbg_*` and `random` runs, the
-  `+counters` runs of the regression and the event counts of `reg_credit_thresh` and
-  `sb_crc_inject`, not in the other tests.
+- `c2c` degrade at SOCKET, seed 1 (`dv/known_failures`): the counter check finds end A's
+  TX_CTRL counter at 29 where the lane model saw 30 non-null control flits enter A's channel
+  over the four retrains (x8 on the spare, x4, x2, x1); the replay unit counts every control
+  flit its framer starts, so either a control flit reached the wire twice across a retrain
+  (`gys_mlane`) or the lane model counted one flit header twice while logical lane 0 moved to
+  another physical lane. Not resolved; TESTCHIP's degrade (x2 on the spare, x1) passes.
+- Not tested at the top level: the far end's near-end loopback. The event counters are compared
+  at the end of every top-level test but `far_reset`, `reg_loopback`, `reg_credit_thresh` and
+  `sb_crc_inject` (reasons on the bench page, Counters); per run the events the bench cannot
+  predict are set aside and printed: the receive-side counts under faults the lane model cannot
+  place in a flit (random errors, dying lanes, corrupted AMs, payload flips, register
+  injections), RETRAIN once a channel trained (the wire shows training phases, not retrain
+  starts), ALIGN_LOST, LANE_FAIL and LINK_DOWN with a lane fault, PACK_FLIT and RX_DATA across a
+  link reset, TIMER_EXPIRY under random errors; after a retrain the transmit counts are only
+  bounded from below (the framer counts flits that the retrain drops in the transmit pipeline).
+  Never programmed: PACK_TIMEOUT, CREDIT_REQ, the sideband events, CREDIT_STALL, TOKEN_EMPTY,
+  INJ_POISON, RXB_LEN_ERR and the per-lane groups. The trace compares every entry type of
+  groups 0 and 2 to 6 but PACK_TIMEOUT, CREDIT_REQ, CREDIT_STALL and TOKEN_EMPTY (counted
+  only); the timed codes (lane models, reference model) within windows of tens of core cycles,
+  not cycle-exact, since the bench does not model the pipelines between the channel and the
+  events; the sideband and per-lane groups (1, 7 to 9) are not captured.
 - Coverage: the reachable lines and branches not hit (`build/cov/uncovered`) are the saturation
   of wide counters and timers, a few protocol-error paths and deskew, credit-borrow and
   replay-end corner cases; no test was added for them.
