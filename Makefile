@@ -76,10 +76,17 @@ ci-coverage: test-runs
 ci-mutants: test-runs
 	+@dv/mutants/run_mutants && touch $(BUILD)/ci/mutants.ok
 
+# gys_fec (forward error correction) is built and checked ahead of its place in the top level:
+# lint and elab take it as its own top at each lane-domain word width it supports.
+# Its file list after the shared packages and common cells it uses.
+FEC_FILES := rtl/pkg/gys_cfg_pkg.sv rtl/pkg/gys_pkg.sv -f rtl/common/common.f -f rtl/fec/gys_fec.f
+FEC_WIDTHS := 128 512 1024
+
 lint: lint-verilator lint-slang lint-format lint-sw
-lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
-lint-slang: $(addprefix lint-slang-,$(CONFIGS))
-elab: $(addprefix elab-,$(CONFIGS))
+lint-verilator: $(addprefix lint-verilator-,$(CONFIGS)) \
+                $(addprefix lint-verilator-fec-,$(FEC_WIDTHS))
+lint-slang: $(addprefix lint-slang-,$(CONFIGS)) $(addprefix lint-slang-fec-,$(FEC_WIDTHS))
+elab: $(addprefix elab-,$(CONFIGS)) $(addprefix elab-fec-,$(FEC_WIDTHS))
 
 lint-verilator-%:
 	@echo "verilator -Wall: $*"; \
@@ -103,6 +110,21 @@ lint-format:
 	    || { echo "  not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
+lint-verilator-fec-%:
+	@echo "verilator -Wall: gys_fec ROW_W=$*"; \
+	verilator --lint-only -Wall -Wno-fatal lint/verilator.vlt $(FEC_FILES) \
+	  --top-module gys_fec -GROW_W=$* > $(BUILD)/lint_verilator_fec_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint_verilator_fec_$*.log; exit 1; }; \
+	if grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator_fec_$*.log; then \
+	  cat $(BUILD)/lint_verilator_fec_$*.log; exit 1; fi
+
+lint-slang-fec-%:
+	@echo "slang: gys_fec ROW_W=$*"; \
+	slang $(FEC_FILES) --top gys_fec -GROW_W=$* $(SLANG_FLAGS) \
+	  > $(BUILD)/lint_slang_fec_$*.log 2>&1 || { cat $(BUILD)/lint_slang_fec_$*.log; exit 1; }; \
+	if grep -q 'warning:' $(BUILD)/lint_slang_fec_$*.log; then \
+	  cat $(BUILD)/lint_slang_fec_$*.log; exit 1; fi
+
 SW_CFLAGS := -std=c11 -Wall -Wextra -Werror
 
 lint-sw:
@@ -115,6 +137,13 @@ elab-%:
 	TMPDIR=/tmp CFG_ARGS="$(CFG_$*)" yosys -q -l $(BUILD)/elab_$*.log \
 	  -c lint/elab.tcl > /dev/null 2>&1 || { tail -40 $(BUILD)/elab_$*.log; exit 1; }; \
 	grep -q 'ELAB PASSED' $(BUILD)/elab_$*.log || { tail -40 $(BUILD)/elab_$*.log; exit 1; }
+
+elab-fec-%:
+	@echo "yosys elaboration: gys_fec ROW_W=$*"; \
+	TMPDIR=/tmp CFG_ARGS="-GROW_W=$*" ELAB_TOP=gys_fec ELAB_FILES="$(FEC_FILES)" \
+	  yosys -q -l $(BUILD)/elab_fec_$*.log -c lint/elab.tcl > /dev/null 2>&1 \
+	  || { tail -40 $(BUILD)/elab_fec_$*.log; exit 1; }; \
+	grep -q 'ELAB PASSED' $(BUILD)/elab_fec_$*.log || { tail -40 $(BUILD)/elab_fec_$*.log; exit 1; }
 
 # The per-landing runs (dv/bin/run_tests, RUN_SET=test), then in the same job pool (under make
 # ci the pool of make ci, else one of JOBS slots) the planted bugs, whose copies reuse the runs'
