@@ -56,7 +56,8 @@ export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 # the margin, so at 20 ps (5,611 and 4,805 endpoints) the clock-tree step stops at the repair's
 # buffer cap (6,911 and 5,364 buffers, a fifth of the cells); at 10 ps gys_replay inserts 4,389.
 GYS_HOLD_10 = gys_replay gys_rx_check
-GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,$(if $(filter $(GYS_HOLD_10),$(GYS_UNIT)),10,20))
+GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,\
+                   $(if $(filter $(GYS_HOLD_10),$(GYS_UNIT)),10,20))
 export HOLD_SLACK_MARGIN = $(GYS_HOLD_MARGIN)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
