@@ -56,6 +56,7 @@ Benches
    tests/link
    tests/lane
    tests/rx_path
+   tests/fec
    tests/sb
    tests/dbg
    tests/regs
