@@ -38,7 +38,7 @@ class fec_enc_driver;
         row++;
       end
     end
-    if (!active && q.size() > 0 && !fec_log::chance(p_gap)) begin
+    if (!active && !hold && q.size() > 0 && !fec_log::chance(p_gap)) begin
       cur = q.pop_front();
       active = 1'b1;
       row = 0;

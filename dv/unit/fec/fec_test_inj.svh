@@ -1,10 +1,10 @@
 // fec_test_inj: the encoder's error injection. At every transmit width, requests with a random
 // logical lane, first lane byte (also past the lane's last byte), count 1 to 16 and nonzero
-// value, each issued while a flit is in the middle of being taken, some repeated while the
-// first is pending (ignored); the injected line form is the reference encoding with the
-// specification's bytes XORed in; one o_inj_done per accepted request. The injected flits are
-// also fed to the decoder, which must correct every injection of up to 8 bytes (at most 4
-// symbols per codeword).
+// value, each issued while no flit starts (flits are held back around the request), some
+// repeated while the first is pending (ignored); the injected line form is the reference
+// encoding with the specification's bytes XORed in; one o_inj_done per accepted request. The
+// injected flits are also fed to the decoder, which must correct every injection of up to 8
+// bytes (at most 4 symbols per codeword).
 class fec_test_inj extends fec_test_base;
 
   int unsigned n_inj = 24;
@@ -29,9 +29,11 @@ class fec_test_inj extends fec_test_base;
       env.enc_drv.p_ready = 800;
       for (int unsigned k = 0; k < n_inj; k++) begin
         repeat (6) env.enc_drv.q.push_back(env.gen.next_flit());
-        // wait for a cycle inside a flit (not at a first row), then request
-        while (!(env.enc_drv.active && env.enc_drv.row != 0)) @(env.tick_ev);
-        if (g.rows == 1) fec_log::fail("bench: one-row flits");
+        // no first row may be taken in the request's cycle: flits held back around it
+        wait_cycles(fec_log::range(1, 3 * g.rows));
+        env.enc_drv.hold = 1'b1;
+        while (env.enc_drv.active) @(env.tick_ev);
+        wait_cycles(1);
         env.in.inj_req = 1'b1;
         env.in.inj_lane = 3'(fec_log::rnd(w));
         env.in.inj_pos = 8
@@ -46,13 +48,14 @@ class fec_test_inj extends fec_test_base;
         env.in.inj_req = 1'b0;
         wait_cycles(2);  // the request reaches the unit one cycle after it is set
         if (fec_log::chance(300)) begin
-          wait_cycles(2);
           env.in.inj_req  = 1'b1;  // while pending: ignored
           env.in.inj_lane = 3'(fec_log::rnd(w));
           env.in.inj_val  = 8'hFF;
           @(env.tick_ev);
           env.in.inj_req = 1'b0;
+          wait_cycles(2);
         end
+        env.enc_drv.hold = 1'b0;
         while (env.enc_sb.inj_pend || env.enc_sb.inj_armed || env.enc_sb.inj_last_t != NEVER)
         @(env.tick_ev);
       end
