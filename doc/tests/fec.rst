@@ -116,7 +116,8 @@ Encoder:
   once a flit's first row is offered every cycle until its last row has a row offered;
   ``o_tx_first`` and ``o_tx_last`` on the first and last row only.
 * Injection: ``o_inj_pend`` while an accepted request waits; one ``o_inj_done`` per accepted
-  request, at most 2 cycles after the injected flit's last row was taken by the encoder.
+  request, when the injected flit's last row is taken: the page does not say by which side, so
+  either at most 2 cycles after the encoder took it or in the cycle gys_mlane took it.
 
 Decoder (the scoreboard matches each copy to the oldest flit not yet delivered):
 
@@ -132,6 +133,7 @@ Decoder (the scoreboard matches each copy to the oldest flit not yet delivered):
   null idle flit that arrived in the pass mode must be passed.
 * A copy cut short by a first row is allowed only as the pass copy of a flit cut short at the
   input.
+* A row without the first flag outside a flit is dropped (no flit is expected from it).
 * Verdict: exactly one cycle after each copy's last row, never otherwise; at most one of drop,
   corrected, uncorrectable; fields zero without ``o_vrd_valid``, counts zero unless corrected,
   per-lane counts zero at lanes beyond the width. Events: ``o_evt_corr`` and ``o_evt_uncorr``

@@ -73,6 +73,7 @@ class fec_dec_scoreboard;
       in_rows = 0;
       in_line = '0;
     end
+    if (!c.rx_first && in_rows == 0) return;  // a row outside a flit is dropped
     if (c.rx_last != (in_rows == g.rows - 1)) fec_log::fail("bench: receive flags out of step");
     in_line = put_row(in_line, in_rows, g.row_w, c.rx_row);
     in_t[in_rows] = t;

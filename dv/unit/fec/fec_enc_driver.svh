@@ -8,6 +8,7 @@ class fec_enc_driver;
   flit_t q[$];  // flits still to offer
   int unsigned p_gap = 0;  // per mille: an idle cycle before a flit's first row
   int unsigned p_ready = 1000;
+  bit hold = 1'b0;  // no new flit is started
   bit active = 1'b0;  // a flit is being offered
   flit_t cur;
   int unsigned row = 0;

@@ -4,7 +4,8 @@
 // output side it collects the rows gys_mlane takes and compares each flit with the prediction,
 // in order. Handshake rules: an offered row stays offered with its data and flags until taken;
 // once a flit's first row is offered its rows are offered back to back; flags by row number.
-// Injection: o_inj_pend while a request waits, one o_inj_done per accepted request.
+// Injection: o_inj_pend while a request waits, one o_inj_done per accepted request when the
+// injected flit's last row is taken.
 class fec_enc_scoreboard;
 
   localparam int unsigned DONE_SLACK = 2;  // cycles allowed after the last row's take
@@ -28,7 +29,8 @@ class fec_enc_scoreboard;
   bit inj_pend = 1'b0;  // accepted request, target flit not started
   bit inj_armed = 1'b0;  // the target flit is being taken
   longint unsigned inj_req_t;
-  longint unsigned inj_last_t = NEVER;  // cycle the target's last row was taken
+  longint unsigned inj_last_t = NEVER;  // cycle the encoder took the target's last row
+  longint unsigned inj_out_t = NEVER;  // cycle gys_mlane took it
   bit [2:0] inj_lane;
   bit [7:0] inj_pos;
   bit [4:0] inj_count;
@@ -67,6 +69,7 @@ class fec_enc_scoreboard;
     inj_pend   = 1'b0;
     inj_armed  = 1'b0;
     inj_last_t = NEVER;
+    inj_out_t  = NEVER;
   endfunction
 
   // The injection of the specification applied to a line-form flit.
@@ -96,16 +99,6 @@ class fec_enc_scoreboard;
     end
     if (t > inj_req_t + 1 && (inj_pend || inj_armed) && !o.inj_pend && inj_last_t == NEVER)
       fec_log::fail("encoder: o_inj_pend low while an injection request is pending");
-    if (o.inj_done) begin
-      n_inj_done++;
-      if (inj_last_t == NEVER || t > inj_last_t + DONE_SLACK)
-        fec_log::fail(
-            $sformatf(
-            "encoder: o_inj_done at cycle %0d, injected flit's last row %0d", t, inj_last_t));
-      inj_last_t = NEVER;
-    end else if (inj_last_t != NEVER && t > inj_last_t + DONE_SLACK) begin
-      fec_log::fail("encoder: no o_inj_done after the injected flit's last row");
-    end
     // input side: a row taken
     if (c.tx_valid && o.tx_ready) begin
       if (c.tx_first != (in_row == 0) || c.tx_last != (in_row == g.rows - 1))
@@ -168,6 +161,24 @@ class fec_enc_scoreboard;
         out_row++;
       end
     end
+    // o_inj_done: when the injected flit's last row is taken, which the specification leaves
+    // open between the encoder taking it (within DONE_SLACK cycles) and gys_mlane taking it
+    // (that cycle): either is accepted, nothing else.
+    if (o.inj_done) begin
+      n_inj_done++;
+      if (inj_last_t == NEVER || (t > inj_last_t + DONE_SLACK && t != inj_out_t))
+        fec_log::fail($sformatf(
+                      "encoder: o_inj_done at cycle %0d, injected flit's last row taken %0d/%0d",
+                      t,
+                      inj_last_t,
+                      inj_out_t
+                      ));
+      inj_last_t = NEVER;
+      inj_out_t  = NEVER;
+    end else if (inj_last_t != NEVER && t > inj_last_t + DONE_SLACK && inj_out_t != NEVER &&
+                 t > inj_out_t) begin
+      fec_log::fail("encoder: no o_inj_done after the injected flit's last row");
+    end
   endfunction
 
   function void check_flit(flit_t got, longint unsigned t);
@@ -176,7 +187,7 @@ class fec_enc_scoreboard;
     if (exp_q.size() == 0) fec_log::fail("encoder: flit out with none expected");
     exp = exp_q.pop_front();
     void'(exp_t.pop_front());
-    void'(exp_inj.pop_front());
+    if (exp_inj.pop_front()) inj_out_t = t;
     d = first_diff(got, exp);
     if (d >= 0)
       fec_log::fail($sformatf(

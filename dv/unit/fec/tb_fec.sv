@@ -60,16 +60,15 @@ module tb_fec #(
   logic     [MAX_LANES-1:0][3:0] evt_lane_sym;
 
   gys_fec #(
-      .ROW_W    (ROW_W),
-      .NUM_LANES(NUM_LANES)
+      .ROW_W(ROW_W)
   ) u_dut (
       // clock and reset
       .i_clk         (clk),
       .i_rst_n       (in_r.rst_n),
       // mode and widths
       .i_mode        (in_r.mode),
-      .i_tx_width    (in_r.tx_width),
-      .i_rx_width    (in_r.rx_width),
+      .i_tx_width    (gys_pkg::width_e'(in_r.tx_width)),
+      .i_rx_width    (gys_pkg::width_e'(in_r.rx_width)),
       // transmit rows from gys_replay (framer form)
       .i_tx_valid    (in_r.tx_valid),
       .o_tx_ready    (tx_ready_o),
@@ -222,6 +221,23 @@ module tb_fec #(
     if (started) begin
       env.tick(out_s, in_r);
       in_r <= env.in;
+      if (fec_log::verbose >= 2)
+        $display(
+            "[%0d] rst_n %0d lanes_up %0d rx in v%0d f%0d l%0d out v%0d f%0d l%0d vrd %0d%0d%0d%0d",
+            fec_log::cyc,
+            in_r.rst_n,
+            in_r.rx_lanes_up,
+            in_r.rx_valid,
+            in_r.rx_first,
+            in_r.rx_last,
+            rx_valid_o,
+            rx_first_o,
+            rx_last_o,
+            vrd_valid,
+            vrd_drop,
+            vrd_corr,
+            vrd_uncorr
+        );
       fec_log::cyc++;
       if (fec_log::cyc > WATCHDOG) $fatal(1, "FAIL watchdog: %0d lane cycles", WATCHDOG);
     end

@@ -196,6 +196,10 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train` and `gys_mlane` pass; `gys_credit` WC setup -219.5 ps; `gys_pcs` BC hold -0.9 ps; 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
+| FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
+| FEC unit alone: every flit corrected, back to back | 0.955 rows/lane cycle over the run (the first flit's drop copy and the pipeline included); worst last row 17 lane cycles | one row per cycle; <= 20 | `fec` perf |
+| FEC unit alone: encoder, flits back to back at full pull | first row 1 lane cycle after it is taken; 0.992 rows/lane cycle (fill included) | 1 lane cycle, no bubble | `fec` perf |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -289,6 +293,19 @@ Missed targets, open items and features not built:
 
 Design weaknesses:
 
+- `gys_fec` (not wired into `gys_c2c` yet), found by its unit bench `fec`: at ROW_W 128 the
+  encoder offers the CRC row (row 14) one cycle late, a bubble inside every flit at full pull
+  (gys_mlane pulls a row every cycle at TESTCHIP x2); the decoder drops the verdict of a copy
+  whose last row left in the cycle before `i_rx_lanes_up` fell; after a held flit, back-to-back
+  null idle flits never return the decoder to the pass mode, so under full load every later
+  error-free flit keeps the held latency (t + 13 + R) until the input leaves a gap, against the
+  architecture's one lane cycle for an error-free flit.
+- FEC page: at ROW_W 128 "a row taken is offered from the next lane cycle" and "rows offered
+  back to back" cannot both hold (row 14 needs the CRC of row 15); "the flit's last row is
+  taken" for `o_inj_done` does not say by which side (the design pulses when gys_mlane takes it,
+  the bench accepts either side); the data of a drop copy is not stated (the bench expects the
+  received flit in framer form, which the design gives).
+
 - Lane-state generation: 2 bits, so four clears, link resets or returns at one end between a
   lane's failure and the far end's next TS would hide the change and leave the lane failed.
 - AM interval: each end sends its own in every TS in units of 32 data blocks (the register's bits
@@ -340,7 +357,13 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there; none at present).
+- Runs listed in `dv/known_failures` (each with its reason there): six runs of the `fec` unit
+  bench, all failing on `gys_fec` (below); the other `fec` runs pass at SOCKET and TESTCHIP.
+- `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
+  reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
+  them open); the pattern classes are sampled (24 cases per class and width per seed), not
+  enumerated; the 1024-bit configuration of the bench (CONFIG 2) is in the runs but had not
+  completed a run when this was written.
 - `make regress` has not been run whole since the run sets were split: its lines that were in
   the earlier per-landing set passed there, and the top-level runs on seeds 7 and 8 passed at
   TESTCHIP; at SOCKET they and the new tests' regression seeds have not been run.
