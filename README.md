@@ -357,13 +357,14 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there): six runs of the `fec` unit
-  bench, all failing on `gys_fec` (below); the other `fec` runs pass at SOCKET and TESTCHIP.
+- Runs listed in `dv/known_failures` (each with its reason there): eight runs of the `fec` unit
+  bench, all failing on `gys_fec` (below); its other 13 per-landing runs pass (SOCKET, TESTCHIP
+  and the bench's 1024-bit CONFIG 2). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off`
+  and `perf` early, so their later phases have not run on the design there.
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
-  enumerated; the 1024-bit configuration of the bench (CONFIG 2) is in the runs but had not
-  completed a run when this was written.
+  enumerated; the `regress` lines of the bench (seed 2) have not been run.
 - `make regress` has not been run whole since the run sets were split: its lines that were in
   the earlier per-landing set passed there, and the top-level runs on seeds 7 and 8 passed at
   TESTCHIP; at SOCKET they and the new tests' regression seeds have not been run.
