@@ -81,6 +81,27 @@ class c2c_test_reg_base extends c2c_test_base;
     end
   endtask
 
+  // Both ends' SB_STATUS with no packet outstanding in the same poll: every sequenced packet
+  // sent (resends included) has been acknowledged, so no resend is still to come. Polled every
+  // 100 lane cycles, for at most max_cycles. Ends a wait for the retries of a run of sideband
+  // errors as soon as they are done; a keepalive leaves the window within one round trip.
+  task automatic wait_sb_quiet(longint unsigned max_cycles);
+    logic [31:0] v[2];
+    longint unsigned t;
+    t = 0;
+    forever begin
+      logic err;
+      for (int d = 0; d < 2; d++) env.regs[d].rd(16'h2008, v[d], err);
+      if ((v[0][11:8] == 0) && (v[1][11:8] == 0)) break;
+      if (t >= max_cycles) begin
+        $fatal(1, "%s: sideband packets still outstanding after %0d lane cycles: %s", name, t,
+               $sformatf("SB_STATUS 0x%08h 0x%08h", v[0], v[1]));
+      end
+      env.lane_cycles(100);
+      t += 100;
+    end
+  endtask
+
   function void report_regs();
     for (int d = 0; d < 2; d++) begin
       env.regs[d].check_counts();

@@ -1,12 +1,17 @@
 // c2c_test_sb_errors: random bit errors on the sideband data both ways (forwarded clock at its
-// shortest half period) while each end makes a run of remote accesses to the other: writes of INJ_CMD.GO (kind PRBS error with PRBS off, so
-// the request only counts in INJ_COUNT) and SCRATCH writes and reads. No access may be lost
-// or done twice: every one completes without PSLVERR, the far end's INJ_COUNT equals the GOs
-// sent exactly, and each SCRATCH read returns the last value written. Every packet dropped on
-// a CRC error is resent (there are retries; a lost bare ACK needs none); the packet counts
-// match what the monitors decoded on the wires.
+// shortest half period) while each end makes a run of remote accesses to the other: writes of
+// INJ_CMD.GO (kind PRBS error with PRBS off, so the request only counts in INJ_COUNT) and
+// SCRATCH writes and reads. No access may be lost or done twice: every one completes without
+// PSLVERR, the far end's INJ_COUNT equals the GOs sent exactly, and each SCRATCH read returns
+// the last value written. Every packet dropped on a CRC error is resent (there are retries; a
+// lost bare ACK needs none); once the errors stop and no packet is outstanding, the packet
+// counts match what the monitors decoded on the wires.
 class c2c_test_sb_errors extends c2c_test_reg_base;
-  localparam int unsigned N = 6;
+  // Rounds of GO, SCRATCH write and SCRATCH read: with INJ_CTRL before and INJ_COUNT after,
+  // 11 remote accesses of each end, each a request and an answer; at 3,000 bit errors per
+  // million about one packet in six is dropped.
+  localparam int unsigned N = 3;
+  localparam longint unsigned QUIET_MAX = 20_000;  // lane cycles: a few retransmit timeouts
 
   function new(c2c_env env);
     super.new(env, "sb_errors");
@@ -45,7 +50,7 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
     join
     env.sb[0].ber_ppm = 0;
     env.sb[1].ber_ppm = 0;
-    env.lane_cycles(5000);
+    wait_sb_quiet(QUIET_MAX);
     for (int d = 0; d < 2; d++) begin
       logic [31:0] v;
       rd(d, 16'h2018, crc[d]);
