@@ -16,7 +16,9 @@ class c2c_test_sb_crc_inject extends c2c_test_reg_evt;
   // end (a retransmit timeout and a packet, about 2,800 core cycles), so none merge.
   localparam int unsigned SPACING = 1000;
   localparam int unsigned N_REPEAT = 4;  // injections of the repeat run
-  localparam int unsigned SETTLE = 2000;  // lane cycles: a retransmit timeout and more
+  // Lane cycles at most for the resends of a part to be acknowledged (a few retransmit
+  // timeouts): each part starts and is counted with no sideband packet outstanding.
+  localparam longint unsigned QUIET_MAX = 20_000;
   localparam real APB_PS = 10_000.0;
   // Counters at each end: injections applied, CRC errors, resends, duplicates discarded
   localparam int unsigned N_CNT = 4;
@@ -97,7 +99,7 @@ class c2c_test_sb_crc_inject extends c2c_test_reg_evt;
     // Single injections, each end in turn.
     for (int d = 0; d < 2; d++) begin
       int unsigned first;
-      env.lane_cycles(SETTLE);
+      wait_sb_quiet(QUIET_MAX);
       for (int e = 0; e < 2; e++) env.regs[e].check_wr(16'h0500, '1);
       env.regs[1-d].check_wr(16'h200C, 32'h7);
       read_counts(c0);
@@ -106,7 +108,7 @@ class c2c_test_sb_crc_inject extends c2c_test_reg_evt;
       for (int i = 0; i < int'(N_SINGLE); i++) begin
         inject(d, gys_reg_pkg::INJ_SB_CRC);
         access (d);
-        env.lane_cycles(SETTLE);
+        wait_sb_quiet(QUIET_MAX);
       end
       check_part($sformatf("single_%0d", d), d, N_SINGLE, first, c0, crc0, rty0);
       rd(d, 16'h060C, v);  // INJ_COUNT: the requests made
@@ -121,7 +123,7 @@ class c2c_test_sb_crc_inject extends c2c_test_reg_evt;
       logic [31:0] c_before;
       logic [31:0] c_after;
       logic err;
-      env.lane_cycles(SETTLE);
+      wait_sb_quiet(QUIET_MAX);
       read_counts(c0);
       read_regs(crc0, rty0);
       first = log[0].size();
@@ -133,7 +135,7 @@ class c2c_test_sb_crc_inject extends c2c_test_reg_evt;
       while ($realtime - t_go < APB_PS * SPACING * (real'(N_REPEAT) - 0.5)) access (0);
       inject_stop(0);
       t_stop = $realtime;
-      env.lane_cycles(2 * SETTLE);
+      wait_sb_quiet(QUIET_MAX);
       env.regs[0].rd(16'h060C, c_after, err);
       n_req = 64'(c_after - c_before);
       // The agent counted the GO as one request: the model takes the count read.
