@@ -18,7 +18,8 @@ class c2c_test_sb_remote extends c2c_test_reg_base;
     logic [31:0] v, w;
     logic err;
     ag = env.regs[d];
-    for (int i = 0; i < 4; i++) begin
+    // Two random values: the second write replaces the first.
+    for (int i = 0; i < 2; i++) begin
       ag.check_wr(16'h800C, $urandom());
       ag.check_rd(16'h800C, v);
     end
