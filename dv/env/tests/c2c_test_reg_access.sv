@@ -289,13 +289,14 @@ class c2c_test_reg_access extends c2c_test_base;
     join
     env.wait_link_up(200_000, link_up_cycles);
     // RW registers: CONTROL.LINK_DISABLE takes the link down while set, so the other checks
-    // wait until it is up again and quiet.
+    // wait until it is up again. The checks of each end compare no register that follows the
+    // link; the interrupt checks, which need a quiet link (no cause raised by a late retrain,
+    // such as one on a repair request over the sideband), come after them.
     fork
       check_rw(env.regs[0]);
       check_rw(env.regs[1]);
     join
     env.wait_link_up(400_000, link_up_cycles);
-    env.lane_cycles(5000);
     fork
       one_end(0);
       one_end(1);
