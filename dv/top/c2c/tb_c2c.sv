@@ -194,7 +194,9 @@ module tb_c2c #(
   end
 
   // ---- Latency stages of one message from A to B (latency test, +lat_stages). The data flit
-  // rows are told from control and null flits by their flit type. ----
+  // rows are told from control and null flits by their flit type. The stages are RTL signals:
+  // not at gate level (make gl), where the latency test does not run. ----
+`ifndef GYS_GL
   logic lat_accept;
   logic lat_tx_row0;
   logic lat_rx_row0;
@@ -220,6 +222,7 @@ module tb_c2c #(
       .i_slot_core (u_b.u_dut.slot_valid_core),
       .i_m_valid   (lat_m_valid)
   );
+`endif
 
   // Assertions start once the reset synchronizers of every domain hold their reset: before
   // that the flops hold the random values of power-up.
