@@ -214,19 +214,31 @@ Gate level
    netlist, so an unchanged design reuses it.
 2. The top-level bench ``dv/top/c2c`` on the netlist, in Verilator (``--timing --x-initial
    unique``, every flop and RAM word random at start, as in ``make test``), built with
-   ``GYS_GL`` defined. Both ends are ``dv/gl/gys_c2c.sv``: the RTL's parameter and port list
+   ``GYS_GL`` defined. Verilator does not read the netlist with the platform's cell models
+   (357,000 instances of cells built from primitive tables with timing checks): Yosys first
+   writes it flat, every standard cell replaced by the function of its Liberty file
+   (``dv/gl/gl_flat.tcl``: ``read_liberty -ignore_miss_func`` of the platform's RVT Liberty
+   files, ``flatten``, ``opt_clean -purge``, ``write_verilog``), so that Verilator reads plain
+   assignments and one register per flop. The fake RAM macros have no function in their
+   Liberty files and stay instances, of the project's models; a standard cell without a
+   function (a clock gate, which the flow does not use) would be left as an undefined module,
+   and the script fails on it. Each flop's output pin keeps its name (``<flop>.QN`` or
+   ``<flop>.Q``) for the probes; every other name of a net goes. The flat netlist is written
+   once per netlist. Both ends are ``dv/gl/gys_c2c.sv``: the RTL's parameter and port list
    around the netlist (its module renamed ``gys_c2c_netlist``). Yosys keeps the port names
    and writes a packed array port as one vector of the same bits in the same order, so every
    port connects straight; any parameter set other than TESTCHIP's fails elaboration. The
    bench's probes of internal registers (link up, the credit counters, the replay and CRC
    event pulses, the acknowledged and next SEQ) read the netlist's flops that hold them:
    ``dv/gl/c2c_end_gl_probes.svh`` names each register, and ``dv/gl/gl_probes`` writes one
-   assignment per bit from the netlist's flop names, failing when a bit has no flop. The
+   assignment per bit from the flops of the netlist, failing when a bit has no flop. The
    lane-repair probes are tied off and the tuning forces are left out, so only tests that need
    neither run at gate level. Test ``linkup``: link up from reset with random skew per lane,
    one inverted pair per direction and the ends 200 ppm apart, then 40 random messages each
    way, checked by the reference model (each delivered once and in order, the credit balance,
-   no NACK, replay or duplicate).
+   no NACK, replay or duplicate). Each step (flattening, verilating, C++ compile, run) is
+   bounded by ``GL_STEP_LIMIT`` seconds of wall time (default 5,400), and the script prints
+   the wall and CPU time of each.
 3. Reset from X: ``dv/gl/tb_gl_reset.sv`` in Icarus, which starts every flop and RAM word at
    X. The block reset is held 16 APB cycles with every input idle, then released; from then on
    each group of control outputs is sampled at every edge of its clock and must be known from
@@ -237,17 +249,42 @@ Gate level
    transmit headers and data; APB domain ``PREADY`` and ``PSLVERR``. The bench prints the cycle
    from which each group stayed known.
 
-Cell models: the platform's standard-cell models (``*RVT*.v``) and ``empty.v``, read from
-``FLOW_HOME``; the platform has none of its fake RAMs, whose models are the project's
-(``rtl/common/tech``). ``make gl`` fails when a tool, the netlist, a probe flop, a build or
-either check fails.
+Cell models: for Verilator the platform's Liberty files (``lib/NLDM``, RVT, typical corner; the
+functions are the same at every corner), for Icarus its standard-cell models (``*RVT*.v``) and
+``empty.v``, read from ``FLOW_HOME``; the platform has none of its fake RAMs, whose models are
+the project's (``rtl/common/tech``). ``make gl`` fails when a tool, the netlist, a probe flop, a
+build, a time-out or either check fails.
 
-Measured (``dv/gl/run_gl reset``, the TESTCHIP netlist of the synthesis above): every group of
-control outputs was known from the first edge of its clock after the reset release (already
-during the reset) and stayed known to the end: ``gl_reset`` passed. The ``c2c`` ``linkup`` run
-on the netlist has not completed yet: its Verilator build (two netlist instances) was still
-running on the loaded machine.
-configured but not timed), TESTCHIP, gate-level simulation.
+Why not the cell models in Verilator: the earlier form of the ``c2c`` check read the netlist
+with the platform's ``*RVT*.v`` (primitive tables, ``specify`` blocks, one module instance per
+cell) and its build did not finish on the loaded machine. The flat form was checked on a small
+netlist of the same cells (a NAND, an inverter and a flop named as the flow names them): the
+flop became one register, its ``QN`` wire kept its name, a reference from outside the netlist to
+that wire in Verilator read the flop's value, and an unmapped cell failed the script.
+
+The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
+left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
+
+Measured on the current RTL, on the shared machine (load average 19 to 36 on eight cores, every
+step under ``nice``):
+
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 1 h 29 min wall, 1,545 s of
+  CPU, 1.4 GB; its database step 2 min. 362,034 cells (16 RAM macros, ``fakeram7_128x64``),
+  61,004 flops (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers
+  of the clock muxes), no clock gate or latch.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 257 s wall, 179 s of CPU, 2.8 GB; 1.57 million lines
+  (64 MB), one register per flop; ``gl_probes`` found every probed bit.
+* ``gl_reset`` (``dv/gl/run_gl reset``): Icarus build 1 min, run 7 min wall; every group of
+  control outputs known from the first edge of its clock after the reset release (already
+  during the reset) to the end: passed.
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=2``): verilating 636 s wall, 526 s of CPU, 6.2 GB (both
+  ends, 185 MB of C++ in 501 files); the C++ compile (``-O1``, construction code ``-O0``, two
+  job slots) had compiled 26 of the 501 files after 6 minutes when these lines were written,
+  so the ``linkup`` run has not been made and there is no gate-level traffic result yet. The
+  two ends share the netlist's code (one module, two instances), so one end at gate level
+  would not make the compile shorter. What would: compile units grouped as in the runner
+  (``--output-groups``: every file loads the precompiled header of the model), more job
+  slots, or a machine with fewer jobs beside it.
 
 Layout
 ------

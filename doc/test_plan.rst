@@ -35,9 +35,90 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   ``random`` and the ``dbg_*`` tests, and event counts by ``reg_credit_thresh`` and
   ``sb_crc_inject``). 730 runs in all.
 
-No run was shortened: each per-landing run is the same run, with the same plusargs and checks, as
-the line it came from. Figures that the README gives as a range over seeds were measured over the
-seeds that are now in the regression.
+Each per-landing run is the same run, with the same plusargs and checks, as the line it came
+from; four top-level tests were then shortened in both sets (below). Figures that the README gives
+as a range over seeds were measured over the seeds that are now in the regression.
+
+Shorter sideband-bound runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The longest top-level runs spend their time on the sideband or on register accesses, whose rate
+is fixed: at the shortest half period of the forwarded clock (H = 4 core cycles, the floor of
+``SB_CTRL``) one 64-bit packet takes about 1.2 us, a remote access about 2.4 us, and each packet
+lost waits for the retransmit timer. Three of the four tests already ran the sideband at H = 4,
+so the divider gives nothing more; their runs were cut where a wait outlasted its case or a
+repetition added no case the others do not make. Every check of each test is kept, and no
+tuning value the test's intent rests on changed (divider, retransmit timer, error rate,
+injection spacing).
+
+The waits for the resends to end are a poll of both ends' ``SB_STATUS`` until no sequenced packet
+is outstanding at either end in the same poll (``wait_sb_quiet`` of ``c2c_test_reg_base``, every
+100 lane cycles, failing after 20,000): once every packet sent has been acknowledged, no resend
+is still to come and every counter has its final value, which a fixed wait only assumed.
+
+=================  ===============================  ===============================================
+Test               What it checks                   What the shorter run still checks
+=================  ===============================  ===============================================
+``sb_errors``      remote accesses of both ends at  the same checks on 3 rounds of GO, SCRATCH write
+                   once under 3,000 bit errors per  and read per end instead of 6 (11 accesses of
+                   million both ways: none lost or  each end; at TESTCHIP seeds 1 to 3, 71 to 82
+                   done twice (INJ_COUNT exact,     packets on the wires each way and 10 to 18 CRC
+                   each read the last value         errors and 9 to 22 retries at each end, against
+                   written), CRC errors and         128, 17 to 21 and 20 to 22 at seed 1 before);
+                   retries seen, packet counters    the settle of 5,000 lane cycles after the
+                   against the wires                errors is the poll for no packet outstanding
+``sb_crc_inject``  per injection one failed frame,  the same injections (2 single at each end, 4
+                   one far-end CRC error (register, repeated) and checks, with the same packets
+                   event, interrupt, sticky), one   hit at TESTCHIP seed 1 as before; each of
+                   resend per sequenced packet      the eight fixed waits (2,000 lane cycles before
+                   lost, accesses exact, INJ_COUNT  each part and after each single injection,
+                   equal to the requests            4,000 after the repeat run) is the poll for no
+                                                    packet outstanding
+``sb_remote``      remote accesses of each          2 SCRATCH write and read pairs per end instead
+                   register class from both ends    of 4 (the second write still replaces the
+                   at once, the far end's           first); every other access and check as before
+                   LAST_ACCESS unchanged, the far
+                   end's link interrupt
+``reg_access``     the register map of both ends    every access as before (about 1,600 APB
+                   through their APB ports (reset   transfers per end, which set its length: the
+                   values, RW, RO, W1C, WC, WO,     test makes no remote access); the fixed 5,000
+                   W1S, interrupts, APPLY, holes),  lane cycles after the link returns from the
+                   a block reset, traffic           LINK_DISABLE writes are gone: the per-end
+                                                    checks that follow compare no register that
+                                                    follows the link, and the interrupt checks,
+                                                    which need a quiet link, come after them
+=================  ===============================  ===============================================
+
+CPU seconds (user and system) and simulated time of seed 1, before and after, as the runner
+prints them (``JOBS=2 dv/bin/run_tests '^c2c$'`` with only these runs in ``dv/top/c2c/runs``),
+on the shared machine: load average 19 to 36 on its eight cores, and beside the runs the flow's
+synthesis of TESTCHIP (``nice``), so the CPU seconds are up to twice those of a quiet machine
+(TESTCHIP ``sb_errors`` took 46 s of CPU before on a quieter machine, as ``dv/top/c2c/cflags``
+records) and vary with the load; the simulated time does not. Two SOCKET figures before are of
+the same command line run outside the runner on the binary built before the change, two runs
+side by side: ``sb_errors`` reached the runner's CPU limit of 400 s in the runner (394.7 s, not
+finished) and took 331.0 s without the limit; ``sb_crc_inject`` had not run in the runner.
+
+=================  ===============  ===============  ===============  ===============
+Test               SOCKET CPU s     TESTCHIP CPU s   SOCKET us        TESTCHIP us
+                   before / after   before / after   before / after   before / after
+=================  ===============  ===============  ===============  ===============
+``sb_errors``      331.0 / 203.7    94.6 / 44.7      318 / 205        303 / 165
+``sb_crc_inject``  178.4 / 124.9    50.7 / 38.2      161 / 143        161 / 141
+``sb_remote``      151.2 / 108.5    36.8 / 28.1      118 / 105        121 / 107
+``reg_access``     167.0 / 118.7    43.7 / 33.7      140 / 128        140 / 128
+=================  ===============  ===============  ===============  ===============
+
+In simulated time the four runs are 21 % shorter at SOCKET (737 to 581 us) and 25 % at
+TESTCHIP (725 to 541 us); ``sb_errors`` most (36 % and 46 %), the others 9 to 12 %. At
+TESTCHIP the after runs of seeds 2 and 3 took ``sb_errors`` 39.0 and 58.4 s (155 and 206 us),
+``sb_crc_inject`` 37.0 and 33.0 s, ``sb_remote`` 27.7 and 29.9 s, ``reg_access`` 33.7 and
+30.0 s. The per-landing runs of the four tests (SOCKET seed 1, TESTCHIP seeds 1 to 3) took
+989 s of CPU after; before, with the TESTCHIP seeds 2 and 3 taken as long as seed 1 (not
+measured), about 1,500 s: some 500 s of CPU, about four minutes of a two-core ``make ci``,
+against the 15.6 minutes ``make ci`` is over its aim. ``reg_access`` is bound by its APB
+transfers, not by the sideband, and the sideband tests by packets that each carry a check; a
+shorter CI needs the other measures of the README (a kept ccache, fewer TESTCHIP seeds).
 
 Expected values come from reference models and independent implementations written from the
 specification (bit-serial CRC, scrambler and PRBS references, the go-back-N model, the QoS and
@@ -514,14 +595,19 @@ runs two checks on the netlist with the platform's cell models:
 
 * ``c2c`` ``linkup``, seed 1: the top-level bench with the netlist at both ends in place of the
   RTL (Verilator, random initial state), link up and traffic both ways checked by the reference
-  model, as at RTL; the probes read the netlist's flops (``dv/gl/gl_probes``);
+  model, as at RTL; the probes read the netlist's flops (``dv/gl/gl_probes``). Verilator reads
+  the netlist flattened by Yosys with each standard cell replaced by its Liberty function
+  (``dv/gl/gl_flat.tcl``), and each step is bounded in wall time (``GL_STEP_LIMIT``);
 * ``gl_reset`` (``dv/gl/tb_gl_reset.sv``, Icarus, every flop and RAM word X at start): every
   control output known from at most 10 cycles of its domain's clock after the reset release to
   the end of the run.
 
-Either failing, or a missing tool, netlist or probe flop, fails ``make gl``. Run so far:
-``gl_reset`` passed (every group known from the first cycle after the release); ``c2c``
-``linkup`` on the netlist has not completed yet (its build was still running).
+Either failing, or a missing tool, netlist or probe flop, a build failure or a time-out, fails
+``make gl``. Run so far, on the netlist of the current RTL: ``gl_reset`` passed (every group
+known from the first cycle after the release); ``c2c`` ``linkup`` has not completed: the flat
+netlist and its verilating ran through, and the C++ compile of the bench (185 MB in 501 files
+on two job slots of the loaded machine) had not finished when these lines were written
+(integration page, Gate level).
 
 Not run yet
 -----------
@@ -530,4 +616,4 @@ Not run yet
 the earlier per-landing set passed there; the new seeds 7 and 8 passed at TESTCHIP, not yet at
 SOCKET). ``make synth`` of SOCKET has not run through on the current RTL, ``make pnr`` does not
 pass yet (two of twelve units laid out) and the gate-level ``linkup`` of ``make gl`` has not
-completed: the integration page gives the state of each.
+completed (its C++ compile was still running): the integration page gives the state of each.

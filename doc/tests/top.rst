@@ -279,9 +279,10 @@ dbg_trace          groups 2 to 4 captured at both ends, PRE the depth less     e
 sb_remote          remote accesses of each register class from both ends at    --
                    once (forwarded clock at its shortest half period); the
                    far end's link-down in SB_FAR_IRQ_LINK
-sb_errors          sideband bit errors both ways: no remote access             bits flipped, CRC
-                   lost or done twice, retries, SB_TX_PKTS, SB_RX_PKTS and     errors, retries,
-                   SB_CRC_ERRS against the packet monitors                     packets
+sb_errors          sideband bit errors both ways under three rounds of remote  bits flipped, CRC
+                   accesses per end: no access lost or done twice, retries;    errors, retries,
+                   once no packet is outstanding, SB_TX_PKTS, SB_RX_PKTS and   packets
+                   SB_CRC_ERRS against the packet monitors
 sb_stuck           stuck sideband: remote timeout with PSLVERR, down flag,     time to fail
                    interrupts, recovery (shortest half period, end A's
                    retransmit timer 2048 core cycles, remote timeout 8000)
@@ -307,7 +308,8 @@ sb_crc_inject      sideband CRC injection, single at each end before a remote  f
                    failed frame, one far-end CRC error (register, event,
                    IRQ, sticky) per injection, a resend per sequenced packet
                    lost (the same packet found on the wires), accesses exact,
-                   INJ_COUNT equal to the injections applied
+                   INJ_COUNT equal to the injections applied; each part
+                   counted once no packet is outstanding at either end
 =================  ==========================================================  =====================
 
 Runs of ``crc_error`` and ``reg_inject`` with ``+counters`` add the counter checks; every
