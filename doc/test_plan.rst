@@ -59,21 +59,22 @@ is still to come and every counter has its final value, which a fixed wait only 
 =================  ===============================  ===============================================
 Test               What it checks                   What the shorter run still checks
 =================  ===============================  ===============================================
-``sb_errors``      remote accesses of both ends at  the same checks on 3 rounds of GO, SCRATCH write
-                   once under 3,000 bit errors per  and read per end instead of 6 (11 accesses of
-                   million both ways: none lost or  each end; at TESTCHIP seeds 1 to 3, 71 to 82
-                   done twice (INJ_COUNT exact,     packets on the wires each way and 10 to 18 CRC
-                   each read the last value         errors and 9 to 22 retries at each end, against
-                   written), CRC errors and         128, 17 to 21 and 20 to 22 at seed 1 before);
-                   retries seen, packet counters    the settle of 5,000 lane cycles after the
-                   against the wires                errors is the poll for no packet outstanding
+``sb_errors``      remote accesses of both ends at  the same checks on 3 rounds of GO, SCRATCH
+                   once under 3,000 bit errors per  write and read per end instead of 6 (11
+                   million both ways: none lost or  accesses of each end; at TESTCHIP seeds 1 to 3,
+                   done twice (INJ_COUNT exact,     71 to 82 packets on the wires each way and 10
+                   each read the last value         to 18 CRC errors and 9 to 22 retries at each
+                   written), CRC errors and         end, against 128, 17 to 21 and 20 to 22 at seed
+                   retries seen, packet counters    1 before); the settle of 5,000 lane cycles
+                   against the wires                after the errors is the poll for no packet
+                                                    outstanding
 ``sb_crc_inject``  per injection one failed frame,  the same injections (2 single at each end, 4
-                   one far-end CRC error (register, repeated) and checks, with the same packets
-                   event, interrupt, sticky), one   hit at TESTCHIP seed 1 as before; each of
-                   resend per sequenced packet      the eight fixed waits (2,000 lane cycles before
-                   lost, accesses exact, INJ_COUNT  each part and after each single injection,
-                   equal to the requests            4,000 after the repeat run) is the poll for no
-                                                    packet outstanding
+                   one far-end CRC error            repeated) and checks, with the same packets hit
+                   (register, event, interrupt,     at TESTCHIP seed 1 as before; each of the eight
+                   sticky), one resend per          fixed waits (2,000 lane cycles before each part
+                   sequenced packet lost, accesses  and after each single injection, 4,000 after
+                   exact, INJ_COUNT equal to the    the repeat run) is the poll for no packet
+                   requests                         outstanding
 ``sb_remote``      remote accesses of each          2 SCRATCH write and read pairs per end instead
                    register class from both ends    of 4 (the second write still replaces the
                    at once, the far end's           first); every other access and check as before
@@ -586,6 +587,7 @@ top-level runs name theirs ``cov_s<SEED>_<test>.dat``, which holds the covergrou
 * The test plan's cover points: the report runs ``dv/bin/cover_report`` on the top-level
   coverage files and fails when a covergroup bin is not hit (``make test`` itself lists the
   bins without failing on one not hit).
+
 Gate level
 ----------
 
