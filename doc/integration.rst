@@ -278,13 +278,15 @@ step under ``nice``):
   control outputs known from the first edge of its clock after the reset release (already
   during the reset) to the end: passed.
 * ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=2``): verilating 636 s wall, 526 s of CPU, 6.2 GB (both
-  ends, 185 MB of C++ in 501 files); the C++ compile (``-O1``, construction code ``-O0``, two
-  job slots) had compiled 26 of the 501 files after 6 minutes when these lines were written,
-  so the ``linkup`` run has not been made and there is no gate-level traffic result yet. The
-  two ends share the netlist's code (one module, two instances), so one end at gate level
-  would not make the compile shorter. What would: compile units grouped as in the runner
-  (``--output-groups``: every file loads the precompiled header of the model), more job
-  slots, or a machine with fewer jobs beside it.
+  ends, 185 MB of C++ in 501 files); the C++ compile (``-O1``, construction code ``-O0``) on
+  the script's two job slots had compiled 32 files in its first 4 minutes; helped by a second
+  ``make`` of the same makefile on other objects (three more slots, by hand), 497 of the 501
+  files were compiled after 30 minutes, when the session's time ran out and the build was
+  stopped: the ``linkup`` run has not been made and there is no gate-level traffic result
+  yet. The two ends share the netlist's code (one module, two instances), so one end at gate
+  level would not make the compile shorter. What would: compile units grouped as in the
+  runner (``--output-groups``: every file loads the model's precompiled header of 174 MB),
+  more job slots, or a machine with fewer jobs beside it.
 
 Layout
 ------

@@ -608,8 +608,8 @@ Either failing, or a missing tool, netlist or probe flop, a build failure or a t
 ``make gl``. Run so far, on the netlist of the current RTL: ``gl_reset`` passed (every group
 known from the first cycle after the release); ``c2c`` ``linkup`` has not completed: the flat
 netlist and its verilating ran through, and the C++ compile of the bench (185 MB in 501 files
-on two job slots of the loaded machine) had not finished when these lines were written
-(integration page, Gate level).
+on the loaded machine) had not finished when the session's time ran out (integration page,
+Gate level).
 
 Not run yet
 -----------
