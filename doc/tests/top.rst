@@ -96,10 +96,10 @@ am_far              AM_INTERVAL 256 at A, 2048 at B (APB, link reset by       la
                     lane cycles: no retrain at either end, nothing lost       load (none)
 clear_race          full load, sideband up, a lane of A failed by FORCE_FAIL  lane cycles until
                     each time: (1) A's CLEAR_FAILED with B's SW_RETRAIN at    both ends have no
-                    once, (2) CLEAR_FAILED 150 lane cycles after the failure, failed lane at full
-                    A's repair request delivered to B after it (polled,       width; delivery of
-                    required): both ends end with no failed lane, at full     the stale request
-                    width, nothing lost or duplicated
+                    once, (2) CLEAR_FAILED 150 lane cycles after the          failed lane at full
+                    failure, A's repair request delivered to B after it       width; delivery of
+                    (polled, required): both ends end with no failed lane,    the stale request
+                    at full width, nothing lost or duplicated
 far_reset           sideband up; B's traffic drained, then a block reset of   relink lane cycles;
                     end A alone under A's traffic: B's lanes all lose lock;   repair requests
                     no repair request sent by B nor received by A, both ends  sent by B, received
@@ -438,13 +438,13 @@ run covers every event, programmed or not):
 ===================================  ==========================================================
 tests                                events set aside
 ===================================  ==========================================================
-linkup, latency, throughput, one_vc, none
-random, reset, nack_in_replay,
-seq_wrap, skip_at_am, reg_access,
-reg_flush, reg_qos, reg_tslot,
-reg_prbs, sb_remote, sb_errors,
-sb_stuck, dbg_hist_near,
-dbg_hist_far
+linkup, latency, throughput,         none
+one_vc, random, reset,
+nack_in_replay, seq_wrap,
+skip_at_am, reg_access, reg_flush,
+reg_qos, reg_tslot, reg_prbs,
+sb_remote, sb_errors, sb_stuck,
+dbg_hist_near, dbg_hist_far
 crc_error, dbg_drain                 RX_CTRL, SEQ_GAP, DUP (payload flips in flits the lane
                                      model does not identify; dbg_drain's injected CRC error)
 reg_inject                           CRC_ERR, RX_CTRL, SEQ_GAP, DUP (injections), PACK_FLIT,
