@@ -48,16 +48,15 @@ $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)
 endif
 export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 
-# Hold repair aims 20 ps past zero: the flow repairs against its own parasitic estimates, the
-# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing. gys_pcs took
-# 21 ps of that margin at the fast corner (BC hold -0.9 ps), so it gets 30 ps. gys_replay and
-# gys_rx_check get 10 ps: their row registers and FIFO arrays are thousands of flop-to-flop paths
-# with no logic between them, whose hold slack after the clock tree lies between about -3 ps and
-# the margin, so at 20 ps (5,611 and 4,805 endpoints) the clock-tree step stops at the repair's
-# buffer cap (6,911 and 5,364 buffers, a fifth of the cells); at 10 ps gys_replay inserts 4,389.
-GYS_HOLD_10 = gys_replay gys_rx_check
-GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,\
-                   $(if $(filter $(GYS_HOLD_10),$(GYS_UNIT)),10,20))
+# Hold repair aims 10 ps past zero: the flow repairs against its own parasitic estimates, the
+# sign-off timing (syn/pnr_sta.tcl) uses the parasitics extracted from the routing. The units'
+# row registers, FIFO arrays and pipelines are thousands of flop-to-flop paths with no logic
+# between them, whose hold slack after the clock tree lies between about -3 ps and 20 ps: at a
+# 20 ps margin the clock-tree step of gys_replay, gys_rx_check and gys_dbg stops at the repair's
+# buffer cap (a fifth of the cells: 6,911, 5,364 and 11,159 buffers for 5,611, 4,805 and 7,525
+# endpoints), at 10 ps gys_replay inserts 4,389. gys_pcs gets 30 ps: at 20 ps its fast-corner
+# hold after routing was -0.9 ps, 21 ps below the flow's own estimate.
+GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,10)
 export HOLD_SLACK_MARGIN = $(GYS_HOLD_MARGIN)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
