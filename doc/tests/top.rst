@@ -429,9 +429,27 @@ INJ_ACK_DROP,               requested (single ones)              injections
 INJ_NACK_DROP
 ==========================  ===================================  ==============================
 
-Each run prints the events it could not predict, with the reason, and the number of values
-compared (lower bounds counted apart). By test (``make test``, TESTCHIP seed 1; the list of a
-run covers every event, programmed or not):
+The snapshot latches every counter while its DBG_CMD write is served; the lane models' counts
+are taken as that write starts and again after the reads. Flits may cross a channel in
+between (a standalone credit or ACK flit; at the end of ``degrade`` a retrain and its
+CK_RESYNC), and the reads take about 13 us at SOCKET. The transmit counts lead the wire (the
+framer counts a flit before it enters the channel) and the receive counts follow it, so an
+exact count must lie between its predictions from the two views (equal on a quiet link), and
+a lower bound holds from the first view; an event with no prediction in either view is set
+aside. For a receive count the first view also assumes that a flit which entered the
+channel before the write has reached the receive check by the latch (8 APB cycles, 80 ns,
+at least): a longer channel (``dbg_hist_far``) needs a quiet link at the snapshot. Each run
+prints what the lane models saw during the snapshot, if anything.
+
+The snapshot reads the low word of every counter, and the high words as well only when a
+count may have reached 2^32 since the clear (at most 7 per core cycle, the core cycles
+bounded by the elapsed time at a 1 ns period, half the core clock's); below that a correct
+counter's value is its low word. The high words, the clear of all 48 bits and the wrap are
+checked by the debug unit's bench, not here.
+
+Each run prints the events it could not predict, with the reason, the number of values
+compared (lower bounds and ranges counted apart) and the words read. By test (``make test``,
+TESTCHIP seed 1; the list of a run covers every event, programmed or not):
 
 ===================================  ==========================================================
 tests                                events set aside

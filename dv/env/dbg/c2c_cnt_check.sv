@@ -86,6 +86,15 @@ class c2c_cnt_check;
   logic [8:0] code[$];
   bit programmed[2];
   longint unsigned base[2][W_NUM];
+  realtime t_clear[2];  // when each end's counters were cleared
+  bit hi_read[2];  // the snapshot read the high words of end e
+
+  // A counter grows by at most MAX_INC per core cycle (the count field of an event), and the
+  // core clocks of the bench run at 500 MHz (period 2 ns, ppm offsets only): MIN_CORE_PERIOD
+  // bounds the core cycles since the clear from below with a margin of two.
+  localparam int unsigned MAX_INC = (1 << gys_evt_pkg::EVT_CNT_W) - 1;
+  localparam realtime MIN_CORE_PERIOD = 1ns;
+  localparam real CNT_LO_RANGE = 4294967296.0;  // 2^32: values the low word holds alone
 
   // Tests whose counters the bench cannot predict, with the reason (the bench page lists
   // them); "" for the others.
@@ -281,6 +290,7 @@ class c2c_cnt_check;
     for (int c = 0; c < what.size(); c++)
       ag.check_wr(16'(16'h1100 + 4 * c), 32'h1_0000 | 32'(code[c]));
     ag.check_wr(16'h1004, 32'h1);
+    t_clear[e] = $realtime;
     fast(ag, 0, saved);
     programmed[e] = 1;
   endtask
@@ -426,18 +436,36 @@ class c2c_cnt_check;
     return 0;
   endfunction
 
-  task automatic snapshot(c2c_reg_agent ag, output longint unsigned v[]);
+  // Whether a counter of end e may have reached 2^32 since the clear: the largest count the
+  // elapsed time allows (core cycles bounded by MIN_CORE_PERIOD, MAX_INC each).
+  function bit may_pass_lo(int e);
+    real cycles;
+    cycles = ($realtime - t_clear[e]) / MIN_CORE_PERIOD + 1.0;
+    return (cycles * MAX_INC) >= CNT_LO_RANGE;
+  endfunction
+
+  // The snapshot of end e. The high words (counter bits 47:32) are read only when a counter
+  // may have reached 2^32 since the clear; otherwise every counter of a correct design is
+  // below 2^32, its high word zero, and the low word is the whole value. That relies on the
+  // bound above and on the debug unit's own bench, which reads all 48 bits of every counter
+  // (snapshots, clear from a random initial state, wrap): a top-level run checks which events
+  // each counter counts, and a DBG access costs 8 to 12 APB cycles.
+  task automatic snapshot(c2c_reg_agent ag, int e, output longint unsigned v[]);
     int unsigned saved;
     fast(ag, 1, saved);
     ag.check_wr(16'h1004, 32'h2);
+    hi_read[e] = may_pass_lo(e);
     v = new[what.size()];
     foreach (what[c]) begin
       logic [31:0] lo, hi;
       logic err;
       ag.rd(16'(16'h1200 + 8 * c), lo, err);
       if (err) $fatal(1, "%s: CNT_VAL[%0d] read gave PSLVERR", ag.name, c);
-      ag.rd(16'(16'h1204 + 8 * c), hi, err);
-      if (err) $fatal(1, "%s: CNT_VAL[%0d] high read gave PSLVERR", ag.name, c);
+      hi = '0;
+      if (hi_read[e]) begin
+        ag.rd(16'(16'h1204 + 8 * c), hi, err);
+        if (err) $fatal(1, "%s: CNT_VAL[%0d] high read gave PSLVERR", ag.name, c);
+      end
       v[c] = {hi[15:0], lo};
     end
     fast(ag, 0, saved);
@@ -449,46 +477,96 @@ class c2c_cnt_check;
     return what[c].name();
   endfunction
 
-  task automatic check(c2c_reg_agent ag[2], c2c_ref_model m, virtual c2c_lane_if lane[2],
-                       string name);
-    longint unsigned v[2][];
-    longint unsigned w[2][W_NUM];
-    bit lanes_quiet;
-    int unsigned n;
-    int unsigned n_bound;
-    string aside;
-    for (int e = 0; e < 2; e++) begin
-      if (!programmed[e]) $fatal(1, "%s: counters of end %0d never programmed", name, e);
-    end
-    // Both ends read at once: the reads are the cost of the check
-    fork
-      snapshot(ag[0], v[0]);
-      snapshot(ag[1], v[1]);
-    join
+  // The lane models' counts of both directions since the clear.
+  function void wire_since_clear(virtual c2c_lane_if lane[2], output longint unsigned w[2][W_NUM]);
     for (int d = 0; d < 2; d++) begin
       wire_now(lane[d], w[d]);
       for (int i = 0; i < int'(W_NUM); i++) w[d][i] -= base[d][i];
     end
+  endfunction
+
+  // The snapshot latches the counters while its DBG_CMD write is served, after the lane
+  // models' counts w0 (taken as the write starts) and before w1 (taken after the reads, a
+  // few microseconds later at SOCKET). Flits may still cross the channels in between: a
+  // standalone credit or ACK flit, or a retrain and its CK_RESYNC. The transmit counts lead
+  // the wire (the framer counts a flit before it enters the channel) and the receive counts
+  // follow it, so an exact count lies between its predictions from w0 and from w1, equal on a
+  // quiet link; a lower bound holds from w0, the earlier view. A count is set aside when
+  // either view has no prediction.
+  task automatic check(c2c_reg_agent ag[2], c2c_ref_model m, virtual c2c_lane_if lane[2],
+                       string name);
+    longint unsigned v[2][];
+    longint unsigned w0[2][W_NUM];
+    longint unsigned w[2][W_NUM];
+    bit lanes_quiet;
+    bit quiet0;
+    int unsigned n;
+    int unsigned n_bound;
+    int unsigned n_range;
+    string aside;
+    string words;
+    for (int e = 0; e < 2; e++) begin
+      if (!programmed[e]) $fatal(1, "%s: counters of end %0d never programmed", name, e);
+    end
+    wire_since_clear(lane, w0);
+    // Both ends read at once: the reads are the cost of the check
+    fork
+      snapshot(ag[0], 0, v[0]);
+      snapshot(ag[1], 1, v[1]);
+    join
+    wire_since_clear(lane, w);
+    for (int d = 0; d < 2; d++) begin
+      string moved;
+      moved = "";
+      for (int i = 0; i < int'(W_NUM); i++) begin
+        wire_e k;
+        k = wire_e'(i);
+        if (w[d][i] != w0[d][i])
+          moved = {moved, $sformatf(" %s +%0d", k.name(), w[d][i] - w0[d][i])};
+      end
+      if (moved != "")
+        $display("%s: lane model of end %0d's channel during the snapshot:%s", name, d, moved);
+    end
     lanes_quiet = 1;
+    quiet0 = 1;
     for (int d = 0; d < 2; d++) begin
       if ((w[d][W_TRAININGS] != 0) || (w[d][W_UNTRACKED] != 0)) lanes_quiet = 0;
+      if ((w0[d][W_TRAININGS] != 0) || (w0[d][W_UNTRACKED] != 0)) quiet0 = 0;
     end
     n = 0;
     n_bound = 0;
+    n_range = 0;
     aside = "";
     for (int e = 0; e < 2; e++) begin
       foreach (what[c]) begin
-        bit known;
-        bit at_least;
+        bit known0, known;
+        bit at_least0, at_least;
         string why;
-        longint unsigned want;
-        want = predict(what[c], vc[c], e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why);
-        if (!known) continue;
+        longint unsigned want0, want;
+        want0 = predict(what[c], vc[c], e, m, ag, w0[e], w0[1-e], quiet0, known0, at_least0, why);
+        want  = predict(what[c], vc[c], e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why);
+        if (!known0 || !known) continue;
         n++;
-        if (at_least) n_bound++;
-        if (at_least ? (v[e][c] < want) : (v[e][c] != want)) begin
-          $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %s%0d",
-                 name, e, c, cname(c), code[c], v[e][c], at_least ? "at least " : "", want);
+        if (at_least0 || at_least) begin
+          n_bound++;
+          if (v[e][c] < want0) begin
+            $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %s%0d",
+                   name, e, c, cname(c), code[c], v[e][c], "at least ", want0);
+          end
+        end else begin
+          longint unsigned lo, hi;
+          string span;
+          lo   = (want0 < want) ? want0 : want;
+          hi   = (want0 < want) ? want : want0;
+          span = "";
+          if (lo != hi) begin
+            n_range++;
+            span = $sformatf(" to %0d (flits during the snapshot)", hi);
+          end
+          if ((v[e][c] < lo) || (v[e][c] > hi)) begin
+            $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %0d%s",
+                   name, e, c, cname(c), code[c], v[e][c], lo, span);
+          end
         end
       end
     end
@@ -501,13 +579,20 @@ class c2c_cnt_check;
         string why;
         pred_e ev;
         ev = pred_e'(p);
-        void'(predict(ev, 0, e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why));
+        void'(predict(ev, 0, e, m, ag, w0[e], w0[1-e], quiet0, known, at_least, why));
+        if (known) begin
+          void'(predict(ev, 0, e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why));
+        end
         if (!known) aside = {aside, $sformatf(" end %0d %s (%s);", e, ev.name(), why)};
       end
     end
     if (n == 0) $fatal(1, "%s: no counter predicted", name);
     $display("%s: %0d counter values of %0d counters per end match the bench's predictions %s",
-             name, n, what.size(), $sformatf("(%0d of them lower bounds)", n_bound));
+             name, n, what.size(), $sformatf("(%0d of them lower bounds, %0d ranges)", n_bound,
+                                             n_range));
+    if (hi_read[0] || hi_read[1]) words = "low and high (a count may have reached 2^32)";
+    else words = "low only (no count can have reached 2^32 since the clear)";
+    $display("%s: counter words read: %s", name, words);
     if (aside != "") $display("%s: events not predicted in this run:%s", name, aside);
   endtask
 endclass
