@@ -431,9 +431,10 @@ INJ_NACK_DROP
 
 The snapshot latches every counter while its DBG_CMD write is served; the lane models' counts
 are taken as that write starts and again after the reads. Flits may cross a channel in
-between (a standalone credit or ACK flit; at the end of ``degrade`` a retrain and its
-CK_RESYNC), and the reads take about 13 us at SOCKET. The transmit counts lead the wire (the
-framer counts a flit before it enters the channel) and the receive counts follow it, so an
+between (a standalone credit or ACK flit; at the end of SOCKET ``degrade``, seed 1, a retrain
+of end A and one control flit after it), and the reads take about 6.5 us at SOCKET. The
+transmit counts lead the wire (the framer counts a flit before it enters the channel) and the
+receive counts follow it, so an
 exact count must lie between its predictions from the two views (equal on a quiet link), and
 a lower bound holds from the first view; an event with no prediction in either view is set
 aside. For a receive count the first view also assumes that a flit which entered the
@@ -495,12 +496,14 @@ INJ_POISON, RXB_LEN_ERR, the per-lane groups (lock, SKIP insertion and deletion 
 Cost: an access to the DBG block waits for the core domain (8 to 12 APB cycles), so the
 programming, which holds the PHYs' transmit ready low after each block reset, takes about
 6.5 us at SOCKET (64 writes and a clear per end, both ends at once) and 0.9 us at TESTCHIP,
-and the snapshot, two words per counter, about 13 us and 1.7 us. Measured by hand on the
+and the snapshot, one word per counter, about 6.5 us and 0.9 us. Measured by hand on the
 ``make test`` builds, seed 1, the same run without and with the check (``+nocounters``), CPU
 time: SOCKET ``linkup`` 6.1 s against 23.6 s; TESTCHIP ``linkup`` 1.8 s against 2.1 s,
-``random`` 5.7 and 6.4 s against 7.1 s, ``crc_error`` 7.2 s against 7.2 s. At SOCKET the
-check costs about 17 s of CPU per run, about 600 s over the per-landing set's 40 SOCKET runs
-(six of which paid part of it before), at TESTCHIP under a second per run.
+``random`` 5.7 and 6.4 s against 7.1 s, ``crc_error`` 7.2 s against 7.2 s. With two words
+read per counter the check cost about 17 s of CPU per SOCKET run, about 600 s over the
+per-landing set's 40 SOCKET runs, at TESTCHIP under a second per run. Reading the low words
+only (runner's CPU, seed 1, on a loaded machine): SOCKET ``linkup`` 26.2 s before, 19.1 s
+after (5.6 s with ``+nocounters``), ``random`` 52.3 s before, 39.6 s after.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
 Not covered here: the far end's near-end loopback, trace entries of the sideband group (1) and

@@ -406,12 +406,6 @@ Verification gaps:
   neither the timing of grants nor the pool's lending). `reg_loopback` changes LOOPBACK only
   while LINK_DISABLE holds the link down and does not predict replay or NACK counts during the
   loopback; the muted PHY word is not checked under transmit polarity inversion.
-- `c2c` degrade at SOCKET, seed 1 (`dv/known_failures`): the counter check finds end A's
-  TX_CTRL counter at 29 where the lane model saw 30 non-null control flits enter A's channel
-  over the four retrains (x8 on the spare, x4, x2, x1); the replay unit counts every control
-  flit its framer starts, so either a control flit reached the wire twice across a retrain
-  (`gys_mlane`) or the lane model counted one flit header twice while logical lane 0 moved to
-  another physical lane. Not resolved; TESTCHIP's degrade (x2 on the spare, x1) passes.
 - Not tested at the top level: the far end's near-end loopback. The event counters are compared
   at the end of every top-level test but `far_reset`, `reg_loopback`, `reg_credit_thresh` and
   `sb_crc_inject` (reasons on the bench page, Counters); per run the events the bench cannot
