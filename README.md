@@ -312,6 +312,13 @@ Missed targets, open items and features not built:
 
 Design weaknesses:
 
+- `gys_replay`, retrain: in the cycle `i_retrain` falls, `resync_pend_r` is not yet set, so
+  the framer can start another flit ahead of CK_RESYNC (seen at both ends of `degrade` as a
+  CK_CREDIT before the CK_RESYNC in two retrains, against the protocol page's "the first control
+  flit after a retrain is CK_RESYNC"); by reading, a new data flit could start ahead of the
+  go-back-N in the same cycle (not seen). Both are recovered by the protocol (cumulative credit,
+  a sequence gap and its NACK), so nothing is lost; the assertion on `resync_pend_r` misses the
+  case. Not fixed yet, no test shows it.
 - Lane-state generation: 8 bits, stepping once at most between two TS or repair requests an
   end sends, so no run of clears, link resets or returns between two of its TS can hide a
   change (`gen_clears`). A change still hides after 256 steps (or a multiple) of the far end
