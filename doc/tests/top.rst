@@ -351,8 +351,8 @@ Counters
 
 Every top-level test compares the debug unit's counters at its end (``c2c_cnt_check``), but:
 
-* ``far_reset``: a block reset of end A alone restarts A's counters and not B's, and the test's
-  own reset path does not reprogram them;
+* ``far_reset`` and ``far_reset_stagger``: a block reset of end A alone restarts A's counters
+  and not B's, and the tests' own reset path does not reprogram them;
 * ``reg_loopback``: in near-end loopback A's flits never cross the lane model, so neither the
   link-layer view nor the model's direction keys describe what A's counters see;
 * ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
@@ -484,8 +484,9 @@ death_in_replay, clear_race,         LINK_DOWN; TX_DATA, TX_CTRL, ACK_SENT, NACK
 sb_repair, reg_repair,               REPLAY_FLIT compared as lower bounds (retrains, dying
 reg_clear_failed, dbg_race,          lanes)
 dbg_trace
-far_reset, reg_loopback,             every event (no counter check, above)
-reg_credit_thresh, sb_crc_inject
+far_reset, far_reset_stagger,        every event (no counter check, above)
+reg_loopback, reg_credit_thresh,
+sb_crc_inject
 ===================================  ==========================================================
 
 Never programmed: PACK_TIMEOUT and CREDIT_REQ (the flush timer's and the

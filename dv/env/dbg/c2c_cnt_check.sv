@@ -100,7 +100,7 @@ class c2c_cnt_check;
   // them); "" for the others.
   static function string excluded(string t);
     case (t)
-      "far_reset":
+      "far_reset", "far_reset_stagger":
       return "block reset of one end alone: its counters restart, the far end's do not";
       "reg_loopback": return "near-end loopback: the looped flits never cross the lane model";
       "reg_credit_thresh", "sb_crc_inject": return "the test programs and clears counters itself";
