@@ -294,13 +294,15 @@ Layout
 ``make pnr`` (outside ``make ci``; ``syn/pnr.sh``) lays out TESTCHIP, the smallest shipped
 configuration, with the stock OpenROAD flow on ASAP7 through its final step. Synthesized whole
 with the flow's synthesis step (``syn/pnr.mk`` with ``GYS_UNIT=gys_c2c``, the top parameters
-through the flow's ``VERILOG_TOP_PARAMS``), TESTCHIP has 357,274 cells (54,854 um2, 16 RAM
-macros), past the 40,000 cells up to which the block is laid out whole, so it is laid out unit
+through the flow's ``VERILOG_TOP_PARAMS``), TESTCHIP has 362,034 cells (an RTL before the
+registered credit loop and message ready; 357,274 cells, 54,854 um2 and 16 RAM macros for an
+earlier one), past the 40,000 cells up to which the block is laid out whole, so it is laid out unit
 by unit: one configuration (``syn/pnr.mk``; ``GYS_UNIT`` names the unit, each at the parameters
 the TESTCHIP top gives it) and one SDC (``syn/pnr_unit.sdc``). ``gys_pcs`` is laid out once
 (one lane); the top level's glue and the two row FIFOs are not laid out.
 
-Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, slow corner WC
+Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, hold repair margin
+10 ps (30 ps for ``gys_pcs``; the reasons in ``syn/pnr.mk``), slow corner WC
 for the flow's optimization and both WC and BC defined, ``NUM_CORES=2`` per layout and at most
 two layouts at a time. ``syn/pnr_unit.sdc`` gives each unit the clocks it has (core 2,000 ps;
 lane and receive 2,560 ps; APB 10,000 ps), the crossings of the block's SDC, and an input or
@@ -340,28 +342,41 @@ gys_regs            15,968    2,308.4     0
 
 Layout results (``make pnr``, after detailed route, extracted parasitics):
 
-==========  =====  ==========  =====  ==============  ==============  ===  ========
-unit        cells  area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted
-                                      WC / BC         WC / BC
-==========  =====  ==========  =====  ==============  ==============  ===  ========
-gys_train   3,387  438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
-gys_credit  4,253  571.3       42.9%  -219.5 / 186.9  88.4 / 16.4     0    0
-gys_pcs     13,573 1,917.7     43.0%  735.7 / 942.6   53.2 / -0.9     0    0
-gys_mlane   10,771 1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
-==========  =====  ==========  =====  ==============  ==============  ===  ========
+============  ======  ==========  =====  ==============  ==============  ===  ========
+unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted
+                                         WC / BC         WC / BC
+============  ======  ==========  =====  ==============  ==============  ===  ========
+gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
+gys_credit    4,260   571.6       43.0%  -48.2 / 106.5   89.4 / 17.6     0    0
+gys_pcs       13,573  1,917.7     43.0%  735.7 / 942.6   53.2 / -0.9     0    0
+gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
+============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive (``gys_credit`` WC setup TNS
--1,624.9 ps; ``gys_pcs`` BC hold TNS -1.7 ps). ``gys_train`` and ``gys_mlane`` pass.
-``gys_credit`` fails WC setup on its available-credit outputs (``o_avail``, the credit loop
-below); ``gys_pcs`` misses BC hold by 0.9 ps. Not finished when these figures were written:
-``gys_sb`` and ``gys_regs`` (in detailed routing); not run yet: the six other
-units. ``gys_rx_buf`` reached global routing
-(setup +70.3 ps and hold 0.0 ps after the clock tree, the flow's own report) and was stopped
-to free a layout slot. Before layout, timing of each unit's synthesized netlist against
-``syn/pnr_unit.sdc`` (OpenROAD, WC, fanout buffered, no wires) shows two paths that miss and
-need RTL work, not a budget: the credit loop (``gys_credit``'s available credit, -113.6 ps:
-its 11-bit subtract, ``gys_tx_qos``' arbitration and ``gys_credit``'s 11-bit add in one core
-cycle) and ``gys_flit_pack``'s message ready (-243.2 ps, combinational back to
-``gys_tx_qos``); ``gys_tx_qos`` meets by 28.5 ps and ``gys_rx_check`` by 227.6 ps before
-placement.
+not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` and
+``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` misses BC hold by 0.9 ps
+(TNS -1.7 ps; margin 20 ps, an earlier RTL); its 30 ps margin has not been laid out yet.
+
+``gys_credit`` is the second attempt, after the credit loop was registered (hold margin
+20 ps): WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
+unit's clock insertion delay (154 ps, propagated clock at the launch, none at the port's
+external capture) and the flop's clock-to-output (114 ps) against the 15 % that the SDC gives a
+registered driver (300 ps less the 50 ps uncertainty). The first attempt missed by -219.5 ps on
+the credit loop itself (an 11-bit subtract, the arbitration and an 11-bit add in one cycle);
+that loop now meets before placement: ``gys_credit`` +33.3 ps and ``gys_tx_qos`` +19.2 ps
+(OpenROAD, WC, fanout buffered, no wires), and ``gys_flit_pack``'s registered message ready
++143.4 ps on that port (+107.2 ps its worst path, 68,052 cells; -243.2 ps before). What would
+close the miss: a registered-driver share that counts the clock insertion delay the far unit
+sees as well (both units sit on one core clock tree), or a port budget set from the insertion
+delay of the laid-out units; not done.
+
+Units not laid out to the end (``make pnr``, the hold margins of ``syn/pnr.mk``): with a 20 ps
+margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stopped at the
+repair's buffer cap (hold endpoints above a fifth of the cells), which the 10 ps margin cleared
+(4,389, 4,651 and 5,031 hold buffers); ``gys_rx_check`` then showed -69.3 ps of WC setup after
+the clock tree (the flow's own report, before routing), ``gys_regs`` -0.3 ps, ``gys_dbg``
++101.5 ps and ``gys_rx_buf`` +66.0 ps. ``gys_replay``, ``gys_rx_check`` and ``gys_regs`` were in
+detailed routing when these figures were written; ``gys_dbg`` and ``gys_rx_buf`` were stopped in
+global routing, ``gys_flit_pack`` and ``gys_tx_qos`` in placement, to free the machine for the
+checks; ``gys_sb`` was not run again.
+
