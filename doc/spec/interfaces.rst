@@ -10,8 +10,8 @@ pulses, one per event, in the unit's clock.
 
 Domains: core (``i_clk`` = ``i_clk_core``) for gys_tx_qos, gys_flit_pack, gys_credit,
 gys_rx_buf, gys_sb; lane (``i_clk`` = ``i_clk_lane``) for gys_replay, gys_rx_check, gys_mlane,
-gys_train and the transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized reset of its domain; units
-of the link layer get the link reset instead (protocol page).
+gys_train and the transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized reset of
+its domain; units of the link layer get the link reset instead (protocol page).
 
 gys_tx_qos (core)
 -----------------

@@ -402,10 +402,10 @@ clear, *L* the one-way latency of the section below):
 * Only a far end with a new generation returns a lane. X drains and sends TS1 from about 65
   on every enabled lane, with X's new generation; they reach Y at 65 + *L*, normally while Y
   is up, and start Y's drain (64 cycles): the count reaches 4 within 4 blocks plus the lane
-  skew (at most ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain carry
-  the far end's old generation: they never return a lane. So a lane this end has failed itself
-  (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken back
-  by the far end's reaction; the far end finds it silent in that attempt and fails it too.
+  skew (at most ``DESKEW_DEPTH`` blocks), inside the drain. TS1 that answer this end's own retrain
+  carry the far end's old generation: they never return a lane. So a lane this end has failed
+  itself (lock lost, BIP, alignment, numbering) while the far end still trains it is not taken
+  back by the far end's reaction; the far end finds it silent in that attempt and fails it too.
 * Both ends retraining in turn: Y's lane is back before Y's hold starts, so Y sends TS1 on it
   from its hold start like on its other lanes. At X the lane's TS1 arrive with the others
   (from about 130 + 2 *L*); X's hold-end "no lock" check finds it locked (Y's ``LTX_OFF``
