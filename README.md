@@ -204,7 +204,8 @@ names; targets are those of the requirements.
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train` and `gys_mlane` pass; `gys_credit` WC setup -219.5 ps; `gys_pcs` BC hold -0.9 ps; 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train` and `gys_mlane` pass; `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); `gys_pcs` BC hold -0.9 ps; 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
 | FEC unit alone: every flit corrected, back to back | 0.955 rows/lane cycle over the run (the first flit's drop copy and the pipeline included); worst last row 17 lane cycles | one row per cycle; <= 20 | `fec` perf |
@@ -266,26 +267,30 @@ Missed targets, open items and features not built:
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
 - `make synth` at SOCKET: the figures above are of an earlier RTL (before the early flit offer of
   gys_replay, the lane-state generation and AM-interval exchange, the credit-report hold, the
-  muted loopback word and the SEQ injection's CREDIT VC); a synthesis of the current RTL was
-  started and had not finished on the shared machine, so neither its timing nor the new report
-  (cells and flops per unit, netlist column) has run through at SOCKET. TESTCHIP was
-  synthesized, and `gys_train` laid out, on the RTL before the 8-bit lane-state generation
-  (wider generation registers in gys_train, the sideband and the report FIFOs since; the flop
-  table, the TESTCHIP rows and the layout of `gys_train` are not re-run).
-- `make pnr` does not pass: TESTCHIP is 357,274 cells, so it runs unit by unit; of the twelve
-  units `gys_train` passes (setup +27.2 / +190.1 ps, hold +84.5 / +16.6 ps at WC / BC, 0 DRC,
-  every net routed) and `gys_credit` missed WC setup by 219.5 ps (TNS -1,624.9 ps) on the credit
-  loop with `gys_tx_qos` (an 11-bit subtract, the arbitration and an 11-bit add in one core
-  cycle); the loop is now registered (the available credit a register of `gys_credit_tx`,
-  registered credit flags in `gys_tx_qos`), and before placement `gys_credit` meets by 33.3 ps
-  and `gys_tx_qos` by 19.2 ps at the new port budgets, but neither has been laid out again
-  (units: `doc/units/credit.rst`, `doc/units/tx_qos.rst`); `gys_flit_pack`'s message ready
-  misses by 243.2 ps before placement; the other ten units were not laid out to the end
-  (`gys_flit_pack`, 61,269 cells, and `gys_dbg`, 56,352, are past the size that routes in an
+  muted loopback word, the SEQ injection's CREDIT VC, the registered credit loop and message
+  ready). A synthesis of the RTL before the registered credit loop ran about 3 hours on the
+  loaded machine, was still in the flow's abc mapping and was stopped; so neither its timing nor
+  the per-unit report has run through at SOCKET on the current RTL (two attempts now). TESTCHIP
+  was last synthesized on the RTL before the registered credit loop and message ready: 362,034
+  cells, 61,004 flops (the flow's synthesis step for `make gl`; its timing was not run).
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
+  and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
+  registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
+  paths of `o_avail`: the unit's 154 ps clock insertion delay and the flop's 114 ps
+  clock-to-output against the 15 % share the unit SDC gives a registered driver; the loop itself
+  now meets before placement (`gys_credit` +33.3 ps, `gys_tx_qos` +19.2 ps, `gys_flit_pack`'s
+  registered message ready +143.4 ps). `gys_pcs` misses BC hold by 0.9 ps (an earlier layout;
+  its 30 ps repair margin is not laid out yet). With a 20 ps hold margin `gys_replay`,
+  `gys_rx_check` and `gys_dbg` stopped at the repair's buffer cap in the clock-tree step; at
+  the 10 ps margin now in `syn/pnr.mk` they pass that step; `gys_replay`, `gys_rx_check` and
+  `gys_regs` were in detailed routing at the end of the run, the other units not laid out to the
+  end (`gys_flit_pack` is 68,052 cells and `gys_dbg` 56,352, past the size that routes in an
   hour). State per unit: `doc/integration.rst`, Layout.
-- `make gl`: `gl_reset` passes; the top-level `linkup` test on the TESTCHIP netlist has not
-  completed (its build did not finish on the shared machine), so there is no gate-level traffic
-  result yet.
+- `make gl`: `gl_reset` passes on the current TESTCHIP netlist (Icarus, from X). The top-level
+  test on the netlist now builds with Verilator from the netlist flattened with the cells'
+  Liberty functions (`dv/gl/gl_flat.tcl`): verilating took 636 s and 6.2 GB and gave 501 C++
+  files, whose compile had not finished at the end of the run, so there is still no gate-level
+  traffic result.
 - CI time: `make ci` on two cores took 45.6 minutes (above), against the half hour aimed at;
   within CI's limit of 120 minutes. Earlier measurements of the same set without coverage,
   formal and mutants took 39.0 and then 32.4 minutes. The top-level runs (every test once at
@@ -306,9 +311,14 @@ Missed targets, open items and features not built:
   65 + L lane cycles after the death. Measured with the same test and seed, sideband up and
   sideband stuck (`c2c` sb_repair, TESTCHIP seed 1): 402 and 402 lane cycles from the death to
   the link up again.
-- Not built, next release: Reed-Solomon FEC per flit, the low-power link state with its quiesce
-  handshake, cut-through receive with late poison, bonding of two links into x16, the
-  128-bit-per-lane PHY interface.
+- Reed-Solomon FEC per flit: the specification (`doc/spec/fec.rst`), the unit `gys_fec`
+  (`rtl/fec`, checked by `make lint` and `make elab` as its own top at word widths 128, 512 and
+  1024) and its unit bench `fec` against an independent reference codec are built; the unit is
+  not yet in `gys_c2c` (no packer 14-slot mode, framer and receive-check wiring, training offer,
+  registers, counters or top-level tests), and its bench finds three faults in it (below). No
+  synthesis or timing of `gys_fec` yet.
+- Not built, next release: the low-power link state with its quiesce handshake, cut-through
+  receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
 Design weaknesses:
 
