@@ -405,8 +405,13 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there): eight runs of the `fec` unit
-  bench, all failing on `gys_fec` (below); its other 13 per-landing runs pass (SOCKET, TESTCHIP
-  and the bench's 1024-bit CONFIG 2). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off`
+  bench, all failing on `gys_fec` (below; its other 13 per-landing runs pass: SOCKET, TESTCHIP
+  and the bench's 1024-bit CONFIG 2), and the SOCKET seed-1 runs of `c2c` sb_errors and
+  sb_stuck, which fail the counter check only: end A's RX_CTRL is 2 below the lane model's count
+  at the snapshot's start. With no data sent the link streams control flits (about 500 during
+  the snapshot) and the receive counts lag the channel entry by the receive pipeline, which the
+  check's earlier view does not allow for (a bench limit; every other check of the runs passes,
+  and they passed before the counter check was added). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off`
   and `perf` early, so their later phases have not run on the design there.
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
