@@ -105,9 +105,11 @@ Each has its own bench or top-level tests, both configurations:
 - Core transmit: per-VC AXI4-Stream slaves with the framing check (bad message dropped whole,
   counted, sticky flag), queues of whole messages, QoS arbiter (16 priority levels, token-bucket
   reservation, 64-entry time-slot table followed from the cycle a slot starts, round-robin, two
-  grants per cycle, exact credit and token accounting; a VC without credit never blocks another,
-  also after a link reset that leaves it none), the packer (two messages per cycle into the 15
-  slots, poison close, flush timeout).
+  grants per cycle, exact credit and token accounting, the available credit and per-VC credit
+  flags in registers so that no path runs subtract, arbitration and add in one cycle; a VC
+  without credit never blocks another, also after a link reset that leaves it none), the packer
+  (two messages per cycle into the 15 slots, a registered message ready, poison close, flush
+  timeout).
 - Link layer in the lane domain: SEQ, replay buffer in single-port RAM, framer (NACK, replay,
   new data, link-init, ACK/credit, null idle), CRC-32 in two stages, ACK coalescing, go-back-N on
   NACK or timer, replay count to retrain, CK_RESYNC; receive CRC, header and sequence checks,
