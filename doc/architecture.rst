@@ -135,11 +135,11 @@ each stage to the first cycle of the next, over every message of its sweep (see 
 ====================================  ============================================  ==============
 Stage (from, to)                      What sets it                                  Core cycles
 ====================================  ============================================  ==============
-core transmit: first beat accepted    the TLAST beat one cycle after the first;     8.00
+core transmit: first beat accepted    the TLAST beat one cycle after the first;     7.00
 to first row out of the packer        queue head, request, grant, output stage
                                       (gys_tx_qos, 4 cycles from TLAST); packer
-                                      stage 1, placement and close, row out (3
-                                      cycles)
+                                      placement and close (stage 1 bypassed),
+                                      row out (2 cycles)
 core-to-lane crossing: to the row at  gray pointer, two synchronizer stages and     2.58 to 3.82
 the lane side                         the sampling edge: 2 to 3 lane cycles
 lane transmit: to row 0 of the flit   prep input register and two CRC stages into   7.68 to 12.80
@@ -149,7 +149,7 @@ taken by the striper                  the stage (4 lane cycles; the flit is
                                       the flit boundary: 0 to 3 lane cycles behind
                                       a null flit already started, one more when
                                       an AM or a SKIP takes the boundary
-lanes to the far receive check: to    striper and PCS transmit registers (2),       16.08 to 17.50
+lanes to the far receive check: to    striper and PCS transmit registers (2),       16.03 to 17.51
 row 0 at gys_rx_check                 channel word and recovered clock, PCS
                                       receive (2 receive cycles), elastic buffer
                                       (crossing, 3 entries held, output: about 6),
@@ -161,14 +161,14 @@ entry                                 two stages and the classification, hold
                                       output register: 6 lane cycles, 7 when a
                                       SKIP or an AM falls inside the flit at the
                                       receiver
-lane-to-core crossing: to the entry   as the core-to-lane crossing                  2.01 to 2.99
+lane-to-core crossing: to the entry   as the core-to-lane crossing                  2.01 to 3.00
 at the core side
 receive buffer and egress: to the     input register, router, staging; the message  6.00 to 7.00
 first beat valid                      is complete with its second entry; pending
                                       or staging copy into the slot queue,
                                       realigner, beat register (5 for a one-entry
                                       message)
-total                                 minimum, mean, maximum of the sweep (178      51.2/54.1/57.1
+total                                 minimum, mean, maximum of the sweep (178      49.8/53.0/56.7
                                       messages)
 ====================================  ============================================  ==============
 
