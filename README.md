@@ -225,6 +225,22 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
+Last run, on the RTL and tests of this README: `.ci/run` from a clean clone with an empty HOME
+(`env -i HOME= PATH=$PATH`) on the 8-core machine, first under `taskset -c 0,1` (stopped after
+136 runs, layouts and a synthesis on the other cores), then again in the same tree with `JOBS=7`,
+its builds from that first run's ccache: 402 runs passed, 0 failed, 10 known failures
+(`dv/known_failures`); the planted double-replay bug caught; every top-level covergroup bin hit;
+formal 30 tasks passed (245 s of CPU); the runner's CPU total 8,273 s (builds 2,931 s, runs 5,341
+s, on a loaded machine). The coverage step of that run failed on the missing coverage files of
+the known-failing runs (they stop before writing it); `dv/bin/cov_report` now names and skips
+them, and run again on that run's files it passed: lines 6,370 of 6,433 (99.0 %), branches 2,738
+of 2,794 (98.0 %), `rtl/fec` 90.0 / 88.4 %. Mutants: 30 rows, 28 killed, 2 waived (as before),
+418 s wall; `make ci` 2,256 s wall at 7 jobs. Not measured this time: the two-core wall time. The
+CPU total (about 4,100 s of runs and builds a core at two cores, plus formal, lint, elab and the
+mutants) puts it above the 45.6 minutes below: the counter check in every top-level test, the
+B-to-A latency sweep and the `fec` bench's three builds added more than the shorter sideband runs
+saved. The figures below are those of the earlier two-core run.
+
 `taskset -c 0,1 bash .ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
 so `JOBS=2` and an empty `build/ccache`, cores 0 and 1 to itself, the other six cores of the
 8-core machine running another `make ci` and layouts (load average 4 to 10): passed, `make ci`
@@ -293,19 +309,16 @@ Missed targets, open items and features not built:
   Liberty functions (`dv/gl/gl_flat.tcl`): verilating took 636 s and 6.2 GB and gave 501 C++
   files, whose compile had not finished at the end of the run, so there is still no gate-level
   traffic result.
-- CI time: `make ci` on two cores took 45.6 minutes (above), against the half hour aimed at;
-  within CI's limit of 120 minutes. Earlier measurements of the same set without coverage,
-  formal and mutants took 39.0 and then 32.4 minutes. The top-level runs (every test once at
-  SOCKET and on three seeds at TESTCHIP) are most of it; the longest SOCKET runs are
-  `sb_errors`, `sb_crc_inject`, `reg_access` and `sb_remote`, bound by the sideband's serial
-  rate. What would close it: shorter sideband runs where their intent allows (about 3 minutes),
-  a ccache kept between CI runs on the same machine (the builds are 1,618 s of CPU), or fewer
-  TESTCHIP seeds per landing. Not yet in these figures (not re-measured): the counter check in every
-  top-level test adds about 17 s of CPU per SOCKET run (the DBG block's 64 counters are
-  programmed and read through the core-domain crossing, about 20 us of simulated time; SOCKET
-  `linkup` 23.6 s against 6.1 s), about 600 s over the per-landing set, and under a second
-  per TESTCHIP run; the latency test's sweep from B to A doubles the SOCKET latency run (251 s
-  of CPU). Reading only the low word of each counter would save a third of those accesses.
+- CI time: `make ci` on two cores took 45.6 minutes in its last measurement, against the half
+  hour aimed at; within CI's limit of 120 minutes. Not measured again on two cores: the last run
+  (Checks of make ci) spent 8,273 s of CPU in the runner on a loaded machine, which puts two
+  cores above 45.6 minutes. Shorter `sb_errors`, `sb_crc_inject`, `sb_remote` and `reg_access`
+  (989 s of CPU against about 1,500 s, no check removed; test plan) saved less than was added:
+  the counter check in every top-level test (about 13 s of CPU per SOCKET run, after reading
+  only the low words), the latency test's sweep from B to A (the SOCKET latency run doubles) and
+  the `fec` bench (three configurations). What would close it: a ccache kept between CI runs on
+  the same machine, fewer TESTCHIP seeds per landing, or the counter check at SOCKET in fewer
+  tests.
 - Sideband repair ahead of queued packets: not built. A priority or reserved slot cannot make
   the sideband path faster than the in-band repair: one 64-bit packet alone is about 75 bit
   periods of 2H core cycles (about 940 lane cycles at the reset divider H = 8, 470 at the
@@ -407,14 +420,14 @@ Design weaknesses:
 Verification gaps:
 
 - Runs listed in `dv/known_failures` (each with its reason there): eight runs of the `fec` unit
-  bench, all failing on `gys_fec` (below; its other 13 per-landing runs pass: SOCKET, TESTCHIP
-  and the bench's 1024-bit CONFIG 2), and the SOCKET seed-1 runs of `c2c` sb_errors and
-  sb_stuck, which fail the counter check only: end A's RX_CTRL is 2 below the lane model's count
-  at the snapshot's start. With no data sent the link streams control flits (about 500 during
-  the snapshot) and the receive counts lag the channel entry by the receive pipeline, which the
-  check's earlier view does not allow for (a bench limit; every other check of the runs passes,
-  and they passed before the counter check was added). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off`
-  and `perf` early, so their later phases have not run on the design there.
+  bench, all failing on `gys_fec` (below; its other 13 per-landing runs pass: SOCKET, TESTCHIP and
+  the bench's 1024-bit CONFIG 2), and the SOCKET seed-1 runs of `c2c` sb_errors and sb_stuck, which
+  fail the counter check only: end A's RX_CTRL is 2 below the lane model's count at the snapshot's
+  start. With no data sent the link streams control flits (about 500 during the snapshot) and the
+  receive counts lag the channel entry by the receive pipeline, which the check's earlier view does
+  not allow for (a bench limit; every other check of the runs passes, and they passed before the
+  counter check was added). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off` and `perf`
+  early, so their later phases have not run on the design there.
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
