@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # make pnr: layout of TESTCHIP on ASAP7 with the OpenROAD flow, unit by unit (syn/pnr.mk,
-# syn/pnr_unit.sdc), at most two layouts at a time, NUM_CORES=2 each; then the timing of each
-# routed unit at the slow and fast corners (syn/pnr_sta.tcl) and the summary
-# (syn/pnr_report.sh). PNR_UNITS picks units (default: all), PNR_JOBS the layouts at a time
-# (1 or 2, default 2); PNR_STEP=report only reads the results of earlier runs.
+# syn/pnr_unit.sdc), at most two layouts at a time; then the timing of each routed unit at the
+# slow and fast corners (syn/pnr_sta.tcl) and the summary (syn/pnr_report.sh). PNR_UNITS picks
+# units (default: all), PNR_JOBS the layouts at a time (1 or 2, default 2), PNR_CORES the flow's
+# NUM_CORES per layout (default 2); PNR_STEP=report only reads the results of earlier runs.
 # Results: build/pnr/{results,reports,logs}/asap7/gys_c2c/<unit>, flow logs build/pnr/logs_gys.
 # The body is one block, read whole before it runs, so that editing this file does not
 # disturb a run in progress.
@@ -15,6 +15,7 @@
   work=$root/build/pnr
   logs=$work/logs_gys
   jobs=${PNR_JOBS:-2}
+  cores=${PNR_CORES:-2}
   [ "$jobs" -ge 1 ] && [ "$jobs" -le 2 ] || { echo "pnr: PNR_JOBS is 1 or 2"; exit 1; }
   [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] ||
     { echo "pnr: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
@@ -26,7 +27,7 @@
     local unit=$1
     shift
     TMPDIR=/tmp make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr.mk" GYS_UNIT="$unit" \
-      WORK_HOME="$work" FLOW_VARIANT="$unit" NUM_CORES=2 "$@"
+      WORK_HOME="$work" FLOW_VARIANT="$unit" NUM_CORES="$cores" "$@"
   }
   # One unit: the flow to its final step, then the timing at both corners.
   layout() {
@@ -42,7 +43,7 @@
     fi
   }
   export -f flow layout
-  export root work logs
+  export root work logs cores
   rc=0
   if [ "${PNR_STEP:-all}" != report ]; then
     printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'layout {}' || rc=1
