@@ -348,32 +348,80 @@ Event                       Meaning
 ``o_evt_lane_sym[l]``       weight: corrected symbols on logical lane *l* (``o_vrd_lane_sym``)
 ==========================  ===================================================================
 
-Counters proposed for the event list: corrected flits, uncorrectable flits, eight histogram
-bins (symbols corrected per flit, 1 to 8), and corrected symbols per physical lane: the last
-are weighted events (an increment of 0 to 8 per verdict), mapped from logical to physical lanes
-with gys_train's receive map, so gys_dbg needs an event input that adds a weight.
+The top level gives gys_dbg these as the lane events of ``gys_evt_pkg::evt_lane_t``:
+``fec_corr`` (``EVT_FEC_CORR``), ``fec_uncorr`` (``EVT_FEC_UNCORR``), ``inj_fec``
+(``EVT_INJ_FEC``, from ``o_inj_done``), ``fec_unc_irq`` (``EVT_FEC_UNC_IRQ``, from
+``o_irq_unc``), the histogram ``fec_hist`` (lane group ``EVG_FEC_HIST``, index *k - 1*) and the
+corrected symbols per physical lane ``fec_sym`` (lane group ``EVG_FEC_SYM``): the logical
+lane counts of ``o_evt_lane_sym`` mapped to physical lanes with gys_train's receive map, each a
+count of 0 to 8 added to the counter that selects it in the cycle of ``fec_corr``. The trace
+takes the four singletons in capture group ``TRG_FEC``.
 
-Register fields (proposal for the register map)
------------------------------------------------
+FEC mode in the block
+---------------------
 
-=================  ==============  =================================================================
-Register           Field           Meaning
-=================  ==============  =================================================================
-FEC_CTRL           REQ (1)         offer FEC in training (link-reset field)
-FEC_CTRL           UNC_THRESH      uncorrectable flits per window that raise the error interrupt
-                   (16)            (0: off)
-FEC_CTRL           UNC_WIN (5)     window, ``2^UNC_WIN`` lane cycles
-FEC_STATUS         ACTIVE (1)      FEC on in the current link (both ends offered it)
-FEC_STATUS         INJ_PEND (1)    an injection is pending
-FEC_INJ            LANE (3),       injection request: logical lane, first lane byte, count 1 to
-                   POS (8),        16, XOR value; writing GO = 1 requests one injection (a
-                   COUNT (5),      pulse into the lane domain)
-                   VAL (8), GO
-=================  ==============  =================================================================
+Negotiation (gys_train and gys_mlane):
 
-Interrupt cause FEC_UNC (error interrupt) from ``o_irq_unc``.
+* ``FEC_CTRL.REQ`` is a link-reset field: gys_train latches it (``lane_cfg_t.fec_req``) at the
+  link reset, as its *offer*.
+* Every TS1 and TS2 an end sends says whether it offers FEC by its block type: ``BT_TS1F`` and
+  ``BT_TS2F`` in place of ``BT_TS1`` and ``BT_TS2`` (codes in ``gys_pkg``; every TS code is at
+  least four bits from every other control block type and from each one's complement). The
+  receive side takes both kinds as a TS of its number (``gys_pkg::is_ts1``, ``is_ts2``) and
+  records per lane the offer of the last good TS (``ts_fec_offer``).
+* The link's mode (``o_fec_mode`` of gys_train) is set in the cycle the lanes come up after a
+  link reset: FEC on when this end's offer is set and every lane in use received the far end's
+  offer in its last TS2. It holds until the next link reset: a retrain keeps it (both ends
+  keep the offers they latched, and a far end that changed its offer went through a link reset,
+  which resets this end's link as well). Both ends reach the same mode: each uses both offers.
+* ``FEC_STATUS``: ``ACTIVE`` (the mode), ``OFFER`` (this end's latched offer) and
+  ``FAR_OFFER`` (the far end's offer seen on the lanes in use; 0 before the first link up).
 
-Negotiation (proposal for gys_train): each end sends its FEC_CTRL.REQ in every TS1 and TS2 in a
-bit the lane format page assigns; FEC is on for the link when this end's REQ and the far end's
-bit, latched with the receive map, are both set; ``i_mode`` changes only while the link is
-down, and both ends reach the same value because each uses both bits.
+Transmit in FEC mode:
+
+* gys_flit_pack puts at most 14 slots in a data flit (``SLOTS_PER_FLIT_FEC``): TYPE 1 to 14,
+  slot 14 and its code zero. Its input ``i_fec_mode`` is the mode crossed into the core domain
+  (a level synchronizer); the mode changes only while the lanes are down after a link reset,
+  before the link-init handshake lets any credit in, so the packer holds no message when it
+  changes.
+* gys_replay frames the flit as always (CRC over bytes 0 to 251, slot 14 zero); gys_fec
+  turns it into the line form between gys_replay and gys_mlane.
+* gys_mlane sends the line form of the null idle flit (``gys_fec_pkg::FEC_NULL_TAIL`` in bytes
+  236 to 255, zeros before) at a flit boundary where no row is offered (its input
+  ``i_fec_mode``).
+
+Receive in FEC mode:
+
+* gys_fec sits between gys_mlane's destriped rows and gys_rx_check and gives gys_rx_check the
+  framer form and one verdict per copy (``i_vrd_valid``, ``i_vrd_drop``, ``i_vrd_uncorr`` of
+  gys_rx_check, one lane cycle after the copy's last row).
+* gys_rx_check, with ``i_fec_mode`` set: a *drop* copy is discarded whole as if it had never
+  arrived (no CRC check, no ACK, credit or link-init field taken, no event, no NACK, no
+  sequence or duplicate decision); an *uncorrectable* copy is a CRC failure (``crc_err``, the
+  error episode and its NACK); a *good* or *corrected* copy is checked as any flit (its CRC
+  still decides). A data flit with TYPE 15, or a nonzero code for slot 14, is a bad slot code
+  (``bad_slot``, the flit's data dropped as for any bad slot code). With ``i_fec_mode`` low the
+  verdict inputs are ignored and TYPE 15 is legal.
+* gys_rx_buf and gys_credit are unchanged (slot 14 never carries a slot).
+
+Registers (``doc/registers.rst``):
+
+=================  ===========  =================================================================
+Register           Field        Meaning
+=================  ===========  =================================================================
+FEC_CTRL (0x1C0)   [0] REQ      offer FEC in training (link reset), reset 0
+FEC_CTRL           [12:8]       ``UNC_WIN``: window of ``2^UNC_WIN`` lane cycles (apply),
+                                reset 20
+FEC_CTRL           [31:16]      ``UNC_THRESH``: uncorrectable flits per window that set the
+                                error interrupt cause ``FEC_UNC`` (apply), reset 0 (off)
+FEC_STATUS         [0] ACTIVE   FEC on in the current link
+(0x428)            [1] OFFER    this end's offer, latched at the last link reset
+                   [2]          ``FAR_OFFER``: the far end's offer on the lanes in use
+INJ_FEC (0x610)    [2:0] lane   logical lane of the injection (INJ_CTRL kind 8, ``INJ_FEC_SYM``;
+                   [15:8] pos   one-shot or REPEAT every INJ_SPACING, as the other kinds);
+                   [20:16]      first lane byte, number of bytes (0 acts as 1, above 16 as 16),
+                   count        XOR value (0 acts as 0x01). The fields are sampled with each
+                   [31:24] val  request and cross with it into the lane domain.
+=================  ===========  =================================================================
+
+Interrupt: ``IRQ_ERR`` cause 18, ``FEC_UNC``, from ``fec_unc_irq``.

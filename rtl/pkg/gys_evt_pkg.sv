@@ -18,6 +18,8 @@ package gys_evt_pkg;
   localparam int unsigned MAX_PHY = MAX_LANES + 1;
   localparam int unsigned EVT_CODE_W = 9;
   localparam int unsigned EVT_CNT_W = 3;  // largest per-cycle increment of one event: 7
+  localparam int unsigned FEC_SYM_W = 4;  // corrected symbols of one lane in one flit: 0..8
+  localparam int unsigned FEC_HIST_BINS = 8;  // corrected flits by symbols corrected, 1..8
 
   typedef logic [EVT_CODE_W-1:0] evt_code_t;
 
@@ -59,46 +61,56 @@ package gys_evt_pkg;
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
     // gys_replay
-    logic                 tx_data;        // data flit sent (first sending or replay)
-    logic                 tx_ctrl;        // control flit sent (not null idle)
-    logic                 replay;         // go-back-N replay started
-    logic                 replay_flit;    // flit resent by a replay
-    logic                 timer_expiry;   // replay timer expired
-    logic                 nack_sent;
-    logic                 nack_rcvd;
-    logic                 ack_sent;       // standalone ACK flit sent
-    logic                 inj_crc;        // injected flit CRC error applied
-    logic                 inj_seq;        // injected SEQ error applied
-    logic                 inj_ack_drop;   // standalone ACK suppressed
-    logic                 inj_nack_drop;  // NACK suppressed
+    logic tx_data;  // data flit sent (first sending or replay)
+    logic tx_ctrl;  // control flit sent (not null idle)
+    logic replay;  // go-back-N replay started
+    logic replay_flit;  // flit resent by a replay
+    logic timer_expiry;  // replay timer expired
+    logic nack_sent;
+    logic nack_rcvd;
+    logic ack_sent;  // standalone ACK flit sent
+    logic inj_crc;  // injected flit CRC error applied
+    logic inj_seq;  // injected SEQ error applied
+    logic inj_ack_drop;  // standalone ACK suppressed
+    logic inj_nack_drop;  // NACK suppressed
     // gys_rx_check
-    logic                 rx_data;        // CRC-good data flit received
-    logic                 rx_ctrl;        // CRC-good control flit received
-    logic                 crc_err;
-    logic                 seq_gap;
-    logic                 dup;            // duplicate data flit discarded
-    logic                 episode;        // error episode opened
-    logic                 bad_ctrl;       // bad control flit
-    logic                 bad_slot;       // bad slot code
-    logic                 slot_overflow;  // credit overrun seen by the receive check
+    logic rx_data;  // CRC-good data flit received
+    logic rx_ctrl;  // CRC-good control flit received
+    logic crc_err;
+    logic seq_gap;
+    logic dup;  // duplicate data flit discarded
+    logic episode;  // error episode opened
+    logic bad_ctrl;  // bad control flit
+    logic bad_slot;  // bad slot code
+    logic slot_overflow;  // credit overrun seen by the receive check
     // gys_mlane, gys_train
-    logic                 align_lost;
-    logic                 retrain;
-    logic                 lane_fail;
-    logic                 link_down;      // link taken down after repeated retrain failure
+    logic align_lost;
+    logic retrain;
+    logic lane_fail;
+    logic link_down;  // link taken down after repeated retrain failure
+    // gys_fec (FEC mode only; one verdict per flit delivered to gys_rx_check)
+    logic fec_corr;  // corrected flit delivered
+    logic fec_uncorr;  // uncorrectable flit delivered
+    logic inj_fec;  // injected symbol errors applied
+    logic fec_unc_irq;  // uncorrectable flits reached the window threshold
     // Per physical lane, gys_pcs and gys_mlane
-    logic [MAX_PHY-1:0]   hdr_err;        // sync-header error
-    logic [MAX_PHY-1:0]   lock_gained;
-    logic [MAX_PHY-1:0]   lock_lost;
-    logic [MAX_PHY-1:0]   skip_ins;       // elastic buffer repeated a SKIP
-    logic [MAX_PHY-1:0]   skip_del;       // elastic buffer deleted a SKIP
-    logic [MAX_PHY-1:0]   eb_err;         // elastic buffer overflow or underflow
-    logic [MAX_PHY-1:0]   prbs_err;       // PRBS checker error
-    logic [MAX_PHY-1:0]   bad_blk;        // bad control block
-    logic [MAX_PHY-1:0]   inj_bit_flip;   // injected lane bit error applied
+    logic [MAX_PHY-1:0] hdr_err;  // sync-header error
+    logic [MAX_PHY-1:0] lock_gained;
+    logic [MAX_PHY-1:0] lock_lost;
+    logic [MAX_PHY-1:0] skip_ins;  // elastic buffer repeated a SKIP
+    logic [MAX_PHY-1:0] skip_del;  // elastic buffer deleted a SKIP
+    logic [MAX_PHY-1:0] eb_err;  // elastic buffer overflow or underflow
+    logic [MAX_PHY-1:0] prbs_err;  // PRBS checker error
+    logic [MAX_PHY-1:0] bad_blk;  // bad control block
+    logic [MAX_PHY-1:0] inj_bit_flip;  // injected lane bit error applied
     // Per logical lane, gys_mlane
     logic [MAX_LANES-1:0] bip_err;
     logic [MAX_LANES-1:0] deskew_ovf;
+    // gys_fec: histogram bin k-1 fires with a corrected flit of k corrected symbols
+    logic [FEC_HIST_BINS-1:0] fec_hist;
+    // gys_fec, per physical lane (mapped through the receive lane map): corrected symbols the
+    // lane carried in a corrected flit, a count with fec_corr
+    logic [MAX_PHY-1:0][FEC_SYM_W-1:0] fec_sym;
   } evt_lane_t;
 
   // ---------------------------------------------------------------------------------------
@@ -148,6 +160,10 @@ package gys_evt_pkg;
   localparam evt_code_t EVT_RETRAIN = 9'h036;
   localparam evt_code_t EVT_LANE_FAIL = 9'h037;
   localparam evt_code_t EVT_LINK_DOWN = 9'h038;
+  localparam evt_code_t EVT_FEC_CORR = 9'h039;
+  localparam evt_code_t EVT_FEC_UNCORR = 9'h03A;
+  localparam evt_code_t EVT_INJ_FEC = 9'h03B;
+  localparam evt_code_t EVT_FEC_UNC_IRQ = 9'h03C;
 
   // Per-VC groups: code = EVT_VC_BASE + 8 * group + vc
   localparam evt_code_t EVT_VC_BASE = 9'h040;
@@ -178,7 +194,9 @@ package gys_evt_pkg;
   localparam int unsigned EVG_INJ_BIT_FLIP = 8;
   localparam int unsigned EVG_BIP_ERR = 9;  // logical lane
   localparam int unsigned EVG_DESKEW_OVF = 10;  // logical lane
-  localparam int unsigned EVG_LANE_GROUPS = 11;
+  localparam int unsigned EVG_FEC_HIST = 11;  // index: histogram bin (k - 1 corrected symbols)
+  localparam int unsigned EVG_FEC_SYM = 12;  // physical lane; counts symbols, not flits
+  localparam int unsigned EVG_LANE_GROUPS = 13;
 
   function automatic evt_code_t evt_vc_code(int unsigned group, int unsigned vc);
     return evt_code_t'(int'(EVT_VC_BASE) + EVT_VC_STRIDE * group + vc);
@@ -202,7 +220,8 @@ package gys_evt_pkg;
                                              // BIP_ERR, DESKEW_OVF, INJ_BIT_FLIP
   localparam int unsigned TRG_LANE_LOCK = 8;  // lane groups LOCK_GAINED, LOCK_LOST
   localparam int unsigned TRG_LANE_SKIP = 9;  // lane groups SKIP_INS, SKIP_DEL
-  localparam int unsigned NUM_TRACE_GROUPS = 10;
+  localparam int unsigned TRG_FEC = 10;  // lane singletons 0x039..0x03C (not the FEC groups)
+  localparam int unsigned NUM_TRACE_GROUPS = 11;
 
   // ---------------------------------------------------------------------------------------
   // Trace context: values recorded in a trace entry's payload with the event

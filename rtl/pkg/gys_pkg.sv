@@ -22,6 +22,9 @@ package gys_pkg;
   localparam int unsigned SLOT_BYTES = 16;
   localparam int unsigned SLOT_W = 8 * SLOT_BYTES;
   localparam int unsigned SLOTS_PER_FLIT = 15;
+  // In FEC mode the parity takes the room of the last slot: a data flit holds at most 14 slots
+  // (TYPE 1..14) and the code of slot 14 is zero.
+  localparam int unsigned SLOTS_PER_FLIT_FEC = 14;
   localparam int unsigned CRC_W = 32;
   localparam int unsigned CRC_BYTE = 252;  // CRC at bytes 252..255, covers bytes 0..251
   localparam int unsigned CRC_LSB = 8 * CRC_BYTE;
@@ -150,7 +153,11 @@ package gys_pkg;
     BT_SKIP  = 8'h2D,  // clock compensation, dropped before deskew
     BT_AM    = 8'h4B,  // alignment marker
     BT_TS1   = 8'h55,  // training sequence 1
-    BT_TS2   = 8'h66   // training sequence 2
+    BT_TS2   = 8'h66,  // training sequence 2
+    // The same sequences from an end that offers FEC. Every code is at least four bits from
+    // every other code and from every other code's complement (an inverted lane).
+    BT_TS1F  = 8'h33,  // training sequence 1, FEC offered
+    BT_TS2F  = 8'h78   // training sequence 2, FEC offered
   } btype_e;
 
   // Width code, the log2 of the number of active logical lanes.
@@ -198,8 +205,21 @@ package gys_pkg;
     width_e                  width;     // TS2: the width this end transmits at
     logic [LANE_ID_W-1:0]    phy_lane;  // physical transmit lane number
     logic [LANE_ID_W-1:0]    log_lane;  // TS2: logical lane number, LANE_UNUSED if not used
-    btype_e                  btype;     // BT_TS1 or BT_TS2
+    btype_e                  btype;     // BT_TS1 or BT_TS2 (BT_TS1F, BT_TS2F: FEC offered)
   } ts_blk_t;
+
+  // A TS block type of either kind, and whether it offers FEC.
+  function automatic logic is_ts1(btype_e t);
+    return (t == BT_TS1) || (t == BT_TS1F);
+  endfunction
+
+  function automatic logic is_ts2(btype_e t);
+    return (t == BT_TS2) || (t == BT_TS2F);
+  endfunction
+
+  function automatic logic ts_fec_offer(btype_e t);
+    return (t == BT_TS1F) || (t == BT_TS2F);
+  endfunction
 
   // Lane transmit mode chosen by gys_train for each physical lane.
   typedef enum logic [2:0] {
@@ -284,17 +304,20 @@ package gys_pkg;
   } credit_cfg_t;
 
   typedef struct packed {
-    logic [15:0]        am_interval;    // data blocks per lane between AMs, multiple of 32
-    logic [15:0]        skip_interval;  // blocks per lane between SKIPs
-    logic [19:0]        init_timeout;   // lane cycles for a lane to initialize
-    logic [15:0]        join_hold;      // lane cycles the link waits for a late lane
-    logic [19:0]        watchdog;       // alignment watchdog, lane cycles
-    logic [7:0]         bip_thresh;     // BIP errors per AM interval marking a lane failing
-    logic [MAX_PHY-1:0] lane_enable;    // physical lanes allowed to train
-    logic [MAX_PHY-1:0] tx_invert;      // transmit polarity inversion per physical lane
-    logic [MAX_PHY-1:0] loopback;       // near-end loopback per physical lane
-    prbs_mode_e         prbs_mode;      // PRBS test mode for the lanes in prbs_lanes
-    logic [MAX_PHY-1:0] prbs_lanes;     // lanes in PRBS test mode
+    logic [15:0]        am_interval;     // data blocks per lane between AMs, multiple of 32
+    logic [15:0]        skip_interval;   // blocks per lane between SKIPs
+    logic [19:0]        init_timeout;    // lane cycles for a lane to initialize
+    logic [15:0]        join_hold;       // lane cycles the link waits for a late lane
+    logic [19:0]        watchdog;        // alignment watchdog, lane cycles
+    logic [7:0]         bip_thresh;      // BIP errors per AM interval marking a lane failing
+    logic [MAX_PHY-1:0] lane_enable;     // physical lanes allowed to train
+    logic [MAX_PHY-1:0] tx_invert;       // transmit polarity inversion per physical lane
+    logic [MAX_PHY-1:0] loopback;        // near-end loopback per physical lane
+    prbs_mode_e         prbs_mode;       // PRBS test mode for the lanes in prbs_lanes
+    logic [MAX_PHY-1:0] prbs_lanes;      // lanes in PRBS test mode
+    logic               fec_req;         // offer FEC in training (latched at the link reset)
+    logic [15:0]        fec_unc_thresh;  // uncorrectable flits per window for the interrupt
+    logic [4:0]         fec_unc_win;     // window of 2^fec_unc_win lane cycles
   } lane_cfg_t;
 
   function automatic qos_cfg_t qos_cfg_default();
@@ -365,6 +388,9 @@ package gys_pkg;
       c.lane_enable[p] = (p < num_phy);
     end
     c.prbs_mode = PRBS_OFF;
+    c.fec_req = 1'b0;
+    c.fec_unc_thresh = 16'd0;
+    c.fec_unc_win = 5'd20;
     return c;
   endfunction
 

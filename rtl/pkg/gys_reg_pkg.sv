@@ -94,6 +94,7 @@ package gys_reg_pkg;
   localparam reg_addr_t R_QOS_RATE0 = 16'h0160;  // + 4 * vc
   localparam reg_addr_t R_CREDIT_RESERVE0 = 16'h0180;  // + 4 * vc
   localparam reg_addr_t R_CREDIT_CAP0 = 16'h01A0;  // + 4 * vc
+  localparam reg_addr_t R_FEC_CTRL = 16'h01C0;
   localparam reg_addr_t R_TS_TABLE0 = 16'h0200;  // + 4 * entry, 64 entries
 
   // ---------------------------------------------------------------------------------------
@@ -109,6 +110,7 @@ package gys_reg_pkg;
   localparam reg_addr_t R_FAIL_REASON1 = 16'h041C;
   localparam reg_addr_t R_REPLAY_STATUS = 16'h0420;
   localparam reg_addr_t R_FRAME_ERR = 16'h0424;  // W1C
+  localparam reg_addr_t R_FEC_STATUS = 16'h0428;
   localparam reg_addr_t R_CREDIT_STATUS0 = 16'h0440;  // + 4 * vc
   localparam reg_addr_t R_PRBS_ERR_CNT0 = 16'h0480;  // + 4 * physical lane; write clears
 
@@ -129,7 +131,7 @@ package gys_reg_pkg;
   localparam reg_addr_t R_IRQ_DBG_SET = 16'h052C;
 
   // Error interrupt causes
-  localparam int unsigned IRQ_ERR_W = 18;
+  localparam int unsigned IRQ_ERR_W = 19;
   localparam int unsigned IE_CRC_ERR = 0;
   localparam int unsigned IE_SEQ_GAP = 1;
   localparam int unsigned IE_BAD_CTRL = 2;
@@ -148,6 +150,7 @@ package gys_reg_pkg;
   localparam int unsigned IE_TIMER_EXPIRY = 15;
   localparam int unsigned IE_LINK_DEAD = 16;
   localparam int unsigned IE_FAR_ERR = 17;
+  localparam int unsigned IE_FEC_UNC = 18;
 
   // Link interrupt causes
   localparam int unsigned IRQ_LINK_W = 8;
@@ -181,6 +184,7 @@ package gys_reg_pkg;
   localparam reg_addr_t R_INJ_SPACING = 16'h0604;
   localparam reg_addr_t R_INJ_CMD = 16'h0608;
   localparam reg_addr_t R_INJ_COUNT = 16'h060C;
+  localparam reg_addr_t R_INJ_FEC = 16'h0610;
 
   typedef enum logic [3:0] {
     INJ_FLIT_CRC  = 4'd0,
@@ -190,7 +194,8 @@ package gys_reg_pkg;
     INJ_BIT_FLIP  = 4'd4,
     INJ_POISON    = 4'd5,
     INJ_SB_CRC    = 4'd6,
-    INJ_PRBS_ERR  = 4'd7
+    INJ_PRBS_ERR  = 4'd7,
+    INJ_FEC_SYM   = 4'd8
   } inj_kind_e;
 
   // ---------------------------------------------------------------------------------------
@@ -306,6 +311,9 @@ package gys_reg_pkg;
     logic                      link_down_sticky;
     logic [15:0]               replay_outstanding;
     logic [15:0]               rtt_last;
+    logic                      fec_active;            // FEC on in the current link
+    logic                      fec_offer;             // this end's offer, latched at link reset
+    logic                      fec_far_offer;         // the far end's offer, from its TS
   } lane_status_t;
 
   // Core domain.

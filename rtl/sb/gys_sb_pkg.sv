@@ -39,7 +39,7 @@ package gys_sb_pkg;
     T_PARAM1     = 4'd6,   // AM and SKIP intervals: completes a parameter set
     T_REPAIR     = 4'd7,   // [3:0] far end's transmit physical lane that failed here
     T_REPAIR_ACK = 4'd8,   // [3:0] lane of the repair request delivered
-    T_EVENT      = 4'd9,   // [30:0] irq_vec_t: raw interrupt causes of the sender
+    T_EVENT      = 4'd9,   // [31:0] irq_vec_t: raw interrupt causes of the sender
     T_RD_REQ     = 4'd10,  // [3:0] tag, [16:4] word address
     T_WR_REQ     = 4'd11,  // [3:0] tag, [16:4] word address, [20:17] byte enables
     T_WR_DATA    = 4'd12,  // [3:0] tag, [35:4] write data (follows its WR_REQ)
