@@ -3,6 +3,7 @@ rtl/pkg/gys_pkg.sv
 rtl/pkg/gys_evt_pkg.sv
 rtl/pkg/gys_reg_pkg.sv
 -f rtl/common/common.f
+-f rtl/fec/gys_fec.f
 -f rtl/tx_qos/tx_qos.f
 -f rtl/flit_pack/flit_pack.f
 -f rtl/replay/replay.f

@@ -202,6 +202,11 @@ module gys_c2c #(
   logic [NUM_PHY-1:0] inj_bit_flip;
   logic [6:0] inj_bit;
   logic [NUM_PHY-1:0] inj_prbs_err;
+  logic inj_fec;
+  logic [2:0] inj_fec_lane;
+  logic [7:0] inj_fec_pos;
+  logic [4:0] inj_fec_count;
+  logic [7:0] inj_fec_val;
   // Core-domain status, trace context and events of the fabric side
   gys_reg_pkg::core_status_t core_status;
   gys_evt_pkg::trace_ctx_core_t ctx_core;
@@ -244,6 +249,9 @@ module gys_c2c #(
   gys_pkg::retrain_cause_e retrain_cause;
   logic tx_ready_drop_sticky;
   logic link_down_sticky;
+  logic fec_mode;
+  logic fec_offer;
+  logic fec_far_offer;
   logic fail_report_valid;
   logic [gys_pkg::LANE_ID_W-1:0] fail_report_lane;
   gys_pkg::lsg_t fail_report_lsg;
@@ -275,6 +283,7 @@ module gys_c2c #(
       .i_link_rst_core_n      (link_rst_core_n),
       .i_clk_lane             (i_clk_lane),
       .i_link_rst_lane_n      (link_rst_lane_n),
+      .i_fec_mode_lane        (fec_mode),
       .i_s_axis_tvalid        (i_s_axis_tvalid),
       .o_s_axis_tready        (o_s_axis_tready),
       .i_s_axis_tdata         (i_s_axis_tdata),
@@ -383,6 +392,8 @@ module gys_c2c #(
       .i_clk             (i_clk_lane),
       .i_rst_n           (link_rst_lane_n),
       .i_replay_cfg      (replay_cfg),
+      .i_fec_unc_thresh  (lane_cfg.fec_unc_thresh),
+      .i_fec_unc_win     (lane_cfg.fec_unc_win),
       .i_body_valid      (body_valid),
       .o_body_ready      (body_ready),
       .i_body_data       (body_data),
@@ -404,6 +415,10 @@ module gys_c2c #(
       .i_rx_row_data     (rx_row_data),
       .i_rx_row_first    (rx_row_first),
       .i_lanes_up        (lanes_up),
+      .i_tx_width        (tx_width),
+      .i_rx_width        (rx_width),
+      .i_rx_map          (rx_map),
+      .i_fec_mode        (fec_mode),
       .i_retrain         (retrain),
       .o_retrain_req     (retrain_req),
       .o_init_done       (init_done),
@@ -412,6 +427,11 @@ module gys_c2c #(
       .i_inj_seq         (inj_seq),
       .i_inj_ack_drop    (inj_ack_drop),
       .i_inj_nack_drop   (inj_nack_drop),
+      .i_inj_fec         (inj_fec),
+      .i_inj_fec_lane    (inj_fec_lane),
+      .i_inj_fec_pos     (inj_fec_pos),
+      .i_inj_fec_count   (inj_fec_count),
+      .i_inj_fec_val     (inj_fec_val),
       .o_outstanding     (replay_outstanding),
       .o_rtt_valid       (rtt_valid),
       .o_rtt             (rtt),
@@ -478,6 +498,9 @@ module gys_c2c #(
       .o_retrain_cause       (retrain_cause),
       .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .o_link_down_sticky    (link_down_sticky),
+      .o_fec_mode            (fec_mode),
+      .o_fec_offer           (fec_offer),
+      .o_fec_far_offer       (fec_far_offer),
       .o_evt_lane            (evt_lane_phy)
   );
 
@@ -560,6 +583,11 @@ module gys_c2c #(
       .o_inj_bit_flip        (inj_bit_flip),
       .o_inj_bit             (inj_bit),
       .o_inj_prbs_err        (inj_prbs_err),
+      .o_inj_fec             (inj_fec),
+      .o_inj_fec_lane        (inj_fec_lane),
+      .o_inj_fec_pos         (inj_fec_pos),
+      .o_inj_fec_count       (inj_fec_count),
+      .o_inj_fec_val         (inj_fec_val),
       .i_fail_report_valid   (fail_report_valid),
       .i_fail_report_lane    (fail_report_lane),
       .i_fail_report_lsg     (fail_report_lsg),
@@ -591,6 +619,9 @@ module gys_c2c #(
       .i_retrain_cause       (retrain_cause),
       .i_tx_ready_drop_sticky(tx_ready_drop_sticky),
       .i_link_down_sticky    (link_down_sticky),
+      .i_fec_mode            (fec_mode),
+      .i_fec_offer           (fec_offer),
+      .i_fec_far_offer       (fec_far_offer),
       .i_evt_lane_phy        (evt_lane_phy)
   );
 

@@ -25,6 +25,8 @@ module gys_c2c_fabric #(
     input logic i_link_rst_core_n,
     input logic i_clk_lane,
     input logic i_link_rst_lane_n,
+    // FEC mode of the link (lane domain level, changes only while the lanes are down)
+    input logic i_fec_mode_lane,
     // Fabric ingress: AXI4-Stream slave per VC
     input logic [NUM_VCS-1:0] i_s_axis_tvalid,
     output logic [NUM_VCS-1:0] o_s_axis_tready,
@@ -143,6 +145,16 @@ module gys_c2c_fabric #(
 
   logic evt_pack_flit;
   logic evt_pack_flit_timeout;
+  logic fec_mode_core;
+
+  // The mode changes only while the lanes are down after a link reset, before the link-init
+  // handshake lets any credit in: the packer holds no message when its slot limit changes.
+  gys_sync u_fec_mode_sync (
+      .i_clk  (i_clk_core),
+      .i_rst_n(i_link_rst_core_n),
+      .i_d    (i_fec_mode_lane),
+      .o_q    (fec_mode_core)
+  );
 
   gys_flit_pack #(
       .ROW_W  (ROW_W),
@@ -151,6 +163,7 @@ module gys_c2c_fabric #(
       .i_clk             (i_clk_core),
       .i_rst_n           (i_link_rst_core_n),
       .i_cfg             (i_pack_cfg),
+      .i_fec_mode        (fec_mode_core),
       .i_msg_valid       (msg_valid),
       .o_msg_ready       (msg_ready),
       .i_msg_vc          (msg_vc),

@@ -1,10 +1,11 @@
 // gys_c2c_link: lane-domain link layer of gys_c2c.
 //
-// Function: the replay buffer and framer (gys_replay) and the receive check (gys_rx_check):
-//           sequence numbers, CRC, ACK/NACK and go-back-N replay, the whole error-recovery
-//           loop in one clock domain. Holds the far end's last cumulative ACK for the trace
-//           context and gathers the link layer's lane events.
-// Latency:  that of the two units (their pages); this block adds no register on a data path.
+// Function: the replay buffer and framer (gys_replay), the FEC encoder and decoder (gys_fec)
+//           and the receive check (gys_rx_check): sequence numbers, CRC, ACK/NACK and go-back-N
+//           replay, the whole error-recovery loop in one clock domain. Holds the far end's last
+//           cumulative ACK for the trace context and gathers the link layer's lane events.
+// Latency:  that of the units (their pages; gys_fec passes rows with no register while FEC is
+//           off); this block adds no register on a data path.
 // Handshakes: valid/ready on the flit-body rows (from the core-to-lane FIFO), on the slot
 //           entries (to the lane-to-core FIFO) and on the transmit rows to gys_mlane; the
 //           receive rows from gys_mlane have valid only (one row per lane cycle at most).
@@ -20,6 +21,8 @@ module gys_c2c_link #(
     input logic i_rst_n,
     // Tuning values (applied set of gys_regs, lane domain)
     input gys_pkg::replay_cfg_t i_replay_cfg,
+    input logic [15:0] i_fec_unc_thresh,
+    input logic [4:0] i_fec_unc_win,
     // Flit-body rows from the core-to-lane FIFO
     input logic i_body_valid,
     output logic o_body_ready,
@@ -46,8 +49,12 @@ module gys_c2c_link #(
     input logic i_rx_row_valid,
     input logic [ROW_W-1:0] i_rx_row_data,
     input logic i_rx_row_first,
-    // Link control with gys_train
+    // Link control with gys_train: lanes, widths, receive lane map, FEC mode of the link
     input logic i_lanes_up,
+    input gys_pkg::width_e i_tx_width,
+    input gys_pkg::width_e i_rx_width,
+    input logic [ROW_W/64-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
+    input logic i_fec_mode,
     input logic i_retrain,
     output logic o_retrain_req,
     output logic o_init_done,
@@ -57,6 +64,12 @@ module gys_c2c_link #(
     input logic i_inj_seq,
     input logic i_inj_ack_drop,
     input logic i_inj_nack_drop,
+    // FEC symbol-error injection from the register unit (pulse, fields stable with it)
+    input logic i_inj_fec,
+    input logic [2:0] i_inj_fec_lane,
+    input logic [7:0] i_inj_fec_pos,
+    input logic [4:0] i_inj_fec_count,
+    input logic [7:0] i_inj_fec_val,
     // Status and trace context: outstanding flits, ACK round trip, ACKs of both ends
     output logic [$clog2(REPLAY_DEPTH+1)-1:0] o_outstanding,
     output logic o_rtt_valid,
@@ -81,20 +94,27 @@ module gys_c2c_link #(
   end
 
   localparam int unsigned ROWS_PER_FLIT = gys_pkg::FLIT_W / ROW_W;
+  localparam int unsigned NUM_LANES = ROW_W / 64;
+  localparam int unsigned ROW_IDX_W = (ROWS_PER_FLIT > 1) ? $clog2(ROWS_PER_FLIT) : 1;
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_FLIT - 1);
 
   // ---------------------------------------------------------------------------------------
   // Replay buffer and framer
   // ---------------------------------------------------------------------------------------
-  logic                        rx_ack_valid;
-  gys_pkg::seq_t               rx_ack;
-  logic                        rx_nack;
-  logic                        rx_init_valid;
-  gys_pkg::init_fields_t       rx_init;
-  logic                        rx_other_valid;
-  logic                        local_acc;
-  logic                        nack_req;
-  logic                  [7:0] evt_replay;
-  logic                  [3:0] evt_replay_inj;
+  logic                              rx_ack_valid;
+  gys_pkg::seq_t                     rx_ack;
+  logic                              rx_nack;
+  logic                              rx_init_valid;
+  gys_pkg::init_fields_t             rx_init;
+  logic                              rx_other_valid;
+  logic                              local_acc;
+  logic                              nack_req;
+  logic                  [      7:0] evt_replay;
+  logic                  [      3:0] evt_replay_inj;
+  logic                              frm_row_valid;  // framer rows (framer form) to the encoder
+  logic                              frm_row_ready;
+  logic                  [ROW_W-1:0] frm_row_data;
+  logic                              frm_row_first;
 
   gys_replay #(
       .ROW_W       (ROW_W),
@@ -131,10 +151,10 @@ module gys_c2c_link #(
       .i_inj_seq          (i_inj_seq),
       .i_inj_ack_drop     (i_inj_ack_drop),
       .i_inj_nack_drop    (i_inj_nack_drop),
-      .o_row_valid        (o_tx_row_valid),
-      .i_row_ready        (i_tx_row_ready),
-      .o_row_data         (o_tx_row_data),
-      .o_row_first        (o_tx_row_first),
+      .o_row_valid        (frm_row_valid),
+      .i_row_ready        (frm_row_ready),
+      .o_row_data         (frm_row_data),
+      .o_row_first        (frm_row_first),
       .o_outstanding      (o_outstanding),
       .o_rtt_valid        (o_rtt_valid),
       .o_rtt              (o_rtt),
@@ -153,6 +173,134 @@ module gys_c2c_link #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // FEC: encoder between the framer and the striper, decoder between the destriper and the
+  // receive check. The last-row flags the unit needs come from row counts here: a flit's rows
+  // are back to back on both paths (the framer's, by the assertion below; the destriper's,
+  // one flit per ROWS_PER_FLIT rows from a first row), and a first row restarts the count.
+  // ---------------------------------------------------------------------------------------
+  logic [ROW_IDX_W-1:0] tx_idx_r;
+  logic [ROW_IDX_W-1:0] tx_idx_nxt;
+  logic [ROW_IDX_W-1:0] rx_idx_r;
+  logic [ROW_IDX_W-1:0] rx_idx_nxt;
+  logic frm_row_last;
+  logic rx_row_last;
+  logic chk_row_valid;
+  logic [ROW_W-1:0] chk_row_data;
+  logic chk_row_first;
+  logic chk_row_last;
+  logic vrd_valid;
+  logic vrd_drop;
+  logic vrd_corr;
+  logic vrd_uncorr;
+  logic [3:0] vrd_nsym;
+  logic [gys_cfg_pkg::MAX_LANES-1:0][3:0] vrd_lane_sym;
+  logic inj_fec_pend;
+  logic evt_fec_corr;
+  logic evt_fec_uncorr;
+  logic evt_fec_inj;
+  logic evt_fec_unc_irq;
+  logic [gys_evt_pkg::FEC_HIST_BINS-1:0] evt_fec_hist;
+  logic [gys_cfg_pkg::MAX_LANES-1:0][3:0] evt_fec_lane_sym;
+  logic unused_fec;
+
+  assign frm_row_last = frm_row_first ? (ROWS_PER_FLIT == 1) : (tx_idx_r == LAST_ROW);
+  assign rx_row_last  = i_rx_row_first ? (ROWS_PER_FLIT == 1) : (rx_idx_r == LAST_ROW);
+
+  always_comb begin : c_row_idx
+    tx_idx_nxt = tx_idx_r;
+    rx_idx_nxt = rx_idx_r;
+    if (frm_row_valid && frm_row_ready) begin
+      tx_idx_nxt = frm_row_last ? '0 : (frm_row_first ? ROW_IDX_W'(1) : tx_idx_r + 1'b1);
+    end
+    if (i_rx_row_valid) begin
+      rx_idx_nxt = rx_row_last ? '0 : (i_rx_row_first ? ROW_IDX_W'(1) : rx_idx_r + 1'b1);
+    end
+    if (!i_lanes_up) begin
+      tx_idx_nxt = '0;
+      rx_idx_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_idx_r <= '0;
+      rx_idx_r <= '0;
+    end else begin
+      tx_idx_r <= tx_idx_nxt;
+      rx_idx_r <= rx_idx_nxt;
+    end
+  end
+
+  gys_fec #(
+      .ROW_W(ROW_W)
+  ) u_fec (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mode        (i_fec_mode),
+      .i_tx_width    (i_tx_width),
+      .i_rx_width    (i_rx_width),
+      .i_tx_valid    (frm_row_valid),
+      .o_tx_ready    (frm_row_ready),
+      .i_tx_row      (frm_row_data),
+      .i_tx_first    (frm_row_first),
+      .i_tx_last     (frm_row_last),
+      .o_tx_valid    (o_tx_row_valid),
+      .i_tx_ready    (i_tx_row_ready),
+      .o_tx_row      (o_tx_row_data),
+      .o_tx_first    (o_tx_row_first),
+      .o_tx_last     (),
+      .i_rx_lanes_up (i_lanes_up),
+      .i_rx_valid    (i_rx_row_valid),
+      .i_rx_row      (i_rx_row_data),
+      .i_rx_first    (i_rx_row_first),
+      .i_rx_last     (rx_row_last),
+      .o_rx_valid    (chk_row_valid),
+      .o_rx_row      (chk_row_data),
+      .o_rx_first    (chk_row_first),
+      .o_rx_last     (chk_row_last),
+      .o_vrd_valid   (vrd_valid),
+      .o_vrd_drop    (vrd_drop),
+      .o_vrd_corr    (vrd_corr),
+      .o_vrd_uncorr  (vrd_uncorr),
+      .o_vrd_nsym    (vrd_nsym),
+      .o_vrd_lane_sym(vrd_lane_sym),
+      .i_inj_req     (i_inj_fec),
+      .i_inj_lane    (i_inj_fec_lane),
+      .i_inj_pos     (i_inj_fec_pos),
+      .i_inj_count   (i_inj_fec_count),
+      .i_inj_val     (i_inj_fec_val),
+      .o_inj_pend    (inj_fec_pend),
+      .o_inj_done    (evt_fec_inj),
+      .i_unc_thresh  (i_fec_unc_thresh),
+      .i_unc_win     (i_fec_unc_win),
+      .o_irq_unc     (evt_fec_unc_irq),
+      .o_evt_corr    (evt_fec_corr),
+      .o_evt_uncorr  (evt_fec_uncorr),
+      .o_evt_hist    (evt_fec_hist),
+      .o_evt_lane_sym(evt_fec_lane_sym)
+  );
+
+  // The verdict's counts reach the events through o_evt_*; the pending flag and the decoder's
+  // last-row mark (the receive check counts rows from the first row) have no user here.
+  assign unused_fec = ^{vrd_corr, vrd_nsym, vrd_lane_sym, inj_fec_pend, chk_row_last};
+
+  // Corrected symbols per logical lane, moved to the physical lane that carried them: the
+  // receive map gives the physical lane of each logical lane in use; lanes beyond the width
+  // report zero.
+  logic [gys_evt_pkg::MAX_PHY-1:0][gys_evt_pkg::FEC_SYM_W-1:0] evt_fec_phy_sym;
+
+  always_comb begin : c_fec_phy_sym
+    evt_fec_phy_sym = '0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      for (int unsigned p = 0; p <= NUM_LANES; p++) begin
+        if (i_rx_map[l] == gys_pkg::LANE_ID_W'(p)) begin
+          evt_fec_phy_sym[p] = evt_fec_phy_sym[p] | evt_fec_lane_sym[l];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Receive check
   // ---------------------------------------------------------------------------------------
   logic [8:0] evt_rx_check;
@@ -165,9 +313,13 @@ module gys_c2c_link #(
   ) u_rx_check (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_row_valid        (i_rx_row_valid),
-      .i_row_data         (i_rx_row_data),
-      .i_row_first        (i_rx_row_first),
+      .i_row_valid        (chk_row_valid),
+      .i_row_data         (chk_row_data),
+      .i_row_first        (chk_row_first),
+      .i_fec_mode         (i_fec_mode),
+      .i_vrd_valid        (vrd_valid),
+      .i_vrd_drop         (vrd_drop),
+      .i_vrd_uncorr       (vrd_uncorr),
       .i_lanes_up         (i_lanes_up),
       .i_init_done        (o_init_done),
       .o_slot_valid       (o_slot_valid),
@@ -235,6 +387,12 @@ module gys_c2c_link #(
     o_evt_lane.bad_ctrl      = evt_rx_check[6];
     o_evt_lane.bad_slot      = evt_rx_check[7];
     o_evt_lane.slot_overflow = evt_rx_check[8];
+    o_evt_lane.fec_corr      = evt_fec_corr;
+    o_evt_lane.fec_uncorr    = evt_fec_uncorr;
+    o_evt_lane.inj_fec       = evt_fec_inj;
+    o_evt_lane.fec_unc_irq   = evt_fec_unc_irq;
+    o_evt_lane.fec_hist      = evt_fec_hist;
+    o_evt_lane.fec_sym       = evt_fec_phy_sym;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -247,16 +405,21 @@ module gys_c2c_link #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_lanes_up) begin
       tx_row_idx_r <= 0;
-    end else if (o_tx_row_valid && i_tx_row_ready) begin
-      tx_row_idx_r <= (!o_tx_row_first && (tx_row_idx_r == ROWS_PER_FLIT - 1)) ? 0 :
-          (o_tx_row_first ? 1 : tx_row_idx_r + 1);
+    end else if (frm_row_valid && frm_row_ready) begin
+      tx_row_idx_r <= (!frm_row_first && (tx_row_idx_r == ROWS_PER_FLIT - 1)) ? 0 :
+          (frm_row_first ? 1 : tx_row_idx_r + 1);
     end
   end
 
   a_tx_flit_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lanes_up) $past(
       i_lanes_up
-  ) && i_tx_row_ready && (tx_row_idx_r != 0) |-> o_tx_row_valid);
+  ) && frm_row_ready && (tx_row_idx_r != 0) |-> frm_row_valid);
+
+  // The row counts that give the FEC unit its last-row flags agree with the first rows.
+  a_tx_first_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lanes_up)
+      frm_row_valid && frm_row_ready && (tx_idx_r == '0) |-> frm_row_first);
 
 `endif
 

@@ -99,6 +99,11 @@ module gys_c2c_mgmt #(
     output logic [NUM_LANES:0] o_inj_bit_flip,
     output logic [6:0] o_inj_bit,
     output logic [NUM_LANES:0] o_inj_prbs_err,
+    output logic o_inj_fec,
+    output logic [2:0] o_inj_fec_lane,
+    output logic [7:0] o_inj_fec_pos,
+    output logic [4:0] o_inj_fec_count,
+    output logic [7:0] o_inj_fec_val,
     // Lane repair, lane side of the sideband's crossings (gys_train)
     input logic i_fail_report_valid,
     input logic [gys_pkg::LANE_ID_W-1:0] i_fail_report_lane,
@@ -135,6 +140,9 @@ module gys_c2c_mgmt #(
     input gys_pkg::retrain_cause_e i_retrain_cause,
     input logic i_tx_ready_drop_sticky,
     input logic i_link_down_sticky,
+    input logic i_fec_mode,
+    input logic i_fec_offer,
+    input logic i_fec_far_offer,
     input gys_evt_pkg::evt_lane_t i_evt_lane_phy
 );
 
@@ -192,6 +200,9 @@ module gys_c2c_mgmt #(
     lane_status.link_down_sticky     = i_link_down_sticky;
     lane_status.replay_outstanding   = 16'(i_outstanding);
     lane_status.rtt_last             = rtt_last_r;
+    lane_status.fec_active           = i_fec_mode;
+    lane_status.fec_offer            = i_fec_offer;
+    lane_status.fec_far_offer        = i_fec_far_offer;
     for (int l = 0; l < NUM_LANES; l++) begin
       lane_status.tx_map[l] = i_tx_map[l];
       lane_status.rx_map[l] = i_rx_map[l];
@@ -328,6 +339,11 @@ module gys_c2c_mgmt #(
       .o_inj_bit_flip   (o_inj_bit_flip),
       .o_inj_bit        (o_inj_bit),
       .o_inj_prbs_err   (o_inj_prbs_err),
+      .o_inj_fec        (o_inj_fec),
+      .o_inj_fec_lane   (o_inj_fec_lane),
+      .o_inj_fec_pos    (o_inj_fec_pos),
+      .o_inj_fec_count  (o_inj_fec_count),
+      .o_inj_fec_val    (o_inj_fec_val),
       .o_inj_poison     (o_inj_poison),
       .o_inj_sb_crc     (sb_inj_crc),
       .o_irq_err        (o_irq_err),

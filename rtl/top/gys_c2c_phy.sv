@@ -79,6 +79,10 @@ module gys_c2c_phy #(
     output gys_pkg::retrain_cause_e o_retrain_cause,
     output logic o_tx_ready_drop_sticky,
     output logic o_link_down_sticky,
+    // FEC mode of the link (lane domain): on, this end's offer, the far end's offer
+    output logic o_fec_mode,
+    output logic o_fec_offer,
+    output logic o_fec_far_offer,
     // Lane events of the physical side; the link layer's fields stay zero
     output gys_evt_pkg::evt_lane_t o_evt_lane
 );
@@ -186,6 +190,9 @@ module gys_c2c_phy #(
       .i_fail_report_ready   (i_fail_report_ready),
       .o_tx_ready_drop_sticky(o_tx_ready_drop_sticky),
       .o_link_down_sticky    (o_link_down_sticky),
+      .o_fec_mode            (o_fec_mode),
+      .o_fec_offer           (o_fec_offer),
+      .o_fec_far_offer       (o_fec_far_offer),
       .o_evt_retrain         (evt_train[0]),
       .o_evt_lane_fail       (evt_train[1]),
       .o_evt_link_down       (evt_train[2])
@@ -209,6 +216,8 @@ module gys_c2c_phy #(
       .i_rx_map        (o_rx_map),
       .i_rx_align_en   (rx_align_en),
       .i_rx_am_interval(rx_am_interval),
+      .i_fec_offer     (o_fec_offer),
+      .i_fec_mode      (o_fec_mode),
       .i_row_valid     (i_tx_row_valid),
       .o_row_ready     (o_tx_row_ready),
       .i_row_data      (i_tx_row_data),
