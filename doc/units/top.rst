@@ -19,7 +19,8 @@ File (rtl/top/)                Content
                                the four sub-blocks
 ``gys_c2c_fabric.sv``          core-domain fabric side: gys_tx_qos, gys_flit_pack,
                                gys_credit, gys_rx_buf and the four credit crossings
-``gys_c2c_link.sv``            lane-domain link layer: gys_replay, gys_rx_check
+``gys_c2c_link.sv``            lane-domain link layer: gys_replay, gys_fec, gys_rx_check,
+                               the row counts that give gys_fec its last-row marks
 ``gys_c2c_phy.sv``             lane-domain physical side: gys_train, gys_mlane, one gys_pcs
                                per physical lane
 ``gys_c2c_mgmt.sv``            management side: gys_regs, gys_dbg, gys_sb with its parameter
@@ -42,7 +43,7 @@ Instances (the names the constraints and the top-level bench use):
        u_credit_req_sync                                  gys_sync
        u_credit_sent_hold                                 gys_credit_sent_hold (report wait)
      u_link     gys_c2c_link
-       u_replay, u_rx_check
+       u_replay, u_fec, u_rx_check
      u_phy      gys_c2c_phy
        u_train, u_mlane, g_pcs[p].u_pcs                   (p = 0 .. NUM_LANES, spare last)
      u_mgmt     gys_c2c_mgmt
@@ -96,9 +97,16 @@ Interfaces between the sub-blocks
   (valid, first-row mark), and the link controls of gys_train (``lanes_up``, ``retrain``) and
   of gys_replay (retrain request, far-end reset, ``init_done``, ACK round-trip samples as
   training progress). gys_train's link reset leaves ``gys_c2c_phy`` and is the lane link reset
-  of the whole block.
+  of the whole block. The link's FEC mode (``o_fec_mode`` of gys_train) goes from the physical
+  side to the link layer (gys_fec, gys_rx_check), through a ``gys_sync`` of the fabric side to
+  gys_flit_pack in the core domain, and with the two offers to the status; gys_mlane takes the
+  offer and the mode inside the physical side. Inside the link layer the framer's rows pass
+  through gys_fec's encoder to the physical side, the physical side's rows through its
+  decoder to gys_rx_check, which also takes the decoder's verdicts; with FEC off both paths
+  pass through gys_fec with no register.
 * Management side to the others: the applied tuning values (QoS, packer and credit in the core
-  domain; replay and lanes in the lane domain), the link controls and the error injections.
+  domain; replay and lanes in the lane domain), the link controls and the error injections
+  (the FEC symbol-error injection, a pulse with its fields, to gys_fec in the link layer).
 * Others to the management side: the core status, core trace context and core events from the
   fabric side; outstanding flits, ACK round trip, both ACKs and the link layer's lane events
   from the link layer; training state, widths, maps, failed lanes, lock states and the
