@@ -76,8 +76,8 @@ ci-coverage: test-runs
 ci-mutants: test-runs
 	+@dv/mutants/run_mutants && touch $(BUILD)/ci/mutants.ok
 
-# gys_fec (forward error correction) is built and checked ahead of its place in the top level:
-# lint and elab take it as its own top at each lane-domain word width it supports.
+# gys_fec (forward error correction) is also checked as its own top at each lane-domain word
+# width it supports (the top level reaches 128 and 512 bits only; 1024 is for the wider link).
 # Its file list after the shared packages and common cells it uses.
 FEC_FILES := rtl/pkg/gys_cfg_pkg.sv rtl/pkg/gys_pkg.sv -f rtl/common/common.f -f rtl/fec/gys_fec.f
 FEC_WIDTHS := 128 512 1024
