@@ -97,6 +97,12 @@ module gys_regs #(
     output logic                      [NUM_PHY-1:0] o_inj_bit_flip,
     output logic                      [        6:0] o_inj_bit,
     output logic                      [NUM_PHY-1:0] o_inj_prbs_err,
+    // FEC symbol injection, lane domain: pulse, and its fields held until the next pulse
+    output logic                                    o_inj_fec,
+    output logic                      [        2:0] o_inj_fec_lane,
+    output logic                      [        7:0] o_inj_fec_pos,
+    output logic                      [        4:0] o_inj_fec_count,
+    output logic                      [        7:0] o_inj_fec_val,
     // Injection hooks: core domain
     output logic                      [NUM_VCS-1:0] o_inj_poison,
     output logic                                    o_inj_sb_crc,
@@ -147,6 +153,7 @@ module gys_regs #(
   logic                             link_disable_apb;
   reg_data_t                        inj_ctrl;
   logic         [       23:0]       inj_spacing;
+  reg_data_t                        inj_fec_word;
   logic                             apply_go;
   logic                             sw_retrain_apb;
   logic                             clear_failed_apb;
@@ -243,6 +250,7 @@ module gys_regs #(
       .o_link_disable(link_disable_apb),
       .o_inj_ctrl    (inj_ctrl),
       .o_inj_spacing (inj_spacing),
+      .o_inj_fec_word(inj_fec_word),
       .o_apply_go    (apply_go),
       .o_sw_retrain  (sw_retrain_apb),
       .o_clear_failed(clear_failed_apb),
@@ -259,6 +267,7 @@ module gys_regs #(
       .i_rst_apb_n    (i_rst_apb_n),
       .i_ctrl         (inj_ctrl),
       .i_spacing      (inj_spacing),
+      .i_fec          (inj_fec_word),
       .i_go           (inj_go),
       .i_stop         (inj_stop),
       .o_count        (inj_count),
@@ -274,7 +283,12 @@ module gys_regs #(
       .o_inj_nack_drop(o_inj_nack_drop),
       .o_inj_bit_flip (o_inj_bit_flip),
       .o_inj_bit      (o_inj_bit),
-      .o_inj_prbs_err (o_inj_prbs_err)
+      .o_inj_prbs_err (o_inj_prbs_err),
+      .o_inj_fec      (o_inj_fec),
+      .o_inj_fec_lane (o_inj_fec_lane),
+      .o_inj_fec_pos  (o_inj_fec_pos),
+      .o_inj_fec_count(o_inj_fec_count),
+      .o_inj_fec_val  (o_inj_fec_val)
   );
 
   gys_regs_ctrl #(

@@ -7,11 +7,11 @@
 //             returned its acknowledge (the destination has the set when it does); a GO while
 //             BUSY is ignored and sets IGNORED. Per-field effect: the *apply* fields go to the
 //             units from the applied register; the *link reset* fields (credit reserves and
-//             caps in the core domain, lane enable and AM interval in the lane domain) are
-//             copied from it only while that domain's link reset is asserted; the time-slot
-//             table is double-buffered: the active table takes the applied one at the table
-//             wrap (i_ts_wrap, given through in the wrap cycle itself) or at once when the old
-//             or the new set has the table disabled.
+//             caps in the core domain, lane enable, AM interval and the FEC offer in the lane
+//             domain) are copied from it only while that domain's link reset is asserted; the
+//             time-slot table is double-buffered: the active table takes the applied one at the
+//             table wrap (i_ts_wrap, given through in the wrap cycle itself) or at once when the
+//             old or the new set has the table disabled.
 // Latency:    a domain switches STAGES+2 of its cycles after GO, plus sampling uncertainty;
 //             BUSY falls STAGES APB cycles after the slower acknowledge.
 // Handshakes: i_go single-cycle pulse; i_ts_wrap single-cycle pulse (core domain).
@@ -72,6 +72,7 @@ module gys_regs_apply #(
   typedef struct packed {
     logic [15:0]                 am_interval;
     logic [gys_pkg::MAX_PHY-1:0] lane_enable;
+    logic                        fec_req;
   } lane_lr_t;
 
   // ---------------------------------------------------------------------------------------
@@ -225,9 +226,11 @@ module gys_regs_apply #(
     if (!i_rst_lane_n) begin
       lane_lr_r.am_interval <= LANE_RST.lane.am_interval;
       lane_lr_r.lane_enable <= LANE_RST.lane.lane_enable;
+      lane_lr_r.fec_req     <= LANE_RST.lane.fec_req;
     end else if (!i_link_rst_lane_n) begin
       lane_lr_r.am_interval <= lane_set_r.lane.am_interval;
       lane_lr_r.lane_enable <= lane_set_r.lane.lane_enable;
+      lane_lr_r.fec_req     <= lane_set_r.lane.fec_req;
     end
   end
 
@@ -236,6 +239,7 @@ module gys_regs_apply #(
     o_lane_cfg             = lane_set_r.lane;
     o_lane_cfg.am_interval = lane_lr_r.am_interval;
     o_lane_cfg.lane_enable = lane_lr_r.lane_enable;
+    o_lane_cfg.fec_req     = lane_lr_r.fec_req;
   end
 
   // ---------------------------------------------------------------------------------------

@@ -91,6 +91,7 @@ module gys_regs_irq (
     lane_cause.err[IE_BIP_ERR]        = |i_evt_lane.bip_err;
     lane_cause.err[IE_TIMER_EXPIRY]   = i_evt_lane.timer_expiry;
     lane_cause.err[IE_LINK_DEAD]      = i_evt_lane.link_down;
+    lane_cause.err[IE_FEC_UNC]        = i_evt_lane.fec_unc_irq;
     lane_cause.link[IL_LINK_UP]       = i_lanes_up && !lanes_up_r;
     lane_cause.link[IL_LINK_DOWN]     = !i_lanes_up && lanes_up_r;
     lane_cause.link[IL_RETRAIN]       = i_evt_lane.retrain;

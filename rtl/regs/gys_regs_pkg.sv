@@ -12,7 +12,7 @@ package gys_regs_pkg;
   import gys_reg_pkg::*;
 
   localparam int unsigned WORD_W = 6;  // word index inside a 256-byte block
-  localparam int unsigned TUNE_WORDS = 48;  // TUNE words 0x100..0x1BC
+  localparam int unsigned TUNE_WORDS = 49;  // TUNE words 0x100..0x1C0
   localparam int unsigned TS_ENTRIES = gys_pkg::TS_ENTRIES;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -50,12 +50,21 @@ package gys_regs_pkg;
   localparam int unsigned TW_QOS_RATE0 = 24;  // + vc
   localparam int unsigned TW_CREDIT_RESERVE0 = 32;  // + vc
   localparam int unsigned TW_CREDIT_CAP0 = 40;  // + vc
+  localparam int unsigned TW_FEC_CTRL = 48;
+
+  // FEC_CTRL fields
+  localparam int unsigned FEC_REQ_BIT = 0;
+  localparam int unsigned FEC_WIN_LSB = 8;
+  localparam int unsigned FEC_WIN_W = 5;
+  localparam int unsigned FEC_THR_LSB = 16;
+  localparam int unsigned FEC_THR_W = 16;
 
   // Word indexes, INJ block
   localparam word_t IW_CTRL = 6'd0;
   localparam word_t IW_SPACING = 6'd1;
   localparam word_t IW_CMD = 6'd2;
   localparam word_t IW_COUNT = 6'd3;
+  localparam word_t IW_FEC = 6'd4;
 
   // INJ_CTRL fields
   localparam int unsigned INJ_LANE_LSB = 8;
@@ -65,6 +74,17 @@ package gys_regs_pkg;
   localparam logic [31:0] INJ_CTRL_MASK = 32'h877F_0F0F;
   localparam logic [23:0] INJ_SPACING_RST = 24'd1024;
   localparam logic [23:0] INJ_SPACING_MIN = 24'd64;
+
+  // INJ_FEC fields (kind INJ_FEC_SYM): logical lane, first lane byte, byte count, XOR value
+  localparam int unsigned FEC_LANE_W = 3;
+  localparam int unsigned FEC_POS_LSB = 8;
+  localparam int unsigned FEC_POS_W = 8;
+  localparam int unsigned FEC_CNT_LSB = 16;
+  localparam int unsigned FEC_CNT_W = 5;
+  localparam int unsigned FEC_VAL_LSB = 24;
+  localparam int unsigned FEC_VAL_W = 8;
+  localparam logic [31:0] INJ_FEC_MASK = 32'hFF1F_FF07;
+  localparam logic [FEC_CNT_W-1:0] FEC_CNT_MAX = 5'd16;  // bytes per injection, at most
 
   // Decoded address of the APB-domain blocks: one block flag at most, the word inside it, and
   // whether that word is a register.
@@ -87,7 +107,7 @@ package gys_regs_pkg;
   endfunction
 
   function automatic logic inj_mapped(word_t w);
-    return w <= IW_COUNT;
+    return w <= IW_FEC;
   endfunction
 
   function automatic sdec_t sdec(reg_addr_t a);
@@ -131,6 +151,10 @@ package gys_regs_pkg;
       TW_PRBS:          m = (ones(num_phy) << 16) | 32'h3;
       TW_TS_CTRL:       m = 32'h0001_FFFF;
       TW_QOS_PRIO:      m = ones(4 * num_vcs);
+      TW_FEC_CTRL: begin
+        m = (ones(FEC_THR_W) << FEC_THR_LSB) | (ones(FEC_WIN_W) << FEC_WIN_LSB) |
+            (32'h1 << FEC_REQ_BIT);
+      end
       default: begin
         m = '0;
         if ((w >= TW_QOS_RATE0) && (w < TW_QOS_RATE0 + num_vcs)) m = 32'h0FFF_FFFF;
@@ -175,6 +199,11 @@ package gys_regs_pkg;
       TW_PRBS:          v = {7'd0, l.prbs_lanes, 14'd0, l.prbs_mode};
       TW_TS_CTRL:       v = {15'd0, q.ts_en, q.ts_period};
       TW_QOS_PRIO:      v = q.prio;
+      TW_FEC_CTRL: begin
+        v[FEC_REQ_BIT] = l.fec_req;
+        v[FEC_WIN_LSB+:FEC_WIN_W] = l.fec_unc_win;
+        v[FEC_THR_LSB+:FEC_THR_W] = l.fec_unc_thresh;
+      end
       default: begin
         for (int unsigned k = 0; k < gys_cfg_pkg::MAX_VCS; k++) begin
           if (w == TW_QOS_RATE0 + k) v = {4'd0, q.tb_depth[k], q.tb_rate[k]};
@@ -271,6 +300,9 @@ package gys_regs_pkg;
       default: l.lane.prbs_mode = gys_pkg::PRBS_OFF;
     endcase
     l.lane.prbs_lanes = t[TW_PRBS][16+:MAX_PHY];
+    l.lane.fec_req = t[TW_FEC_CTRL][FEC_REQ_BIT];
+    l.lane.fec_unc_win = t[TW_FEC_CTRL][FEC_WIN_LSB+:FEC_WIN_W];
+    l.lane.fec_unc_thresh = t[TW_FEC_CTRL][FEC_THR_LSB+:FEC_THR_W];
     return l;
   endfunction
 
@@ -309,14 +341,32 @@ package gys_regs_pkg;
   // Injection request (APB domain to the lane or core domain)
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [3:0] kind;  // gys_reg_pkg::inj_kind_e; codes 8..15 inject nothing
-    logic [3:0] lane;  // physical lane (bit flip, PRBS error)
-    logic [6:0] bit_idx;  // bit of the 66-bit word (bit flip)
-    logic [2:0] vc;  // poison
+    logic [3:0]            kind;       // gys_reg_pkg::inj_kind_e; codes 9..15 inject nothing
+    logic [3:0]            lane;       // physical lane (bit flip, PRBS error)
+    logic [6:0]            bit_idx;    // bit of the 66-bit word (bit flip)
+    logic [2:0]            vc;         // poison
+    logic [FEC_LANE_W-1:0] fec_lane;   // FEC symbols: logical lane
+    logic [FEC_POS_W-1:0]  fec_pos;    // first lane byte
+    logic [FEC_CNT_W-1:0]  fec_count;  // bytes, 1..16 (mapped)
+    logic [FEC_VAL_W-1:0]  fec_val;    // XOR value, nonzero (mapped)
   } inj_req_t;
 
   function automatic logic inj_is_core(logic [3:0] k);
     return (k == INJ_POISON) || (k == INJ_SB_CRC);
+  endfunction
+
+  // Byte count of the INJ_FEC count field: 0 acts as 1, above 16 as 16.
+  function automatic logic [FEC_CNT_W-1:0] fec_count_of(logic [FEC_CNT_W-1:0] c);
+    logic [FEC_CNT_W-1:0] r;
+    r = c;
+    if (c == '0) r = FEC_CNT_W'(1);
+    else if (c > FEC_CNT_MAX) r = FEC_CNT_MAX;
+    return r;
+  endfunction
+
+  // XOR value of the INJ_FEC value field: 0 acts as 0x01.
+  function automatic logic [FEC_VAL_W-1:0] fec_val_of(logic [FEC_VAL_W-1:0] v);
+    return (v == '0) ? FEC_VAL_W'(1) : v;
   endfunction
 
 endpackage

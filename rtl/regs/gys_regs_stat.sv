@@ -64,6 +64,11 @@ module gys_regs_stat #(
   localparam word_t SW_FAIL_REASON1 = 6'd7;
   localparam word_t SW_REPLAY_STATUS = 6'd8;
   localparam word_t SW_FRAME_ERR = 6'd9;
+  localparam word_t SW_FEC_STATUS = 6'd10;
+  // FEC_STATUS fields
+  localparam int unsigned FS_ACTIVE = 0;
+  localparam int unsigned FS_OFFER = 1;
+  localparam int unsigned FS_FAR_OFFER = 2;
   localparam int unsigned SW_CREDIT0 = 16;
   localparam int unsigned SW_PRBS0 = 32;
   // IRQ words: 4 * line + kind
@@ -129,7 +134,7 @@ module gys_regs_stat #(
       mapped = (s1_word_r < 6'd12);
       ro     = (s1_word_r[1:0] == IK_STATUS);
     end else begin
-      mapped = (s1_word_r <= SW_FRAME_ERR) ||
+      mapped = (s1_word_r <= SW_FEC_STATUS) ||
           ((int'(s1_word_r) >= SW_CREDIT0) && (int'(s1_word_r) < SW_CREDIT0 + 8)) ||
           ((int'(s1_word_r) >= SW_PRBS0) && (int'(s1_word_r) < SW_PRBS0 + int'(MAX_PHY)));
       ro = (s1_word_r != SW_FRAME_ERR) && (int'(s1_word_r) < SW_PRBS0);
@@ -172,6 +177,11 @@ module gys_regs_stat #(
       end
       SW_REPLAY_STATUS: rd_status = {i_lane_status.rtt_last, i_lane_status.replay_outstanding};
       SW_FRAME_ERR: rd_status[gys_cfg_pkg::MAX_VCS-1:0] = i_core_status.frame_err_sticky & VC_MASK;
+      SW_FEC_STATUS: begin
+        rd_status[FS_ACTIVE]    = i_lane_status.fec_active;
+        rd_status[FS_OFFER]     = i_lane_status.fec_offer;
+        rd_status[FS_FAR_OFFER] = i_lane_status.fec_far_offer;
+      end
       default: begin
         for (int v = 0; v < NUM_VCS; v++) begin
           if (int'(s1_word_r) == SW_CREDIT0 + v) begin

@@ -43,6 +43,7 @@ module gys_regs_store #(
     output logic o_link_disable,
     output gys_reg_pkg::reg_data_t o_inj_ctrl,
     output logic [23:0] o_inj_spacing,
+    output gys_reg_pkg::reg_data_t o_inj_fec_word,
     // Command pulses
     output logic o_apply_go,
     output logic o_sw_retrain,
@@ -94,6 +95,7 @@ module gys_regs_store #(
   logic      [TS_ENTRIES-1:0][gys_cfg_pkg::MAX_VCS-1:0] tstab_r;
   reg_data_t                                            inj_ctrl_r;
   logic      [          23:0]                           inj_spacing_r;
+  reg_data_t                                            inj_fec_r;
   logic                                                 apply_go_r;
   logic                                                 sw_retrain_r;
   logic                                                 clear_failed_r;
@@ -157,6 +159,7 @@ module gys_regs_store #(
       IW_CTRL:    rd_inj = inj_ctrl_r;
       IW_SPACING: rd_inj = {8'd0, inj_spacing_r};
       IW_COUNT:   rd_inj = i_inj_count;
+      IW_FEC:     rd_inj = inj_fec_r;
       default:    rd_inj = '0;
     endcase
   end
@@ -213,12 +216,16 @@ module gys_regs_store #(
     if (!i_rst_n) begin
       inj_ctrl_r    <= '0;
       inj_spacing_r <= INJ_SPACING_RST;
+      inj_fec_r     <= '0;
     end else if (wr_inj) begin
       if (i_acc_dec.word == IW_CTRL) begin
         inj_ctrl_r <= ((inj_ctrl_r & ~wmask) | (i_acc_wdata & wmask)) & INJ_CTRL_MASK;
       end
       if (i_acc_dec.word == IW_SPACING) begin
         inj_spacing_r <= (inj_spacing_r & ~wmask[23:0]) | (i_acc_wdata[23:0] & wmask[23:0]);
+      end
+      if (i_acc_dec.word == IW_FEC) begin
+        inj_fec_r <= ((inj_fec_r & ~wmask) | (i_acc_wdata & wmask)) & INJ_FEC_MASK;
       end
     end
   end
@@ -253,6 +260,7 @@ module gys_regs_store #(
   assign o_link_disable = control_r;
   assign o_inj_ctrl     = inj_ctrl_r;
   assign o_inj_spacing  = inj_spacing_r;
+  assign o_inj_fec_word = inj_fec_r;
   assign o_apply_go     = apply_go_r;
   assign o_sw_retrain   = sw_retrain_r;
   assign o_clear_failed = clear_failed_r;
@@ -273,6 +281,10 @@ module gys_regs_store #(
   // An access to a word that is not a register never writes.
   a_unmapped_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_acc_dec.mapped |-> !wr);
+
+  // INJ_FEC keeps only its field bits.
+  a_inj_fec_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_fec_r & ~INJ_FEC_MASK) == '0);
 
   // The shadows keep only their writable bits.
   for (genvar w = 0; w < TUNE_WORDS; w++) begin : g_a_mask
