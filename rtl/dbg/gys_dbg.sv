@@ -115,6 +115,7 @@ module gys_dbg #(
   lane_word_t                                        e0_lane_r;
   ev_vec_t                                           ev;
   ev_slots_t                                         slots;
+  ev_sym_t                                           sym;
   dbg_cfg_t                                          cfg;
   dbg_status_t                                       status;
   logic            [         NUM_COUNTERS-1:0]       sel_en;
@@ -214,6 +215,13 @@ module gys_dbg #(
     end
   end
 
+  // Corrected symbols per physical lane: a count of 0..8, absent lanes zero.
+  always_comb begin : c_sym
+    for (int p = 0; p < MAX_PHY; p++) begin
+      sym[p] = (p < NUM_LANES + 1) ? e0_lane_r.evt.fec_sym[p] : '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
@@ -249,6 +257,7 @@ module gys_dbg #(
       .i_rst_n   (i_rst_n),
       .i_ev      (ev),
       .i_slots   (slots),
+      .i_sym     (sym),
       .i_sel_en  (sel_en),
       .i_sel_code(sel_code),
       .i_glob_en (cfg.glob_en),
@@ -431,6 +440,22 @@ module gys_dbg #(
   assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n)
       lane_in_valid_r |-> lane_wr_ready)
   else $error("gys_dbg: lane event word lost at the crossing");
+
+  // FEC events as the FEC page gives them: a histogram bin and symbol counts (0..8 per lane)
+  // only with a corrected flit, one bin per corrected flit.
+  a_fec_hist :
+  assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n) $onehot0(
+      i_evt_lane.fec_hist
+  ) && ((i_evt_lane.fec_hist != '0) == i_evt_lane.fec_corr))
+  else $error("gys_dbg: FEC histogram bin without a corrected flit, or several");
+
+  for (genvar p = 0; p < MAX_PHY; p++) begin : g_a_sym
+    a_fec_sym :
+    assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n)
+        (i_evt_lane.fec_sym[p] <= FEC_SYM_W'(8)) &&
+        ((i_evt_lane.fec_sym[p] == '0) || i_evt_lane.fec_corr))
+    else $error("gys_dbg: FEC symbol count above 8 or without a corrected flit");
+  end
 
   // The trace RAM is never written and read in the same cycle.
   a_ram_one_port :

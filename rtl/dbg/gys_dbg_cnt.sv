@@ -2,8 +2,9 @@
 //              overflow and the counter-threshold compare of the trace trigger.
 //
 // Function: each counter selects one code of the flat event vector in two registered mux
-//           levels (S1: chunk of 16 codes by code[8:4]; S2: one code by code[3:0], SLOTS_IN
-//           gives its count), gated by its enable and the global enable and freeze at S2.
+//           levels (S1: chunk of 16 codes by code[8:4], and the count of a weighted code:
+//           SLOTS_IN 0..5 or FEC_SYM 0..8; S2: one code by code[3:0], or the count), gated by
+//           its enable and the global enable and freeze at S2.
 //           The CNT_W-bit value is a low half updated every cycle and a high half that takes
 //           the registered carry one cycle later, so no adder is longer than CNT_W/2 bits.
 //           Value = {hi + carry, lo} at any cycle. The snapshot latches lo, hi and carry of all
@@ -23,6 +24,7 @@ module gys_dbg_cnt #(
     // Event vector (registered by gys_dbg, both domains aligned)
     input  gys_dbg_pkg::ev_vec_t                      i_ev,
     input  gys_dbg_pkg::ev_slots_t                    i_slots,
+    input  gys_dbg_pkg::ev_sym_t                      i_sym,
     // Configuration
     input  logic                   [NUM_COUNTERS-1:0] i_sel_en,
     input  gys_evt_pkg::evt_code_t [NUM_COUNTERS-1:0] i_sel_code,
@@ -45,12 +47,14 @@ module gys_dbg_cnt #(
 
   localparam int unsigned LO_W = CNT_W / 2;
   localparam int unsigned HI_W = CNT_W - LO_W;
-  localparam int unsigned INC_W = gys_evt_pkg::EVT_CNT_W;
+  localparam int unsigned INC_W = CNT_INC_W;
+  localparam int unsigned SYM_SEL = 16;  // lanes a code[3:0] names; above MAX_PHY: zero
 
   typedef logic [LO_W-1:0] lo_t;
   typedef logic [HI_W-1:0] hi_t;
   typedef logic [INC_W-1:0] inc_t;
   typedef logic [EV_CHUNK-1:0] chunk_t;
+  typedef logic [SYM_SEL-1:0][gys_evt_pkg::FEC_SYM_W-1:0] sym_sel_t;
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
@@ -61,52 +65,82 @@ module gys_dbg_cnt #(
   if (!((CNT_W >= 8) && (CNT_W <= 48) && (CNT_W % 2 == 0))) begin : g_bad_width
     $error("gys_dbg_cnt: CNT_W must be even, 8..48");
   end
+  // The increment holds the largest weighted count: 8 corrected symbols of one lane.
+  if (!((1 << INC_W) > 8) || (INC_W > CNT_W / 2)) begin : g_bad_inc
+    $error("gys_dbg_cnt: increment width does not hold a count of 8");
+  end
+  if (!((SYM_CODE_BASE % EV_CHUNK == 0) && (gys_evt_pkg::MAX_PHY <= SYM_SEL))) begin : g_bad_sym
+    $error("gys_dbg_cnt: the FEC_SYM codes must fill one chunk from its start");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  chunk_t [NUM_COUNTERS-1:0]      s1_chunk_r;  // S1: the selected chunk of 16 codes
-  inc_t   [NUM_COUNTERS-1:0]      s1_slots_r;  // S1: the SLOTS_IN count of the selected VC
-  logic   [NUM_COUNTERS-1:0]      s1_is_slot_r;
-  logic   [NUM_COUNTERS-1:0][3:0] s1_bit_r;  // code[3:0] that selected S1
-  inc_t   [NUM_COUNTERS-1:0]      s2_inc_r;  // S2: increment of the counter
-  inc_t   [NUM_COUNTERS-1:0]      s2_inc_nxt;
-  lo_t    [NUM_COUNTERS-1:0]      lo_r;
-  lo_t    [NUM_COUNTERS-1:0]      lo_nxt;
-  hi_t    [NUM_COUNTERS-1:0]      hi_r;
-  hi_t    [NUM_COUNTERS-1:0]      hi_nxt;
-  logic   [NUM_COUNTERS-1:0]      cy_r;  // carry of the low half, taken by the high half next
-  logic   [NUM_COUNTERS-1:0]      cy_nxt;
-  logic   [NUM_COUNTERS-1:0]      ovf_nxt;
-  logic   [NUM_COUNTERS-1:0]      ovf_r;
-  lo_t    [NUM_COUNTERS-1:0]      snap_lo_r;
-  hi_t    [NUM_COUNTERS-1:0]      snap_hi_r;
-  logic   [NUM_COUNTERS-1:0]      snap_cy_r;
-  logic                           count_on;
-  lo_t                            rd_lo_r;
-  hi_t                            rd_hi_r;
-  logic                           rd_cy_r;
-  lo_t                            thr_lo_r;
-  hi_t                            thr_hi_r;
-  logic                           thr_hi_gt_r;
-  logic                           thr_hi_eq_r;
-  logic                           thr_lo_ge_r;
-  logic                           thr_hit_r;
+  chunk_t   [NUM_COUNTERS-1:0]      s1_chunk_r;  // S1: the selected chunk of 16 codes
+  inc_t     [NUM_COUNTERS-1:0]      s1_wt_r;  // S1: the count of the selected weighted code
+  logic     [NUM_COUNTERS-1:0]      s1_is_wt_r;
+  logic     [NUM_COUNTERS-1:0][3:0] s1_bit_r;  // code[3:0] that selected S1
+  inc_t     [NUM_COUNTERS-1:0]      s2_inc_r;  // S2: increment of the counter
+  inc_t     [NUM_COUNTERS-1:0]      s2_inc_nxt;
+  lo_t      [NUM_COUNTERS-1:0]      lo_r;
+  lo_t      [NUM_COUNTERS-1:0]      lo_nxt;
+  hi_t      [NUM_COUNTERS-1:0]      hi_r;
+  hi_t      [NUM_COUNTERS-1:0]      hi_nxt;
+  logic     [NUM_COUNTERS-1:0]      cy_r;  // carry of the low half, taken by the high half next
+  logic     [NUM_COUNTERS-1:0]      cy_nxt;
+  logic     [NUM_COUNTERS-1:0]      ovf_nxt;
+  logic     [NUM_COUNTERS-1:0]      ovf_r;
+  lo_t      [NUM_COUNTERS-1:0]      snap_lo_r;
+  hi_t      [NUM_COUNTERS-1:0]      snap_hi_r;
+  logic     [NUM_COUNTERS-1:0]      snap_cy_r;
+  logic                             count_on;
+  lo_t                              rd_lo_r;
+  hi_t                              rd_hi_r;
+  logic                             rd_cy_r;
+  lo_t                              thr_lo_r;
+  hi_t                              thr_hi_r;
+  logic                             thr_hi_gt_r;
+  logic                             thr_hi_eq_r;
+  logic                             thr_lo_ge_r;
+  logic                             thr_hit_r;
 
-  chunk_t [   EV_CHUNKS-1:0]      ev_chunks;
+  chunk_t   [   EV_CHUNKS-1:0]      ev_chunks;
+  sym_sel_t                         sym_sel;
+  inc_t     [NUM_COUNTERS-1:0]      s1_wt_nxt;
+  logic     [NUM_COUNTERS-1:0]      s1_is_wt_nxt;
+
   assign ev_chunks = i_ev;
   assign count_on  = i_glob_en && !i_freeze;
 
+  always_comb begin : c_sym_sel
+    sym_sel = '0;
+    for (int p = 0; p < gys_evt_pkg::MAX_PHY; p++) sym_sel[p] = i_sym[p];
+  end
+
   // ---------------------------------------------------------------------------------------
   // Select pipeline. S1 and S2 are datapath registers loaded every cycle (no reset needed:
-  // the increment S2 produces is gated by the reset-held enables until valid).
+  // the increment S2 produces is gated by the reset-held enables until valid). The weighted
+  // count is an 8:1 mux of 3 bits and a 16:1 mux of 4 bits beside the 32:1 chunk mux of 16
+  // bits, then one 2:1 select: shallower than the chunk mux.
   // ---------------------------------------------------------------------------------------
+  always_comb begin : c_s1_wt
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      if (i_sel_code[c][8:4] == 5'(SYM_CODE_BASE >> 4)) begin
+        s1_wt_nxt[c] = inc_t'(sym_sel[i_sel_code[c][3:0]]);
+      end else begin
+        s1_wt_nxt[c] = inc_t'(i_slots[i_sel_code[c][2:0]]);
+      end
+      s1_is_wt_nxt[c] = (i_sel_code[c][8:3] == 6'(SLOT_CODE_BASE >> 3)) ||
+          (i_sel_code[c][8:4] == 5'(SYM_CODE_BASE >> 4));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_COUNTERS; c++) begin
-      s1_chunk_r[c]   <= ev_chunks[i_sel_code[c][8:4]];
-      s1_slots_r[c]   <= i_slots[i_sel_code[c][2:0]];
-      s1_is_slot_r[c] <= (i_sel_code[c][8:3] == 6'(SLOT_CODE_BASE >> 3));
-      s1_bit_r[c]     <= i_sel_code[c][3:0];
+      s1_chunk_r[c] <= ev_chunks[i_sel_code[c][8:4]];
+      s1_wt_r[c]    <= s1_wt_nxt[c];
+      s1_is_wt_r[c] <= s1_is_wt_nxt[c];
+      s1_bit_r[c]   <= i_sel_code[c][3:0];
     end
   end
 
@@ -114,8 +148,8 @@ module gys_dbg_cnt #(
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       if (!(count_on && i_sel_en[c])) begin
         s2_inc_nxt[c] = '0;
-      end else if (s1_is_slot_r[c]) begin
-        s2_inc_nxt[c] = s1_slots_r[c];
+      end else if (s1_is_wt_r[c]) begin
+        s2_inc_nxt[c] = s1_wt_r[c];
       end else begin
         s2_inc_nxt[c] = inc_t'(s1_chunk_r[c][s1_bit_r[c]]);
       end

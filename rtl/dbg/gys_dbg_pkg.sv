@@ -1,7 +1,8 @@
 // gys_dbg_pkg: types and constant functions of the debug unit gys_dbg.
 //
 // Function: the flat event vector (one bit per 9-bit event code, built from the event structs
-//           of both domains), the trace group of each code, the lane-to-core crossing word and
+//           of both domains), the weighted codes (SLOTS_IN, FEC_SYM) and the counter
+//           increment width, the trace group of each code, the lane-to-core crossing word and
 //           the 128-bit trace entry format of the debug unit's page (doc/units/dbg.rst).
 // Latency:  none (types and functions only).
 // Handshakes: none.
@@ -14,12 +15,21 @@ package gys_dbg_pkg;
   localparam int unsigned EV_CHUNK = 16;  // codes per chunk of the select and find trees
   localparam int unsigned EV_CHUNKS = EV_N / EV_CHUNK;
   localparam int unsigned SLOT_CODE_BASE = 'h048;  // SLOTS_IN of VC 0
+  // FEC_SYM of physical lane 0
+  localparam int unsigned SYM_CODE_BASE = int'(EVT_LANE_BASE) + EVT_LANE_STRIDE * EVG_FEC_SYM;
+  // Counter increment: the largest count one event code adds in one cycle (SLOTS_IN up to 5
+  // in EVT_CNT_W bits, FEC_SYM up to 8 in FEC_SYM_W bits).
+  localparam int unsigned CNT_INC_W = (FEC_SYM_W > EVT_CNT_W) ? FEC_SYM_W : EVT_CNT_W;
+  // Trace group of the codes that are counted but not traced (the FEC groups).
+  localparam int unsigned TRG_NONE = NUM_TRACE_GROUPS;
   localparam int unsigned TS_W = 32;  // trace timestamp width
   localparam int unsigned ENTRY_W = 128;
   localparam int unsigned PAYLOAD_W = 80;
 
   typedef logic [EV_N-1:0] ev_vec_t;
   typedef logic [MAX_VCS-1:0][EVT_CNT_W-1:0] ev_slots_t;
+  typedef logic [MAX_PHY-1:0][FEC_SYM_W-1:0] ev_sym_t;
+  typedef logic [NUM_TRACE_GROUPS-1:0] trace_mask_t;  // TRACE_MASK: bit per trace group
 
   // Trigger causes in the payload index of a trigger marker entry.
   localparam int unsigned TC_SW = 0;
@@ -49,24 +59,24 @@ package gys_dbg_pkg;
 
   // Configuration registers of the DBG block (register map), given by gys_dbg_regs.
   typedef struct packed {
-    logic                        glob_en;        // DBG_CTRL[0]
-    logic                        freeze;         // DBG_CTRL[1]
-    logic [15:0]                 hist_base;
-    logic [3:0]                  hist_log2w;
-    logic                        hist_thr_mode;
-    logic [14:0][15:0]           hist_thresh;
-    logic [15:0]                 trace_pre;
-    logic [15:0]                 trace_post;
-    logic [NUM_TRACE_GROUPS-1:0] trace_mask;
-    evt_code_t                   trig_code;
-    evt_code_t                   trig_cmask;
-    logic                        trig_code_en;
-    logic                        trig_cnt_en;
-    logic [5:0]                  trig_cnt_idx;
-    logic [47:0]                 trig_thr;
-    logic [47:0]                 drain_base;     // 16-byte aligned
-    logic [23:0]                 drain_size;
-    logic [4:0]                  drain_blen;
+    logic              glob_en;        // DBG_CTRL[0]
+    logic              freeze;         // DBG_CTRL[1]
+    logic [15:0]       hist_base;
+    logic [3:0]        hist_log2w;
+    logic              hist_thr_mode;
+    logic [14:0][15:0] hist_thresh;
+    logic [15:0]       trace_pre;
+    logic [15:0]       trace_post;
+    trace_mask_t       trace_mask;
+    evt_code_t         trig_code;
+    evt_code_t         trig_cmask;
+    logic              trig_code_en;
+    logic              trig_cnt_en;
+    logic [5:0]        trig_cnt_idx;
+    logic [47:0]       trig_thr;
+    logic [47:0]       drain_base;     // 16-byte aligned
+    logic [23:0]       drain_size;
+    logic [4:0]        drain_blen;
   } dbg_cfg_t;
 
   // Status of the units, read through gys_dbg_regs.
@@ -96,8 +106,8 @@ package gys_dbg_pkg;
     logic [31:0]       drain_beats;
   } dbg_status_t;
 
-  // Flat event vector: bit c is set when the event of code c fires (SLOTS_IN: a nonzero
-  // count). Absent VCs and lanes (beyond num_vcs, num_lanes) are forced to zero.
+  // Flat event vector: bit c is set when the event of code c fires (SLOTS_IN, FEC_SYM: a
+  // nonzero count). Absent VCs and lanes (beyond num_vcs, num_lanes) are forced to zero.
   function automatic ev_vec_t ev_vec(evt_core_t c, evt_lane_t l, int unsigned num_vcs,
                                      int unsigned num_lanes);
     ev_vec_t v;
@@ -154,6 +164,13 @@ package gys_dbg_pkg;
     v[9'h036] = l.retrain;
     v[9'h037] = l.lane_fail;
     v[9'h038] = l.link_down;
+    v[9'h039] = l.fec_corr;
+    v[9'h03A] = l.fec_uncorr;
+    v[9'h03B] = l.inj_fec;
+    v[9'h03C] = l.fec_unc_irq;
+    for (int unsigned k = 0; k < FEC_HIST_BINS; k++) begin
+      v[evt_lane_code(EVG_FEC_HIST, k)] = l.fec_hist[k];
+    end
     for (int unsigned p = 0; p < MAX_PHY; p++) begin
       if (p < num_lanes + 1) begin
         v[evt_lane_code(EVG_HDR_ERR, p)] = l.hdr_err[p];
@@ -165,6 +182,7 @@ package gys_dbg_pkg;
         v[evt_lane_code(EVG_PRBS_ERR, p)] = l.prbs_err[p];
         v[evt_lane_code(EVG_BAD_BLK, p)] = l.bad_blk[p];
         v[evt_lane_code(EVG_INJ_BIT_FLIP, p)] = l.inj_bit_flip[p];
+        v[evt_lane_code(EVG_FEC_SYM, p)] = (l.fec_sym[p] != '0);
       end
       if (p < num_lanes) begin
         v[evt_lane_code(EVG_BIP_ERR, p)] = l.bip_err[p];
@@ -174,13 +192,15 @@ package gys_dbg_pkg;
     return v;
   endfunction
 
-  // Trace group of a code (TRACE_MASK bit); codes that never fire give group 0.
+  // Trace group of a code (TRACE_MASK bit); codes that never fire give group 0; the FEC
+  // groups (histogram bins, symbols per lane) are counted only: TRG_NONE.
   function automatic int unsigned trace_group(int unsigned code);
     int unsigned g;
     g = TRG_CORE;
     if (code >= 'h008 && code <= 'h01F) g = TRG_SB;
     else if (code >= 'h020 && code <= 'h02B) g = TRG_LINK_TX;
     else if (code >= 'h02C && code <= 'h034) g = TRG_LINK_RX;
+    else if (code >= 'h039 && code <= 'h03C) g = TRG_FEC;
     else if (code >= 'h035 && code <= 'h03F) g = TRG_TRAIN;
     else if (code >= 'h040 && code < 'h040 + 8 * (EVG_MSG_OUT)) g = TRG_VC_TX;
     else if (code >= 'h040 + 8 * (EVG_MSG_OUT) && code < 'h100) g = TRG_VC_RX;
@@ -188,6 +208,7 @@ package gys_dbg_pkg;
       case ((code - 'h100) / 16)
         EVG_LOCK_GAINED, EVG_LOCK_LOST: g = TRG_LANE_LOCK;
         EVG_SKIP_INS, EVG_SKIP_DEL: g = TRG_LANE_SKIP;
+        EVG_FEC_HIST, EVG_FEC_SYM: g = TRG_NONE;
         default: g = TRG_LANE_ERR;
       endcase
     end
@@ -197,6 +218,10 @@ package gys_dbg_pkg;
   // Lane-domain codes: lane singletons and the per-lane groups.
   function automatic bit is_lane_code(int unsigned code);
     return (code >= 'h020 && code <= 'h03F) || (code >= 'h100);
+  endfunction
+
+  function automatic bit is_slot_code(int unsigned code);
+    return (code >= SLOT_CODE_BASE) && (code < SLOT_CODE_BASE + MAX_VCS);
   endfunction
 
   function automatic bit is_vc_code(int unsigned code);

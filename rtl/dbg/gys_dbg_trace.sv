@@ -28,7 +28,7 @@ module gys_dbg_trace #(
     input  gys_evt_pkg::trace_ctx_lane_t             i_ctx_lane,
     input  gys_evt_pkg::trace_ctx_core_t             i_ctx_core,
     // Configuration
-    input  logic                         [      9:0] i_mask,
+    input  gys_dbg_pkg::trace_mask_t                 i_mask,
     input  gys_evt_pkg::evt_code_t                   i_trig_code,
     input  gys_evt_pkg::evt_code_t                   i_trig_cmask,
     input  logic                                     i_trig_code_en,
@@ -73,12 +73,17 @@ module gys_dbg_trace #(
   typedef logic [3:0] bit_idx_t;
   typedef logic [4:0] chunk_idx_t;
 
-  // The codes that can fire in this configuration, and bit 0 for the trigger marker: the
-  // capture FIFO stores only these bits of a vector (a constant selection, wiring only), about
-  // 210 of the 512 at eight VCs and eight lanes.
+  // The codes that can fire in this configuration and belong to a trace group, and bit 0 for
+  // the trigger marker: the capture FIFO stores only these bits of a vector (a constant
+  // selection, wiring only). The SLOTS_IN bits are not stored either: a SLOTS_IN event is a
+  // nonzero slot count, so the count carried beside the vector (zeroed when its code is not
+  // captured) gives the bit back at the FIFO's output.
   function automatic ev_vec_t cap_live();
     ev_vec_t v;
-    v    = ev_vec('1, '1, NUM_VCS, NUM_LANES);
+    v = ev_vec('1, '1, NUM_VCS, NUM_LANES);
+    for (int c = 0; c < EV_N; c++) begin
+      if ((trace_group(c) == TRG_NONE) || is_slot_code(c)) v[c] = 1'b0;
+    end
     v[0] = 1'b1;
     return v;
   endfunction
@@ -158,6 +163,11 @@ module gys_dbg_trace #(
   if (CAP_DEPTH * $bits(cap_vec_t) > 4096) begin : g_bad_cap_bits
     $error("gys_dbg_trace: capture FIFO storage above 4,096 bits");
   end
+  // An entry's count field holds a slot count (up to 5); the FEC symbol counts (up to 8) are
+  // counted, never traced.
+  if (trace_group(SYM_CODE_BASE) != TRG_NONE) begin : g_bad_sym_trace
+    $error("gys_dbg_trace: FEC_SYM codes in a trace group, their count exceeds the entry field");
+  end
 
   // Constant per-code tables: the codes of each capture group, the codes with each code bit
   // set. The mask and the trigger compare are then a few wide AND/OR terms.
@@ -167,7 +177,9 @@ module gys_dbg_trace #(
   function automatic grp_tab_t grp_table();
     grp_tab_t t;
     t = '0;
-    for (int c = 1; c < EV_N; c++) t[trace_group(c)][c] = 1'b1;
+    for (int c = 1; c < EV_N; c++) begin
+      if (trace_group(c) != TRG_NONE) t[trace_group(c)][c] = 1'b1;
+    end
     return t;
   endfunction
 
@@ -182,7 +194,7 @@ module gys_dbg_trace #(
   localparam grp_tab_t GRP_TAB = grp_table();
   localparam bit_tab_t BIT_TAB = bit_table();
 
-  function automatic ev_vec_t group_mask(logic [gys_evt_pkg::NUM_TRACE_GROUPS-1:0] mask);
+  function automatic ev_vec_t group_mask(trace_mask_t mask);
     ev_vec_t m;
     m = '0;
     for (int g = 0; g < gys_evt_pkg::NUM_TRACE_GROUPS; g++) if (mask[g]) m |= GRP_TAB[g];
@@ -337,9 +349,11 @@ module gys_dbg_trace #(
   end
 
   always_comb begin : c_push
-    push_vec          = '0;
-    push_vec.bits     = cap_pack({t1_cap_r[EV_N-1:1], trig_now});
-    push_vec.slots    = t1_slots_r;
+    push_vec      = '0;
+    push_vec.bits = cap_pack({t1_cap_r[EV_N-1:1], trig_now});
+    for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) begin
+      push_vec.slots[v] = t1_cap_r[SLOT_CODE_BASE+v] ? t1_slots_r[v] : '0;
+    end
     push_vec.ctx_lane = t1_ctx_lane_r;
     push_vec.ctx_core = t1_ctx_core_r;
     push_vec.ts       = t1_ts_r;
@@ -444,8 +458,11 @@ module gys_dbg_trace #(
   end
 
   always_comb begin : c_head
-    fifo_head_vec          = '0;
-    fifo_head_vec.bits     = cap_unpack(fifo_head.bits);
+    fifo_head_vec      = '0;
+    fifo_head_vec.bits = cap_unpack(fifo_head.bits);
+    for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) begin
+      fifo_head_vec.bits[SLOT_CODE_BASE+v] = (fifo_head.slots[v] != '0);
+    end
     fifo_head_vec.slots    = fifo_head.slots;
     fifo_head_vec.ctx_lane = fifo_head.ctx_lane;
     fifo_head_vec.ctx_core = fifo_head.ctx_core;
