@@ -72,6 +72,11 @@ interface regs_if;
   logic [NP-1:0] inj_bit_flip;
   logic [6:0] inj_bit;
   logic [NP-1:0] inj_prbs_err;
+  logic inj_fec;
+  logic [2:0] inj_fec_lane;
+  logic [7:0] inj_fec_pos;
+  logic [4:0] inj_fec_count;
+  logic [7:0] inj_fec_val;
   logic [NV-1:0] inj_poison;
   logic inj_sb_crc;
   // Interrupts

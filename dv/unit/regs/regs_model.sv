@@ -116,6 +116,8 @@ class regs_model;
       add($sformatf("CREDIT_CAP[%0d]", v), 'h1A0 + 4 * v, AT_RW, {
           5'd0, cc.thresh_slots[v], 5'd0, cc.cap_slots[v]}, m);
     end
+    // FEC page, registers: [0] REQ reset 0, [12:8] UNC_WIN reset 20, [31:16] UNC_THRESH reset 0.
+    add("FEC_CTRL", 'h1C0, AT_RW, 20 << 8, 32'hFFFF_1F01);
     for (int t = 0; t < 64; t++) begin
       add($sformatf("TS_TABLE[%0d]", t), 'h200 + 4 * t, AT_RW, 32'hFF, vcm);
     end
@@ -130,6 +132,7 @@ class regs_model;
     add("FAIL_REASON1", 'h41C, AT_RO, 0, (num_phy > 8) ? 32'hF : 0);
     add("REPLAY_STATUS", 'h420, AT_RO, 0, '1);
     add("FRAME_ERR", 'h424, AT_W1C, 0, vcm);
+    add("FEC_STATUS", 'h428, AT_RO, 0, 32'h7);
     for (int v = 0; v < 8; v++) begin
       add($sformatf("CREDIT_STATUS[%0d]", v), 'h440 + 4 * v, AT_RO, 0,
           (v < num_vcs) ? 32'h07FF_07FF : 0);
@@ -140,7 +143,7 @@ class regs_model;
     // IRQ
     begin
       string ln[3] = '{"ERR", "LINK", "DBG"};
-      bit [31:0] lm[3] = '{ones(18), ones(8), ones(5)};
+      bit [31:0] lm[3] = '{ones(19), ones(8), ones(5)};
       for (int l = 0; l < 3; l++) begin
         add({"IRQ_", ln[l], "_RAW"}, 'h500 + 16 * l, AT_W1C, 0, lm[l]);
         add({"IRQ_", ln[l], "_EN"}, 'h504 + 16 * l, AT_RW, 0, lm[l]);
@@ -153,6 +156,8 @@ class regs_model;
     add("INJ_SPACING", 'h604, AT_RW, 1024, 32'hFF_FFFF);
     add("INJ_CMD", 'h608, AT_WO, 0, 32'h3);
     add("INJ_COUNT", 'h60C, AT_RO, 0, '1);
+    // [2:0] lane, [15:8] first byte, [20:16] byte count, [31:24] XOR value.
+    add("INJ_FEC", 'h610, AT_RW, 0, 32'hFF1F_FF07);
     foreach (regs[i]) begin
       if (regs[i].name inside {"APPLY_STATUS", "LAST_ACCESS", "INJ_COUNT"}) regs[i].volatile = 1;
       if ((regs[i].addr >= 'h400) && (regs[i].addr < 'h600)) regs[i].volatile = 1;

@@ -1,8 +1,8 @@
 // regs_test_apply: the shadows and APPLY. Shadows do not reach the units before GO; GO moves
 // the whole set, each domain switching in one cycle; BUSY, IGNORED and the apply count; the
-// link-reset fields (credit reserves and caps, AM interval, lane enable) wait for the link
-// reset of their domain; the time-slot table switches at once while the table is disabled
-// and otherwise at the table wrap. Expected unit values are built from the register words
+// link-reset fields (credit reserves and caps, AM interval, lane enable, FEC offer) wait for
+// the link reset of their domain; the time-slot table switches at once while the table is
+// disabled and otherwise at the table wrap. Expected unit values are built from the register words
 // with the field positions of doc/registers.rst.
 class regs_test_apply extends regs_test_base;
   int unsigned core_switches;
@@ -26,6 +26,7 @@ class regs_test_apply extends regs_test_base;
       d = rand32();
       if (r.addr == 'h138) d[1:0] = 2'(urand(3));
       if (r.addr == 'h13C) d[16] = ts_en;
+      if (r.addr == 'h1C0) d[0] = !m.v('h1C0) [0];  // the FEC offer always changes
       env.wr_ok(16'(r.addr), d);
       m.write(r.addr, d, 4'hF);
     end
@@ -90,9 +91,14 @@ class regs_test_apply extends regs_test_base;
     end
     mode = w('h138) [1:0];
     regs_log::check(vif.lane_cfg.prbs_mode == gys_pkg::prbs_mode_e'(mode), {what, ": prbs_mode"});
+    // FEC_CTRL: [12:8] UNC_WIN and [31:16] UNC_THRESH are apply fields.
+    regs_log::check(vif.lane_cfg.fec_unc_win == w('h1C0) [12:8], {what, ": fec_unc_win"});
+    regs_log::check(vif.lane_cfg.fec_unc_thresh == w('h1C0) [31:16], {what, ": fec_unc_thresh"});
   endfunction
 
-  function void check_lane_lr(string what, bit [31:0] am, bit [31:0] en);
+  // am, en, fec: the AM_INTERVAL, LANE_ENABLE and FEC_CTRL words the link reset latched.
+  function void check_lane_lr(string what, bit [31:0] am, bit [31:0] en, bit [31:0] fec);
+    regs_log::check(vif.lane_cfg.fec_req == fec[0], {what, ": fec_req"});
     regs_log::check(vif.lane_cfg.am_interval == am[15:0], {what, ": am_interval"});
     for (int p = 0; p < num_phy; p++) begin
       regs_log::check(vif.lane_cfg.lane_enable[p] == en[p], {what, ": lane_enable"});
@@ -128,12 +134,14 @@ class regs_test_apply extends regs_test_base;
         l = vif.lane_cfg;
         l.am_interval = '0;
         l.lane_enable = '0;
+        l.fec_req = '0;
         l0 = {vif.replay_cfg, l};
         while (mon_on) begin
           @(negedge vif.clk_lane);
           l = vif.lane_cfg;
           l.am_interval = '0;
           l.lane_enable = '0;
+          l.fec_req = '0;
           if (l0 != {vif.replay_cfg, l}) lane_switches++;
           l0 = {vif.replay_cfg, l};
         end
@@ -144,21 +152,23 @@ class regs_test_apply extends regs_test_base;
   virtual task run();
     bit [31:0] d;
     bit [31:0] res0[8], cap0[8], res1[8], cap1[8], tab0[64], tab1[64], tab2[64];
-    bit [31:0] am0, en0;
+    bit [31:0] am0, en0, fec0;
     for (int v = 0; v < 8; v++) begin
       res0[v] = w('h180 + 4 * v);
       cap0[v] = w('h1A0 + 4 * v);
     end
     for (int t = 0; t < 64; t++) tab0[t] = w('h200 + 4 * t);
-    am0 = w('h114);
-    en0 = w('h12C);
+    am0  = w('h114);
+    en0  = w('h12C);
+    fec0 = w('h1C0);
+    regs_log::check(fec0 == (20 << 8), "bench model: FEC_CTRL reset value");
     // Reset values reach the units.
     env.core_cycles(20);
     check_core("reset");
     check_core_lr("reset", res0, cap0);
     check_table("reset", tab0);
     check_lane("reset");
-    check_lane_lr("reset", am0, en0);
+    check_lane_lr("reset", am0, en0, fec0);
 
     // New shadows, table disabled: nothing moves before GO.
     write_random_shadows(1'b0);
@@ -189,7 +199,7 @@ class regs_test_apply extends regs_test_base;
     check_table("table disabled, at once", tab1);
     // Link-reset fields wait for the link reset of their domain.
     check_core_lr("before the core link reset", res0, cap0);
-    check_lane_lr("before the lane link reset", am0, en0);
+    check_lane_lr("before the lane link reset", am0, en0, fec0);
     for (int v = 0; v < 8; v++) begin
       res1[v] = w('h180 + 4 * v);
       cap1[v] = w('h1A0 + 4 * v);
@@ -197,10 +207,10 @@ class regs_test_apply extends regs_test_base;
     env.link_reset_core(5);
     env.core_cycles(2);
     check_core_lr("after the core link reset", res1, cap1);
-    check_lane_lr("lane fields after the core link reset", am0, en0);
+    check_lane_lr("lane fields after the core link reset", am0, en0, fec0);
     env.link_reset_lane(5);
     env.lane_cycles(2);
-    check_lane_lr("after the lane link reset", w('h114), w('h12C));
+    check_lane_lr("after the lane link reset", w('h114), w('h12C), w('h1C0));
 
     // An accepted GO clears IGNORED and counts.
     env.wr_ok(gys_reg_pkg::R_APPLY, 32'h1);

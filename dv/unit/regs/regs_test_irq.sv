@@ -3,6 +3,8 @@
 // cause in the same cycle; SET; EN with byte enables; STATUS = RAW & EN; the three outputs.
 // Expected RAW bits follow the cause table of doc/registers.rst.
 class regs_test_irq extends regs_test_base;
+  localparam int unsigned NCAUSE = 13;  // lane causes of lane_cause()
+
   function new(regs_env env_);
     super.new(env_);
   endfunction
@@ -60,6 +62,10 @@ class regs_test_irq extends regs_test_base;
         vif.evt_lane.lane_fail = 1;
         link[3] = 1;
       end
+      12: begin
+        vif.evt_lane.fec_unc_irq = 1;
+        err[18] = 1;
+      end
       default: ;
     endcase
   endtask
@@ -99,7 +105,7 @@ class regs_test_irq extends regs_test_base;
       @(posedge vif.clk_lane);
       #1;
       vif.evt_lane = '0;
-      for (int n = urand(4); n > 0; n--) lane_cause(urand(12), e_err, e_link);
+      for (int n = urand(4); n > 0; n--) lane_cause(urand(NCAUSE), e_err, e_link);
       if (urand(50) == 0) begin
         up = !up;
         vif.lane_status.lanes_up = up;
@@ -119,7 +125,7 @@ class regs_test_irq extends regs_test_base;
     check_raw(0, 0, 0, "after W1C of everything");
 
     // Every lane cause alone, as one single-cycle pulse.
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < NCAUSE; k++) begin
       e_err  = 0;
       e_link = 0;
       @(posedge vif.clk_lane);
@@ -233,7 +239,7 @@ class regs_test_irq extends regs_test_base;
     for (int n = 0; n < 8; n++) begin
       bit [31:0] s[3], en[3], g;
       bit [3:0] strb;
-      bit [31:0] lm[3] = '{m.ones(18), m.ones(8), m.ones(5)};
+      bit [31:0] lm[3] = '{m.ones(19), m.ones(8), m.ones(5)};
       for (int l = 0; l < 3; l++) begin
         s[l] = rand32() & lm[l];
         env.wr_ok(16'(gys_reg_pkg::R_IRQ_ERR_SET + 16 * l), s[l]);
@@ -251,15 +257,32 @@ class regs_test_irq extends regs_test_base;
       regs_log::check(vif.irq_err == ((s[0] & en[0]) != 0), "o_irq_err level");
       regs_log::check(vif.irq_link == ((s[1] & en[1]) != 0), "o_irq_link level");
       regs_log::check(vif.irq_dbg == ((s[2] & en[2]) != 0), "o_irq_dbg level");
-      regs_log::check(vif.irq_raw.err == s[0][17:0], "raw causes output");
+      regs_log::check(vif.irq_raw.err == s[0][18:0], "raw causes output");
       clear_all();
       env.core_cycles(4);
       regs_log::check(!vif.irq_err && !vif.irq_link && !vif.irq_dbg, "interrupts after W1C");
     end
     // W1C honours the byte enables.
-    env.wr_ok(gys_reg_pkg::R_IRQ_ERR_SET, 32'h3_0101);
+    env.wr_ok(gys_reg_pkg::R_IRQ_ERR_SET, 32'h7_0101);
     env.wr_ok(gys_reg_pkg::R_IRQ_ERR_RAW, '1, 4'h2);
-    env.rd_expect(gys_reg_pkg::R_IRQ_ERR_RAW, 32'h3_0001, "W1C with PSTRB");
+    env.rd_expect(gys_reg_pkg::R_IRQ_ERR_RAW, 32'h7_0001, "W1C with PSTRB");
     clear_all();
+    // FEC_UNC (bit 18) with its enable alone raises o_irq_err and reaches the raw causes
+    // output given to the sideband (irq_vec_t, 32 bits).
+    env.wr_ok(gys_reg_pkg::R_IRQ_ERR_EN, 32'h4_0000);
+    @(posedge vif.clk_lane);
+    #1 vif.evt_lane.fec_unc_irq = 1;
+    @(posedge vif.clk_lane);
+    #1 vif.evt_lane.fec_unc_irq = 0;
+    env.core_cycles(30);
+    regs_log::check(vif.irq_err, "FEC_UNC cause with its enable: o_irq_err low");
+    regs_log::check(vif.irq_raw.err == 19'h4_0000, $sformatf(
+                    "FEC_UNC cause: raw causes output 0x%05h", vif.irq_raw.err));
+    regs_log::check($bits(gys_reg_pkg::irq_vec_t) == 32, "irq_vec_t is not 32 bits");
+    env.rd_expect(gys_reg_pkg::R_IRQ_ERR_STATUS, 32'h4_0000, "IRQ_ERR_STATUS of FEC_UNC");
+    clear_all();
+    env.core_cycles(4);
+    regs_log::check(!vif.irq_err, "o_irq_err after the W1C of FEC_UNC");
+    env.wr_ok(gys_reg_pkg::R_IRQ_ERR_EN, 32'h0);
   endtask
 endclass

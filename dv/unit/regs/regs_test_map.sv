@@ -99,18 +99,18 @@ class regs_test_map extends regs_test_base;
         'h0FC,
         'h144,
         'h15C,
-        'h1C0,
+        'h1C4,
         'h1FC,
         'h300,
         'h3FC,
-        'h428,
+        'h42C,
         'h43C,
         'h460,
         'h4A4,
         'h4FC,
         'h530,
         'h5FC,
-        'h610,
+        'h614,
         'h6FC,
         'h700,
         'h0FFC,
@@ -177,8 +177,26 @@ class regs_test_map extends regs_test_base;
     m.write('h00C, 32'h5A5A_0000, 4'hF);
   endtask
 
+  // The FEC registers' fields (FEC page, registers): all ones and all zeros read back as the
+  // field bits only.
+  task check_fec_fields();
+    int unsigned addrs[2] = '{'h1C0, 'h610};
+    bit [31:0] fields[2] = '{32'hFFFF_1F01, 32'hFF1F_FF07};
+    foreach (addrs[k]) begin
+      env.wr_ok(16'(addrs[k]), '1);
+      m.write(addrs[k], '1, 4'hF);
+      regs_log::check(m.v(addrs[k]) == fields[k], "bench model of the FEC fields");
+      env.rd_expect(16'(addrs[k]), fields[k], "FEC register written with all ones");
+      env.wr_ok(16'(addrs[k]), '0);
+      m.write(addrs[k], '0, 4'hF);
+      env.rd_expect(16'(addrs[k]), '0, "FEC register written with zeros");
+    end
+    env.rd_expect(gys_reg_pkg::R_FEC_STATUS, 0, "FEC_STATUS with the status inputs at zero");
+  endtask
+
   virtual task run();
     check_reset();
+    check_fec_fields();
     check_access();
     check_pstrb();
     check_unmapped();

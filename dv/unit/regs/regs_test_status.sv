@@ -32,6 +32,9 @@ class regs_test_status extends regs_test_base;
     s.link_down_sticky = 1'(urand(2));
     s.replay_outstanding = 16'(urand(65536));
     s.rtt_last = 16'(urand(65536));
+    s.fec_active = 1'(urand(2));
+    s.fec_offer = 1'(urand(2));
+    s.fec_far_offer = 1'(urand(2));
     c = '0;
     for (int v = 0; v < num_vcs; v++) begin
       c.credit_avail[v] = 11'(urand(2048));
@@ -71,6 +74,9 @@ class regs_test_status extends regs_test_base;
     env.rd_expect(gys_reg_pkg::R_FAIL_REASON1, e, "FAIL_REASON1");
     env.rd_expect(gys_reg_pkg::R_REPLAY_STATUS, {s.rtt_last, s.replay_outstanding},
                   "REPLAY_STATUS");
+    // FEC page, registers: [0] ACTIVE, [1] OFFER, [2] FAR_OFFER.
+    env.rd_expect(gys_reg_pkg::R_FEC_STATUS, {29'd0, s.fec_far_offer, s.fec_offer, s.fec_active},
+                  "FEC_STATUS");
     for (int v = 0; v < 8; v++) begin
       e = (v < num_vcs) ? {5'd0, c.held_slots[v], 5'd0, c.credit_avail[v]} : 0;
       env.rd_expect(16'(gys_reg_pkg::R_CREDIT_STATUS0 + 4 * v), e, $sformatf("CREDIT_STATUS[%0d]", v
@@ -163,7 +169,25 @@ class regs_test_status extends regs_test_base;
     regs_log::check(!vif.link_disable, "LINK_DISABLE stayed set");
   endtask
 
+  // Every FEC_STATUS field alone, so a swapped or stuck bit cannot hide behind random values.
+  task check_fec_status();
+    for (int b = 0; b < 4; b++) begin
+      gys_reg_pkg::lane_status_t s;
+      s = '0;
+      s.fec_active = (b == 0);
+      s.fec_offer = (b == 1);
+      s.fec_far_offer = (b == 2);
+      @(posedge vif.clk_lane);
+      #1 vif.lane_status = s;
+      env.core_cycles(60);
+      env.rd_expect(gys_reg_pkg::R_FEC_STATUS, (b < 3) ? (32'h1 << b) : 0, $sformatf(
+                    "FEC_STATUS with status bit %0d alone", b));
+      env.rd_expect(gys_reg_pkg::R_LINK_STATUS, 0, "LINK_STATUS beside the FEC status");
+    end
+  endtask
+
   virtual task run();
+    check_fec_status();
     for (int n = 0; n < 4; n++) check_status();
     check_prbs();
     check_frame_err();
