@@ -89,7 +89,7 @@ class dbg_env;
   // ---------------------------------------------------------------------------------------
   // Trace
   // ---------------------------------------------------------------------------------------
-  task trace_setup(int unsigned pre, int unsigned post, bit [9:0] mask);
+  task trace_setup(int unsigned pre, int unsigned post, gmask_t mask);
     regs.wr(R_TRACE_PRE, pre);
     regs.wr(R_TRACE_POST, post);
     regs.wr(R_TRACE_MASK, 32'(mask));

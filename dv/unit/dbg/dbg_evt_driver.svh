@@ -3,9 +3,12 @@
 // Function: each falling edge of a domain's clock drives the next cycle's events. Dense mode:
 //           every enabled code fires with probability 2^-density each cycle (several per
 //           cycle, every cycle at density 0). Burst: core_burst cycles in a row with every
-//           enabled core code firing, whatever the mode. Sparse mode: with probability sparse_pct a cycle
-//           gets one enabled code, sometimes two or three. SLOTS_IN comes with MSG_IN of its
-//           VC (1..5 slots). The core context (credit per VC) is random each cycle; the lane
+//           enabled core code firing, whatever the mode. Sparse mode: with probability
+//           sparse_pct a cycle gets one enabled code, sometimes two or three. SLOTS_IN comes
+//           with MSG_IN of its VC (1..5 slots). A corrected FEC flit (FEC_CORR) brings its histogram bin (k - 1
+//           for k = 1..8 corrected symbols) and the k symbols spread over the physical lanes
+//           (FEC_SYM counts, sum k; all on one lane with sym_one_pct, so a lane gets up to 8
+//           in one cycle). The core context (credit per VC) is random each cycle; the lane
 //           context carries the lane cycle number in its top 30 bits (a tag that ties a trace
 //           entry to its lane cycle). ACK round-trip samples are random with rtt_pct per lane
 //           cycle, in [rtt_lo, rtt_hi].
@@ -27,27 +30,34 @@ class dbg_evt_driver;
   codes_t             lane_set;
   int unsigned        core_list                                                              [$];
   int unsigned        lane_list                                                              [$];
+  int unsigned        sym_one_pct;  // corrected flits with all symbols on one lane
+  int unsigned        sym_k_min;  // fewest corrected symbols of a corrected flit (1..8)
   int unsigned        rtt_pct;
   int unsigned        rtt_lo;
   int unsigned        rtt_hi;
   longint unsigned    ccyc;  // core cycle number of the values driven
   longint unsigned    lcyc;  // lane cycle number of the values driven
   longint unsigned    n_core_events;
-  longint unsigned    n_lane_events;
+  longint unsigned    n_lane_events;  // events of trace groups (the FEC groups are not)
+  codes_t             traceable;
 
   function new(virtual dbg_core_if cvif, virtual dbg_lane_if lvif, dbg_model model);
-    this.cvif  = cvif;
-    this.lvif  = lvif;
-    this.model = model;
-    dense      = 1;
-    density    = 1;
-    sparse_pct = 20;
-    rtt_pct    = 0;
-    rtt_lo     = 0;
-    rtt_hi     = 65535;
+    this.cvif   = cvif;
+    this.lvif   = lvif;
+    this.model  = model;
+    dense       = 1;
+    density     = 1;
+    sparse_pct  = 20;
+    sym_one_pct = 30;
+    sym_k_min   = 1;
+    rtt_pct     = 0;
+    rtt_lo      = 0;
+    rtt_hi      = 65535;
+    for (int c = 0; c < NCODES; c++) traceable[c] = (group_of(c) < NGROUPS);
   endfunction
 
-  // The codes the drivers may fire, split by domain (SLOTS_IN follows MSG_IN).
+  // The codes the drivers may fire, split by domain (SLOTS_IN follows MSG_IN, the FEC groups
+  // follow FEC_CORR).
   function void set_codes(codes_t set);
     codes_t v;
     v = set & valid_codes(model.vcs, model.lanes);
@@ -56,7 +66,7 @@ class dbg_evt_driver;
     core_list.delete();
     lane_list.delete();
     for (int c = 1; c < NCODES; c++) begin
-      if (!v[c] || is_slots(c)) continue;
+      if (!v[c] || is_slots(c) || is_hist(c) || is_sym(c)) continue;
       if (is_lane(c)) begin
         lane_set[c] = 1;
         lane_list.push_back(c);
@@ -117,15 +127,18 @@ class dbg_evt_driver;
     return e;
   endfunction
 
-  function gys_evt_pkg::evt_lane_t to_lane(codes_t b);
+  function gys_evt_pkg::evt_lane_t to_lane(codes_t b, sym_t sym);
     gys_evt_pkg::evt_lane_t e;
-    bit [24:0] s;
-    for (int i = 0; i < 25; i++) s[i] = b['h020+i];
+    bit [28:0] s;
+    for (int i = 0; i < 29; i++) s[i] = b['h020+i];
     e = '0;
-    {e.link_down, e.lane_fail, e.retrain, e.align_lost, e.slot_overflow, e.bad_slot,
-     e.bad_ctrl, e.episode, e.dup, e.seq_gap, e.crc_err, e.rx_ctrl, e.rx_data,
-     e.inj_nack_drop, e.inj_ack_drop, e.inj_seq, e.inj_crc, e.ack_sent, e.nack_rcvd,
-     e.nack_sent, e.timer_expiry, e.replay_flit, e.replay, e.tx_ctrl, e.tx_data} = s;
+    {e.fec_unc_irq, e.inj_fec, e.fec_uncorr, e.fec_corr, e.link_down, e.lane_fail, e.retrain,
+     e.align_lost, e.slot_overflow, e.bad_slot, e.bad_ctrl, e.episode, e.dup, e.seq_gap,
+     e.crc_err, e.rx_ctrl, e.rx_data, e.inj_nack_drop, e.inj_ack_drop, e.inj_seq, e.inj_crc,
+     e.ack_sent, e.nack_rcvd, e.nack_sent, e.timer_expiry, e.replay_flit, e.replay, e.tx_ctrl,
+     e.tx_data} = s;
+    for (int k = 0; k < NBINS; k++) e.fec_hist[k] = b[lane_code(11, k)];
+    for (int l = 0; l < MAXL + 1; l++) e.fec_sym[l] = sym[l];
     for (int l = 0; l < MAXL + 1; l++) begin
       e.hdr_err[l] = b[lane_code(0, l)];
       e.lock_gained[l] = b[lane_code(1, l)];
@@ -172,19 +185,36 @@ class dbg_evt_driver;
     end
   endtask
 
+  // A corrected flit's histogram bin and symbols per physical lane (FEC page, events).
+  function void fec_corr(ref codes_t b, ref sym_t sym);
+    int unsigned k;
+    sym = '0;
+    if (!b['h039]) return;
+    k = $urandom_range(8, sym_k_min);
+    b[lane_code(11, k-1)] = 1;
+    if ($urandom_range(99) < sym_one_pct) begin
+      sym[$urandom_range(model.lanes)] = 4'(k);
+    end else begin
+      for (int i = 0; i < k; i++) sym[$urandom_range(model.lanes)]++;
+    end
+    for (int l = 0; l <= model.lanes; l++) if (sym[l] != 0) b[lane_code(12, l)] = 1;
+  endfunction
+
   task run_lane();
     forever begin
       codes_t b;
       bit [41:0] ctx;
+      sym_t sym;
       @(negedge lvif.clk);
       lcyc++;
       b = '0;
       if (lane_on) b = rand_bits(lane_set, lane_list);
+      fec_corr(b, sym);
       ctx = {30'(lcyc), 12'($urandom)};
-      lvif.evt <= to_lane(b);
+      lvif.evt <= to_lane(b, sym);
       lvif.ctx <= ctx;
-      model.lane_cycle(lcyc, b, ctx);
-      n_lane_events += $countones(b);
+      model.lane_cycle(lcyc, b, ctx, sym);
+      n_lane_events += $countones(b & traceable);
       if (lane_on && $urandom_range(99) < rtt_pct) begin
         int unsigned r;
         r = $urandom_range(rtt_hi, rtt_lo);

@@ -3,10 +3,10 @@
 //
 // Function: records every event the drivers give (core cycles and lane cycles with their
 //           contexts) and every ACK round-trip sample. Predicts each counter's value (all
-//           occurrences of its code since the last clear, SLOTS_IN by its count, modulo the
-//           counter width), the histogram (bins by either edge rule, saturating counts, min,
-//           max, last, 48-bit sum) and, for the trace checker, the ordered event lists of
-//           each domain.
+//           occurrences of its code since the last clear, SLOTS_IN and FEC_SYM by their counts,
+//           FEC_SYM 0 to 8 per lane cycle, modulo the counter width), the histogram (bins by
+//           either edge rule, saturating counts, min, max, last, 48-bit sum) and, for the
+//           trace checker, the ordered event lists of each domain.
 // Latency:  none (transaction level).
 // Handshakes: none.
 class dbg_model;
@@ -22,6 +22,7 @@ class dbg_model;
     longint unsigned cyc;
     codes_t          bits;
     bit [41:0]       ctx;
+    sym_t            sym;
   } lane_rec_t;
 
   int unsigned     cnt_w;
@@ -45,13 +46,16 @@ class dbg_model;
     foreach (tot[i]) tot[i] = 0;
   endfunction
 
-  function void add_counts(codes_t bits, bit [MAXV-1:0][2:0] slots);
+  function void add_counts(codes_t bits, bit [MAXV-1:0][2:0] slots, sym_t sym);
     for (int w = 0; w < NCODES / 32; w++) begin
       if (bits[32*w+:32] == 0) continue;
       for (int b = 0; b < 32; b++) begin
         int c;
         c = 32 * w + b;
-        if (bits[c]) tot[c] += is_slots(c) ? slots[c-'h048] : 1;
+        if (!bits[c]) continue;
+        if (is_slots(c)) tot[c] += slots[c-'h048];
+        else if (is_sym(c)) tot[c] += sym[c%16];
+        else tot[c] += 1;
       end
     end
   endfunction
@@ -60,7 +64,7 @@ class dbg_model;
                            bit [MAXV-1:0][10:0] credit);
     core_rec_t r;
     if (bits == 0) return;
-    add_counts(bits, slots);
+    add_counts(bits, slots, '0);
     r.cyc = cyc;
     r.bits = bits;
     r.slots = slots;
@@ -69,13 +73,14 @@ class dbg_model;
     core_q.push_back(r);
   endfunction
 
-  function void lane_cycle(longint unsigned cyc, codes_t bits, bit [41:0] ctx);
+  function void lane_cycle(longint unsigned cyc, codes_t bits, bit [41:0] ctx, sym_t sym);
     lane_rec_t r;
     if (bits == 0) return;
-    add_counts(bits, '0);
+    add_counts(bits, '0, sym);
     r.cyc = cyc;
     r.bits = bits;
     r.ctx = ctx;
+    r.sym = sym;
     lane_at[cyc] = lane_q.size();
     lane_q.push_back(r);
   endfunction

@@ -14,8 +14,14 @@ package dbg_tb_pkg;
   localparam int unsigned MAXV = 8;
   localparam int unsigned MAXL = 8;
 
+  localparam int unsigned NGROUPS = 11;  // trace groups (TRACE_MASK bits)
+  localparam int unsigned NO_GROUP = 99;  // counted, not traced: the FEC groups
+  localparam int unsigned NBINS = 8;  // FEC histogram bins (1 to 8 corrected symbols)
+
   typedef bit [NCODES-1:0] codes_t;
   typedef bit [127:0] entry_t;
+  typedef bit [NGROUPS-1:0] gmask_t;
+  typedef bit [MAXL:0][3:0] sym_t;  // corrected symbols per physical lane
 
   int unsigned n_errors;
 
@@ -40,11 +46,22 @@ package dbg_tb_pkg;
     c = '0;
     for (int i = 'h001; i <= 'h003; i++) c[i] = 1;
     for (int i = 'h008; i <= 'h012; i++) c[i] = 1;
-    for (int i = 'h020; i <= 'h038; i++) c[i] = 1;
+    for (int i = 'h020; i <= 'h03C; i++) c[i] = 1;
     for (int g = 0; g < 9; g++) for (int v = 0; v < vcs; v++) c[vc_code(g, v)] = 1;
     for (int g = 0; g < 9; g++) for (int l = 0; l <= lanes; l++) c[lane_code(g, l)] = 1;
     for (int g = 9; g < 11; g++) for (int l = 0; l < lanes; l++) c[lane_code(g, l)] = 1;
+    for (int k = 0; k < NBINS; k++) c[lane_code(11, k)] = 1;  // FEC_HIST: bin k
+    for (int l = 0; l <= lanes; l++) c[lane_code(12, l)] = 1;  // FEC_SYM: physical lane
     return c;
+  endfunction
+
+  // FEC groups (event table): histogram bins and corrected symbols per physical lane.
+  function automatic bit is_hist(int unsigned code);
+    return code >= lane_code(11, 0) && code < lane_code(11, NBINS);
+  endfunction
+
+  function automatic bit is_sym(int unsigned code);
+    return code >= lane_code(12, 0) && code < lane_code(13, 0);
   endfunction
 
   function automatic bit is_lane(int unsigned code);
@@ -55,20 +72,29 @@ package dbg_tb_pkg;
     return code >= 'h048 && code < 'h050;
   endfunction
 
-  // Trace groups (specification, Trace groups).
+  // Trace groups (specification, Trace groups); the FEC groups are in none.
   function automatic int unsigned group_of(int unsigned code);
     if (code < 'h008) return 0;
     if (code < 'h020) return 1;
     if (code < 'h02C) return 2;
     if (code < 'h035) return 3;
+    if (code >= 'h039 && code <= 'h03C) return 10;
     if (code < 'h040) return 4;
     if (code < 'h070) return 5;
     if (code < 'h100) return 6;
     case ((code - 'h100) / 16)
       1, 2: return 8;
       3, 4: return 9;
+      11, 12: return NO_GROUP;
       default: return 7;
     endcase
+  endfunction
+
+  // Whether a code is captured under a TRACE_MASK value.
+  function automatic bit traced(gmask_t mask, int unsigned code);
+    int unsigned g;
+    g = group_of(code);
+    return (g < NGROUPS) && mask[g];
   endfunction
 
   // Trace entry fields (debug unit page, entry format).

@@ -1,6 +1,6 @@
 // dbg_test: the tests of the debug-unit bench, selected by +test=<name> (all when absent).
 //
-// Function: regs, counters, snapshot, overflow, hist, trace_sw, trace_code, trace_cnt,
+// Function: regs, counters, snapshot, overflow, hist, fec, trace_sw, trace_code, trace_cnt,
 //           trace_wrap, trace_clamp, trace_drop, trace_burst, drain_split, drain_err, retrain;
 //           each is
 //           written from the register map and the event table and checks against the model
@@ -8,6 +8,8 @@
 // Latency:  none.
 // Handshakes: none.
 class dbg_test;
+
+  localparam gmask_t ALL_GROUPS = '1;
 
   dbg_env env;
   dbg_reg_driver regs;
@@ -41,7 +43,12 @@ class dbg_test;
     for (int i = 0; i < 15; i++) regs.rd_check(R_HIST_THRESH0 + 4 * i, 16 * (i + 1), "HIST_THRESH");
     regs.rd_check(R_TRACE_PRE, half, "TRACE_PRE reset");
     regs.rd_check(R_TRACE_POST, half, "TRACE_POST reset");
-    regs.rd_check(R_TRACE_MASK, 32'h3FF, "TRACE_MASK reset");
+    regs.rd_check(R_TRACE_MASK, 32'h7FF, "TRACE_MASK reset");
+    regs.wr(R_TRACE_MASK, 32'hFFFF_FFFF);
+    regs.rd_check(R_TRACE_MASK, 32'h7FF, "TRACE_MASK fields: one bit per trace group");
+    regs.wr(R_TRACE_MASK, 32'h0000_0400);
+    regs.rd_check(R_TRACE_MASK, 32'h400, "TRACE_MASK bit 10 (FEC) alone");
+    regs.wr(R_TRACE_MASK, 32'h7FF);
     regs.rd_check(R_TRACE_STATUS, 0, "TRACE_STATUS reset");
     regs.rd_check(R_DRAIN_SIZE, 32'h1000, "DRAIN_SIZE reset");
     regs.rd_check(R_DRAIN_CTRL, 16, "DRAIN_CTRL reset");
@@ -307,9 +314,83 @@ class dbg_test;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // FEC events (event table; FEC page, events and counters): the four singletons, the
+  // histogram bins and the corrected symbols per physical lane, a count of 0 to 8 added in
+  // one lane cycle; then the trace: TRG_FEC alone captures the singletons and nothing of the
+  // FEC groups, every other group without TRG_FEC captures no FEC event.
+  task t_fec();
+    int unsigned sel[], pool[$];
+    bit en[];
+    entry_t e[$];
+    codes_t set;
+    int unsigned pre, post, n_fec;
+    gmask_t mask;
+    sel  = new[env.num_counters];
+    en   = new[env.num_counters];
+    // The weighted lane codes first (the heaviest ones: all symbols on one lane), then the
+    // rest of the FEC codes, then random codes.
+    pool = '{lane_code(12, 0), lane_code(12, env.num_lanes), 'h039, lane_code(11, 7)};
+    for (int l = 1; l < env.num_lanes; l++) pool.push_back(lane_code(12, l));
+    pool.push_back('h03A);
+    pool.push_back('h03B);
+    pool.push_back('h03C);
+    for (int k = 0; k < 7; k++) pool.push_back(lane_code(11, k));
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < env.num_counters; c++) begin
+        sel[c] = (c < pool.size()) ? pool[(c+round)%pool.size()] : rand_code();
+        en[c]  = 1;
+        env.set_sel(c, sel[c], 1);
+      end
+      regs.wr(R_DBG_CTRL, 1);
+      env.clear_counters();
+      set = '0;
+      for (int c = 'h039; c <= 'h03C; c++) set[c] = 1;
+      if (round == 2) set = '1;
+      evt.set_codes(set);
+      evt.dense = 1;
+      evt.density = (round == 0) ? 0 : 1;  // round 0: a corrected flit every lane cycle
+      evt.sym_one_pct = (round == 0) ? 60 : 30;
+      evt.sym_k_min = (round == 0) ? 6 : 1;  // round 0: up to 8 symbols on one lane
+      evt.core_on = 1;
+      evt.lane_on = 1;
+      env.wait_core(1500);
+      evt.quiesce();
+      if (model.tot['h039] == 0 || model.tot[lane_code(12, 0)] == 0)
+        fail($sformatf("fec round %0d: no corrected flit or no symbol on lane 0 driven", round));
+      if (round == 0 && model.tot[lane_code(11, 7)] == 0)
+        fail("fec: no corrected flit of 8 symbols driven");
+      check_counters(sel, en, 0, $sformatf("fec counters round %0d", round));
+    end
+    evt.sym_one_pct = 30;
+    evt.sym_k_min   = 1;
+    // Trace: TRG_FEC alone, FEC singletons with other lane events around them.
+    for (int m = 0; m < 2; m++) begin
+      pre = $urandom_range(32, 1);
+      post = $urandom_range(32, 1);
+      mask = '0;
+      mask[10] = 1;
+      if (m == 1) mask = ALL_GROUPS & ~gmask_t'(1 << 10);
+      env.trace_setup(pre, post, mask);
+      set = '0;
+      for (int c = 'h035; c <= 'h03C; c++) set[c] = 1;
+      for (int l = 0; l <= env.num_lanes; l++) set[lane_code(0, l)] = 1;
+      traffic_sparse(set, 30);
+      regs.cmd(DC_TRACE_ARM);
+      env.wait_core(60 * pre + 100);
+      regs.cmd(DC_TRACE_TRIGGER);
+      trace_run_and_drain(pre, post, mask, e);
+      n_fec = 0;
+      foreach (e[i]) if (!e_marker(e[i]) && group_of(e_code(e[i])) == 10) n_fec++;
+      if (m == 0 && n_fec != pre + post)
+        fail($sformatf("fec trace, TRG_FEC alone: %0d FEC entries of %0d", n_fec, pre + post));
+      if (m == 1 && n_fec != 0)
+        fail($sformatf("fec trace without TRG_FEC: %0d FEC entries", n_fec));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Trace helpers
-  task trace_run_and_drain(int unsigned pre, int unsigned post, bit [9:0] mask,
-                           output entry_t e[$]);
+  task trace_run_and_drain(int unsigned pre, int unsigned post, gmask_t mask, output entry_t e[$]);
     int unsigned st, held;
     bit wr;
     bit [31:0] d;
@@ -342,7 +423,7 @@ class dbg_test;
     bit [31:0] ti, si;
     pre  = $urandom_range(env.depth / 2, 1);
     post = $urandom_range(env.depth / 2 - 1, 1);
-    env.trace_setup(pre, post, 10'h3FF);
+    env.trace_setup(pre, post, ALL_GROUPS);
     t0 = env.irq_cnt[0];
     d0 = env.irq_cnt[1];
     traffic_sparse('1, 6);
@@ -350,7 +431,7 @@ class dbg_test;
     env.wait_trace_state(1, 100);
     env.wait_core(30 * pre + 100);
     regs.cmd(DC_TRACE_TRIGGER);
-    trace_run_and_drain(pre, post, 10'h3FF, e);
+    trace_run_and_drain(pre, post, ALL_GROUPS, e);
     if (e.size() > pre && e_index(e[pre]) != 1) fail("trace_sw: marker cause is not software");
     regs.rd(R_TRACE_TRIG_IDX, ti);
     regs.rd(R_TRACE_START_IDX, si);
@@ -362,12 +443,12 @@ class dbg_test;
     entry_t e[$];
     int unsigned pre, post, tc;
     codes_t set;
-    bit [9:0] mask;
+    gmask_t mask;
     pre = $urandom_range(env.depth / 4, 1);
     post = $urandom_range(env.depth / 4, 1);
     // Trigger on any lane of the HDR_ERR group: code 0x100, code mask 0x1F0.
     tc = lane_code(0, 0);
-    mask = 10'h3FF;
+    mask = ALL_GROUPS;
     mask[$urandom_range(6)] = 0;
     env.trace_setup(pre, post, mask);
     regs.wr(R_TRACE_TRIG, {3'd0, 1'b1, 3'd0, 9'h1F0, 7'd0, 9'(tc)});
@@ -403,14 +484,14 @@ class dbg_test;
     env.clear_counters();
     c_clear = evt.ccyc;
     thr = $urandom_range(60, 20);
-    env.trace_setup(pre, post, 10'h3FF);
+    env.trace_setup(pre, post, ALL_GROUPS);
     regs.wr(R_TRACE_TRIG_CNT, 0);
     regs.wr(R_TRACE_TRIG_THR_LO, thr);
     regs.wr(R_TRACE_TRIG_THR_HI, 0);
     regs.wr(R_TRACE_TRIG, {2'd0, 1'b1, 29'd0});
     traffic_sparse('1, 6);
     regs.cmd(DC_TRACE_ARM);
-    trace_run_and_drain(pre, post, 10'h3FF, e);
+    trace_run_and_drain(pre, post, ALL_GROUPS, e);
     regs.wr(R_TRACE_TRIG, 0);
     if (e.size() <= pre || !env.tchk.ts_found) return;
     if (e_index(e[pre]) != 4) fail("trace_cnt: marker cause is not the counter");
@@ -434,7 +515,7 @@ class dbg_test;
     entry_t e[$];
     int unsigned st, held;
     bit wr;
-    env.trace_setup(env.depth - 1, 0, 10'h3FF);
+    env.trace_setup(env.depth - 1, 0, ALL_GROUPS);
     traffic_sparse('1, 6);
     regs.cmd(DC_TRACE_ARM);
     env.wait_core(40 * env.depth);
@@ -442,20 +523,20 @@ class dbg_test;
     if (!wr) fail("trace_wrap: ring wrapped bit not set");
     if (held != env.depth - 1) fail($sformatf("trace_wrap: held %0d while armed", held));
     regs.cmd(DC_TRACE_TRIGGER);
-    trace_run_and_drain(env.depth - 1, 0, 10'h3FF, e);
+    trace_run_and_drain(env.depth - 1, 0, ALL_GROUPS, e);
   endtask
 
   // PRE and POST beyond the ring: the effective values of the debug unit's page.
   task t_trace_clamp();
     entry_t e[$];
     for (int k = 0; k < 2; k++) begin
-      env.trace_setup((k == 0) ? 16'hFFFF : 0, (k == 0) ? 5 : 16'hFFFF, 10'h3FF);
+      env.trace_setup((k == 0) ? 16'hFFFF : 0, (k == 0) ? 5 : 16'hFFFF, ALL_GROUPS);
       traffic_sparse('1, 6);
       regs.cmd(DC_TRACE_ARM);
       env.wait_core(30 * env.depth + 100);
       regs.cmd(DC_TRACE_TRIGGER);
-      if (k == 0) trace_run_and_drain(env.depth - 1, 0, 10'h3FF, e);
-      else trace_run_and_drain(0, env.depth - 1, 10'h3FF, e);
+      if (k == 0) trace_run_and_drain(env.depth - 1, 0, ALL_GROUPS, e);
+      else trace_run_and_drain(0, env.depth - 1, ALL_GROUPS, e);
     end
   endtask
 
@@ -480,7 +561,7 @@ class dbg_test;
     int unsigned st, h;
     bit wr;
     longint unsigned n0;
-    env.trace_setup(env.depth - 1, 0, 10'h3FF);
+    env.trace_setup(env.depth - 1, 0, ALL_GROUPS);
     evt.quiesce();
     evt.set_codes(set);
     regs.cmd(DC_TRACE_ARM);
@@ -509,7 +590,7 @@ class dbg_test;
     longint unsigned n0, n1, offered;
     longint unsigned base;
     if (env.depth > 256) begin
-      env.trace_setup(env.depth - 1, 0, 10'h3FF);
+      env.trace_setup(env.depth - 1, 0, ALL_GROUPS);
       evt.quiesce();
       regs.cmd(DC_TRACE_ARM);
       env.wait_core(20);
@@ -536,7 +617,7 @@ class dbg_test;
       base = 64'h2000;
       env.drain_setup(base, 65536, 16);
       env.drain(base, 65536, 16, held, e);
-      void'(env.tchk.check(e, 10'h3FF, 0, "trace_drop"));
+      void'(env.tchk.check(e, ALL_GROUPS, 0, "trace_drop"));
     end
     exact_burst(pick_core_codes(2), 3 * env.cap_burst(), offered, held, dropped);
     $display("trace_drop: exact burst of %0d cycles: %0d offered, %0d held, %0d dropped",
@@ -556,7 +637,7 @@ class dbg_test;
     base = 64'h2000;
     env.drain_setup(base, 65536, 16);
     env.drain(base, 65536, 16, held + 1, e);
-    void'(env.tchk.check(e, 10'h3FF, 0, "trace_drop exact"));
+    void'(env.tchk.check(e, ALL_GROUPS, 0, "trace_drop exact"));
     regs.cmd(DC_TRACE_ARM);
     regs.rd_check(R_TRACE_DROPPED, 0, "TRACE_DROPPED after the arm");
     regs.cmd(DC_TRACE_STOP);
@@ -581,7 +662,7 @@ class dbg_test;
     base = 64'h6000;
     env.drain_setup(base, 65536, 16);
     env.drain(base, 65536, 16, held + 1, e);
-    void'(env.tchk.check(e, 10'h3FF, 1, "trace_burst"));
+    void'(env.tchk.check(e, ALL_GROUPS, 1, "trace_burst"));
     regs.cmd(DC_TRACE_STOP);
   endtask
 
@@ -591,7 +672,7 @@ class dbg_test;
   task make_trace(int unsigned n, output int unsigned held);
     int unsigned st;
     bit wr;
-    env.trace_setup(n - 1, 0, 10'h3FF);
+    env.trace_setup(n - 1, 0, ALL_GROUPS);
     traffic_sparse('1, 6);
     regs.cmd(DC_TRACE_ARM);
     env.wait_core(30 * n + 200);
@@ -614,7 +695,7 @@ class dbg_test;
     env.mem.beats = 0;
     env.drain_setup(base, 65536, 16);
     env.drain(base, 65536, 16, held, e0);
-    void'(env.tchk.check(e0, 10'h3FF, 1, "drain reference"));
+    void'(env.tchk.check(e0, ALL_GROUPS, 1, "drain reference"));
     $display("MEASURED dbg drain_beats_per_cycle_x100 %0d (target 100)",
              100 * env.mem.beats / (env.mem.last_beat_cyc - env.mem.first_beat_cyc + 1));
     // One-beat bursts (DRAIN_CTRL = 1), no back-pressure: one AW and one beat per cycle.
@@ -675,7 +756,7 @@ class dbg_test;
     base = 64'h1234_5000;
     env.drain_setup(base, 65536, 4);
     env.drain(base, 65536, 4, held, e0);
-    void'(env.tchk.check(e0, 10'h3FF, 1, "drain_err reference"));
+    void'(env.tchk.check(e0, ALL_GROUPS, 1, "drain_err reference"));
     for (int kind = 0; kind < 2; kind++) begin
       int unsigned a0, a1, s0, nerr;
       env.mem.ready_pct   = $urandom_range(100, 50);
@@ -747,7 +828,7 @@ class dbg_test;
     base = 64'h3000_0000;
     env.drain_setup(base, 65536, 16);
     env.drain(base, 65536, 16, held, e0);
-    void'(env.tchk.check(e0, 10'h3FF, 1, "retrain reference"));
+    void'(env.tchk.check(e0, ALL_GROUPS, 1, "retrain reference"));
     // A slow drain of the same entries while the lane domain retrains and its clock stops.
     env.mem.ready_pct   = 20;
     env.mem.b_delay_max = 10;
@@ -779,6 +860,7 @@ class dbg_test;
     if (all || name == "snapshot") t_snapshot();
     if (all || name == "overflow") t_overflow();
     if (all || name == "hist") t_hist();
+    if (all || name == "fec") t_fec();
     if (all || name == "trace_sw") t_trace_sw();
     if (all || name == "trace_code") t_trace_code();
     if (all || name == "trace_cnt") t_trace_cnt();

@@ -51,7 +51,7 @@ class dbg_trace_check;
   endfunction
 
   // Returns the number of errors found.
-  function int check(entry_t e[$], bit [9:0] mask, bit contiguous, string what);
+  function int check(entry_t e[$], gmask_t mask, bit contiguous, string what);
     int errs;
     int unsigned first_core, last_core, first_lane, last_lane;
     longint unsigned c0, c1, l0, l1;
@@ -93,9 +93,9 @@ class dbg_trace_check;
         end
         continue;
       end
-      if (!mask[group_of(code)]) begin
+      if (!traced(mask, code)) begin
         errs++;
-        fail($sformatf("%s: entry %0d code 0x%03x of a masked group", what, i, code));
+        fail($sformatf("%s: entry %0d code 0x%03x of a masked or untraced group", what, i, code));
       end
       if (e_lane(e[i]) != is_lane(code)) begin
         errs++;
@@ -174,7 +174,7 @@ class dbg_trace_check;
           int j = model.core_at[c0]; j < model.core_q.size() && model.core_q[j].cyc <= c1; j++
       ) begin
         for (int c = 1; c < NCODES; c++) begin
-          if (!model.core_q[j].bits[c] || !mask[group_of(c)]) continue;
+          if (!model.core_q[j].bits[c] || !traced(mask, c)) continue;
           if (model.core_q[j].cyc == c0 && c < fc0) continue;
           if (model.core_q[j].cyc == c1 && c > fc1) continue;
           if (k >= core_seen.size() || e_code(
@@ -217,7 +217,7 @@ class dbg_trace_check;
           int j = model.lane_at[l0]; j < model.lane_q.size() && model.lane_q[j].cyc <= l1; j++
       ) begin
         for (int c = 1; c < NCODES; c++) begin
-          if (!model.lane_q[j].bits[c] || !mask[group_of(c)]) continue;
+          if (!model.lane_q[j].bits[c] || !traced(mask, c)) continue;
           if (model.lane_q[j].cyc == l0 && c < fl0) continue;
           if (model.lane_q[j].cyc == l1 && c > fl1) continue;
           if (k >= lane_seen.size() || e_code(e[lane_seen[k]]) != c) begin
