@@ -141,6 +141,29 @@ int gys_apply(gys_dev_t *dev, unsigned max_polls) {
   return rc;
 }
 
+int gys_fec_set(gys_dev_t *dev, int request, unsigned unc_win, unsigned unc_thresh) {
+  if (unc_win > (GYS_FEC_CTRL_UNC_WIN_MASK >> GYS_FEC_CTRL_UNC_WIN_SHIFT) ||
+      unc_thresh > (GYS_FEC_CTRL_UNC_THRESH_MASK >> GYS_FEC_CTRL_UNC_THRESH_SHIFT)) {
+    return GYS_E_ARG;
+  }
+  return gys_write(dev, GYS_FEC_CTRL,
+                   (uint32_t)(GYS_SET(GYS_FEC_CTRL_REQ, request ? 1u : 0u) |
+                              GYS_SET(GYS_FEC_CTRL_UNC_WIN, unc_win) |
+                              GYS_SET(GYS_FEC_CTRL_UNC_THRESH, unc_thresh)));
+}
+
+int gys_fec_status(gys_dev_t *dev, unsigned *active, unsigned *offer, unsigned *far_offer) {
+  uint32_t v;
+  int rc = gys_read(dev, GYS_FEC_STATUS, &v);
+  if (rc != GYS_OK) {
+    return rc;
+  }
+  *active = (unsigned)GYS_GET(v, GYS_FEC_STATUS_ACTIVE);
+  *offer = (unsigned)GYS_GET(v, GYS_FEC_STATUS_OFFER);
+  *far_offer = (unsigned)GYS_GET(v, GYS_FEC_STATUS_FAR_OFFER);
+  return GYS_OK;
+}
+
 int gys_link_disable(gys_dev_t *dev, int disable) {
   return gys_update(dev, GYS_CONTROL, GYS_CONTROL_LINK_DISABLE_MASK,
                     disable ? GYS_CONTROL_LINK_DISABLE_MASK : 0u);

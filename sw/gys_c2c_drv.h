@@ -76,6 +76,12 @@ int gys_tune_set(gys_dev_t *dev, const gys_tune_t *t);
 int gys_ts_table_set(gys_dev_t *dev, const uint8_t table[64], uint32_t period, int enable);
 int gys_apply(gys_dev_t *dev, unsigned max_polls);
 
+/* FEC: the offer (takes effect at the next link reset) and the uncorrectable-flit interrupt
+ * threshold per window of 2^unc_win lane cycles (0: off), written to FEC_CTRL's shadow; gys_apply
+ * makes them take effect. The mode of the current link and both offers from FEC_STATUS. */
+int gys_fec_set(gys_dev_t *dev, int request, unsigned unc_win, unsigned unc_thresh);
+int gys_fec_status(gys_dev_t *dev, unsigned *active, unsigned *offer, unsigned *far_offer);
+
 /* Link control. */
 int gys_link_up(gys_dev_t *dev, unsigned max_polls, unsigned poll_us);
 int gys_link_disable(gys_dev_t *dev, int disable);

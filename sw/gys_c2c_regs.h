@@ -190,6 +190,15 @@
 #define GYS_CREDIT_CAP_THRESH_SHIFT 16 /* apply */
 #define GYS_CREDIT_CAP_THRESH_MASK GYS_FIELD(16, 11)
 
+#define GYS_FEC_CTRL 0x01C0u
+#define GYS_FEC_CTRL_REQ_SHIFT 0 /* link reset: offer FEC in training */
+#define GYS_FEC_CTRL_REQ_MASK GYS_FIELD(0, 1)
+#define GYS_FEC_CTRL_UNC_WIN_SHIFT 8 /* apply: window of 2^UNC_WIN lane cycles */
+#define GYS_FEC_CTRL_UNC_WIN_MASK GYS_FIELD(8, 5)
+#define GYS_FEC_CTRL_UNC_THRESH_SHIFT 16 /* apply: uncorrectable flits per window, 0 off */
+#define GYS_FEC_CTRL_UNC_THRESH_MASK GYS_FIELD(16, 16)
+#define GYS_FEC_CTRL_UNC_WIN_RESET 20u
+
 /* TSTAB block: TS_TABLE[t], t = 0..63, bit v allows VC v in time slot t (wrap) */
 #define GYS_TS_ENTRIES 64u
 #define GYS_TS_TABLE(t) (0x0200u + 4u * (t))
@@ -250,6 +259,14 @@
 #define GYS_FRAME_ERR_VCS_SHIFT 0
 #define GYS_FRAME_ERR_VCS_MASK GYS_FIELD(0, 8)
 
+#define GYS_FEC_STATUS 0x0428u /* RO */
+#define GYS_FEC_STATUS_ACTIVE_SHIFT 0 /* FEC on in the current link */
+#define GYS_FEC_STATUS_ACTIVE_MASK GYS_FIELD(0, 1)
+#define GYS_FEC_STATUS_OFFER_SHIFT 1 /* this end's offer, latched at the last link reset */
+#define GYS_FEC_STATUS_OFFER_MASK GYS_FIELD(1, 1)
+#define GYS_FEC_STATUS_FAR_OFFER_SHIFT 2 /* the far end's offer on the lanes in use */
+#define GYS_FEC_STATUS_FAR_OFFER_MASK GYS_FIELD(2, 1)
+
 #define GYS_CREDIT_STATUS(v) (0x0440u + 4u * (v)) /* RO */
 #define GYS_CREDIT_STATUS_AVAIL_SHIFT 0
 #define GYS_CREDIT_STATUS_AVAIL_MASK GYS_FIELD(0, 11)
@@ -276,7 +293,7 @@
 #define GYS_IRQ_DBG_STATUS 0x0528u
 #define GYS_IRQ_DBG_SET 0x052Cu
 
-#define GYS_IRQ_ERR_ALL GYS_FIELD(0, 18)
+#define GYS_IRQ_ERR_ALL GYS_FIELD(0, 19)
 #define GYS_IE_CRC_ERR (1ul << 0)
 #define GYS_IE_SEQ_GAP (1ul << 1)
 #define GYS_IE_BAD_CTRL (1ul << 2)
@@ -295,6 +312,7 @@
 #define GYS_IE_TIMER_EXPIRY (1ul << 15)
 #define GYS_IE_LINK_DEAD (1ul << 16)
 #define GYS_IE_FAR_ERR (1ul << 17)
+#define GYS_IE_FEC_UNC (1ul << 18)
 
 #define GYS_IRQ_LINK_ALL GYS_FIELD(0, 8)
 #define GYS_IL_LINK_UP (1ul << 0)
@@ -335,6 +353,7 @@
 #define GYS_INJ_KIND_POISON 5u
 #define GYS_INJ_KIND_SB_CRC 6u
 #define GYS_INJ_KIND_PRBS_ERR 7u
+#define GYS_INJ_KIND_FEC_SYM 8u
 
 #define GYS_INJ_SPACING 0x0604u /* RW: APB cycles, below 64 acts as 64 */
 #define GYS_INJ_SPACING_CYCLES_SHIFT 0
@@ -347,6 +366,17 @@
 #define GYS_INJ_CMD_STOP_MASK GYS_FIELD(1, 1)
 
 #define GYS_INJ_COUNT 0x060Cu /* RO */
+
+#define GYS_INJ_FEC 0x0610u /* RW: fields of kind GYS_INJ_KIND_FEC_SYM */
+#define GYS_INJ_FEC_LANE_SHIFT 0 /* logical lane */
+#define GYS_INJ_FEC_LANE_MASK GYS_FIELD(0, 3)
+#define GYS_INJ_FEC_POS_SHIFT 8 /* first lane byte */
+#define GYS_INJ_FEC_POS_MASK GYS_FIELD(8, 8)
+#define GYS_INJ_FEC_COUNT_SHIFT 16 /* bytes: 0 acts as 1, above 16 as 16 */
+#define GYS_INJ_FEC_COUNT_MASK GYS_FIELD(16, 5)
+#define GYS_INJ_FEC_COUNT_MAX 16u
+#define GYS_INJ_FEC_VAL_SHIFT 24 /* XOR value: 0 acts as 0x01 */
+#define GYS_INJ_FEC_VAL_MASK GYS_FIELD(24, 8)
 
 /* ---------------------------------------------------------------------------------------- */
 /* DBG block (gys_dbg)                                                                      */
@@ -399,7 +429,19 @@
 
 #define GYS_TRACE_PRE 0x1600u
 #define GYS_TRACE_POST 0x1604u
-#define GYS_TRACE_MASK 0x1608u
+#define GYS_TRACE_MASK 0x1608u /* bit g captures trace group g */
+#define GYS_TRACE_MASK_ALL GYS_FIELD(0, 11)
+#define GYS_TRG_CORE (1ul << 0)
+#define GYS_TRG_SB (1ul << 1)
+#define GYS_TRG_LINK_TX (1ul << 2)
+#define GYS_TRG_LINK_RX (1ul << 3)
+#define GYS_TRG_TRAIN (1ul << 4)
+#define GYS_TRG_VC_TX (1ul << 5)
+#define GYS_TRG_VC_RX (1ul << 6)
+#define GYS_TRG_LANE_ERR (1ul << 7)
+#define GYS_TRG_LANE_LOCK (1ul << 8)
+#define GYS_TRG_LANE_SKIP (1ul << 9)
+#define GYS_TRG_FEC (1ul << 10)
 #define GYS_TRACE_TRIG 0x160Cu
 #define GYS_TRACE_TRIG_CODE_SHIFT 0
 #define GYS_TRACE_TRIG_CODE_MASK GYS_FIELD(0, 9)
