@@ -217,7 +217,7 @@ module gys_dbg #(
 
   // Corrected symbols per physical lane: a count of 0..8, absent lanes zero.
   always_comb begin : c_sym
-    for (int p = 0; p < MAX_PHY; p++) begin
+    for (int p = 0; p < gys_evt_pkg::MAX_PHY; p++) begin
       sym[p] = (p < NUM_LANES + 1) ? e0_lane_r.evt.fec_sym[p] : '0;
     end
   end
@@ -449,7 +449,7 @@ module gys_dbg #(
   ) && ((i_evt_lane.fec_hist != '0) == i_evt_lane.fec_corr))
   else $error("gys_dbg: FEC histogram bin without a corrected flit, or several");
 
-  for (genvar p = 0; p < MAX_PHY; p++) begin : g_a_sym
+  for (genvar p = 0; p < gys_evt_pkg::MAX_PHY; p++) begin : g_a_sym
     a_fec_sym :
     assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n)
         (i_evt_lane.fec_sym[p] <= FEC_SYM_W'(8)) &&
