@@ -69,7 +69,7 @@ Each field says when the unit acts on a change:
   wrap of the table (entry 63 to entry 0), or at once while ``TS_CTRL.EN`` is 0;
 * *link reset*: the value is latched by its unit at the next link reset (a retrain does not
   latch it). Used where a change under traffic would break an invariant (credit reserves and
-  caps, lane enable, AM interval).
+  caps, lane enable, AM interval, the FEC offer).
 
 GEN block
 ---------
@@ -143,6 +143,12 @@ offset  name               effect      reset         fields
 0x1A0   CREDIT_CAP[v]      see fields  per config    [10:0] cap: most credit outstanding
                                                      (link reset); [26:16] threshold of
                                                      unreturned credit for a credit flit (apply)
+0x1C0   FEC_CTRL           see fields  0, 20, 0      [0] REQ: offer FEC in training (link
+                                                     reset); [12:8] UNC_WIN: window of
+                                                     2^UNC_WIN lane cycles (apply); [31:16]
+                                                     UNC_THRESH: uncorrectable flits per window
+                                                     that set the error cause FEC_UNC, 0 off
+                                                     (apply). FEC page, registers
 ======  =================  ==========  ============  ============================================
 
 TSTAB block: ``TS_TABLE[t]`` at 0x200 + 4t, t = 0..63, effect *wrap*, reset 0xFF:
@@ -172,6 +178,10 @@ offset  name              access  fields
 0x420   REPLAY_STATUS     RO      [15:0] unacknowledged flits, [31:16] last ACK round
                                   trip in lane cycles
 0x424   FRAME_ERR         W1C     [v] VC v dropped a message on a framing error
+0x428   FEC_STATUS        RO      [0] ACTIVE: FEC on in the current link, [1] OFFER: this
+                                  end's offer latched at the last link reset, [2]
+                                  FAR_OFFER: the far end's offer on the lanes in use (0
+                                  before the first link up)
 0x440   CREDIT_STATUS[v]  RO      [10:0] transmit credit available, [26:16] receive
                                   slots held
 0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors of physical lane p, saturating
@@ -194,7 +204,9 @@ offset  name            causes (bit: cause)
         +0xC SET)       8 elastic-buffer error, 9 deskew overflow, 10 BIP error,
                         11 trace master SLVERR or DECERR, 12 sideband CRC error,
                         13 sideband down, 14 remote access failed, 15 replay timer
-                        expiry, 16 link taken down, 17 far end's error interrupt
+                        expiry, 16 link taken down, 17 far end's error interrupt,
+                        18 FEC_UNC: uncorrectable FEC flits reached FEC_CTRL.UNC_THRESH
+                        in a window (lane cause, ``fec_unc_irq``)
 0x510   IRQ_LINK_*      0 link up, 1 link down (lanes up fell), 2 retrain, 3 lane
                         failure, 4 transmit ready dropped, 5 link taken down,
                         6 training-parameter mismatch, 7 far end's link interrupt
@@ -211,18 +223,25 @@ offset  name          access  reset     fields
 0x600   INJ_CTRL      RW      0         [3:0] kind (``inj_kind_e``: 0 flit CRC, 1 SEQ,
                                         2 drop a standalone ACK, 3 drop a NACK, 4 lane bit
                                         flip, 5 poison a message, 6 sideband CRC, 7 PRBS
-                                        error), [11:8] physical lane (kinds 4, 7), [22:16] bit
-                                        of the 66-bit word (kind 4), [26:24] VC (kind 5),
-                                        [31] REPEAT
+                                        error, 8 FEC symbol errors; 9 to 15 inject nothing),
+                                        [11:8] physical lane (kinds 4, 7), [22:16] bit of the
+                                        66-bit word (kind 4), [26:24] VC (kind 5), [31] REPEAT
 0x604   INJ_SPACING   RW      1024      [23:0] APB cycles between injections when REPEAT
                                         (values below 64 act as 64)
 0x608   INJ_CMD       WO      --        [0] GO (one injection, or start repeating),
                                         [1] STOP
 0x60C   INJ_COUNT     RO      0         [31:0] injections requested since reset
+0x610   INJ_FEC       RW      0         kind 8 (``INJ_FEC_SYM``): [2:0] logical lane, [15:8]
+                                        first lane byte, [20:16] number of bytes (0 acts as 1,
+                                        above 16 as 16), [31:24] XOR value (0 acts as 0x01);
+                                        sampled with each request (one-shot or every
+                                        INJ_SPACING) and carried with it to gys_fec
 ======  ============  ======  ========  ======================================================
 
 An injection acts on the next eligible item of its unit (the next data flit, standalone ACK,
-NACK, transmitted block, message, sideband packet); requests made while one is pending merge.
+NACK, transmitted block, message, sideband packet, flit in FEC mode); requests made while one is
+pending merge. Kind 8 XORs the value into the bytes of the logical lane's part of the next flit
+the FEC encoder takes (FEC page, encoder).
 Each unit reports the injection done as an event (``EVT_INJ_*``), which the counters count.
 
 DBG block (gys_dbg)
@@ -256,7 +275,8 @@ offset  name                access  reset     fields
 0x1480  HIST_THRESH[i]      RW      16(i+1)   [15:0] upper edge of bin i = 0..14
 0x1600  TRACE_PRE           RW      depth/2   [15:0] entries kept before the trigger
 0x1604  TRACE_POST          RW      depth/2   [15:0] entries captured after the trigger
-0x1608  TRACE_MASK          RW      0x3FF     [g] capture events of trace group g
+0x1608  TRACE_MASK          RW      0x7FF     [g] capture events of trace group g, g = 0..10
+                                              (10: FEC singletons)
 0x160C  TRACE_TRIG          RW      0         [8:0] code, [24:16] code mask (1 = compare),
                                               [28] trigger on the code, [29] trigger on a
                                               counter threshold

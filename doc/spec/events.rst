@@ -5,7 +5,8 @@ Every event output of every unit reaches the debug unit (counters, trace) and th
 unit (interrupt causes) through two structs of ``gys_evt_pkg``: ``evt_core_t`` (core clock) and
 ``evt_lane_t`` (lane clock; the receive-clock events of gys_pcs arrive there already crossed
 without loss). Each field is a single-cycle pulse per event, except ``slots_in``, which carries
-the slot count of the message accepted in that cycle. Codes are 9 bits, fixed at the largest
+the slot count of the message accepted in that cycle, and ``fec_sym``, which carries the
+corrected symbols of each physical lane in the cycle of a corrected flit (0 to 8). Codes are 9 bits, fixed at the largest
 configuration (eight VCs, nine physical lanes): a code means the same event in every
 configuration, and codes of absent VCs or lanes never fire.
 
@@ -55,7 +56,19 @@ code   name                  source      meaning
 0x036  EVT_RETRAIN           train       retrain started
 0x037  EVT_LANE_FAIL         train       a lane failed
 0x038  EVT_LINK_DOWN         train       link taken down after repeated retrain failure
+0x039  EVT_FEC_CORR          fec         corrected flit delivered to the receive check
+                                         (``fec_corr``, the final verdict *corrected*)
+0x03A  EVT_FEC_UNCORR        fec         uncorrectable flit delivered (``fec_uncorr``); the
+                                         receive check counts it as a CRC error too
+0x03B  EVT_INJ_FEC           fec         injected symbol errors applied: the injected flit's
+                                         last row taken (``inj_fec``, ``o_inj_done``)
+0x03C  EVT_FEC_UNC_IRQ       fec         uncorrectable flits reached FEC_CTRL.UNC_THRESH in
+                                         the current window (``fec_unc_irq``, the error
+                                         interrupt cause FEC_UNC)
 =====  ====================  ==========  =====================================================
+
+The FEC events fire in FEC mode only, with the final verdict of a flit (a *drop* copy gives
+none); FEC page, events and counters.
 
 Groups
 ------
@@ -86,7 +99,16 @@ base   group  name                source      meaning
 0x180  8      INJ_BIT_FLIP        pcs         injected lane bit error applied
 0x190  9      BIP_ERR             mlane       BIP-8 error on a logical lane
 0x1A0  10     DESKEW_OVF          mlane       deskew FIFO overflow on a logical lane
+0x1B0  11     FEC_HIST            fec         corrected flit with k corrected symbols, index
+                                              k - 1 (bins 0 to 7 for k = 1 to 8), with
+                                              EVT_FEC_CORR
+0x1C0  12     FEC_SYM             fec         corrected symbols the physical lane carried in a
+                                              corrected flit (logical lane counts through the
+                                              receive lane map): counts 0 to 8 per flit
 =====  =====  ==================  ==========  ================================================
+
+SLOTS_IN and FEC_SYM are weighted: a counter on one of their codes adds the count of the cycle
+(up to 5 and up to 8), any other code adds one per cycle it fires.
 
 Trace groups
 ------------
@@ -96,4 +118,7 @@ sideband singletons, 2 lane singletons 0x020-0x02B (transmit), 3 lane singletons
 (receive), 4 lane singletons 0x035-0x038 (training), 5 VC groups 0-5 (transmit side), 6 VC
 groups 6-8 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
 BIP_ERR, DESKEW_OVF, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
-SKIP_DEL.
+SKIP_DEL, 10 lane singletons 0x039-0x03C (FEC). The FEC groups FEC_HIST and FEC_SYM are in no
+trace group: they are counted and can trigger the trace (code compare) but are never captured
+(the flit's corrected-symbol details follow from the counters; an entry's count field holds
+at most 7).

@@ -91,11 +91,16 @@ CREDIT_RESERVE       link reset  gys_credit_rx reserves: a change under traffic 
                                  back pages already granted
 CREDIT_CAP [10:0]    link reset  the same for the cap of outstanding credit
 CREDIT_CAP [26:16]   apply       credit-flit threshold, compared every cycle
+FEC_CTRL.REQ         link reset  gys_train's FEC offer: the TS type it sends and the mode it
+                                 agrees at the next link up; a change while the link is up
+                                 would let the two ends disagree on the mode
+FEC_CTRL.UNC_WIN,    apply       gys_fec's uncorrectable-flit window and threshold, compared
+UNC_THRESH                       every lane cycle
 TS_TABLE             wrap        double-buffered here, see below
 ===================  ==========  ===========================================================
 
 *Link reset* fields: the domain's copy (``core_lr_r``: reserves and caps; ``lane_lr_r``: AM
-interval and lane enable) loads from the applied register in every cycle in which that domain's
+interval, lane enable and the FEC offer) loads from the applied register in every cycle in which that domain's
 link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is low, and holds otherwise
 (assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset holds the link reset low,
 so the reset values load. An apply that arrives in the last cycle of a link reset waits for the
@@ -158,8 +163,9 @@ RAW per line: ``raw = (raw & ~w1c) | cause | set``, so a cause in the cycle of a
 set. EN is RW with byte enables; STATUS = RAW & EN; the outputs are registered ORs of STATUS.
 Core causes (receive buffer, framing, debug and sideband causes) set RAW in the next cycle.
 Lane causes (CRC, sequence gap, bad control, bad slot, slot overflow, elastic-buffer, deskew
-and BIP errors, replay timer expiry, link dead, link up and down from edges of lanes-up,
-retrain, lane failure, transmit-ready drop from the edge of its sticky flag) are ORed into a
+and BIP errors, replay timer expiry, link dead, FEC_UNC from ``fec_unc_irq``, link up and down
+from edges of lanes-up, retrain, lane failure, transmit-ready drop from the edge of its sticky
+flag) are ORed into a
 lane-side pending set; whenever the set is not empty and the ``gys_bus_sync`` to the core is
 free, the set is handed over and cleared in the same cycle, keeping the causes of that cycle.
 So no cause is lost at any rate: a cause that fires every lane cycle keeps its bit pending and
@@ -172,13 +178,21 @@ Injection
 
 ``INJ_CMD.GO`` makes one request, or with ``INJ_CTRL.REPEAT`` starts a request every
 ``max(INJ_SPACING, 64)`` APB cycles until STOP or REPEAT is cleared. A request carries the
-kind, lane, bit and VC of ``INJ_CTRL`` at that moment to the domain of its unit through a
-``gys_bus_sync`` (lane: flit CRC, SEQ, ACK drop, NACK drop, lane bit flip, PRBS error; core:
-poison, sideband CRC); the destination gives one registered pulse on the hook (per lane for bit
-flip and PRBS error, per VC for poison). A request while the previous one of its domain is
+kind, lane, bit and VC of ``INJ_CTRL`` and the fields of ``INJ_FEC`` at that moment to the
+domain of its unit through a ``gys_bus_sync`` (lane: flit CRC, SEQ, ACK drop, NACK drop, lane
+bit flip, PRBS error, FEC symbols; core: poison, sideband CRC); the destination gives one
+registered pulse on the hook (per lane for bit flip and PRBS error, per VC for poison).
+FEC symbols (kind 8): the request takes the INJ_FEC count and value already mapped (count 0 as
+1 and above 16 as 16, value 0 as 0x01: a compare and a mux in the APB domain), so the lane
+domain only registers them. ``o_inj_fec`` pulses and ``o_inj_fec_lane``, ``_pos``, ``_count``
+and ``_val`` load in the same lane cycle from their own registers, enabled by that pulse only:
+the crossing register is shared by every lane kind and changes with a request of another kind,
+so the FEC fields are copied out of it and hold from their pulse to the next one (assertion
+``a_fec_hold``); they reset to lane 0, byte 0, count 1, value 0x01, so the count is 1 to 16 and
+the value nonzero in every cycle (``a_fec_range``). A request while the previous one of its domain is
 crossing replaces it (requests merge, as the units merge pending injections). The crossing is
 free again after about STAGES + 1 destination and STAGES APB cycles, well inside the 64-cycle
-minimum spacing. ``INJ_COUNT`` counts requests; kinds 8 to 15 count and inject nothing.
+minimum spacing. ``INJ_COUNT`` counts requests; kinds 9 to 15 count and inject nothing.
 
 Controls and status
 -------------------
@@ -189,8 +203,9 @@ meanwhile are ORed) and becomes one pulse per lane, LINK_DISABLE as a level thro
 ``gys_sync``. FRAME_ERR is read from gys_tx_qos's sticky flags; a W1C write gives
 ``o_frame_err_clr`` pulses in the core domain directly.
 
-The lane status (``lane_status_t``) and the 16-bit saturating PRBS error counters per physical
-lane cross together through a ``gys_bus_sync`` offered every lane cycle: the core domain holds a
+The lane status (``lane_status_t``, with the FEC mode and the two offers that FEC_STATUS reads)
+and the 16-bit saturating PRBS error counters per physical lane cross together through a
+``gys_bus_sync`` offered every lane cycle (its width from ``$bits``): the core domain holds a
 snapshot at most one round trip old and reads zero until the first one arrives. A write to
 ``PRBS_ERR_CNT[p]`` with any byte enabled crosses as a clear set to the lane domain (an error in
 the clear cycle counts one).
@@ -238,11 +253,12 @@ gys_regs_apb: APB4 hold rules of the master, one-cycle store access, one core re
 remote access at a time, a remote access waits at most one cycle for the port.
 gys_regs_store: one block per decoded address, no write to an unmapped word, TUNE words keep
 only their field bits. gys_regs_apply: both crossings loaded together, link-reset fields stable
-outside the link reset, the active table changes only at a swap. gys_regs_core: one grant at a
+outside the link reset, the active table changes only at a swap.
+gys_regs_store: INJ_FEC keeps only its field bits. gys_regs_core: one grant at a
 time, answers only from targets with a request outstanding, one local request at a time, the
 remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending
 lane causes kept until handed over, outputs follow STATUS. gys_regs_inj: one hook pulse at a
-time per domain. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero;
+time per domain, the FEC fields in range and held between their pulses. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero;
 one clear set in flight; a written lane reads zero until its clear is seen. gys_regs_stat: one
 request at a time, a clearing write answered only after its clear was acknowledged.
 
@@ -254,19 +270,26 @@ model written from the *Registers* page (address, access type, reset value, fiel
 
 * ``map``: every register's reset value and access type, wait states (none in the APB-domain
   blocks, some in the core-domain blocks), PSTRB merging, PSTRB zero, PSLVERR on holes and RO
-  writes, forwarding of DBG, SB and window accesses to bench targets, LAST_ACCESS.
+  writes, forwarding of DBG, SB and window accesses to bench targets, LAST_ACCESS; FEC_CTRL and
+  INJ_FEC written with all ones and zeros (their field bits).
 * ``apply``: shadows do not reach the units before GO; GO twice (second IGNORED); each domain's
-  apply fields change in exactly one cycle; link-reset fields only at the link reset of their
-  domain; table at once while disabled, otherwise at the wrap; the apply count.
-* ``irq``: random lane causes in every lane cycle, each lane cause as a single pulse, one cause
-  continuously across a W1C, every core cause, SET, EN with byte enables, STATUS, the outputs.
+  apply fields change in exactly one cycle (FEC_CTRL's window and threshold among them);
+  link-reset fields only at the link reset of their domain (the FEC offer among them); table at once while disabled, otherwise at the wrap; the apply count.
+* ``irq``: random lane causes in every lane cycle, each lane cause as a single pulse (FEC_UNC
+  included), one cause continuously across a W1C, every core cause, SET, EN with byte enables,
+  STATUS, the outputs, FEC_UNC alone on ``o_irq_err`` and the 32-bit raw causes output.
 * ``remote``: remote accesses to every kind of register complete while a local window access is
   held by the window target (they would deadlock if the paths were not independent: a bench
   variant where the remote store access waits for the local APB to finish times out), errors
   for holes and window addresses, then concurrent local and remote traffic.
-* ``inj``: every kind one-shot on the right hook with its lane, bit or VC; REPEAT at two
-  spacings (one below the minimum); STOP; clearing REPEAT; INJ_COUNT.
-* ``status``: every STATUS field from random lane and core status, PRBS counts and clear,
+* ``inj``: every kind one-shot on the right hook with its lane, bit or VC; FEC symbols one-shot
+  with random INJ_FEC words (count 0, 1 to 16 and above 16, value 0 and nonzero) against the
+  page's mappings, the fields unchanged by a later request of another kind and checked every
+  lane cycle to change only with their pulse, REPEAT with a new INJ_FEC word midway; kinds 9 to
+  15 inject nothing; REPEAT at two spacings (one below the minimum); STOP; clearing REPEAT;
+  INJ_COUNT.
+* ``status``: every STATUS field from random lane and core status (FEC_STATUS's three bits
+  also one at a time), PRBS counts and clear,
   FRAME_ERR clear pulses, CMD, FORCE_FAIL and LINK_DISABLE in the lane domain.
 * ``wr_rd``: read after write of every PRBS_ERR_CNT word, on the APB and the remote port:
   counted errors, a clearing write and a read in the next transfer; then with an error in every
