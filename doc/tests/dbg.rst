@@ -18,12 +18,16 @@ tb_dbg.sv              top: clocks (core 500 MHz; lane near 390.625 MHz with a p
 dbg_core_if.sv         core-domain signals: register bus, core events, AXI4, interrupts
 dbg_lane_if.sv         lane-domain signals: lane events and context, round-trip samples
 dbg_tb_pkg.sv          event codes and trace groups of the event table, entry fields
-dbg_model.svh          reference model: every event and sample recorded; counter values,
-                       histogram bins by either edge rule, the event lists of both domains
+dbg_model.svh          reference model: every event and sample recorded; counter values
+                       (SLOTS_IN and FEC_SYM by their counts), histogram bins by either
+                       edge rule, the event lists of both domains
 dbg_evt_driver.svh     random events in both domains at full rate (dense: every code with
                        probability 2^-k each cycle, k = 0 fires every code every cycle) or
                        sparse (one to three codes in some cycles); SLOTS_IN with MSG_IN;
-                       random core context; lane context tagged with the lane cycle
+                       with FEC_CORR its histogram bin (k - 1, k = 1..8 symbols) and the
+                       k symbols over the physical lanes (FEC_SYM, sum k, sometimes all on
+                       one lane); random core context; lane context tagged with the lane
+                       cycle
 dbg_reg_driver.svh     register-bus master: one request at a time, exactly one response
 dbg_axi_mem.svh        AXI4 slave memory: random AWREADY, WREADY and B delay; W before or
                        after AW; SLVERR and DECERR by address range; checks of AWSIZE,
@@ -65,6 +69,13 @@ overflow         SLOTS_IN at full rate: exact wrapped value, CNT_OVF bit, the in
                  W1C of another bit keeps it, W1C clears it (CONFIG 0: no wrap, no bit)
 hist             both modes, a clear before each: all bins, count, min, max, last, 48-bit sum;
                  uniform with log2 width 15; samples every lane cycle
+fec              counters on the FEC singletons, the eight histogram bins and FEC_SYM of the
+                 physical lanes, three rounds: a corrected flit every lane cycle with 6 to 8
+                 symbols, often all on one lane (counts up to 8 a cycle), then random FEC
+                 traffic, then all codes; exact values; the trace with TRACE_MASK bit 10
+                 alone (FEC singletons among other lane events: every entry one of them,
+                 contiguous, none of the FEC groups), then every group but 10 (no FEC entry);
+                 TRACE_MASK holds 11 bits, reset 0x7FF (``regs``)
 trace_sw         random PRE and POST, software trigger: held = PRE + 1 + POST, marker at PRE
                  with the software cause, TRACE_TRIG_IDX = START_IDX + PRE, no drop, trigger
                  and done causes once, every entry checked (contiguous)
@@ -109,6 +120,7 @@ retrain          dense lane traffic with retrain and link-down events and the la
 ===============  ==============================================================================
 
 Runs: every test in one run per configuration with seeds 1 and 2 (seed 2 in ``make regress`` only),
+``fec`` also alone with seed 10 at both configurations,
 and single tests with other seeds (``dv/unit/dbg/runs``). Figures: ``MEASURED dbg
 drain_beats_per_cycle_x100`` (bursts of 16, no back-pressure): 100;
 ``drain_beats_per_cycle_blen1_x100`` (one-beat bursts): 100; ``trace_burst_cycles`` 11 [9] with 48
@@ -118,6 +130,9 @@ Not covered
 -----------
 
 * The timestamp wrap marker (2^32 cycles) is not reached.
+* A trace trigger on a code of the FEC groups (counted, not captured) is not run; neither are
+  FEC events that break the FEC page's rules (the unit's assertions ``a_fec_hist`` and
+  ``a_fec_sym`` reject them).
 * A lane block reset on its own, with the core side running, is not run: both resets come
   from one block reset, and the lane FIFO assumes it.
 * DRAIN_BASE or DRAIN_SIZE written during a drain.

@@ -19,8 +19,10 @@ target can hold its answer.
    * - ``map``
      - Every register read after reset, written with random and complemented data, all-ones
        commands; random byte enables; writes with no byte enabled; holes in every block;
-       DBG, SB and window accesses; accesses with PPROT values.
-     - Reset values; RW read-back within the field bits; RO writes answer PSLVERR and change
+       DBG, SB and window accesses; accesses with PPROT values; FEC_CTRL and INJ_FEC written
+       with all ones and zeros.
+     - Reset values (FEC_CTRL 0x1400: UNC_WIN 20); RW read-back within the field bits (FEC_CTRL
+       0xFFFF1F01, INJ_FEC 0xFF1F_FF07, FEC_STATUS [2:0]); RO writes answer PSLVERR and change
        nothing; WO, W1C, W1S, WC read zero; no wait state in GEN, TUNE, TSTAB, INJ, wait states
        in STATUS and IRQ; PSTRB merge; PSLVERR and zero data on holes; forwarded address, data,
        strobes and errors; LAST_ACCESS.
@@ -29,13 +31,16 @@ target can hold its answer.
        table disabled and enabled, a table wrap pulse.
      - Nothing moves before GO; second GO IGNORED; apply count; each domain's apply fields change
        in one cycle; every unit field equals its register field; link-reset fields only after the
-       link reset of their domain; the table at once while disabled, at the wrap otherwise.
+       link reset of their domain (the FEC offer among them, changed by every random write; the
+       FEC window and threshold are apply fields); the table at once while disabled, at the wrap
+       otherwise.
    * - ``irq``
      - Random lane causes in every lane cycle with lanes-up toggling; each lane cause as a single
-       pulse; one cause every lane cycle across a W1C; every core cause; SET; EN with byte
-       enables.
-     - RAW holds exactly the causes fired (cause table of the register page); the bit stays set
-       across a W1C while its cause goes on; STATUS = RAW & EN; outputs and raw-cause vector.
+       pulse (FEC_UNC from ``fec_unc_irq`` included); one cause every lane cycle across a W1C;
+       every core cause; SET; EN with byte enables; FEC_UNC alone with its enable.
+     - RAW holds exactly the causes fired (cause table of the register page, 19 error causes);
+       the bit stays set across a W1C while its cause goes on; STATUS = RAW & EN; outputs and
+       raw-cause vector (32 bits, FEC_UNC at error bit 18).
    * - ``remote``
      - Remote accesses to every kind of register while a local window read is held by the
        window target; then local and remote traffic concurrently, with window reads.
@@ -43,14 +48,20 @@ target can hold its answer.
        map's access rules and errors for holes and addresses at or above 0x8000; the window read
        completes afterwards; each side reads back its own writes.
    * - ``inj``
-     - Every injection kind one-shot with random lane, bit and VC; REPEAT at spacing 100 and 10;
-       STOP; clearing REPEAT; a kind above 7.
-     - Exactly one pulse on the right hook and none elsewhere; 10 to 12 injections per ten
-       spacings (64 for values below 64); INJ_COUNT equals the requests.
+     - Every injection kind one-shot with random lane, bit and VC; FEC symbols (kind 8) one-shot
+       with 24 random INJ_FEC words (count 0, 1 to 16, above 16; value 0 and nonzero), each
+       followed by a request of another lane kind with a new INJ_FEC word; FEC REPEAT at spacing
+       100 with a new word midway; REPEAT at spacing 100 and 10; STOP; clearing REPEAT; kinds 9
+       to 15.
+     - Exactly one pulse on the right hook and none elsewhere; the FEC fields of each pulse are
+       the INJ_FEC fields of its request with the FEC page's mappings (count 0 as 1, above 16 as
+       16, value 0 as 0x01), count 1 and value 0x01 before the first request, and they change
+       only with an FEC pulse (checked every lane cycle); 10 to 12 injections per ten spacings
+       (64 for values below 64); INJ_COUNT equals the requests.
    * - ``status``
-     - Random lane and core status; PRBS error bursts per lane; FRAME_ERR flags and W1C; CMD,
-       FORCE_FAIL, CONTROL writes.
-     - Every STATUS field; PRBS counts, cleared by a write with a byte enabled, kept by one
+     - Random lane and core status; each FEC status bit alone; PRBS error bursts per lane;
+       FRAME_ERR flags and W1C; CMD, FORCE_FAIL, CONTROL writes.
+     - Every STATUS field (FEC_STATUS: ACTIVE, OFFER, FAR_OFFER); PRBS counts, cleared by a write with a byte enabled, kept by one
        without; clear pulses per VC; one retrain and one clear pulse per command bit, the failed
        set, the link-disable level in the lane domain.
    * - ``wr_rd``

@@ -37,10 +37,12 @@ the sample. The core side pops one word per core cycle whenever one is there. Th
 the faster one (500 MHz against 390.625 MHz), so the FIFO drains faster than it fills and the
 write side never sees it full (assertion ``a_lane_no_loss``): no lane event is lost or merged
 with another, several events of one lane cycle arrive together, and so do their context and the
-sample. This is one crossing for all about 120 lane events instead of one small gray-coded
-count per event; it costs 16 words of 183 bits at SOCKET, about the same flops as 120 two-bit
-counts with their synchronizers, and it keeps the events of a lane cycle together for the
-snapshot and the trace.
+sample. This is one crossing for all about 140 lane events (the FEC symbol counts included)
+instead of one small gray-coded count per event; its width is ``$bits(lane_word_t)``, so a new
+field of ``evt_lane_t`` crosses with no change here: 229 bits at SOCKET (``evt_lane_t`` 170
+bits, of which 36 are the nine 4-bit FEC symbol counts and 8 the histogram bins), 16 words,
+3,664 flops, within the 4,096 bits of a flop array; it keeps the events of a lane cycle
+together for the snapshot and the trace.
 
 E0 registers the core events, the core context and the popped lane word in the same core cycle.
 The flat event vector (512 bits, one per code; codes that never fire are constant zero) is built
@@ -53,15 +55,24 @@ Counters
 Stage      Registers (per counter)
 =========  ================================================================================
 S0         E0: the event vector (shared)
-S1         the 16 codes of the selected chunk (``code[8:4]``), the SLOTS_IN count of the
-           selected VC, ``code[3:0]``: a 32:1 mux of 16 bits
-S2         the increment (0..7): the code's bit from S1 (``code[3:0]``) or the SLOTS_IN count,
-           gated by the counter's enable, the global enable and FREEZE
+S1         the 16 codes of the selected chunk (``code[8:4]``): a 32:1 mux of 16 bits;
+           beside it the count of a weighted code (SLOTS_IN of the VC ``code[2:0]``, an 8:1
+           mux of 3 bits, or FEC_SYM of the physical lane ``code[3:0]``, a 16:1 mux of 4 bits,
+           then a 2:1 select), whether the code is weighted, ``code[3:0]``
+S2         the increment (0..8, 4 bits: ``CNT_INC_W``): the code's bit from S1
+           (``code[3:0]``) or the weighted count, gated by the counter's enable, the global
+           enable and FREEZE
 S3         low half += increment (24 bits), carry out registered
 S4         high half += carry (24 bits)
 =========  ================================================================================
 
-No adder is wider than 24 bits, no mux wider than 32:1 per stage. The value of a counter at
+No adder is wider than 24 bits, no mux wider than 32:1 per stage. The weighted counts: SLOTS_IN
+adds 1 to 5 per message, FEC_SYM 0 to 8 per lane (a corrected flit's symbols on that physical
+lane, all 8 on one lane at most): the increment is 4 bits wide, the low-half adder takes it
+unchanged (24 bits plus a 4-bit operand), and the weighted count's muxes (8:1 and 16:1, then
+2:1) are shallower than the 32:1 chunk mux beside them in S1, so the stage timing is that of
+the chunk mux as before. The FEC_SYM codes fill one chunk (0x1C0 to 0x1CF, lanes above 8
+zero), checked at elaboration. The value of a counter at
 any cycle is ``{hi + carry, lo}``. Latency from a core event at the unit's input to the
 low half: 4 cycles; to the full value: 5. A lane event adds the crossing (about 4 lane cycles
 plus 3 core cycles).
@@ -102,11 +113,17 @@ timestamp and the contexts. A vector with a captured event, or with the trigger 
 into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 10
 (10 at SOCKET, 8 at TESTCHIP; checked at elaboration to stay within the 4,096 bits of a flop
 array). Bit 0 of the vector (code EVT_NONE, never an event) is the
-trigger marker. A FIFO entry keeps only the codes that can fire in the configuration and the
-marker (a constant selection of the vector's bits, wiring only: 209 of the 512 bits at SOCKET,
-89 at TESTCHIP), with the slot counts, both contexts and the timestamp: an entry is 406 bits at
-SOCKET (4,060 flops for the FIFO, 2,836 before with 4 full vectors) and 286 at TESTCHIP
-(2,288 flops). A vector meeting a full FIFO is dropped: its events are
+trigger marker. A FIFO entry keeps only the codes that can fire in the configuration and belong
+to a trace group, and the marker (a constant selection of the vector's bits, wiring only); the
+SLOTS_IN bits are not stored either, since a SLOTS_IN event is a nonzero slot count: the counts
+enter the FIFO zeroed where their code is not captured, and the bit is their OR at the FIFO's
+output (a 3-input OR per VC before the serializer's register). That is 205 of the 512 bits at
+SOCKET and 91 at TESTCHIP, with the slot counts, both contexts and the timestamp: an entry is
+402 bits at SOCKET (4,020 flops for the FIFO; storing the eight SLOTS_IN bits too would give
+4,100, above the flop-array limit, once the four FEC singletons joined) and 288 at TESTCHIP
+(2,304 flops). The FEC groups (FEC_HIST, FEC_SYM) are in no trace group: counted, able to
+trigger on a code match, never captured; an entry's 3-bit count could not hold a FEC_SYM count
+of 8 (checked at elaboration). A vector meeting a full FIFO is dropped: its events are
 added to TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while
 armed (software, code match, counter threshold) sets the marker of the next vector that enters
 the FIFO; while the FIFO is full the cause waits.
@@ -155,7 +172,7 @@ Entry format
 ~~~~~~~~~~~~
 
 Each entry is 128 bits, one event of one code (several events of one code in one cycle exist
-only for SLOTS_IN, which carries its count).
+only for SLOTS_IN, which carries its count; FEC_SYM, the other weighted code, is not traced).
 
 ==========  =======  ===========================================================================
 bits        field    content
@@ -164,7 +181,8 @@ bits        field    content
 [32]        wrap     the timestamp wrapped (2^32 cycles) at least once since the previous entry
                      (kept modulo 256 wraps)
 [33]        marker   trigger marker entry
-[34]        lane     lane-domain event (code 0x020-0x03F or 0x100 and above)
+[34]        lane     lane-domain event (code 0x020-0x03F or 0x100 and above; the FEC
+                     singletons 0x039-0x03C are lane events)
 [35]        --       zero
 [44:36]     code     the 9-bit event code; 0 for the marker
 [47:45]     count    events in the cycle: the slot count for SLOTS_IN, 1 otherwise, 0 for the
@@ -235,3 +253,6 @@ Hazards and ordering
   a CNT_VAL read after a snapshot command sees the new snapshot (the response takes 2 cycles,
   the next request comes after it).
 * Both resets come from one block reset: the lane FIFO is only ever reset with the core side.
+* FEC events as gys_fec gives them (assertions on the lane inputs): a histogram bin only with
+  a corrected flit and exactly one then (``a_fec_hist``), each lane's symbol count at most 8
+  and nonzero only with a corrected flit (``a_fec_sym``).
