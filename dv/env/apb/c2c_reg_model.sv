@@ -93,6 +93,7 @@ class c2c_reg_model;
     add("LOOPBACK", 16'h0134, REG_RW, 0, phy_bits, 0, "TUNE");
     add("PRBS", 16'h0138, REG_RW, 0, (phy_bits << 16) | 32'h3, 0, "TUNE");
     add("TS_CTRL", 16'h013C, REG_RW, 64, 32'h1_FFFF, 0, "TUNE");
+    add("FEC_CTRL", 16'h01C0, REG_RW, 32'h0000_1400, 32'hFFFF_1F01, 0, "TUNE");
     prio_mask = 0;
     for (int v = 0; v < int'(num_vcs); v++) prio_mask[4*v+:4] = 4'hF;
     add("QOS_PRIO", 16'h0140, REG_RW, 32'h8888_8888, prio_mask, 0, "TUNE");
@@ -125,6 +126,7 @@ class c2c_reg_model;
     add("FAIL_REASON1", 16'h041C, REG_RO, 0, (num_phy > 8) ? 32'hF : 32'h0, 1, "STATUS");
     add("REPLAY_STATUS", 16'h0420, REG_RO, 0, '1, 1, "STATUS");
     add("FRAME_ERR", 16'h0424, REG_W1C, 0, vc_bits, 0, "STATUS");
+    add("FEC_STATUS", 16'h0428, REG_RO, 0, 32'h7, 1, "STATUS");
     for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) begin
       add($sformatf("CREDIT_STATUS[%0d]", v), 16'(16'h0440 + 4 * v), REG_RO, 0,
           (v < int'(num_vcs)) ? 32'h07FF_07FF : 32'h0, 1, "STATUS");
@@ -134,7 +136,7 @@ class c2c_reg_model;
           (p < int'(num_phy)) ? 32'hFFFF : 32'h0, 0, "STATUS");
     end
     // IRQ: RAW is set by link events (link up at once): live
-    add_irq("ERR", 16'h0500, (32'd1 << 18) - 1);
+    add_irq("ERR", 16'h0500, (32'd1 << 19) - 1);
     add_irq("LINK", 16'h0510, (32'd1 << 8) - 1);
     add_irq("DBG", 16'h0520, (32'd1 << 5) - 1);
     // INJ
@@ -142,6 +144,7 @@ class c2c_reg_model;
     add("INJ_SPACING", 16'h0604, REG_RW, 1024, 32'hFF_FFFF, 0, "INJ");
     add("INJ_CMD", 16'h0608, REG_WO, 0, 32'h3, 0, "INJ");
     add("INJ_COUNT", 16'h060C, REG_RO, 0, '1, 0, "INJ");
+    add("INJ_FEC", 16'h0610, REG_RW, 0, 32'hFF1F_FF07, 0, "INJ");
     build_dbg();
     build_sb();
   endfunction
@@ -184,7 +187,7 @@ class c2c_reg_model;
     end
     add("TRACE_PRE", 16'h1600, REG_RW, trace_depth / 2, 32'hFFFF, 0, "DBG");
     add("TRACE_POST", 16'h1604, REG_RW, trace_depth / 2, 32'hFFFF, 0, "DBG");
-    add("TRACE_MASK", 16'h1608, REG_RW, 32'h3FF, 32'h3FF, 0, "DBG");
+    add("TRACE_MASK", 16'h1608, REG_RW, 32'h7FF, 32'h7FF, 0, "DBG");
     add("TRACE_TRIG", 16'h160C, REG_RW, 0, 32'h31FF_01FF, 0, "DBG");
     add("TRACE_TRIG_CNT", 16'h1610, REG_RW, 0, 32'h3F, 0, "DBG");
     add("TRACE_TRIG_THR_LO", 16'h1614, REG_RW, 0, '1, 0, "DBG");
@@ -219,7 +222,7 @@ class c2c_reg_model;
     add("SB_LOCAL_PARAM", 16'h2020, REG_RO, 0, 32'h1F_FFFF, 1, "SB");
     add("SB_FAR_PARAM", 16'h2024, REG_RO, 0, 32'h1F_FFFF, 1, "SB");
     add("SB_FAR_INTERVALS", 16'h2028, REG_RO, 0, '1, 1, "SB");
-    add("SB_FAR_IRQ_ERR", 16'h202C, REG_RO, 0, (32'd1 << 18) - 1, 1, "SB");
+    add("SB_FAR_IRQ_ERR", 16'h202C, REG_RO, 0, (32'd1 << 19) - 1, 1, "SB");
     add("SB_FAR_IRQ_LINK", 16'h2030, REG_RO, 0, 32'hFF, 1, "SB");
     add("SB_FAR_IRQ_DBG", 16'h2034, REG_RO, 0, 32'h1F, 1, "SB");
     add("SB_REPAIR_CNT", 16'h2038, REG_RO, 0, '1, 1, "SB");

@@ -182,7 +182,7 @@ class c2c_test_dbg_base extends c2c_test_reg_base;
     phy = env.num_phy;
     if ((c >= 9'h001) && (c <= 9'h003)) return 1;
     if ((c >= 9'h008) && (c <= 9'h012)) return 1;
-    if ((c >= 9'h020) && (c <= 9'h038)) return 1;
+    if ((c >= 9'h020) && (c <= 9'h03C)) return 1;
     if ((c >= 9'h040) && (c < 9'h088)) return (c[2:0] < vcs);
     if ((c >= 9'h100) && (c < 9'h1B0)) return (c[3:0] < phy);
     return 0;
