@@ -10,7 +10,9 @@
 //             flit collect in a prefix register. A closed flit leaves as ROWS_PER_FLIT rows
 //             with slots at or above TYPE and their codes zero, and SEQ, ACK, CREDIT and the
 //             CRC field zero. A flit closes when full, right after a poisoned message, or when
-//             no message was taken for flush_timeout cycles and nothing is pending.
+//             no message was taken for flush_timeout cycles and nothing is pending. FEC mode
+//             (i_fec_mode, static while the packer holds anything): full at 14 slots, slot 14
+//             and its code always zero.
 // Latency:    pair taken in cycle t while stage 2 loads: placed and (flush_timeout 0) closed
 //             in t+1, first row offered in t+2; one cycle more per cycle it waits in stage 1.
 // Handshakes: o_msg_ready is a register: high when stage 1 is empty, so that a pair taken in
@@ -25,6 +27,8 @@ module gys_flit_pack #(
     input logic i_rst_n,
     // Tuning values
     input gys_pkg::pack_cfg_t i_cfg,
+    // Link mode: FEC on (level, from a synchronizer; changes only while the packer is empty)
+    input logic i_fec_mode,
     // Messages from gys_tx_qos
     input logic [1:0] i_msg_valid,
     output logic o_msg_ready,
@@ -73,6 +77,8 @@ module gys_flit_pack #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
+  // FEC mode, registered at the input: the placement arithmetic sees a local flop
+  logic fec_r;
   // Stage 1 (skid register) and the pair offered to stage 2
   logic ready_r;  // stage 1 empty, out of reset for a cycle
   logic ready_nxt;
@@ -129,6 +135,19 @@ module gys_flit_pack #(
   logic [FLIT_W-1:0] flit;
   logic evt_flit_r;
   logic evt_to_r;
+
+  // ---------------------------------------------------------------------------------------
+  // FEC mode. A static select of the flit size; the copy keeps the input port out of the
+  // placement paths. The mode changes only while the lanes are down after a link reset, before
+  // any credit lets a message in, so the one-cycle delay meets no message.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fec_r <= 1'b0;
+    end else begin
+      fec_r <= i_fec_mode;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: skid register. o_msg_ready is stage 1 empty, from a register, so the source's
@@ -227,6 +246,7 @@ module gys_flit_pack #(
       .o_load         (load),
       .i_can_write    (can_write),
       .i_flush_ok     (flush_ok),
+      .i_fec_mode     (fec_r),
       .o_fill         (fill),
       .o_wen          (wen),
       .o_src1         (src1),
@@ -502,6 +522,19 @@ module gys_flit_pack #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_row_valid && hdr.poison |-> code_r[rd_b_r][hdr.ftype-ftype_t'(1)].eom)
   else $error("gys_flit_pack: POISON without EOM in the last slot");
+
+  // FEC mode: at most 14 slots, so slot 14 and its code are zero; the mode changes only
+  // while no pair is held and no flit is open.
+  a_fec_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid && fec_r |-> (hdr.ftype <= ftype_t'(SLOTS_PER_FLIT_FEC)))
+  else $error("gys_flit_pack: flit of more than 14 slots in FEC mode");
+
+  a_fec_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      fec_r
+  ) |-> (s1_v_r == '0) && !pre_v_r && (fill == '0))
+  else $error("gys_flit_pack: FEC mode changed while the packer held a message");
 
   a_reset_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) |-> !o_msg_ready)

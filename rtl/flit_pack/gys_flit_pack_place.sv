@@ -1,5 +1,4 @@
-// gys_flit_pack_place: stage 2 of the packer: the message pair being placed, the fill of the
-// flit being built, and the slot placement of each cycle.
+// gys_flit_pack_place: stage 2 of the packer: the pair being placed, the fill, the placement.
 //
 // Function:   holds the control part of the pair (valid, VC, slot count, poison, slots still
 //             to place and already placed) and the fill f of the building flit. Each cycle it
@@ -11,6 +10,9 @@
 //             writable buffer. It gives per position the write enable, the source (message and
 //             slot) and the slot code, and closes the flit when full, right after a poisoned
 //             message, or (i_flush_ok) when nothing is pending and no next pair is offered.
+//             FEC mode (i_fec_mode, static): a flit holds 14 slots; placement counts logical
+//             positions 0..13 for the flit and 14.. for the prefix, mapped to the physical
+//             positions 0..13 and 15.., so position 14 (slot 14) is never written.
 // Latency:    a pair loaded in cycle t is placed from cycle t+1; a flit closes in the cycle of
 //             the write that fills it.
 // Handshakes: o_load: stage 2 takes the next pair (i_nx_*, stage 1's or the one taken at the
@@ -31,6 +33,7 @@ module gys_flit_pack_place #(
     // Building-buffer state and flush condition
     input logic i_can_write,
     input logic i_flush_ok,
+    input logic i_fec_mode,
     output logic [5:0] o_fill,
     // Slot writes into the building buffer
     output logic [gys_pkg::SLOTS_PER_FLIT+PRE_SLOTS-1:0] o_wen,
@@ -54,13 +57,18 @@ module gys_flit_pack_place #(
   typedef logic [POS_W-1:0] pos_t;
 
   localparam pos_t FLIT_SLOTS = pos_t'(SLOTS_PER_FLIT);
+  localparam pos_t FLIT_SLOTS_FEC = pos_t'(SLOTS_PER_FLIT_FEC);
   localparam pos_t PRE = pos_t'(PRE_SLOTS);
+  localparam int unsigned HOLE = SLOTS_PER_FLIT_FEC;  // physical position left out in FEC mode
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!((PRE_SLOTS >= 1) && (PRE_SLOTS < SLOTS_PER_FLIT))) begin : g_bad_param
-    $error("gys_flit_pack_place: PRE_SLOTS must be 1 to 14");
+  if (!((PRE_SLOTS >= 1) && (PRE_SLOTS < SLOTS_PER_FLIT_FEC))) begin : g_bad_param
+    $error("gys_flit_pack_place: PRE_SLOTS must be 1 to 13");
+  end
+  if (SLOTS_PER_FLIT_FEC + 1 != SLOTS_PER_FLIT) begin : g_bad_fec
+    $error("gys_flit_pack_place: the FEC flit must leave out exactly the last slot");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -78,6 +86,7 @@ module gys_flit_pack_place #(
   pos_t               f_r;  // slots used in the building flit, 0..14 (0..PRE in the prefix)
   pos_t               f_nxt;
 
+  pos_t               flit_slots;  // slots of a full flit in the current mode
   pos_t               space_a;  // free slots in region A
   pos_t               space_t;  // free slots in all
   pos_t               lim0;  // slots message 0 may take
@@ -103,15 +112,19 @@ module gys_flit_pack_place #(
     return (a < b) ? a : b;
   endfunction
 
+  // The mode is a static select (it changes only while the packer is empty), so the two
+  // constants only move the placement arithmetic's operand, not its depth.
+  assign flit_slots = i_fec_mode ? FLIT_SLOTS_FEC : FLIT_SLOTS;
+
   always_comb begin : c_place
-    // Region A is the building flit: slots f..14 when its buffer is writable, else only the
+    // Region A is the building flit: slots f..flit_slots-1 when its buffer is writable, else only the
     // prefix slots f..PRE_SLOTS-1 (the buffer is still being sent). With the buffer writable
-    // the placement may run past slot 14 into the prefix slots of the next flit, so a
+    // the placement may run past the flit's last slot into the prefix slots of the next flit, so a
     // message straddling the boundary costs no extra cycle. A poisoned message is placed in
     // region A of a writable buffer only: the flit it ends can always close at once.
     if (i_can_write) begin
-      space_a = FLIT_SLOTS - f_r;
-      space_t = FLIT_SLOTS - f_r + PRE;
+      space_a = flit_slots - f_r;
+      space_t = flit_slots - f_r + PRE;
     end else begin
       space_a = (f_r < PRE) ? PRE - f_r : '0;
       space_t = space_a;
@@ -136,7 +149,7 @@ module gys_flit_pack_place #(
   // after this cycle's writes and no next pair (none in stage 1, none taken in this cycle).
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_close
-    close_full = i_can_write && (fnew >= FLIT_SLOTS);
+    close_full = i_can_write && (fnew >= flit_slots);
     close_pois = pend0 || pend1;
     close_to   = i_can_write && i_flush_ok && (fnew != '0) && done && (i_nx_valid == '0);
   end
@@ -144,23 +157,30 @@ module gys_flit_pack_place #(
   assign o_close         = close_full || close_pois || close_to;
   assign o_close_poison  = close_pois;
   assign o_close_timeout = close_to && !close_full && !close_pois;
-  assign o_type          = close_full ? ftype_t'(SLOTS_PER_FLIT) : ftype_t'(fnew);
+  assign o_type          = close_full ? ftype_t'(flit_slots) : ftype_t'(fnew);
   assign o_load          = done;
   assign o_fill          = f_r;
 
   // ---------------------------------------------------------------------------------------
-  // Per-slot write enable, source and slot code
+  // Per-slot write enable, source and slot code. Physical position k holds logical position
+  // lk: the same in normal mode; in FEC mode the positions from 15 on hold logical k-1 and
+  // position 14 none, so the prefix stays at physical 15.. in both modes and the buffer's
+  // slot 14 is never written. lk is a select between two constants per position.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_slots
     for (int k = 0; k < NPOS; k++) begin
+      pos_t lk;
+      logic hole;
       pos_t j0;
       pos_t j1;
       logic in0;
       logic in1;
-      in0 = (pos_t'(k) >= f_r) && (pos_t'(k) < f_r + n0);
-      in1 = (pos_t'(k) >= f_r + n0) && (pos_t'(k) < fnew);
-      j0 = pos_t'(k) - f_r + pos_t'(off_r[0]);
-      j1 = pos_t'(k) - f_r - n0 + pos_t'(off_r[1]);
+      hole = i_fec_mode && (k == HOLE);
+      lk = (i_fec_mode && (k > HOLE)) ? pos_t'(k - 1) : pos_t'(k);
+      in0 = !hole && (lk >= f_r) && (lk < f_r + n0);
+      in1 = !hole && (lk >= f_r + n0) && (lk < fnew);
+      j0 = lk - f_r + pos_t'(off_r[0]);
+      j1 = lk - f_r - n0 + pos_t'(off_r[1]);
       o_wen[k] = in0 || in1;
       o_src1[k] = in1;
       o_srcj[k] = in1 ? j1[2:0] : j0[2:0];
@@ -191,7 +211,7 @@ module gys_flit_pack_place #(
     end
     // After a close the fill is the number of slots that ran into the next flit's prefix.
     if (close_full) begin
-      f_nxt = fnew - FLIT_SLOTS;
+      f_nxt = fnew - flit_slots;
     end else if (o_close) begin
       f_nxt = '0;
     end else begin
@@ -227,12 +247,24 @@ module gys_flit_pack_place #(
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_r < FLIT_SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_r < flit_slots)
   else $error("gys_flit_pack_place: fill out of range");
 
   a_no_overfill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fnew <= pos_t'(NPOS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fnew <= flit_slots + PRE)
   else $error("gys_flit_pack_place: more slots placed than the flit and prefix have");
+
+  // FEC mode: slot 14 is never written.
+  a_fec_hole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fec_mode |-> !o_wen[HOLE])
+  else $error("gys_flit_pack_place: slot 14 written in FEC mode");
+
+  // The mode changes only while nothing is placed or pending.
+  a_fec_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      i_fec_mode
+  ) |-> (v_r == '0) && (f_r == '0))
+  else $error("gys_flit_pack_place: FEC mode changed while a pair or a flit was open");
 
   a_no_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -256,16 +288,20 @@ module gys_flit_pack_place #(
       close_pois |-> o_close && (!pend0 || (n1 == '0)))
   else $error("gys_flit_pack_place: poisoned message not at the end of its flit");
 
-  // Writes are contiguous from the fill.
+  // Writes are contiguous from the fill (in FEC mode around the left-out position 14).
+  logic [NPOS-1:0] wen_lin;
+  logic [NPOS-1:0] wen_exp;
+  assign wen_lin = ((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << f_r) - NPOS'(1));
+  assign wen_exp = i_fec_mode ? {wen_lin[NPOS-2:HOLE], 1'b0, wen_lin[HOLE-1:0]} : wen_lin;
+
   a_contig :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wen == (((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << f_r) - NPOS'(1))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wen == wen_exp)
   else $error("gys_flit_pack_place: slot writes not contiguous");
 
   // Only a full flit runs into the next one's prefix.
   a_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fnew > FLIT_SLOTS) |-> close_full && !close_pois)
+      (fnew > flit_slots) |-> close_full && !close_pois)
   else $error("gys_flit_pack_place: prefix written without the flit closing full");
 
   a_close_nonempty :
