@@ -6,9 +6,12 @@
 //             sends its slots as entries and ACKs; a CRC failure or a SEQ gap opens an error
 //             episode with one o_nack_req; duplicates are dropped; control flits give ACK,
 //             NACK, credit and init fields. ACK and CREDIT come from every CRC-good non-null
-//             flit that is not a bad control flit; o_fe_credit moves forward only.
-// Latency:    last row of a flit in cycle t: classification in t+2 (with the CRC), o_nack_req,
-//             o_rx_*, o_local_* and the first slot entry in t+3; events in t+3.
+//             flit that is not a bad control flit; o_fe_credit moves forward only. FEC mode:
+//             the decoder's verdict of a copy (t+1) goes with it to the decision: a drop copy
+//             is discarded unseen, an uncorrectable copy is a CRC failure, TYPE 15 a bad slot.
+// Latency:    last row of a flit in cycle t: verdict in t+1, classification in t+2 (with the
+//             CRC), o_nack_req, o_rx_*, o_local_* and the first slot entry in t+3; events in
+//             t+3. FEC mode adds no cycle.
 // Handshakes: rows have no back-pressure. o_slot_valid is a one-cycle offer (i_slot_ready low
 //             then is an overflow). All other outputs are single-cycle pulses with their data,
 //             except o_local_ack and o_fe_credit (levels).
@@ -27,6 +30,11 @@ module gys_rx_check #(
     input logic i_row_first,
     input logic i_lanes_up,
     input logic i_init_done,
+    // FEC mode and the decoder's verdict of the copy whose last row came in the cycle before
+    input logic i_fec_mode,
+    input logic i_vrd_valid,
+    input logic i_vrd_drop,
+    input logic i_vrd_uncorr,
     // Accepted slots to the lane-to-core FIFO
     output logic o_slot_valid,
     input logic i_slot_ready,
@@ -163,6 +171,8 @@ module gys_rx_check #(
 
   // C2: classified, waiting for the CRC (t+2)
   logic                         c2_valid_r;
+  logic                         c2_drop_r;  // FEC drop copy: discarded whole
+  logic                         c2_unc_r;  // FEC uncorrectable copy: a CRC failure
   logic                         c2_buf_r;
   logic                         c2_ctrl_r;
   ckind_e                       c2_kind_r;
@@ -180,6 +190,7 @@ module gys_rx_check #(
   init_fields_t                 c2_init_r;
 
   // Decision (t+2)
+  logic                         c2_live;  // a copy to decide: complete and not dropped
   logic                         crc_valid;
   logic                         crc_last;
   logic         [    CRC_W-1:0] crc_val;
@@ -324,6 +335,7 @@ module gys_rx_check #(
       .ROW_W  (ROW_W),
       .NUM_VCS(NUM_VCS)
   ) u_hdr (
+      .i_fec_mode (i_fec_mode),
       .i_ftype    (c1_hdr_r.ftype),
       .i_poison   (c1_hdr_r.poison),
       .i_slot_code(c1_hdr_r.slot_code),
@@ -360,6 +372,16 @@ module gys_rx_check #(
     end
   end
 
+  // FEC verdict: it comes one cycle after the copy's last row, the cycle the copy is in C1,
+  // and is registered with it, so it meets the CRC result at the decision (t+2) with no cycle
+  // added. With the mode low the verdict inputs are ignored.
+  always_ff @(posedge i_clk) begin
+    if (c1_valid_r) begin
+      c2_drop_r <= i_fec_mode && i_vrd_valid && i_vrd_drop;
+      c2_unc_r  <= i_fec_mode && i_vrd_valid && i_vrd_uncorr;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (c1_valid_r) begin
       c2_buf_r <= c1_buf_r;
@@ -384,7 +406,10 @@ module gys_rx_check #(
   // ---------------------------------------------------------------------------------------
   // Decision (t+2): receiver rules
   // ---------------------------------------------------------------------------------------
-  assign crc_ok      = c2_valid_r && (crc_val == c2_crc_r);
+  // A drop copy is not decided at all: no CRC check, no field, no event, no sequencing; its
+  // second copy follows. An uncorrectable copy fails as a CRC failure whatever its CRC field.
+  assign c2_live     = c2_valid_r && !c2_drop_r;
+  assign crc_ok      = c2_live && !c2_unc_r && (crc_val == c2_crc_r);
   assign is_null     = c2_ctrl_r && (c2_kind_r == CK_NULL);
   assign good        = crc_ok && !(c2_ctrl_r && c2_bad_ctrl_r);
   // Before the handshake completes only CK_INIT gives its fields, and no flit gives credit:
@@ -395,7 +420,7 @@ module gys_rx_check #(
   assign take_fields = good && !is_null && (i_init_done || is_init);
   // Data flits count for sequencing only once the link is initialized.
   assign d_accept    = good && !c2_ctrl_r && i_init_done && c2_eq_r;
-  assign d_error     = c2_valid_r && i_init_done && (!crc_ok || (good && !c2_ctrl_r && c2_gap_r));
+  assign d_error     = c2_live && i_init_done && (!crc_ok || (good && !c2_ctrl_r && c2_gap_r));
   assign d_dup       = good && !c2_ctrl_r && i_init_done && !c2_eq_r && !c2_gap_r;
   assign d_open      = d_error && !episode_r;
   assign d_fwd       = d_accept && !c2_bad_slot_r;
@@ -454,7 +479,7 @@ module gys_rx_check #(
       nack_req_r      <= d_open;
       evt_rx_data_r   <= d_accept;
       evt_rx_ctrl_r   <= take_fields && c2_ctrl_r;
-      evt_crc_err_r   <= c2_valid_r && !crc_ok;
+      evt_crc_err_r   <= c2_live && !crc_ok;
       evt_seq_gap_r   <= good && !c2_ctrl_r && i_init_done && c2_gap_r;
       evt_dup_r       <= d_dup;
       evt_episode_r   <= d_open;
@@ -584,6 +609,35 @@ module gys_rx_check #(
   a_crc_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (d_fwd || take_fields) |-> crc_ok)
   else $error("gys_rx_check: fields taken from a flit with a failed CRC");
+
+  // FEC verdicts: one per complete copy, in the cycle after its last row (while the lanes
+  // are up); drop and uncorrectable exclusive.
+  a_vrd_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fec_mode && i_vrd_valid |-> c1_valid_r)
+  else $error("gys_rx_check: FEC verdict without a copy whose last row came the cycle before");
+
+  a_vrd_every :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fec_mode && c1_valid_r && i_lanes_up |-> i_vrd_valid)
+  else $error("gys_rx_check: FEC mode, copy without a verdict");
+
+  a_vrd_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fec_mode && i_vrd_valid |-> !(i_vrd_drop && i_vrd_uncorr))
+  else $error("gys_rx_check: FEC verdict both drop and uncorrectable");
+
+  // A drop copy leaves no trace.
+  a_drop_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_valid_r && c2_drop_r |-> !take_fields && !d_accept && !d_error && !d_dup && !crc_ok)
+  else $error("gys_rx_check: a FEC drop copy was used");
+
+  // The mode changes only with no flit open or being decided.
+  a_fec_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      i_fec_mode
+  ) |-> !in_flit_r && !c1_valid_r && !c2_valid_r)
+  else $error("gys_rx_check: FEC mode changed with a flit in the receive check");
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> !$isunknown(

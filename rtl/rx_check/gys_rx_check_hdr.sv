@@ -6,13 +6,17 @@
 //             tag of every position (valid for slots below TYPE, EOM and VC from the code,
 //             poison on slot TYPE-1 when POISON is set) and the number of output entries,
 //             ceil(TYPE / SLOTS_PER_ROW). A message open at the end of a flit is not checked
-//             against the next flit (the receive buffer's length rule covers it).
+//             against the next flit (the receive buffer's length rule covers it). FEC mode: a
+//             data flit holds at most 14 slots, so TYPE 15 is a bad slot code as well (a
+//             nonzero code of slot 14 with TYPE 14 or less already is one).
 // Latency:    combinational.
 // Handshakes: none.
 module gys_rx_check_hdr #(
     parameter int unsigned ROW_W   = 512,
     parameter int unsigned NUM_VCS = 8
 ) (
+    // Link mode: FEC on (at most SLOTS_PER_FLIT_FEC slots)
+    input  logic                                                      i_fec_mode,
     // Header fields of a data flit
     input  gys_pkg::ftype_t                                           i_ftype,
     input  logic                                                      i_poison,
@@ -63,6 +67,7 @@ module gys_rx_check_hdr #(
         bad = 1'b1;
       end
     end
+    if (i_fec_mode && (i_ftype > ftype_t'(SLOTS_PER_FLIT_FEC))) bad = 1'b1;
     o_bad_slot = bad;
     for (int unsigned p = 0; p < POSITIONS; p++) begin
       o_tags[p] = '0;
