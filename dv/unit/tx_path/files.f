@@ -33,5 +33,6 @@ dv/unit/tx_path/tx_test_base.sv
 dv/unit/tx_path/tx_rate_test.sv
 dv/unit/tx_path/tx_event_test.sv
 dv/unit/tx_path/tx_qos_test.sv
+dv/unit/tx_path/tx_fec_test.sv
 dv/unit/tx_path/tx_test.sv
 dv/unit/tx_path/tb_tx_path.sv

@@ -108,6 +108,7 @@ module tb_tx_path #(
       .i_clk             (vif.clk),
       .i_rst_n           (vif.link_rst_n),
       .i_cfg             (vif.pack_cfg),
+      .i_fec_mode        (vif.fec_mode),
       .i_msg_valid       (vif.msg_valid),
       .o_msg_ready       (vif.msg_ready),
       .i_msg_vc          (vif.msg_vc),

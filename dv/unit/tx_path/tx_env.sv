@@ -34,6 +34,7 @@ class tx_env;
   gys_pkg::qos_cfg_t qcfg;
   bit [NV-1:0] inj_poison_q;  // poison injection pulses for the next cycle
   gys_pkg::pack_cfg_t pcfg;
+  bit fec_mode;  // packer FEC mode; the tests change it only together with a link reset
   // Bench self-test: +bench_mutate=NAME gives the units a deliberately wrong view of one input
   // so that the run must fail in the matching check (prio, tokens, ts, credit, ft, rr, data,
   // block).
@@ -82,6 +83,7 @@ class tx_env;
     serial = 1'b0;
     qcfg = gys_pkg::qos_cfg_default();
     pcfg = gys_pkg::pack_cfg_default();
+    fec_mode = 1'b0;
     n_link_resets = 0;
     n_block_resets = 0;
     if (!$value$plusargs("bench_mutate=%s", mutate)) mutate = "";
@@ -133,6 +135,7 @@ class tx_env;
     vif.link_rst_n = link_rst_n;
     vif.qos_cfg = qcfg;
     vif.pack_cfg = pcfg;
+    vif.fec_mode = fec_mode;
     vif.inj_poison = inj_poison_q;
     inj_poison_q = '0;
     if (row_ready_alt) vif.row_ready = cyc[0];
@@ -221,6 +224,7 @@ class tx_env;
       for (int v = 0; v < NV; v++) drv[v].abort();
       sb.block_reset(cyc);
       pm.link_reset();
+      pm.set_fec(vif.fec_mode === 1'b1);
       rm.reset();
       cm.clear();
       qm.block_reset(cyc);
@@ -248,6 +252,10 @@ class tx_env;
     if (vif.msg_ready === 1'b1) ready_cycles++;
     if (serial) serial_step();
     if (vif.link_rst_n !== 1'b1) pm.link_reset();
+    // The packing model takes the flit size from the mode at the link reset, when it may change.
+    if (vif.link_rst_n !== 1'b1) pm.set_fec(vif.fec_mode === 1'b1);
+    else if (vif.fec_mode !== pm.fec)
+      tx_log::fail($sformatf("cycle %0d: FEC mode changed outside a link reset", cyc));
     pm.tick(vif.msg_ready === 1'b1, sb.hand_cnt > 0, vif.row_valid !== 1'b1);
     rm.sample(cyc);
     while (rm.flit_q.size() > 0) begin

@@ -8,13 +8,18 @@
 // needs at least max(flush_timeout, 1) idle cycles before the next handover; a flit must have
 // closed once the packer was ready, without a new message and without a row to send (so the
 // close could not wait for the output) for flush_timeout + CLOSE_SLACK cycles.
+// FEC mode (FEC page, "FEC mode in the block"): a data flit holds at most 14 slots (TYPE 1 to
+// 14) and is full at 14; slot 14 and its code stay zero like any unused slot.
 class tx_pack_model;
   localparam int unsigned FLIT_W = gys_pkg::FLIT_W;
   localparam int unsigned NSLOT = gys_pkg::SLOTS_PER_FLIT;
+  localparam int unsigned NSLOT_FEC = 14;
   localparam int unsigned CLOSE_SLACK = 2;
 
   int unsigned num_vcs;
   bit check_global_order;
+  bit fec;  // FEC mode of the packer, taken at the link reset
+  int unsigned max_slots;  // slots of a full flit: 15, 14 in FEC mode
 
   // Handover order since the last link reset
   longint g_next;
@@ -45,6 +50,7 @@ class tx_pack_model;
   function new(int unsigned num_vcs_);
     num_vcs = num_vcs_;
     check_global_order = 1'b1;
+    set_fec(1'b0);
     g_next = 0;
     idle_ready_cum = 0;
     idle_free_cum = 0;
@@ -80,6 +86,11 @@ class tx_pack_model;
     hand_free.delete();
     hand_ft.delete();
     pend_timeout.delete();
+  endfunction
+
+  function void set_fec(bit on);
+    fec = on;
+    max_slots = on ? NSLOT_FEC : NSLOT;
   endfunction
 
   function int unsigned pending();
@@ -153,8 +164,8 @@ class tx_pack_model;
     longint g_last;
     ftype  = f[gys_pkg::TYPE_LSB+:gys_pkg::TYPE_W];
     poison = f[gys_pkg::POISON_LSB];
-    if (ftype == 0 || ftype > NSLOT)
-      tx_log::fail($sformatf("cycle %0d: flit TYPE %0d", cyc, ftype));
+    if (ftype == 0 || ftype > max_slots)
+      tx_log::fail($sformatf("cycle %0d: flit TYPE %0d (at most %0d)", cyc, ftype, max_slots));
     if (f[gys_pkg::SEQ_LSB+:gys_pkg::SEQ_W] != 0 || f[gys_pkg::ACK_LSB+:gys_pkg::ACK_W] != 0 ||
         f[gys_pkg::CREDIT_LSB+:gys_pkg::CREDIT_W] != 0)
       tx_log::fail($sformatf("cycle %0d: SEQ/ACK/CREDIT not zero in a flit body: %h", cyc, f[35:0]
@@ -268,7 +279,7 @@ class tx_pack_model;
     if (poison && !prev_eom)
       tx_log::fail($sformatf("cycle %0d: POISON without EOM in slot TYPE-1", cyc));
     n_flits++;
-    if (ftype == NSLOT) begin
+    if (ftype == max_slots) begin
       n_full_flits++;
     end else begin
       if (!prev_eom)
@@ -285,6 +296,6 @@ class tx_pack_model;
         end
       end
     end
-    if (poison && ftype == NSLOT) n_poison_flits++;
+    if (poison && ftype == max_slots) n_poison_flits++;
   endfunction
 endclass

@@ -21,6 +21,7 @@ interface tx_path_if;
   // Tuning values
   gys_pkg::qos_cfg_t qos_cfg;
   gys_pkg::pack_cfg_t pack_cfg;
+  logic fec_mode;  // gys_flit_pack i_fec_mode, changed only in a link reset
   // Credit
   gys_pkg::credit_t [NV-1:0] credit_avail;
   logic [NV-1:0] credit_consume;

@@ -2,7 +2,7 @@
 // the seed, or only the one named by +test=NAME (the latency test always runs first: it sets the
 // QoS model's decision window). Each test sets the drivers, credit, QoS and packer values, runs
 // traffic, drains and checks the counts. The rate tests are in tx_rate_test, the exact event
-// counts in tx_event_test.
+// counts in tx_event_test, the FEC mode of the packer in tx_fec_test (run only by +test=fec).
 class tx_test extends tx_test_base;
   // Bounds (cycles) for the idle-path latencies; the specification gives three packer stages
   // and leaves the arbiter latency to the unit.
@@ -13,12 +13,14 @@ class tx_test extends tx_test_base;
   tx_rate_test  rates;
   tx_event_test events;
   tx_qos_test   qos;
+  tx_fec_test   fec;
 
   function new(tx_env env_);
     super.new(env_);
     rates  = new(env_);
     events = new(env_);
     qos    = new(env_);
+    fec    = new(env_);
   endfunction
 
   task start();
@@ -510,6 +512,8 @@ class tx_test extends tx_test_base;
     if (sel("events")) events.run();
     if (sel("qos")) qos.run();
     if (sel("token_return")) qos.token_return();
+    // FEC mode only when named: the other tests run with the mode low.
+    if (only == "fec") fec.run();
     if (env.n_tready_low > 0)
       measured("tready_low_min_queued_msgs", real'(env.tready_low_min_q), "messages", $sformatf(
                ">= 1, over %0d cycles with TREADY low", env.n_tready_low));
