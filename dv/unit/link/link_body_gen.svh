@@ -17,6 +17,8 @@ class link_body_gen;
   int unsigned p_close         = 150;  // per mille per message boundary, flit closes early
   int unsigned p_poison        = 40;  // per mille per message
   int unsigned budget          = 0;  // bodies still to send
+  int unsigned max_slots       = 15;  // slots of a full flit (14 in FEC mode)
+  int unsigned force15         = 0;  // bodies still to build with all 15 slots used
 
   // Drive state
   bit          drv_valid       = 1'b0;
@@ -54,20 +56,24 @@ class link_body_gen;
     bit                  close;
     bit                  poison;
     bit          [127:0] d;
+    bit                  full15;
     f = '0;
     k = 0;
     close = 1'b0;
     poison = 1'b0;
+    // A forced TYPE 15 body: no early or poisoned close.
+    full15 = (force15 > 0);
+    if (full15) open_poison = 1'b0;
     while (!close) begin
       if (open_left == 0) begin
         // Message boundary: close early, or start the next message.
-        if ((k > 0) && link_log::chance(p_close)) begin
+        if ((k > 0) && !full15 && link_log::chance(p_close)) begin
           close = 1'b1;
           continue;
         end
         open_vc = link_log::rnd(g.num_vcs);
         open_left = link_log::range(1, 5);
-        open_poison = link_log::chance(p_poison);
+        open_poison = !full15 && link_log::chance(p_poison);
       end
       d = {
         32'(link_log::next()),
@@ -86,8 +92,9 @@ class link_body_gen;
         poison = 1'b1;
         close  = 1'b1;
       end
-      if (k == 15) close = 1'b1;
+      if (k == (full15 ? 15 : max_slots)) close = 1'b1;
     end
+    if (full15) force15--;
     f[3:0] = 4'(k);
     f[4]   = poison;
     flit_serial++;

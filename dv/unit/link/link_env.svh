@@ -35,6 +35,10 @@ class link_env;
   longint unsigned t                                                                     = 0;
   flit_t           null_f;
 
+  // FEC decoder stand-ins, one per direction, and the FEC inputs of end x's gys_rx_check
+  link_fec_dec     fec             [2];
+  fec_in_t         fin             [2];
+
   // Train stand-in and resets
   int unsigned     rst_cnt         [2];
   longint unsigned last_reset_t    [2];
@@ -112,6 +116,8 @@ class link_env;
       sb[d] = new(g, nm[d]);
       m[d] = new(g, nm[d], sb[d]);
       cr[d] = new(g, d == 0 ? "A grants" : "B grants", m[d]);
+      fec[d] = new(g, nm[d]);
+      fin[d] = '0;
       in[d] = '0;
       out[d] = '0;
       rst_cnt[d] = 0;
@@ -536,7 +542,9 @@ class link_env;
     c[y].bad_ctrl += o.evt_bad_ctrl;
     c[y].bad_slot += o.evt_bad_slot;
     c[y].ovf += o.evt_slot_overflow;
-    if (o.evt_bad_slot) link_log::fail($sformatf("end %0d: bad slot code event", y));
+    // Bad slot codes only where the model has one (TYPE 15 in FEC mode).
+    if (o.evt_bad_slot && c[y].bad_slot > r.r_bad_slot)
+      link_log::fail($sformatf("end %0d: bad slot code event", y));
     // Liveness of the receive outputs
     if (r.exp_acc.size() > 0 && t > r.exp_acc[0].t + bound)
       link_log::fail(
@@ -674,7 +682,7 @@ class link_env;
     for (int d = 0; d < 2; d++)
     while (ch[d].sent_q.size() > 0) on_sent(d, ch[d].sent_q.pop_front());
     for (int d = 0; d < 2; d++)
-    while (ch[d].dlvr_q.size() > 0) on_dlvr(1 - d, ch[d].dlvr_q.pop_front());
+    if (!fec[d].en) while (ch[d].dlvr_q.size() > 0) on_dlvr(1 - d, ch[d].dlvr_q.pop_front());
     // Design outputs
     for (int x = 0; x < 2; x++) begin
       if (!in[x].rst_n || rst_cnt[x] > 0) begin
@@ -685,6 +693,11 @@ class link_env;
       check_tx(x);
     end
     train_tick();
+    // FEC decoder stand-ins: with the lanes and resets of the next cycle known
+    for (int d = 0; d < 2; d++) begin
+      fec[d].tick(t, ch[d], lanes_up, rst_cnt[1-d] > 0);
+      while (fec[d].dlvr_q.size() > 0) on_dlvr(1 - d, fec[d].dlvr_q.pop_front());
+    end
     // Inputs of the next cycle
     for (int x = 0; x < 2; x++) begin
       if (rst_cnt[x] > 0) begin
@@ -705,9 +718,10 @@ class link_env;
       in[x].lanes_up = lanes_up;
       in[x].retrain = retrain;
       in[x].row_ready = ch[x].drv_ready;
-      in[x].rx_row_valid = ch[1-x].out_valid;
-      in[x].rx_row_data = ch[1-x].out_data;
-      in[x].rx_row_first = ch[1-x].out_first;
+      in[x].rx_row_valid = fec[1-x].out_valid;
+      in[x].rx_row_data = fec[1-x].out_data;
+      in[x].rx_row_first = fec[1-x].out_first;
+      fin[x] = fec[1-x].vrd;
       in[x].slot_ready = slot_ready[x];
       in[x].replay_timer = 16'(replay_timer);
       in[x].replay_limit = 4'(replay_limit);
@@ -741,6 +755,7 @@ class link_env;
       expect_unc({who, " error episodes"}, c[y].episode, r.r_episode, r.r_unc);
       expect_unc({who, " NACK requests"}, c[y].nack_req, r.r_episode, r.r_unc);
       expect_unc({who, " bad control flits"}, c[y].bad_ctrl, r.r_bad, r.r_unc);
+      expect_unc({who, " bad slot codes"}, c[y].bad_slot, r.r_bad_slot, r.r_unc);
       expect_eq({who, " slot overflows"}, c[y].ovf, ovf_exp[y]);
       expect_eq({who, " accepted flits"}, c[y].local_acc + r.exp_acc.size(), r.r_acc);
       expect_eq({who, " CK_INIT received"}, c[y].rx_init + r.exp_init.size(), r.r_init);

@@ -41,6 +41,7 @@ class link_ref_model;
   int unsigned lag;  // design may see a delivered flit this much later
   int unsigned rep_bound;  // cause to first replayed row
   bit strict_retrain = 1'b0;
+  bit fec = 1'b0;  // receiver in FEC mode: a data flit of TYPE 15 has a bad slot code
 
   // ---------------- receiver (far end) ----------------
   int unsigned L = 1023;
@@ -53,6 +54,7 @@ class link_ref_model;
   init_t exp_init[$];
   int unsigned r_acc, r_crc, r_gap, r_dup, r_episode, r_bad, r_preinit, r_good, r_init, r_other;
   int unsigned r_nack_flits;
+  int unsigned r_bad_slot;
   int unsigned r_unc;  // error events just before a receiver reset: the design may lose them
   longint unsigned evt_t[$];
   // CRC failures that reached the receiver before it was seen initialized: the receiver
@@ -127,6 +129,7 @@ class link_ref_model;
     r_init = 0;
     r_other = 0;
     r_nack_flits = 0;
+    r_bad_slot = 0;
     r_unc = 0;
     s_new = 0;
     s_replayed = 0;
@@ -313,7 +316,13 @@ class link_ref_model;
       x.seq = seq;
       x.t   = t;
       exp_acc.push_back(x);
-      sb.accept(b, seq, t);
+      if (fec && f_type(f) == 15) begin
+        // Sequenced and acknowledged, its slots dropped as for any bad slot code.
+        evt_t.push_back(t);
+        r_bad_slot++;
+      end else begin
+        sb.accept(b, seq, t);
+      end
     end else if (d <= 511) begin
       evt_t.push_back(t);
       r_gap++;

@@ -227,12 +227,15 @@ package link_tb_pkg;
   `include "link_log.svh"
   `include "link_body_gen.svh"
   `include "link_channel.svh"
+  `include "link_fec_dec.svh"
   `include "link_scoreboard.svh"
   `include "link_ref_model.svh"
   `include "link_credit_src.svh"
   `include "link_env.svh"
   typedef class link_test_inj;
+  typedef class link_test_fec;
   `include "link_test.svh"
   `include "link_test_inj.svh"
+  `include "link_test_fec.svh"
 
 endpackage

@@ -378,6 +378,15 @@ class link_test;
   endfunction
 
   task automatic run();
+    string tn;
+    // +test=fec: the FEC-mode verdict test alone (link_test_fec).
+    if ($value$plusargs("test=%s", tn) && tn == "fec") begin
+      link_test_fec fec;
+      t_init();
+      fec = new(env, this);
+      fec.run();
+      return;
+    end
     t_init();
     if (!skip("basic")) t_basic();
     if (!skip("perf")) t_perf();

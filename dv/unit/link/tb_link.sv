@@ -31,6 +31,7 @@ module tb_link #(
   always #1 clk = ~clk;  // lane clock; the bench counts in lane cycles only
 
   end_in_t                                                       in_r             [2];
+  fec_in_t                                                       fin_r            [2];
   end_out_t                                                      out_s            [2];
 
   // Per-end signals
@@ -168,6 +169,10 @@ module tb_link #(
         .i_row_first(rx_row_first[e]),
         .i_lanes_up(lanes_up[e]),
         .i_init_done(init_done[e]),
+        .i_fec_mode(fin_r[e].fec_mode),
+        .i_vrd_valid(fin_r[e].vrd_valid),
+        .i_vrd_drop(fin_r[e].vrd_drop),
+        .i_vrd_uncorr(fin_r[e].vrd_uncorr),
         .o_slot_valid(slot_valid[e]),
         .i_slot_ready(slot_ready[e]),
         .o_slot_tag(slot_tag[e]),
@@ -255,8 +260,10 @@ module tb_link #(
   initial begin
     int unsigned seed;
     string       err;
-    in_r[0] = '0;
-    in_r[1] = '0;
+    in_r[0]  = '0;
+    in_r[1]  = '0;
+    fin_r[0] = '0;
+    fin_r[1] = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     link_log::seed(seed);
     if (!$value$plusargs("verbose=%d", link_log::verbose)) link_log::verbose = 0;
@@ -286,8 +293,10 @@ module tb_link #(
   always @(posedge clk) begin
     if (started) begin
       env.tick(out_s[0], out_s[1]);
-      in_r[0] <= env.in[0];
-      in_r[1] <= env.in[1];
+      in_r[0]  <= env.in[0];
+      in_r[1]  <= env.in[1];
+      fin_r[0] <= env.fin[0];
+      fin_r[1] <= env.fin[1];
       // Injection requests are single-cycle pulses: a test sets one for one cycle.
       for (int e = 0; e < 2; e++) begin
         env.in[e].inj_crc = 1'b0;
