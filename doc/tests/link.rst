@@ -23,8 +23,11 @@ link_channel.svh       channel of one direction in place of both ``gys_mlane`` a
 link_ref_model.svh     go-back-N sender model and receiver-rule model of one direction
 link_scoreboard.svh    bodies against new data flits, accepted flits against slot entries
 link_credit_src.svh    grants ``G[v]`` of one end, credit-flit requests, far-end credit checks
+link_fec_dec.svh       stand-in for gys_fec's receive half of one direction: verdicts and
+                       stream rules of the FEC page
 link_env.svh           the two ends, train stand-in (lanes up, retrain, link reset), checks
 link_test.svh          the test sequences
+link_test_fec.svh      the FEC-mode sequences (``+test=fec``)
 =====================  ====================================================================
 
 Stimulus
@@ -111,7 +114,8 @@ Receiver model (applied to the flits as they reach the far end):
 * CRC errors, sequence gaps, duplicates and error episodes counted as the protocol page
   gives; the design's ``o_evt_crc_err``, ``o_evt_seq_gap``, ``o_evt_dup``, ``o_evt_episode``,
   ``o_nack_req`` (one per episode, never ahead of the model) and ``o_evt_bad_ctrl`` equal the
-  model's counts at the end of each sequence; ``o_evt_bad_slot`` never.
+  model's counts at the end of each sequence; ``o_evt_bad_slot`` only for the data flits of
+  TYPE 15 that the model accepts in FEC mode, never ahead of the model and equal at the end.
 * ``o_local_acc``/``o_local_ack`` per accepted flit in order; ``o_rx_ack_valid`` with
   ``o_rx_ack``/``o_rx_nack`` per CRC-good non-null flit in order (flits before
   ``i_init_done`` other than CK_INIT may be left out); ``o_rx_init_valid`` with the SEEN,
@@ -192,6 +196,47 @@ far_reset       B alone reset under traffic (lanes up): A reports the far-end re
 reset_traffic   both ends reset under traffic with lanes down, random corruption
 ==============  ===========================================================================
 
+FEC mode (``+test=fec``)
+------------------------
+
+The lines ``0 1 +test=fec`` and ``1 1 +test=fec`` run the init sequence and then only the FEC
+sequences. Between each channel and its receiving ``gys_rx_check`` a decoder stand-in
+(``link_fec_dec``) gives every copy a verdict by the FEC page's stream rules, without decoding:
+each flit arriving is given a result, by rule (SEQ and occurrence) or at random. Pass mode: rows
+one cycle late, a good flit with the verdict good, a flit that is not good with the verdict drop
+(its copy as sent, as when only parity bytes were wrong, or with one bit inverted), then the
+held mode from the next row on: flits from a buffer in arrival order, each once its result is
+known (good 2 cycles after its last row, corrected or uncorrectable copies from 14 cycles on),
+back to back, with final verdicts, the not-good flit first as its second copy, error-free null
+idle flits removed; back to the pass mode at the first row of a flit that arrives with nothing
+left to send. Every verdict one cycle after its copy's last row (also when the lanes go down
+right after it); lanes down or a reset of the receiving end discards everything not yet sent.
+The reference model receives what the decoder delivers: good and corrected copies as they are,
+uncorrectable copies as CRC failures (the copy itself may carry a good CRC), drop copies not at
+all; so every receive check and count of the bench applies unchanged. The mode of both ends
+changes only in a link reset with the lanes down; the bodies then hold at most 14 slots, but for
+bodies forced to 15.
+
+==============  ===========================================================================
+Sequence        Content and directed expectations
+==============  ===========================================================================
+fec_directed    A to B, light load (null idle flits between the data flits), delay 8: three
+                data flits not good on their first sending, each a drop copy first: two then
+                corrected (one drop copy as sent, CRC-good, one with a wrong bit), one then
+                uncorrectable (both copies CRC-good); one body with 15 slots. At B: one CRC
+                failure, no duplicate, one episode, one NACK request; at A: one NACK
+                received, one replay, no timer expiry; one bad slot code at B
+fec_random      both ways, random delays and coalescing, 4 % of the flits not good (a quarter
+                of them uncorrectable, half the drop and uncorrectable copies with a wrong
+                bit), a tenth of the good flits in the held mode reported corrected, two
+                15-slot bodies from A and one from B: every count against the model; drop,
+                corrected, uncorrectable and held-mode copies seen both ways; bad slot codes
+                two at B and one at A; at least one episode and one replay
+fec_noise       the mode off again, random values on every verdict input each cycle, two
+                15-slot bodies each way: nothing dropped or failed (every flit accepted once,
+                no NACK, no replay), no bad slot code
+==============  ===========================================================================
+
 Measured (``MEASURED link <name> <value>``)
 -------------------------------------------
 
@@ -211,7 +256,11 @@ Not tested
 * EPOCH values (the replay unit is reset by every link reset, so it cannot count link resets
   itself; the specification gives no input for it): recorded, not checked.
 * Bad control flits and bad slot codes from the far end (the channel does not forge flits with
-  a good CRC); a CFG_ID mismatch.
+  a good CRC), but TYPE 15 in FEC mode; a CFG_ID mismatch.
+* FEC mode: the decoder stand-in does not decode (the bytes it would correct are never wrong on
+  the channel); the FEC mode's own retrain and resets under traffic (the sequences keep the
+  lanes up); a copy whose verdict a real decoder loses (``gys_fec`` page, a known fault); the
+  timing of a real decoder's held mode beyond the page's bounds.
 * Exact ACK coalescing by count; only the timer bound while idle is checked.
 * The exact cycle at which ACK and CREDIT are sampled (a window is used).
 * The timer during a retrain (checks paused until the replay after it).

@@ -12,9 +12,11 @@ Runs: seeds 1 to 5 at CONFIG 0 (SOCKET: 8 VCs, 512-bit rows) and seeds 1 to 4 at
 (TESTCHIP: 2 VCs, 128-bit rows); ``make test`` runs seed 1 of each configuration, ``make
 regress`` all nine. Each run executes every test below in order for its seed;
 ``+test=NAME`` runs the latency test and then only NAME (rates, framing, prio, tokens, rr, ts,
-random, reset, events, qos, token_return). A run takes about 11 s of CPU at SOCKET and 6 s at
-TESTCHIP; the nine runs together about 80 s (55 s of wall time on two jobs with token_return,
-``JOBS=2 dv/bin/run_tests tx_path``).
+random, reset, events, qos, token_return, fec). The FEC-mode test runs only when named: the
+lines ``0 1 +test=fec`` and ``1 1 +test=fec`` (about 3 s of CPU at SOCKET, 1.5 s at
+TESTCHIP); every other test runs with ``i_fec_mode`` low. A run takes about 11 s of CPU at
+SOCKET and 6 s at TESTCHIP; the nine runs together about 80 s (55 s of wall time on two jobs
+with token_return, ``JOBS=2 dv/bin/run_tests tx_path``).
 
 Verdict: the last line is ``TEST PASSED`` only when every test of the seed has passed. Every
 check of the bench classes fails through ``tx_log``, which prints ``TEST FAILED tx_path cycle
@@ -52,7 +54,8 @@ One class per file:
 * ``tx_env``: runs everything once per cycle, drives backpressure, sticky-flag clears, tuning
   values and both resets, checks TREADY against the queued messages.
 * ``tx_test_base``: what the test classes share; ``tx_test``: the sequences and their order;
-  ``tx_rate_test``: the slot-rate tests; ``tx_event_test``: the exact event counts.
+  ``tx_rate_test``: the slot-rate tests; ``tx_event_test``: the exact event counts;
+  ``tx_fec_test``: the packer in FEC mode.
 
 What is checked
 ---------------
@@ -81,17 +84,19 @@ Flit bodies (every flit, from the row output):
 
 * ``ROWS_PER_FLIT`` rows, ``o_row_last`` on the last row only; valid, data and last held until
   ``i_row_ready``; no unknown bits.
-* TYPE 1 to 15; SEQ, ACK, CREDIT and the CRC field zero; slot codes and slot data of slots at and
-  above TYPE zero.
+* TYPE 1 to 15 (1 to 14 in FEC mode, which the packing model takes from ``i_fec_mode`` at each
+  link reset; the mode changing outside a link reset fails the run); SEQ, ACK, CREDIT and the
+  CRC field zero; slot codes and slot data of slots at and above TYPE zero, so in FEC mode slot
+  14 and its code always.
 * Every used slot: VC below NUM_VCS, EOM exactly on a message's last slot, data equal to the
   message's slot; slots of a VC in the VC's order; no VC change inside a message within a flit; a
   message left open at the end of a flit continues only at slot 0 of a later flit; a message is
   at most its own length.
 * POISON set exactly when slot TYPE-1 ends a poisoned message; every poisoned message ends its
   flit.
-* A flit with TYPE below 15 ends on a message boundary and is closed by poison or by the flush
-  timeout; a timeout close needs at least max(flush_timeout, 1) cycles without a handover after
-  the flit's last message.
+* A flit with TYPE below 15 (14 in FEC mode) ends on a message boundary and is closed by poison
+  or by the flush timeout; a timeout close needs at least max(flush_timeout, 1) cycles without a
+  handover after the flit's last message.
 * A message handed over after the packer was ready, without a new message and without a row to
   send for flush_timeout + 2 cycles must start a new flit.
 * Messages appear in handover order (port 0 before port 1); see the notes.
@@ -203,6 +208,16 @@ Tests
    bucket depth plus two messages; at least 20 link resets must have returned a message. With
    the refund at the flush taken out of the unit the test fails at both configurations
    (0.0890 [0.1083] slots per cycle against 0.1094, ``+test=token_return`` seed 1).
+``fec``
+   Only with ``+test=fec``. ``i_fec_mode`` set in a link reset of a drained path (FEC page, "FEC
+   mode in the block"); six random phases on all VCs (random sizes, gaps, long gaps in every
+   third phase, poison, framing errors, credit modes, flush_timeout 0, 1, 3, 12, row
+   backpressure 40 % to 100 %), each ending with the count checks; full 14-slot, poisoned and
+   timed-out flits must all occur. Then the rates of the FEC mode: two VCs and all VCs, 32, 48,
+   64, 80 bytes and a mix, credit plenty, rows always taken, measured over whole flits (from
+   the end of one flit to the end of another, about 2,000 cycles): at least 14 slots per 16 row
+   positions. Then the mode off again in a link reset and a phase of all VCs in which 15-slot
+   flits must return.
 
 Cover points
 ------------
@@ -247,6 +262,10 @@ Printed as ``MEASURED tx_path <name> <value>``:
   0.1094 reserved, 60 [45] returns at seed 1 (SOCKET 0.0004 below the reservation since the
   link reset clears the credit flags; the other seeds were within 0.0001 before that change).
 * ``tready_low_min_queued_msgs``: measured 4 in every run (the unit's queue depth).
+* ``fec_slot_rate_2vcs_<size>`` and ``fec_slot_rate_8vcs_<size>`` (32B, 48B, 64B, 80B,
+  32B_to_80B; test ``fec``): at least 3.5 slots per cycle at SOCKET (14 slots per flit of 16
+  positions, the row bound), 0.875 at TESTCHIP; measured 3.5000 [0.8750] in every case, seed 1
+  (501 flits in 2,004 cycles [126 in 2,016]).
 
 Interpretations where the specification is silent
 -------------------------------------------------

@@ -33,6 +33,8 @@ Interface summary
 Port group                         Width (SOCKET)         Handshake
 =================================  =====================  ======================================
 ``i_cfg`` (``pack_cfg_t``)         16-bit flush_timeout   static while traffic runs
+``i_fec_mode``                     1 bit                  FEC mode of the link, static while
+                                                          the packer holds anything
 ``i_msg_*``, ``o_msg_ready``       two ports: VC, 3-bit   a pair is taken when ``o_msg_ready``
                                    slot count, poison,    and ``i_msg_valid[0]``; port 1 only
                                    640-bit data           with port 0, different VCs;
@@ -123,12 +125,42 @@ message are contiguous; a message left open at the end of a flit continues at sl
 flit. Each slot's write enable, source (message and slot index) and slot code are computed per
 position from the fill and the counts; the data is a 10:1 multiplexer per position.
 
+FEC mode
+--------
+
+``i_fec_mode`` is the link's FEC mode crossed into the core domain (FEC page, "FEC mode in the
+block"); it changes only while the lanes are down after a link reset, before any credit lets a
+message in, so the packer is empty when it changes. The unit registers it once (``fec_r``,
+reset to 0): the placement arithmetic sees a local flop, not the input port, and the one-cycle
+delay meets no message (asserted: the mode changes only with stage 1 empty, no pair in stage 2,
+no slot in the building flit or the prefix).
+
+In FEC mode a data flit holds at most ``SLOTS_PER_FLIT_FEC`` = 14 slots (TYPE 1 to 14); slot 14
+and its slot code stay zero. The mode is a static select of the flit size in stage 2:
+
+* the full-flit size (``flit_slots``, 15 or 14) replaces the constant 15 in the free space, the
+  full close, the TYPE of a full flit and the fill carried into the next flit; 15 and 14 differ
+  only in bit 0, so the select turns bit 0 of a constant operand of the same subtractions and
+  compares into the inverted mode flop;
+* placement counts logical positions 0 to 13 for the flit and 14 to 21 for the prefix. Physical
+  position *k* holds logical *k* below 14 and *k* - 1 from 15 on; physical position 14 is never
+  written (its write enable is forced low). So the prefix stays at physical positions 15 to 22
+  in both modes, the prefix register, the buffers and the slot multiplexers are unchanged, and
+  the buffer's slot 14 keeps whatever it held: the row output masks every slot and slot code at
+  or above TYPE, so slot 14 leaves as zero. The logical index of each position is a select
+  between two constants (one compare of the fill per constant, selected by the mode).
+
+Poison close, flush timeout, two messages per cycle, the prefix and the registered ready work as
+in normal mode. Rate in FEC mode: 14 slots per flit of 16 slot positions, 3.5 slots per core
+cycle at SOCKET, 0.875 at TESTCHIP, the row bound (section Measured).
+
 Flit close rules
 ----------------
 
 The building flit closes in the cycle of the write that
 
-* fills it (15 slots; any excess is in the prefix and becomes the next flit's fill);
+* fills it (15 slots, 14 in FEC mode; any excess is in the prefix and becomes the next flit's
+  fill);
 * ends a poisoned message (POISON set, TYPE = the slots used, message 1 of the pair waits);
 * or, when its buffer is writable, it holds at least one slot, nothing of the pair is left to
   place, no pair waits in stage 1 or is taken in the cycle, and no pair has been taken for
@@ -168,12 +200,13 @@ Assertions
   never closed again; no write beyond the prefix while the buffer is busy; prefix state and fill
   consistent; buffer order (a closed flit is the next to send; both closed only in sending
   order); a sent flit has a data TYPE; POISON only with EOM in slot TYPE-1; not ready in the
-  cycle after reset.
+  cycle after reset; in FEC mode TYPE at most 14; the mode changes only with the packer empty.
 * ``gys_flit_pack_place``: fill below 15; no more slots than flit and prefix; nothing placed
   beyond the prefix and no close while the buffer is busy; slots pending only for a valid
   message; placed plus pending slots equal the message length; a poisoned message ends its
-  flit; writes contiguous from the fill; only a full flit runs into the prefix; no empty flit
-  closed.
+  flit; writes contiguous from the fill (in FEC mode around position 14); only a full flit runs
+  into the prefix; no empty flit closed; in FEC mode position 14 never written, and the mode
+  changes only with no pair and an empty fill.
 
 Measured
 --------
@@ -194,7 +227,13 @@ taken                                                          row bound; at lea
                                                                is specified
 one VC, 64-byte messages                                       3.75 slots/cycle
 one VC, 80-byte messages from a full queue (SOCKET: 9 cycles)  3.89 slots/cycle taken [0.95]
+FEC mode, two or all VCs, 32, 48, 64, 80 bytes and mixed,      3.5000 slots/cycle [0.8750], the
+rows always taken, whole flits (``+test=fec``)                 FEC row bound, in every case
 =============================================================  ===============================
+
+The FEC-mode figures are slots over cycles from the end of one flit to the end of another
+(about 500 flits at SOCKET, 126 at TESTCHIP), so a single bubble would show below the bound;
+``JOBS=2 dv/bin/run_tests tx_path``, lines ``+test=fec`` (test ``fec`` of the tx_path page).
 
 The packer meets the specified 2.93 slots per core cycle and two messages per cycle from
 different VCs. One VC of 80-byte messages fed by its fabric port gives 2.5 slots per cycle at
@@ -276,6 +315,8 @@ Known limitations
 * The row multiplexer selects one row of the whole flit image from two buffers (a 2:1 and a
   4:1, at TESTCHIP 16:1, multiplexer on each output bit) in front of the core-to-lane FIFO; it
   is the unit's worst path before placement (+107.2 ps at TESTCHIP).
+* FEC mode has not been synthesized; by construction it adds a select between two constants in
+  front of the placement arithmetic and the per-position compares, and one flop.
 * Size: 68,052 cells at TESTCHIP, past what routes in an hour. The slot multiplexers (a 10:1
   per bit at each of 23 positions) are most of it; compacting the pair's ten slots once and
   rotating them by the fill would need far fewer multiplexer inputs, but is not built.
