@@ -117,11 +117,12 @@ module gys_flit_pack_place #(
   assign flit_slots = i_fec_mode ? FLIT_SLOTS_FEC : FLIT_SLOTS;
 
   always_comb begin : c_place
-    // Region A is the building flit: slots f..flit_slots-1 when its buffer is writable, else only the
-    // prefix slots f..PRE_SLOTS-1 (the buffer is still being sent). With the buffer writable
-    // the placement may run past the flit's last slot into the prefix slots of the next flit, so a
-    // message straddling the boundary costs no extra cycle. A poisoned message is placed in
-    // region A of a writable buffer only: the flit it ends can always close at once.
+    // Region A is the building flit: slots f..flit_slots-1 when its buffer is writable, else
+    // only the prefix slots f..PRE_SLOTS-1 (the buffer is still being sent). With the buffer
+    // writable the placement may run past the flit's last slot into the prefix slots of the
+    // next flit, so a message straddling the boundary costs no extra cycle. A poisoned message
+    // is placed in region A of a writable buffer only: the flit it ends can always close at
+    // once.
     if (i_can_write) begin
       space_a = flit_slots - f_r;
       space_t = flit_slots - f_r + PRE;

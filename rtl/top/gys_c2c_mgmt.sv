@@ -464,9 +464,9 @@ module gys_c2c_mgmt #(
   );
 
   // Lane numbers of failed lanes with the generation of the requester, lane to core (this
-  // end's receiver) and core to lane (the far end's): small FIFOs, so that two failures close together are both carried. gys_train
-  // holds further reports in its pending set while the lane-to-core FIFO is full (its write
-  // ready), so lanes failing together are all carried.
+  // end's receiver) and core to lane (the far end's): small FIFOs, so that two failures close
+  // together are both carried. gys_train holds further reports in its pending set while the
+  // lane-to-core FIFO is full (its write ready), so lanes failing together are all carried.
   gys_async_fifo #(
       .WIDTH(gys_pkg::LSG_W + gys_pkg::LANE_ID_W),
       .DEPTH(4)

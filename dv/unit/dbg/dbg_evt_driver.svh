@@ -5,8 +5,9 @@
 //           cycle, every cycle at density 0). Burst: core_burst cycles in a row with every
 //           enabled core code firing, whatever the mode. Sparse mode: with probability
 //           sparse_pct a cycle gets one enabled code, sometimes two or three. SLOTS_IN comes
-//           with MSG_IN of its VC (1..5 slots). A corrected FEC flit (FEC_CORR) brings its histogram bin (k - 1
-//           for k = 1..8 corrected symbols) and the k symbols spread over the physical lanes
+//           with MSG_IN of its VC (1..5 slots). A corrected FEC flit (FEC_CORR) brings its
+//           histogram bin (k - 1 for k = 1..8 corrected symbols) and the k symbols spread over
+//           the physical lanes
 //           (FEC_SYM counts, sum k; all on one lane with sym_one_pct, so a lane gets up to 8
 //           in one cycle). The core context (credit per VC) is random each cycle; the lane
 //           context carries the lane cycle number in its top 30 bits (a tag that ties a trace
