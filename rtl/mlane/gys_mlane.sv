@@ -1,7 +1,8 @@
 // gys_mlane: multi-lane striping, markers and deskew.
 //
-// Function: transmit (gys_mlane_tx): per physical lane LIDLE, TS1/TS2, striped data with AM
-//           and SKIP, or off; null idle flits where gys_replay offers no flit. Receive:
+// Function: transmit (gys_mlane_tx): per physical lane LIDLE, TS1/TS2 (TS1F/TS2F while this
+//           end offers FEC), striped data with AM and SKIP, or off; null idle flits where
+//           gys_replay offers no flit (their line form in FEC mode). Receive:
 //           classification and TS decode per physical lane (gys_mlane_rx_class), lane map,
 //           SKIP removal, deskew FIFOs and AM alignment with BIP-8 check and errored-bit
 //           count per lane (gys_mlane_deskew), destriping into rows (gys_mlane_destripe).
@@ -30,6 +31,9 @@ module gys_mlane #(
     input  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_tx_ts_log_lane,
     input  logic               [gys_pkg::MAX_PHY-1:0]                         i_tx_ts_rx_good,
     input  gys_pkg::lsg_t                                                     i_tx_ts_lsg,
+    // FEC from gys_train: offer FEC in every TS; FEC mode of the link (null flit line form)
+    input  logic                                                              i_fec_offer,
+    input  logic                                                              i_fec_mode,
     // Lane control from gys_train, receive
     input  gys_pkg::width_e                                                   i_rx_width,
     input  logic               [       NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
@@ -94,10 +98,12 @@ module gys_mlane #(
   logic                            cfg_unused;
   logic [  NUM_PHY-1:0]            phy_aligned;
 
-  // Only am_interval and skip_interval of the lane tuning values are used here.
+  // Only am_interval and skip_interval of the lane tuning values are used here (the FEC
+  // offer comes latched from gys_train).
   assign cfg_unused = ^{i_cfg.init_timeout, i_cfg.join_hold, i_cfg.watchdog, i_cfg.bip_thresh,
                         i_cfg.lane_enable, i_cfg.tx_invert, i_cfg.loopback, i_cfg.prbs_mode,
-                        i_cfg.prbs_lanes};
+                        i_cfg.prbs_lanes, i_cfg.fec_req, i_cfg.fec_unc_thresh,
+                        i_cfg.fec_unc_win};
 
   // ---------------------------------------------------------------------------------------
   // Transmit
@@ -116,6 +122,8 @@ module gys_mlane #(
       .i_tx_ts_log_lane(i_tx_ts_log_lane),
       .i_tx_ts_rx_good (i_tx_ts_rx_good),
       .i_tx_ts_lsg     (i_tx_ts_lsg),
+      .i_fec_offer     (i_fec_offer),
+      .i_fec_mode      (i_fec_mode),
       .i_row_valid     (i_row_valid),
       .o_row_ready     (o_row_ready),
       .i_row_data      (i_row_data),

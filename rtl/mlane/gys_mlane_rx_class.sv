@@ -4,11 +4,12 @@
 //           invalid header, kept so the lane's block count stays right) and AMs with the right
 //           pattern go on to the deskew FIFOs (o_keep, o_am, combinational); SKIP, LIDLE and
 //           TS blocks do not. A control block of unknown type, or an AM or TS with a wrong
-//           pattern, is a bad control block: counted and dropped. TS1/TS2 are decoded, also
-//           inverted ones (header SH_DATA, complemented payload), reported with the true fields
-//           and o_rx_ts_inv. Inverted TS decode is off on the physical lanes that carry an
-//           aligned logical lane (i_no_inv): their data blocks must not be taken for inverted TS
-//           (18 fixed bits), and their polarity is set long before.
+//           pattern, is a bad control block: counted and dropped. TS1/TS2 of both kinds (TS1F
+//           and TS2F offer FEC) are decoded, also inverted ones (header SH_DATA, complemented
+//           payload), reported with the true fields, the type included, and o_rx_ts_inv.
+//           Inverted TS decode is off on the physical lanes that carry an aligned logical lane
+//           (i_no_inv): their data blocks must not be taken for inverted TS (the ten-bit
+//           pattern and one of four types), and their polarity is set long before.
 // Latency:  o_keep/o_am combinational; TS outputs and events 1 lane cycle (registered).
 // Handshakes: i_blk_valid marks a block. o_rx_ts_valid and o_evt_bad_ctrl are single-cycle
 //           pulses; o_rx_ts and o_rx_ts_inv hold until the next TS.
@@ -77,9 +78,10 @@ module gys_mlane_rx_class #(
       am_f[p] = am_blk_t'(i_blk_data[p]);
       ctrl = (i_blk_hdr[p] == SH_CTRL);
       bt = am_f[p].btype;  // the type field is common to all control blocks
-      pos_ok = ((ts_pos_f[p].btype == BT_TS1) || (ts_pos_f[p].btype == BT_TS2)) &&
+      // Both kinds of TS (with and without the FEC offer); the block keeps its type.
+      pos_ok = (is_ts1(ts_pos_f[p].btype) || is_ts2(ts_pos_f[p].btype)) &&
           (ts_pos_f[p].pattern == TS_PATTERN);
-      neg_ok = ((ts_neg_f[p].btype == BT_TS1) || (ts_neg_f[p].btype == BT_TS2)) &&
+      neg_ok = (is_ts1(ts_neg_f[p].btype) || is_ts2(ts_neg_f[p].btype)) &&
           (ts_neg_f[p].pattern == TS_PATTERN);
       am_ok = (am_f[p].btype == BT_AM) && (am_f[p].pattern == AM_PATTERN);
       ts_pos = ctrl && pos_ok;
@@ -137,6 +139,14 @@ module gys_mlane_rx_class #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_rx_ts_valid[p] |-> (o_rx_ts[p].pattern == TS_PATTERN))
     else $error("gys_mlane_rx_class: TS reported with a wrong pattern");
+
+    a_ts_type :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_ts_valid[p] |-> is_ts1(
+        o_rx_ts[p].btype
+    ) || is_ts2(
+        o_rx_ts[p].btype
+    ))
+    else $error("gys_mlane_rx_class: TS reported with a type that is not a TS");
   end
 `endif
 

@@ -8,7 +8,9 @@
 //           Data block times stripe the rows from gys_replay over the W = 2^width logical
 //           lanes: flit block j on logical lane j mod W, logical lane l on physical lane
 //           i_tx_map[l]. At a flit boundary without a row offered the null idle flit is sent.
-//           TS1/TS2 and LIDLE blocks are built per physical lane. BIP-8 per logical lane.
+//           In FEC mode (i_fec_mode) the null idle flit is its line form (gys_fec_pkg). TS1/TS2
+//           and LIDLE blocks are built per physical lane; with i_fec_offer every TS1/TS2 is sent
+//           as TS1F/TS2F. BIP-8 per logical lane.
 // Latency:  1 lane cycle, row transfer to o_tx_blk registers (first block of the row).
 // Handshakes: o_row_ready (a register, masked when no lane is in data mode) pulls one row in
 //           each block time that starts a row (every 2^(log2 NUM_LANES - width) data block
@@ -33,6 +35,9 @@ module gys_mlane_tx #(
     input  logic               [         NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_tx_ts_log_lane,
     input  logic               [gys_pkg::MAX_PHY-1:0]                         i_tx_ts_rx_good,
     input  gys_pkg::lsg_t                                                     i_tx_ts_lsg,
+    // FEC from gys_train: offer FEC in every TS (level), FEC mode of the link (level)
+    input  logic                                                              i_fec_offer,
+    input  logic                                                              i_fec_mode,
     // Rows from gys_replay
     input  logic                                                              i_row_valid,
     output logic                                                              o_row_ready,
@@ -72,6 +77,11 @@ module gys_mlane_tx #(
   localparam blk_t LIDLE_BLK = blk_t'(BT_LIDLE);
   localparam blk_t SKIP_BLK = blk_t'(BT_SKIP);
   localparam blk_t NULL_LAST_BLK = {NULL_FLIT_CRC, {CRC_IN_BLK{1'b0}}};
+  // Null idle flit in FEC mode, line form: bytes 0..235 zero, then the CRC field and the parity
+  // (FEC page). Blocks 29 to 31 of the flit are the only ones that are not zero.
+  localparam logic [FLIT_W-1:0] NULL_FEC_FLIT = {
+    gys_fec_pkg::FEC_NULL_TAIL, {(8 * gys_fec_pkg::FEC_CRC_BYTE) {1'b0}}
+  };
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
@@ -92,6 +102,12 @@ module gys_mlane_tx #(
 
   function automatic sub_t sub_mask(width_e w);
     return sub_t'((NUM_LANES >> w) - 1);
+  endfunction
+
+  // TS block type: TS1 or TS2, the FEC kind while this end offers FEC.
+  function automatic btype_e ts_btype(logic ts2, logic fec);
+    if (ts2) return fec ? BT_TS2F : BT_TS2;
+    return fec ? BT_TS1F : BT_TS1;
   endfunction
 
   function automatic cnt_t sat_inc(cnt_t c);
@@ -280,7 +296,9 @@ module gys_mlane_tx #(
       lane_act[l] = (l < (1 << grp_w_r));
       idx = sub_t'((int'(slot_sub) << grp_w_r) + l);
       j = ((BT_W + LOG_LANES + 1)'(slot_bt_r) << grp_w_r) + (BT_W + LOG_LANES + 1)'(l);
-      if (null_cur) begin
+      if (null_cur && i_fec_mode) begin
+        data_blk[l] = NULL_FEC_FLIT[BLK_W*j[BT_W-1:0]+:BLK_W];
+      end else if (null_cur) begin
         data_blk[l] = (j == (BT_W + LOG_LANES + 1)'(BLK_PER_FLIT - 1)) ? NULL_LAST_BLK : '0;
       end else begin
         data_blk[l] = cur_row[idx];
@@ -348,7 +366,7 @@ module gys_mlane_tx #(
       ts.width      = (i_tx_mode[p] == LTX_TS2) ? tx_width_lim : WIDTH_X1;
       ts.phy_lane   = LANE_ID_W'(p);
       ts.log_lane   = (i_tx_mode[p] == LTX_TS2) ? i_tx_ts_log_lane[p] : '0;
-      ts.btype      = (i_tx_mode[p] == LTX_TS2) ? BT_TS2 : BT_TS1;
+      ts.btype      = ts_btype(i_tx_mode[p] == LTX_TS2, i_fec_offer);
       tx_blk_nxt[p] = LIDLE_BLK;
       tx_hdr_nxt[p] = SH_CTRL;
       unique case (i_tx_mode[p])
@@ -447,6 +465,25 @@ module gys_mlane_tx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_row_ready |-> (slot_r == SLOT_DATA) && (slot_sub == '0))
   else $error("gys_mlane_tx: row pulled outside a data block time");
+
+  // The FEC mode is decided while the lanes are out of data mode, so no flit mixes the two null
+  // forms; the offer changes only in the link reset, where no lane sends TS.
+  a_fec_mode_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_run_r && data_on |-> $stable(
+      i_fec_mode
+  ))
+  else $error("gys_mlane_tx: FEC mode changed in data mode");
+
+  for (genvar p = 0; p < NUM_PHY; p++) begin : g_offer_chk
+    a_fec_offer_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_tx_mode[p] inside {LTX_TS1, LTX_TS2}) && ($past(
+        i_tx_mode[p]
+    ) inside {LTX_TS1, LTX_TS2}) |-> $stable(
+        i_fec_offer
+    ))
+    else $error("gys_mlane_tx: FEC offer changed while TS are sent");
+  end
 
   a_am_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
