@@ -8,8 +8,8 @@
 //           far-end TS1, software), excluding failed lanes so that the spare substitutes and
 //           the width degrades when no spare is left; keeps a failure reason per failed lane;
 //           takes the link down after three retrains in a row without lanes up and ACK
-//           progress. The unit page (train) gives the states, conditions, timers and the
-//           worst-case retrain time.
+//           progress; negotiates the FEC mode (gys_train_fec). The unit page (train) gives the
+//           states, conditions, timers and the worst-case retrain time.
 // Latency:  control outputs are registered: one cycle after the state that sets them. A
 //           retrain cause reaches o_retrain in one cycle and the lanes leave data mode after
 //           DRAIN_CYCLES; a transmit ready drop reaches o_link_rst_n in two cycles.
@@ -70,6 +70,10 @@ module gys_train #(
     output logic o_link_rst_n,
     output logic o_lanes_up,
     output logic o_retrain,
+    // FEC: this end's offer (to gys_mlane's TS), the link's mode, the far end's offer (status)
+    output logic o_fec_offer,
+    output logic o_fec_mode,
+    output logic o_fec_far_offer,
     // Status and events
     output logic [3:0] o_state,
     output logic [NUM_LANES:0] o_lane_failed,
@@ -112,13 +116,14 @@ module gys_train #(
   assign en_mask = i_cfg.lane_enable[NUM_PHY-1:0];
   assign tx_ready_all = &(i_phy_tx_ready | ~en_mask);
 
-  // Tuning fields used by gys_pcs and gys_mlane only (this end's AM and SKIP intervals, transmit
-  // polarity, loopback, PRBS), and the lane-enable bits above NUM_LANES at smaller
-  // configurations.
+  // Tuning fields used by gys_pcs, gys_mlane and gys_fec only (this end's AM and SKIP
+  // intervals, transmit polarity, loopback, PRBS, the uncorrectable-flit interrupt), and the
+  // lane-enable bits above NUM_LANES at smaller configurations.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg.am_interval, i_cfg.skip_interval, i_cfg.lane_enable, i_cfg.tx_invert,
-                        i_cfg.loopback, i_cfg.prbs_mode, i_cfg.prbs_lanes};
+                        i_cfg.loopback, i_cfg.prbs_mode, i_cfg.prbs_lanes, i_cfg.fec_unc_thresh,
+                        i_cfg.fec_unc_win};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------
@@ -132,6 +137,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] lane_ts1;
   logic [NUM_PHY-1:0] lane_ts;
   lsg_t [NUM_PHY-1:0] lane_ts_lsg;
+  logic [NUM_PHY-1:0] lane_ts_fec;
   logic [NUM_PHY-1:0] lane_silent;
   logic [NUM_PHY-1:0] lane_ts2_seen;
   logic [NUM_PHY-1:0] lane_ts2_join;
@@ -159,6 +165,7 @@ module gys_train #(
         .o_ts1_pulse  (lane_ts1[p]),
         .o_ts_pulse   (lane_ts[p]),
         .o_ts_lsg     (lane_ts_lsg[p]),
+        .o_ts_fec     (lane_ts_fec[p]),
         .o_silent     (lane_silent[p]),
         .o_ts2_seen   (lane_ts2_seen[p]),
         .o_ts2_join   (lane_ts2_join[p]),
@@ -567,6 +574,25 @@ module gys_train #(
   end
 
   assign align_fail = (i_evt_align_lost ? (i_align_bad & named_r) : '0) | i_align_no_am;
+
+  // ---------------------------------------------------------------------------------------
+  // FEC negotiation: offer latched at the link reset, mode decided with the receive map
+  // ---------------------------------------------------------------------------------------
+  gys_train_fec #(
+      .NUM_LANES(NUM_LANES)
+  ) u_fec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_link_reset   (o_state == STATE_RESET),
+      .i_rx_latch     (rx_latch),
+      .i_lanes_up     (o_lanes_up),
+      .i_fec_req      (i_cfg.fec_req),
+      .i_rxm_used     (rxm_used),
+      .i_lane_fec     (lane_ts_fec),
+      .o_fec_offer    (o_fec_offer),
+      .o_fec_mode     (o_fec_mode),
+      .o_fec_far_offer(o_fec_far_offer)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Fail reports and return to full width

@@ -5,9 +5,10 @@
 //           good TS in a row while block lock holds, keeps the far-end physical lane number and
 //           good-lane set from the last good TS, counts identical TS2 in a row (logical lane and
 //           width) and keeps the far end's AM interval field of the last good TS2 and the
-//           lane-state generation of the last good TS (with o_ts_pulse per TS), detects
-//           receive polarity from inverted TS and flips o_rx_invert after INV_CNT inverted TS
-//           in a row, then ignores TS for POL_HOLD cycles while the PCS applies the change.
+//           lane-state generation and FEC offer of the last good TS (with o_ts_pulse per TS;
+//           TS1F and TS2F count as TS1 and TS2 that offer FEC), detects receive polarity from
+//           inverted TS and flips o_rx_invert after INV_CNT inverted TS in a row, then ignores
+//           TS for POL_HOLD cycles while the PCS applies the change.
 //           i_clear restarts every count (not the polarity).
 // Latency:  one cycle from a TS block to every status output (registered); o_ready also
 //           falls in the cycle i_rx_locked falls.
@@ -34,6 +35,7 @@ module gys_train_lane #(
     output logic                                      o_ts1_pulse,
     output logic                                      o_ts_pulse,     // a good TS, either type
     output gys_pkg::lsg_t                             o_ts_lsg,       // its lane-state generation
+    output logic                                      o_ts_fec,       // its FEC offer
     output logic                                      o_silent,
     output logic                                      o_ts2_seen,
     output logic                                      o_ts2_join,
@@ -86,14 +88,13 @@ module gys_train_lane #(
   logic pol_busy;
 
   always_comb begin
-    ts_form_ok = (i_ts.pattern == TS_PATTERN) && (i_ts.cfg_id == CFG_ID)
-               && ((i_ts.btype == BT_TS1) || (i_ts.btype == BT_TS2))
-               && (32'(i_ts.phy_lane) <= NUM_LANES);
+    ts_form_ok = (i_ts.pattern == TS_PATTERN) && (i_ts.cfg_id == CFG_ID) &&
+        (is_ts1(i_ts.btype) || is_ts2(i_ts.btype)) && (32'(i_ts.phy_lane) <= NUM_LANES);
     ts_good = i_ts_valid && !i_ts_inv && ts_form_ok && !pol_busy;
     ts_bad = i_ts_valid && !pol_busy && (i_ts_inv || !ts_form_ok);
     ts_inv = i_ts_valid && i_ts_inv && !pol_busy;
-    ts1_good = ts_good && (i_ts.btype == BT_TS1);
-    ts2_good = ts_good && (i_ts.btype == BT_TS2);
+    ts1_good = ts_good && is_ts1(i_ts.btype);
+    ts2_good = ts_good && is_ts2(i_ts.btype);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -216,6 +217,7 @@ module gys_train_lane #(
   logic ts1_pulse_r;
   logic ts_pulse_r;
   lsg_t ts_lsg_r;
+  logic ts_fec_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,6 +231,7 @@ module gys_train_lane #(
       ts1_pulse_r <= 1'b0;
       ts_pulse_r  <= 1'b0;
       ts_lsg_r    <= '0;
+      ts_fec_r    <= 1'b0;
       far_phy_r   <= LANE_UNUSED;
       ts2_log_r   <= LANE_UNUSED;
     end else begin
@@ -243,6 +246,7 @@ module gys_train_lane #(
       ts_pulse_r  <= ts_good;
       if (ts_good) begin
         ts_lsg_r <= i_ts.lsg;
+        ts_fec_r <= ts_fec_offer(i_ts.btype);
       end
       far_phy_r <= far_phy_nxt;
       ts2_log_r <= ts2_log_nxt;
@@ -266,6 +270,7 @@ module gys_train_lane #(
   assign o_ts1_pulse = ts1_pulse_r;
   assign o_ts_pulse = ts_pulse_r;
   assign o_ts_lsg = ts_lsg_r;
+  assign o_ts_fec = ts_fec_r;
   assign o_silent = (sil_cnt_r == SIL_W'(SILENT_CYCLES));
   assign o_ts2_seen = ts2_seen_r;
   assign o_ts2_join = (ts2_cnt_r >= TS2_W'(TS2_JOIN_CNT));

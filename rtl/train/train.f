@@ -7,4 +7,5 @@ rtl/train/gys_train_tmr.sv
 rtl/train/gys_train_fail.sv
 rtl/train/gys_train_fsm.sv
 rtl/train/gys_train_ctl.sv
+rtl/train/gys_train_fec.sv
 rtl/train/gys_train.sv
