@@ -6,7 +6,8 @@
 // physical lane p from end e to end 1-e (straight wiring). Received TS blocks are checked
 // against the sender's state (Lane format, Control blocks and Training sequences; Protocol,
 // Training): pattern, configuration identity, physical lane number, and in TS2 the sender's
-// logical lane number and width on the expected map. tick() also watches the SKIP and AM race
+// logical lane number and width on the expected map; TS of both kinds (plain and with the FEC
+// offer) are counted per receiving end. tick() also watches the SKIP and AM race
 // at the receive side of gys_mlane: a SKIP missing (deleted) or repeated on one lane in the
 // block time where another active lane shows an AM. It also checks at every cycle the lane
 // failure reasons of gys_train (nonzero exactly on the failed lanes, a defined code, unchanged
@@ -14,48 +15,50 @@
 // event), and logs the count of every BIP event.
 class lane_env;
 
-  int unsigned           nlanes;
-  int unsigned           nphy;
-  int unsigned           row_w;
-  int unsigned           deskew;
-  bit              [7:0] cfg_id;
-  realtime               period      [2];
-  lane_flit_src          src         [2];
-  lane_tx_tap            tap         [2];
-  lane_rx_sb             sb          [2];
-  lane_chan              chan        [2] [MAXP];
-  end_in_t               inp         [2];
-  end_out_t              out         [2];
-  evt_cnt_t              cnt         [2];
-  longint unsigned       cyc         [2];
-  int unsigned           since_rst   [2];
-  int unsigned           in_rst      [2];
+  int unsigned nlanes;
+  int unsigned nphy;
+  int unsigned row_w;
+  int unsigned deskew;
+  bit [7:0] cfg_id;
+  realtime period[2];
+  lane_flit_src src[2];
+  lane_tx_tap tap[2];
+  lane_rx_sb sb[2];
+  lane_chan chan[2][MAXP];
+  end_in_t inp[2];
+  end_out_t out[2];
+  evt_cnt_t cnt[2];
+  longint unsigned cyc[2];
+  int unsigned since_rst[2];
+  int unsigned in_rst[2];
   // Training observations at the receiving end
-  int unsigned           ts_inv_seen [2] [MAXP];
-  int unsigned           ts_seen     [2] [MAXP];
-  int unsigned           ts2_seen    [2] [MAXP];
-  bit                    ts_check_phy[2] [MAXP];  // physical lane field checked (off in loopback)
-  bit                    prev_inv    [2] [MAXP];
-  int unsigned           inv_quiet   [2] [MAXP];
+  int unsigned ts_inv_seen[2][MAXP];
+  int unsigned ts_seen[2][MAXP];
+  int unsigned ts2_seen[2][MAXP];
+  int unsigned ts_fec_rx[2];  // TS received of the FEC kind (TS1F, TS2F)
+  int unsigned ts_plain_rx[2];  // TS received of the plain kind
+  bit ts_check_phy[2][MAXP];  // physical lane field checked (off in loopback)
+  bit prev_inv[2][MAXP];
+  int unsigned inv_quiet[2][MAXP];
   // SKIP and AM race at the receive side
-  bit                    prev_am     [2] [MAXP];
-  bit                    prev_skip   [2] [MAXP];
-  longint unsigned       race_del    [2];
-  longint unsigned       race_rep    [2];
-  bit                    race_lanes  [2] [MAXP];
+  bit prev_am[2][MAXP];
+  bit prev_skip[2][MAXP];
+  longint unsigned race_del[2];
+  longint unsigned race_rep[2];
+  bit race_lanes[2][MAXP];
   // Lane failures and reasons of the previous cycle; the errored BIP-8 bits of the first
   // BIP_LOG BIP events per logical lane, in order
-  bit                    prev_failed [2] [MAXP];
-  bit              [3:0] prev_reason [2] [MAXP];
-  int unsigned           bip_n       [2] [MAXL];
-  bip_log_t              bip_log     [2];
+  bit prev_failed[2][MAXP];
+  bit [3:0] prev_reason[2][MAXP];
+  int unsigned bip_n[2][MAXL];
+  bip_log_t bip_log[2];
   // Fail reports given by each end (lane numbers, in order); with sb_link set the bench acts
   // as the sideband and delivers each report to the other end as a repair request.
-  int unsigned           reports     [2] [   $];
-  bit                    sb_link;
+  int unsigned reports[2][$];
+  bit sb_link;
   // Bit-flip injections: requests made and done events seen per end and lane
-  int unsigned           inj_req     [2] [MAXP];
-  int unsigned           inj_evt     [2] [MAXP];
+  int unsigned inj_req[2][MAXP];
+  int unsigned inj_evt[2][MAXP];
 
   function new(int unsigned lanes, int unsigned dsk, bit [7:0] id);
     nlanes = lanes;
@@ -100,6 +103,8 @@ class lane_env;
       ts2_seen[e][p] = 0;
     end
     for (int l = 0; l < MAXL; l++) bip_n[e][l] = 0;
+    ts_fec_rx[e]   = 0;
+    ts_plain_rx[e] = 0;
   endfunction
 
   function void count(int e, end_out_t s);
@@ -175,7 +180,7 @@ class lane_env;
       if (s.rx_ts_inv[p]) ts_inv_seen[e][p]++;
       if (inv_quiet[e][p] < 32) continue;
       ts = s.rx_ts[p];
-      if (ts[63:54] != P_TS || (ts[7:0] != T_TS1 && ts[7:0] != T_TS2)) begin
+      if (ts[63:54] != P_TS || !is_ts_type(ts[7:0])) begin
         lane_log::fail($sformatf("TS reported on lane %0d with a wrong pattern or type: %h", p, ts
                        ));
       end
@@ -197,7 +202,9 @@ class lane_env;
       // Bits 45:18 carry the sender's good receive lanes, AM interval and lane-state
       // generation (lane format page), checked at the top level (am_far, clear_race) and by
       // the training tests; no bit is reserved.
-      if (ts[7:0] == T_TS2) begin
+      if (ts[7:0] == T_TS1F || ts[7:0] == T_TS2F) ts_fec_rx[e]++;
+      else ts_plain_rx[e]++;
+      if (ts[7:0] == T_TS2 || ts[7:0] == T_TS2F) begin
         ts2_seen[e][p]++;
         if (ts_check_phy[e][p] && (ts[11:8] != exp_log_lane(
                 snd, p

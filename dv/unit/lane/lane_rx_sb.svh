@@ -6,7 +6,8 @@
 // fixes the position in the log (the entries before it were sent before alignment). In lossy
 // mode (tests that corrupt bits or break alignment on purpose) a flit may be missing or
 // altered: a missing one is found by looking ahead in the log and counted as lost, an altered
-// one is counted as corrupted with the number of wrong bits.
+// one is counted as corrupted with the number of wrong bits. The null idle flit is the form the
+// far end's tap expects for its data session (framer form, or the line form in FEC mode).
 class lane_rx_sb;
 
   int unsigned     row_w;
@@ -87,7 +88,7 @@ class lane_rx_sb;
     realtime lat;
     bit is_null;
     flit_t nf;
-    is_null = (x == null_flit());
+    is_null = (x == far.nullf);
     if (!synced) begin
       if (is_null) begin
         n_null_before++;
@@ -101,7 +102,7 @@ class lane_rx_sb;
         end
       end
       if (found < 0) begin
-        nf = null_flit();
+        nf = far.nullf;
         for (int j = 0; j < int'(FLIT_BLOCKS); j++) begin
           if (x[64*j+:64] != nf[64*j+:64]) begin
             lane_log::note($sformatf("block %0d of the flit: %h", j, x[64*j+:64]));
@@ -123,7 +124,7 @@ class lane_rx_sb;
         lane_log::fail($sformatf(
                        "received %s flit differs from the next flit sent (%s) in %0d bits",
                        is_null ? "null" : "data",
-                       (far.log[0] == null_flit()) ? "null" : "data",
+                       (far.log[0] == far.nullf) ? "null" : "data",
                        popc(
                            far.log[0] ^ x
                        )

@@ -30,15 +30,44 @@ package lane_tb_pkg;
   localparam bit [7:0] T_AM = 8'h4B;
   localparam bit [7:0] T_TS1 = 8'h55;
   localparam bit [7:0] T_TS2 = 8'h66;
+  localparam bit [7:0] T_TS1F = 8'h33;  // TS1 of an end that offers FEC
+  localparam bit [7:0] T_TS2F = 8'h78;  // TS2 of an end that offers FEC
   localparam bit [31:0] P_AM = 32'hC3A5_0F96;
   localparam bit [9:0] P_TS = 10'h25B;
   localparam bit [1:0] H_DATA = 2'b01;
   localparam bit [1:0] H_CTRL = 2'b10;
   // CRC-32 of 252 zero bytes, the worked example of the flit format page (null idle flit).
   localparam bit [31:0] NULL_CRC = 32'hA663_59F1;
+  // Line form of the null idle flit in FEC mode, bytes 236 to 255 in byte order (FEC page,
+  // worked examples, typed in from its text): the CRC field, then the 16 parity bytes.
+  localparam bit [7:0] FEC_NULL_BYTES[20] = '{
+      8'hF1,
+      8'h59,
+      8'h63,
+      8'hA6,
+      8'h7D,
+      8'hD0,
+      8'h6A,
+      8'hD2,
+      8'h27,
+      8'h80,
+      8'hF1,
+      8'h78,
+      8'h26,
+      8'h07,
+      8'h39,
+      8'hBB,
+      8'hE1,
+      8'hE5,
+      8'hAD,
+      8'h5C
+  };
+  localparam int unsigned FEC_CRC_BYTE = 236;  // line form: CRC at bytes 236..239
 
   // Lane transmit modes (ltx_mode_e codes).
   localparam bit [2:0] M_IDLE = 3'd0;
+  localparam bit [2:0] M_TS1 = 3'd1;
+  localparam bit [2:0] M_TS2 = 3'd2;
   localparam bit [2:0] M_DATA = 3'd3;
   localparam bit [2:0] M_OFF = 3'd4;
 
@@ -151,6 +180,9 @@ package lane_tb_pkg;
     bit                  evt_retrain;
     bit                  evt_lane_fail;
     bit                  evt_link_down;
+    bit                  fec_offer;
+    bit                  fec_mode;
+    bit                  fec_far_offer;
   } end_out_t;
 
   // Inputs of one end, driven by the bench for the next cycle.
@@ -200,6 +232,19 @@ package lane_tb_pkg;
     return f;
   endfunction
 
+  // The null idle flit in FEC mode (line form): bytes 0 to 235 zero, bytes 236 to 255 from the
+  // FEC page's example.
+  function automatic flit_t fec_null_flit();
+    flit_t f;
+    f = '0;
+    for (int k = 0; k < 20; k++) f[8*(FEC_CRC_BYTE+k)+:8] = FEC_NULL_BYTES[k];
+    return f;
+  endfunction
+
+  function automatic bit is_ts_type(bit [7:0] t);
+    return (t == T_TS1) || (t == T_TS2) || (t == T_TS1F) || (t == T_TS2F);
+  endfunction
+
   // XOR of the eight byte lanes of a block: bit i is the XOR of bits i, i+8, ..., i+56.
   function automatic bit [7:0] bip_fold(bit [63:0] d);
     bit [7:0] b;
@@ -247,5 +292,6 @@ package lane_tb_pkg;
   `include "lane_test_far_back.svh"
   `include "lane_test_gen.svh"
   `include "lane_test_reset.svh"
+  `include "lane_test_fec.svh"
 
 endpackage

@@ -17,7 +17,13 @@
 //   the first data block after an AM; block j of a flit is taken from logical lane j mod W at
 //   block time j / W (Lane format, Striping and the flit grid). Each flit rebuilt so must be the
 //   next flit the source handed over, or the null idle flit; the sequence goes into log for the
-//   far end's receive scoreboard.
+//   far end's receive scoreboard. The null idle flit is the framer form of the flit format page,
+//   or in FEC mode the line form of the FEC page: the form is set by the test (fec_exp, from
+//   the two ends' requests as the FEC page decides the mode) and taken at each entry into data
+//   mode; a null flit of the other form is a flit that was never offered.
+// * TS blocks: on a lane in TS1 or TS2 mode (as gys_train set it for the block time) every
+//   block but SKIP must be a TS of that number with the TS pattern, plain or the FEC kind
+//   (TS1F, TS2F); each kind is counted (n_ts), so a test can tell which ones went on the wire.
 // * Block reset: the environment samples an end only from a few cycles after its block reset,
 //   so it calls block_reset in every cycle of the reset instead: the references restart, the
 //   settling counts start again and the data-mode state is dropped. The scrambler check then
@@ -61,6 +67,11 @@ class lane_tx_tap;
   int unsigned k;
   bit [63:0] blk[MAXL][FLIT_BLOCKS];
   bit no_null;  // set by a test while the source offers without a gap
+  bit fec_exp;  // set by a test: the link's expected FEC mode for the next data sessions
+  flit_t nullf;  // the null idle flit of the current data session
+  bit [2:0] prev_txm[MAXP];  // each lane's transmit mode of the previous cycle
+  // TS blocks sent, by type: 0 TS1, 1 TS2, 2 TS1F, 3 TS2F
+  longint unsigned n_ts[4];
   // Flit log for the far end
   flit_t log[$];
   realtime log_t[$];
@@ -95,6 +106,10 @@ class lane_tx_tap;
     seed_ref = new();
     in_data = 0;
     no_null = 0;
+    fec_exp = 0;
+    nullf = null_flit();
+    for (int p = 0; p < MAXP; p++) prev_txm[p] = M_IDLE;
+    for (int i = 0; i < 4; i++) n_ts[i] = 0;
     n_am = 0;
     n_skip = 0;
     n_data = 0;
@@ -120,6 +135,7 @@ class lane_tx_tap;
     bit [63:0] dd;
     in_data = 0;
     for (int p = 0; p < MAXP; p++) begin
+      prev_txm[p] = M_IDLE;
       quiet[p] = 0;
       lb_quiet[p] = 0;
       prbs[p] = null;
@@ -154,7 +170,40 @@ class lane_tx_tap;
 
   function void sample (end_out_t s, end_in_t in, realtime t);
     check_phy(s, in);
+    check_ts_tx(s);
     check_data(s, in, t);
+  endfunction
+
+  // TS blocks of the lanes in a TS mode: the block of this cycle was built from the mode of
+  // the previous one (gys_mlane registers the block).
+  function void check_ts_tx(end_out_t s);
+    bit [7:0] ty;
+    int kind;
+    for (int p = 0; p < int'(nphy); p++) begin
+      if (prev_txm[p] == M_TS1 || prev_txm[p] == M_TS2) begin
+        ty = btype(s.tx_blk_hdr[p], s.tx_blk_data[p]);
+        if (ty != T_SKIP) begin
+          if (ty == T_TS1) kind = 0;
+          else if (ty == T_TS2) kind = 1;
+          else if (ty == T_TS1F) kind = 2;
+          else if (ty == T_TS2F) kind = 3;
+          else kind = -1;
+          if (kind < 0 || s.tx_blk_data[p][63:54] != P_TS ||
+              (kind % 2) != ((prev_txm[p] == M_TS2) ? 1 : 0)) begin
+            lane_log::fail($sformatf(
+                           "lane %0d in TS%0d mode sent hdr %b block %h",
+                           p,
+                           prev_txm[p],
+                           s.tx_blk_hdr[p],
+                           s.tx_blk_data[p]
+                           ));
+          end else begin
+            n_ts[kind]++;
+          end
+        end
+      end
+      prev_txm[p] = s.tx_mode[p];
+    end
   endfunction
 
   // Scrambler and PRBS generator against the bit-serial references; the mute word in loopback.
@@ -287,6 +336,7 @@ class lane_tx_tap;
       if (all_am) begin
         in_data = 1;
         n_sessions++;
+        nullf = fec_exp ? fec_null_flit() : null_flit();
         for (int l = 0; l < int'(width); l++) begin
           if (s.tx_map[l] != 4'(em[l])) begin
             lane_log::fail($sformatf(
@@ -370,9 +420,15 @@ class lane_tx_tap;
     realtime ti;
     for (int j = 0; j < int'(FLIT_BLOCKS); j++) f[64*j+:64] = blk[j%width][j/width];
     ti = t;
-    if (f == null_flit()) begin
+    if (f == nullf) begin
       n_null++;
       if (no_null) lane_log::fail("null idle flit sent while the source offered a flit");
+    end else if (f == null_flit() || f == fec_null_flit()) begin
+      lane_log::fail($sformatf(
+                     "null idle flit in the %s form with FEC mode %0d expected",
+                     (f == null_flit()) ? "framer" : "FEC line",
+                     fec_exp
+                     ));
     end else begin
       if (src.sent.size() == 0) begin
         lane_log::fail($sformatf("data flit on the lanes that was never offered: %h", f[127:0]));
@@ -407,7 +463,7 @@ class lane_tx_tap;
   function int unsigned log_data();
     int unsigned n;
     n = 0;
-    foreach (log[i]) if (log[i] != null_flit()) n++;
+    foreach (log[i]) if (log[i] != null_flit() && log[i] != fec_null_flit()) n++;
     return n;
   endfunction
 

@@ -7,13 +7,14 @@
 //           follows the sending end's lane clock with a random phase, the lane models pushed at
 //           the sender's clock and popped at the receive clock, sampling of every output into
 //           lane_env at each rising edge, and the inputs lane_env leaves for the next cycle
-//           (nonblocking). gys_train drives the lane controls of gys_mlane and the receive
-//           inversion of each gys_pcs and takes gys_mlane's BIP events with their errored-bit
-//           counts and the bench's signal detect (the same as each gys_pcs); the bench drives
-//           gys_mlane's row input as gys_replay would and takes its row output as gys_rx_check
-//           would. +test=<name> selects the
-//           test (+verbose=N traces both ends from cycle N); a cycle watchdog stops a run that
-//           hangs. Lane-map and row-handshake assertions at the end.
+//           (nonblocking). gys_train drives the lane controls of gys_mlane (FEC offer and mode
+//           included) and the receive inversion of each gys_pcs and takes gys_mlane's BIP
+//           events with their errored-bit counts and the bench's signal detect (the same as
+//           each gys_pcs); the bench drives gys_mlane's row input as gys_replay would and takes
+//           its row output as gys_rx_check would (in FEC mode the rows are the line form: no
+//           gys_fec here). +test=<name> selects the test (+verbose=N traces both ends from cycle
+//           N); a cycle watchdog stops a run that hangs. Lane-map and row-handshake assertions
+//           at the end.
 // Latency:  the lane model registers each word once in the receive clock.
 // Handshakes: transmit rows under o_row_ready (the source holds valid until taken).
 module tb_lane #(
@@ -119,6 +120,9 @@ module tb_lane #(
     logic                                                 evt_retrain;
     logic                                                 evt_lane_fail;
     logic                                                 evt_link_down;
+    logic                                                 fec_offer;
+    logic                                                 fec_mode;
+    logic                                                 fec_far_offer;
     // gys_mlane outputs
     logic                                                 row_ready;
     logic                    [         NUM_PHY-1:0][63:0] tx_blk_data;
@@ -197,6 +201,9 @@ module tb_lane #(
         .o_link_rst_n          (link_rst_n),
         .o_lanes_up            (lanes_up),
         .o_retrain             (retrain),
+        .o_fec_offer           (fec_offer),
+        .o_fec_mode            (fec_mode),
+        .o_fec_far_offer       (fec_far_offer),
         .o_state               (state),
         .o_lane_failed         (lane_failed),
         .o_lane_fail_reason    (lane_fail_reason),
@@ -226,6 +233,8 @@ module tb_lane #(
         .i_tx_ts_log_lane(ts_log_lane),
         .i_tx_ts_rx_good (ts_rx_good),
         .i_tx_ts_lsg     (end_lsg[e]),
+        .i_fec_offer     (fec_offer),
+        .i_fec_mode      (fec_mode),
         .i_rx_width      (rx_width),
         .i_rx_map        (rx_map),
         .i_rx_align_en   (rx_align_en),
@@ -341,6 +350,9 @@ module tb_lane #(
         s.retrain_cause = retrain_cause;
         s.fail_report_valid = fail_report_valid;
         s.fail_report_lane = fail_report_lane;
+        s.fec_offer = fec_offer;
+        s.fec_mode = fec_mode;
+        s.fec_far_offer = fec_far_offer;
         for (int l = 0; l < NUM_LANES; l++) begin
           s.tx_map[l] = tx_map[l];
           s.rx_map[l] = rx_map[l];
@@ -520,6 +532,10 @@ module tb_lane #(
       t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_ONE_WAY);
       "reset": t = lane_test_reset::new(env, clk_if, name);
       "gen_clears": t = lane_test_gen::new(env, clk_if, name);
+      "fec_both": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_BOTH);
+      "fec_one": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE);
+      "fec_hold": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_HOLD);
+      "fec_one_reset": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE_RESET);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
