@@ -45,7 +45,15 @@ TS1           0x55   ``ts_blk_t``: 11:8 logical lane (TS2), 15:12 physical trans
                      far-end physical lane *p* is received well), 53:46 configuration
                      identity, 63:54 0x25B (pattern, ten bits)
 TS2           0x66   as TS1
+TS1F          0x33   as TS1, from an end that offers FEC (FEC page, FEC mode in the block)
+TS2F          0x78   as TS2, from an end that offers FEC
 ============  =====  ==========================================================================
+
+An end sends TS1F and TS2F in place of TS1 and TS2, on every lane, while it offers FEC (its
+``FEC_CTRL.REQ`` at its last link reset); a receiver takes TS1F as a TS1 and TS2F as a TS2 and
+notes the offer. Every TS code is at least four bits from every other control block type and
+from each one's complement, so neither a bit error in the type nor an inverted lane turns one
+TS kind into the other or into another block.
 
 Width codes: 0 x1, 1 x2, 2 x4, 3 x8 (``width_e``). A control block with an unknown type, or an
 AM or TS whose pattern field is wrong, is counted as a bad control block and dropped.
@@ -150,4 +158,5 @@ normally.
 Training sequences
 ------------------
 
-TS1 and TS2 carry the fields above; the training procedure is in the protocol page.
+TS1 and TS2 (and their FEC kinds TS1F and TS2F) carry the fields above; the training
+procedure is in the protocol page, the FEC negotiation in the FEC page.

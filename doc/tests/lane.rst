@@ -21,10 +21,11 @@ tb_lane.sv               top: the two ends for ``CONFIG``, lane clocks of A and 
                          end following the sender's clock with a random phase, sampling of
                          every output at each rising edge, test selection, cycle watchdog,
                          lane-map and row-handshake assertions
-lane_tb_pkg.sv           types, block types and patterns typed in from the lane format page,
-                         lane failure reason codes typed in from the interfaces page,
-                         ``NULL_FLIT_CRC``, BIP fold, the BIP-8 mask of one line bit error,
-                         the class files below
+lane_tb_pkg.sv           types, block types and patterns typed in from the lane format page
+                         (TS1F and TS2F included), lane failure reason codes typed in from
+                         the interfaces page, ``NULL_FLIT_CRC``, the line form of the null
+                         idle flit typed in from the FEC page's example, BIP fold, the BIP-8
+                         mask of one line bit error, the class files below
 lane_log.svh             cycle count, failure report, one xorshift generator seeded from +seed
 lane_scr_ref.svh         bit-serial x^58 + x^39 + 1 descrambler
 lane_prbs_ref.svh        bit-serial self-seeding PRBS-7 / PRBS-31 checker over 66-bit words
@@ -59,13 +60,19 @@ Checks common to every test
   comes first).
 * Striping: each flit is rebuilt from the lanes (block *j* from logical lane ``j mod W`` at
   block time ``j / W`` after the AM grid) and must be the next flit the source handed over, or
-  the null idle flit.
+  the null idle flit: its framer form (flit format page), or in FEC mode its line form (FEC
+  page: bytes 0 to 235 zero, bytes 236 to 255 as in its example), the form a test expects
+  from the two ends' FEC requests (off in every test but the ``fec_*`` ones). A null flit of
+  the other form fails.
+* TS on the wire: on every lane in TS1 or TS2 mode each block but SKIP is a TS of that number
+  with the TS pattern, plain or of the FEC kind; each kind is counted.
 * Receive: rows from ``gys_mlane`` are gathered into flits starting at ``o_row_first``; each must
   equal the next entry of the far end's transmit log bit for bit, data and null flits alike, so
   a flit lost, repeated, reordered or altered fails (lossy mode, in the error tests only, counts
   lost and corrupted flits instead). After the drain every flit sent must have arrived.
-* Training sequences at each receiver: pattern, type, configuration identity, physical lane
-  number, zero reserved fields; TS2 logical lane number and width on the expected map.
+* Training sequences at each receiver: pattern, type (TS1, TS2, TS1F or TS2F), configuration
+  identity, physical lane number, zero reserved fields; TS2 logical lane number and width on
+  the expected map; TS of each kind counted.
 * Lane failure reasons (``o_lane_fail_reason``) at every cycle of both ends: nonzero exactly on
   the lanes of ``o_lane_failed``, a defined code (1 to 5), unchanged while the lane stays failed.
   Tests without a lane failure require every reason to be zero (``check_clean`` and
@@ -77,6 +84,12 @@ Checks common to every test
 
 Tests
 -----
+
+The ``fec_*`` tests also run a monitor at every cycle of A, for both ends: the FEC offer is the
+request seen in the end's last link reset; the mode never changes while the lanes are up, nor
+after a lanes up until the next link reset; at every lanes up the mode is the AND of both
+ends' offers and, from the next cycle, the far-end offer is the other end's offer (zero before
+the first lanes up after the block reset); two ends that are both up are in the same mode.
 
 .. list-table::
    :header-rows: 1
@@ -181,6 +194,37 @@ Tests
        on A's TS1: full width on every lane, no failed lane at either end, no fail report,
        data both ways. A generation that steps at every change and wraps at four (two bits)
        brings back B's recorded value in round 4, and B keeps the lanes failed.
+   * - ``fec_both``
+     - All lanes; both ends request FEC (``lane_cfg_t.fec_req``) before the block reset; random
+       traffic with gaps both ways for 3,000 cycles, then a drain.
+     - At link up both ends offer, see the far end's offer and are in FEC mode; every TS each
+       end sent is TS1F or TS2F (both seen), and each end received TS of the FEC kind only;
+       every null idle flit on the wire is the line form, and the far end receives them
+       bit-exact (null flits sent and received at both ends); every flit once.
+   * - ``fec_one``
+     - All lanes; A requests FEC, B does not; traffic with gaps; then a link reset of both ends
+       (link disabled for 300 cycles) with the requests swapped; traffic again, drain.
+     - Both phases: both modes off; each end's offer is its own request and its far-end offer
+       the other end's; the requesting end sends only TS1F/TS2F, the other only TS1/TS2, and
+       each receiver sees only that kind; null idle flits in the framer form, received
+       bit-exact.
+   * - ``fec_hold``
+     - All lanes; both request; traffic; A's request cleared without a link reset and a lane A
+       uses failed by software (a retrain of both ends without link reset); traffic; a link
+       reset of both ends; traffic; A's request set again and another link reset of both ends;
+       traffic, drain.
+     - After the retrain both ends are still in FEC mode, A still offers and sends only TS1F
+       and TS2F (the request is taken at the link reset only); after the first link reset both
+       modes off, A's offer off, B's far-end offer off, A's TS plain; after the second both on
+       again; null flits of the expected form in every phase.
+   * - ``fec_one_reset``
+     - All lanes; both request; traffic; then B alone takes a link reset (link disabled for
+       300 cycles) with its request cleared, which A sees as a retrain; traffic, drain.
+     - At the lanes up after B's link reset both ends in FEC mode off (the AND of the offers),
+       A still offering, B not. Fails on the design (A keeps its mode through the retrain, B
+       decides off): the FEC page's "a retrain keeps it" and "both ends reach the same mode"
+       cannot both hold when only one end passes the link reset (gys_train unit page, Known
+       limitations).
    * - ``reset``
      - All lanes; the block reset of both ends from power-up (random initial state), then
        random traffic both ways; a second block reset of both ends with the lanes up and the

@@ -3,8 +3,13 @@ gys_mlane: multi-lane striping, markers and deskew
 
 One instance per direction pair, lane clock. Ports and handshake rules are those of the unit
 interfaces page, section gys_mlane, with one added parameter ``CFG_ID`` (default ``8'h77``;
-the top passes ``gys_pkg::cfg_id(NUM_VCS, NUM_LANES)``), carried in TS1/TS2. The lane format
-page defines the block types, striping, AM, BIP-8, SKIP and deskew rules implemented here.
+the top passes ``gys_pkg::cfg_id(NUM_VCS, NUM_LANES)``), carried in TS1/TS2, and two inputs
+from gys_train for FEC (FEC page, FEC mode in the block): ``i_fec_offer`` (this end offers FEC:
+every TS1/TS2 goes out as TS1F/TS2F) and ``i_fec_mode`` (the link is in FEC mode: the null
+idle flit goes out in its line form). Both are levels that change only while the lanes are out
+of data mode (asserted). The lane format page defines the block types, striping, AM, BIP-8,
+SKIP and deskew rules implemented here. The file list ``mlane.f`` starts with
+``rtl/fec/gys_fec_pkg.sv`` (the null idle flit's line form), which needs ``gys_pkg`` before it.
 
 Structure
 ---------
@@ -13,10 +18,11 @@ Structure
 Module                    Function
 ========================  =================================================================
 ``gys_mlane``             top, parameter checks
-``gys_mlane_tx``          block-time sequencer, striper, null idle flit, AM with BIP-8, SKIP,
-                          TS1/TS2 and LIDLE per physical lane, transmit lane map
+``gys_mlane_tx``          block-time sequencer, striper, null idle flit (both forms), AM with
+                          BIP-8, SKIP, TS1/TS2 (or TS1F/TS2F) and LIDLE per physical lane,
+                          transmit lane map
 ``gys_mlane_rx_class``    per physical lane: block classification, bad-control count, TS
-                          decode (also inverted)
+                          decode of both kinds (also inverted)
 ``gys_mlane_deskew``      receive lane map, one ``gys_fifo`` deskew FIFO per logical lane,
                           AM alignment and check, BIP-8 check, deskew overflow, the set of
                           physical lanes carrying aligned logical lanes
@@ -61,8 +67,12 @@ times send from the stored row.
 
 * At a flit boundary ``o_row_ready`` is high whatever ``i_row_valid`` is. With no row offered the
   flit is the null idle flit: all blocks zero except block 31 (logical lane W-1, last block
-  time), whose high half is ``NULL_FLIT_CRC`` (flit bits 2016..2047). No row is pulled during a
-  null flit.
+  time), whose high half is ``NULL_FLIT_CRC`` (flit bits 2016..2047). With ``i_fec_mode`` the
+  null idle flit is its line form instead: bytes 0 to 235 zero and
+  ``gys_fec_pkg::FEC_NULL_TAIL`` in bytes 236 to 255 (the CRC field and the parity: the high
+  half of block 29, then blocks 30 and 31), a constant selected by the block index, as the
+  framer form is. The mode is stable in data mode (asserted), so a flit never mixes the two
+  forms. No row is pulled during a null flit.
 * Once a flit's first row is taken, ``o_row_ready`` pulls every further row at the width's pace;
   ``gys_replay`` offers them back to back (asserted).
 * Pull rate: one row per data block time at full width, one per two block times at half width,
@@ -80,7 +90,8 @@ LTX_IDLE     LIDLE (SKIP in SKIP block times)
 LTX_TS1/TS2  TS block: pattern, ``CFG_ID``, ``i_tx_ts_rx_good``, physical lane *p*, this end's
              AM interval in units of 32 data blocks (``am_int``), ``i_tx_ts_lsg``; TS2 also
              carries ``i_tx_ts_log_lane[p]`` and the width. These two fields are zero in TS1
-             (the lane format page marks them "(TS2)"). SKIP in SKIP block times.
+             (the lane format page marks them "(TS2)"). Type TS1/TS2, or TS1F/TS2F while
+             ``i_fec_offer`` is set. SKIP in SKIP block times.
 LTX_DATA     the block of the active logical lane *l* with ``i_tx_map[l] = p`` (AM or data), or
              SKIP; LIDLE if no active logical lane maps to *p*
 LTX_OFF      constant LIDLE, no SKIP (the PCS scrambles it)
@@ -103,12 +114,14 @@ Cycle A (from the ``gys_pcs`` output registers):
   the CRC catches their content) and AMs with ``AM_PATTERN``. Dropped: SKIP, LIDLE, TS. A
   control block of unknown type, or an AM or TS with a wrong pattern, pulses
   ``o_evt_bad_ctrl[p]`` and is dropped.
-* TS decode: a control block TS1/TS2 with ``TS_PATTERN`` gives ``o_rx_ts_valid`` (registered)
-  with the block in ``o_rx_ts``; a data-header block whose complement is such a TS gives the
-  complemented (true) fields with ``o_rx_ts_inv``. Inverted decode is off on the physical
-  lanes that carry an active logical lane while aligned: their polarity was set during training,
-  and a data block whose complement happens to match (the eight-bit type, one of two
-  values, and the ten-bit pattern: about 3,000 per second per lane at line rate) must not
+* TS decode: a control block of type TS1, TS2, TS1F or TS2F (``gys_pkg::is_ts1``,
+  ``is_ts2``) with ``TS_PATTERN`` gives ``o_rx_ts_valid`` (registered) with the block in
+  ``o_rx_ts``, its type kept, so gys_train sees the far end's FEC offer; a data-header block
+  whose complement is such a TS gives the complemented (true) fields with ``o_rx_ts_inv``.
+  Inverted decode is off on the physical lanes that carry an active logical lane while
+  aligned: their polarity was set during training, and a data block whose complement happens
+  to match (the eight-bit type, one of four values, and the ten-bit pattern: about 6,000 per
+  second per lane at line rate) must not
   look like a TS (it would read as a far-end retrain request). On the other lanes such a
   false inverted TS can only come before alignment and is a bad TS to the training tracker
   (it restarts the readiness count, which no longer matters there).
@@ -258,7 +271,10 @@ Assertions
   physical lane at most one logical lane mapped (one-hot), active logical lanes mapped to an
   existing physical lane, slot one-hot, rows inside a flit offered back to back, ``i_row_first``
   exactly on flit boundaries, rows pulled only in data block times, AM only at flit boundaries.
-* Classification: TS and bad control blocks never kept, TS reported with the right pattern.
+* Transmit FEC: ``i_fec_mode`` stable in data mode, ``i_fec_offer`` stable while a lane sends
+  TS.
+* Classification: TS and bad control blocks never kept, TS reported with the right pattern
+  and a TS type.
 * Deskew: state legal, no pop from an empty FIFO, active lanes pop together, data and AM pops
   exclusive, overflow followed by a flush, no pop in a flush cycle, timeouts only while aligned
   and with no pop, stall count within its bound, a waiting bypassed block

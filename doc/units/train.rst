@@ -28,6 +28,8 @@ File (rtl/train/)            Content
                              cause, cause code of the last retrain
 ``gys_train_ctl.sv``         fail reports for the sideband, return to full width, lane-state
                              generations, far-end return, far-end request filter
+``gys_train_fec.sv``         FEC negotiation: this end's offer, the link's FEC mode, the far
+                             end's offer (section FEC negotiation)
 ``train.f``                  file list in compile order
 ===========================  ===============================================================
 
@@ -67,8 +69,9 @@ Per-lane tracker (gys_train_lane)
 ---------------------------------
 
 A received TS is *good* when ``i_rx_ts_valid`` is set, ``i_rx_ts_inv`` is clear, the pattern
-is ``TS_PATTERN``, the type is TS1 or TS2, ``cfg_id`` equals ``CFG_ID`` and ``phy_lane`` is at
-most ``NUM_LANES``; any other valid TS is *bad* and restarts the counts.
+is ``TS_PATTERN``, the type is TS1 or TS2 of either kind (TS1F and TS2F are a TS1 and a TS2
+that offer FEC: ``gys_pkg::is_ts1``, ``is_ts2``), ``cfg_id`` equals ``CFG_ID`` and ``phy_lane``
+is at most ``NUM_LANES``; any other valid TS is *bad* and restarts the counts.
 
 * Readiness count (0..4), cleared at each attempt start, by a bad TS and by loss of lock.
 * TS2 count of identical (``log_lane``, ``width``) in a row, 0..16: ``o_ts2_ok`` at 16 (the
@@ -84,6 +87,8 @@ most ``NUM_LANES``; any other valid TS is *bad* and restarts the counts.
   trains from its hold state on, and LIDLE (``LTX_OFF``) on the lanes it has failed, so a
   silent lane is one the far end has taken out.
 * The far end's AM interval: the ``am_int`` field of the last good TS2 (``o_ts2_am_int``).
+* The far end's FEC offer: whether the last good TS was TS1F or TS2F (``o_ts_fec``,
+  ``gys_pkg::ts_fec_offer``).
 * All outputs are registered: one cycle from the TS block (``o_ready`` also falls with
   ``i_rx_locked``).
 
@@ -125,6 +130,58 @@ intervals; the deskew handles every pair the register allows (the AM timeout cou
 twice the largest interval plus the margin), so no combination fails training. A far end that
 changes its interval does so at its link reset, which retrains this end and latches the new
 value.
+
+FEC negotiation (gys_train_fec)
+-------------------------------
+
+The FEC page (FEC mode in the block) fixes the rule; this is how the unit applies it. Outputs
+``o_fec_offer`` (to gys_mlane), ``o_fec_mode`` (the link's mode, to gys_mlane and, at the top
+level, gys_fec, gys_rx_check and gys_flit_pack) and ``o_fec_far_offer`` (status), all
+registers.
+
+* Offer: ``i_cfg.fec_req`` is taken in every cycle of S_RESET (a link-reset field), so the
+  offer is the request of the last link reset and holds through every retrain. gys_mlane sends
+  TS1F/TS2F instead of TS1/TS2 while it is set; in S_RESET the lanes send LIDLE, so no TS ever
+  carries a half-changed offer.
+* Far end's offer per physical lane: the tracker's ``o_ts_fec`` (last good TS).
+* Mode: decided when the FSM latches the receive map (``o_rx_latch``, S_TS2 to S_TS2_DONE):
+  FEC on when this end's offer is set and every physical lane of the new receive map has the
+  far end's offer. Those lanes have 16 identical TS2 in a row (``o_ts2_ok``; a TS1 clears the
+  count), so their last good TS is a TS2: this is the page's "every lane in use received the
+  far end's offer in its last TS2". The mode is decided at every latch until the lanes have
+  been up once since the link reset, then holds (a retrain keeps it) until the next S_RESET,
+  which clears it. The lanes come up only after a latch, so the mode is set when the lanes
+  come up after a link reset, as the FEC page says, and it is already set one cycle after the
+  latch, before the lanes enter data mode.
+* Why at the latch and not at lanes up: each end enters data mode on its own schedule and
+  comes up when its deskew has aligned on the far end's first AM, so the two ends' lanes-up
+  cycles differ by up to the difference of their S_TS2_DONE entries (tens of lane cycles).
+  A mode that changed at lanes up would let the end that comes up first decode, in FEC mode,
+  the framer-form null idle flits the other end still sends (a framer-form null flit decodes
+  to all zeros, whose CRC fails: a CRC error and a NACK in the first cycles of every link),
+  and send line-form null flits that the other end, once up, would still check in the other
+  mode. Decided at the latch, the mode is in place at each end before its first data block
+  leaves (data mode starts ``TS2_TX_CYCLES`` after the latch) and before its deskew delivers
+  the first row (the deskew is enabled only from the latch on), so every flit of the link is
+  sent and received in one mode at both ends. The link layer starts only at lanes up and the
+  mode is stable from then on, so gys_flit_pack, gys_replay and gys_rx_check never see it
+  change while they hold a flit.
+* Far end's offer (status): captured at each latch over the lanes of the new receive map and
+  given to ``o_fec_far_offer`` in every cycle the lanes are up; zero from the block reset until
+  the first lanes up, then the value of the training that last brought the lanes up.
+* Assertions: the offer changes only after an S_RESET cycle; the mode needs the offer, changes
+  only at S_RESET or at a latch before the first lanes up, and never while the lanes are up;
+  a latch happens with the lanes down and at least one lane in the map.
+
+A far end's link reset reaches this end as a retrain (the far end's lanes go LIDLE, this end
+loses alignment), and as ``i_far_reset`` once the link-init flit of the far end arrives, which
+resets this end's link layer only: this end does not pass S_RESET. A far end that changed its
+offer at its link reset (its software changed ``FEC_CTRL.REQ``, or its block reset put it back
+to 0) then decides a new mode at its training, while this end keeps its own through the retrain
+(the FEC page's "a retrain keeps it" rests on the far end's link reset resetting this end's
+link, which in this design it does only for the link layer). The two ends then disagree until
+this end takes a link reset (its own, or the link down after three retrains without progress);
+see Known limitations.
 
 Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
 ----------------------------------------------------------
@@ -635,6 +692,13 @@ Known limitations
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until
   the far end changes. The lane bench tests the unstable case only (``num_timeout``).
+* FEC mode after a link reset of one end only: a far end that changed its FEC offer (its
+  request changed, or its block reset cleared it) at a link reset that this end sees only as a
+  retrain and ``i_far_reset`` leaves the two ends in different modes, since a retrain keeps the
+  mode here (section FEC negotiation); the flits then fail at both ends until a link down
+  (three retrains without progress) takes this end through S_RESET. Taking the mode again at a
+  retrain whose far-end offer differs from the one the mode was decided with, or taking the
+  link reset then, would close it; the FEC page does not allow either yet.
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package
