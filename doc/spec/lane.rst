@@ -121,7 +121,7 @@ An aligned receiver also loses alignment when the far end goes silent on every l
 block popped for 128 lane cycles (nothing but SKIP, LIDLE or TS arrives, or receive valid is
 low), or more than twice ``am_interval`` plus 64 data blocks since the last AM (data arrives but
 no AM). The ``am_interval`` of that check is the far end's: each end sends its own in every TS
-(field 30:20) and the receiver takes it from the TS2 of the lane carrying logical lane 0 when
+(field 36:26) and the receiver takes it from the TS2 of the lane carrying logical lane 0 when
 it latches the receive map, so the two ends may run different intervals, and every value the
 register can hold works with every other; ``am_interval = 0`` (the far end's) turns the second
 check off. A healthy link pops every lane cycle but for SKIP block times and elastic-buffer
