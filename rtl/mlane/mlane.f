@@ -1,4 +1,3 @@
-rtl/fec/gys_fec_pkg.sv
 rtl/mlane/gys_mlane_tx.sv
 rtl/mlane/gys_mlane_rx_class.sv
 rtl/mlane/gys_mlane_deskew.sv
