@@ -188,6 +188,7 @@ module gys_c2c_link #(
   logic [ROW_W-1:0] chk_row_data;
   logic chk_row_first;
   logic chk_row_last;
+  logic enc_row_last;
   logic vrd_valid;
   logic vrd_drop;
   logic vrd_corr;
@@ -248,7 +249,7 @@ module gys_c2c_link #(
       .i_tx_ready    (i_tx_row_ready),
       .o_tx_row      (o_tx_row_data),
       .o_tx_first    (o_tx_row_first),
-      .o_tx_last     (),
+      .o_tx_last     (enc_row_last),
       .i_rx_lanes_up (i_lanes_up),
       .i_rx_valid    (i_rx_row_valid),
       .i_rx_row      (i_rx_row_data),
@@ -280,9 +281,9 @@ module gys_c2c_link #(
       .o_evt_lane_sym(evt_fec_lane_sym)
   );
 
-  // The verdict's counts reach the events through o_evt_*; the pending flag and the decoder's
-  // last-row mark (the receive check counts rows from the first row) have no user here.
-  assign unused_fec = ^{vrd_corr, vrd_nsym, vrd_lane_sym, inj_fec_pend, chk_row_last};
+  // The verdict's counts reach the events through o_evt_*; the pending flag and the last-row
+  // marks (gys_mlane and the receive check count rows from the first row) have no user here.
+  assign unused_fec = ^{vrd_corr, vrd_nsym, vrd_lane_sym, inj_fec_pend, chk_row_last, enc_row_last};
 
   // Corrected symbols per logical lane, moved to the physical lane that carried them: the
   // receive map gives the physical lane of each logical lane in use; lanes beyond the width
