@@ -5,14 +5,17 @@
 //             the row's ROW_W/16 symbols of that codeword, constant XOR matrices); at the last
 //             row the CRC (framer bytes 252..255) adds its share as symbols 118 and 119 and
 //             moves to bytes 236..239, the parity fills bytes 240..255. Rows wait in a small
-//             buffer; a row is offered once complete: the CRC row, when it is not the last
-//             (ROW_W = 128: row 14), only after the last row was taken. Test injection: the
-//             XOR value on a run of one logical lane's bytes of the next flit after a request.
-// Latency:    FEC on: a row taken is offered from the next cycle (ROW_W = 128: the CRC row
-//             the cycle after the last row was taken). FEC off: none.
+//             buffer. With the CRC field in the row before the last (ROW_W = 128) one row is
+//             kept in hand: a row is complete once the next row of its flit is taken (the CRC
+//             row then gets the CRC), the last row once taken. Test injection: the XOR value
+//             on a run of one logical lane's bytes of the next flit after a request.
+// Latency:    FEC on, ROW_W = 512, 1024: a row taken is offered from the next cycle; ROW_W =
+//             128: from the cycle after the next row of its flit is taken (2 cycles at full
+//             rate), the last two rows one after the other once the last row is taken.
 // Handshakes: valid/ready on both sides; o_tx_ready depends on the buffer level only. With
-//             the input offering a flit's rows back to back, the output does too, one row
-//             per cycle. i_mode changes only with no flit inside (asserted).
+//             the input offering a flit's rows back to back, so does the output, one row per
+//             cycle, also across back-to-back flits. o_inj_done when i_ready takes the
+//             injected flit's last row. i_mode changes only with no flit inside (asserted).
 module gys_fec_enc #(
     parameter int unsigned ROW_W = 512
 ) (
@@ -56,7 +59,11 @@ module gys_fec_enc #(
   localparam int unsigned CRC_OFS = FEC_CRC_BYTE - CRC_ROW * ROW_BYTES;  // in its row
   localparam int unsigned TAIL_OFS = FEC_CRC_BYTE - (ROWS - 1) * ROW_BYTES;  // in the last row
   localparam bit CRC_IN_LAST = (CRC_ROW == ROWS - 1);
-  localparam int unsigned DEPTH = CRC_IN_LAST ? 2 : 3;
+  // The CRC row before the last: every row waits for the next row of its flit. Two rows in
+  // the buffer at full rate (the one offered and the one in hand), and a third entry so that
+  // o_tx_ready, from the level alone, stays high while a row leaves and one is taken.
+  localparam bit HOLD_ONE = !CRC_IN_LAST;
+  localparam int unsigned DEPTH = HOLD_ONE ? 3 : 2;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
@@ -68,7 +75,6 @@ module gys_fec_enc #(
   typedef gf_t [NUM_CW-1:0][NPAR-1:0] par_t;
 
   localparam idx_t IDX_LAST = idx_t'(ROWS - 1);
-  localparam idx_t IDX_CRC = idx_t'(CRC_ROW);
   localparam ptr_t PTR_LAST = ptr_t'(DEPTH - 1);
   localparam cnt_t CNT_FULL = cnt_t'(DEPTH);
 
@@ -78,7 +84,7 @@ module gys_fec_enc #(
   if (!((ROW_W == 128) || (ROW_W == 512) || (ROW_W == 1024))) begin : g_bad_row_w
     $error("gys_fec_enc: ROW_W must be 128, 512 or 1024");
   end
-  if (!(CRC_ROW + 2 >= ROWS)) begin : g_bad_crc_row
+  if (!((CRC_ROW + 2 >= ROWS) && (CRC_ROW < ROWS))) begin : g_bad_crc_row
     $error("gys_fec_enc: the CRC field must lie in the last row or the one before");
   end
 
@@ -97,7 +103,7 @@ module gys_fec_enc #(
   ptr_t rd_ptr_nxt;
   cnt_t cnt_r;
   cnt_t cnt_nxt;
-  ptr_t crc_ptr_r;  // entry of the CRC row (ROW_W = 128)
+  ptr_t prv_ptr;  // entry of the row taken last: the row in hand (ROW_W = 128)
   idx_t idx_r;  // index of the next row of the open flit
   idx_t idx_nxt;
   idx_t in_idx;  // index of the row at the input
@@ -323,6 +329,7 @@ module gys_fec_enc #(
   // Buffer pointers
   // ---------------------------------------------------------------------------------------
   assign pop = i_mode && (cnt_r != '0) && ent_done_r[rd_ptr_r] && i_ready;
+  assign prv_ptr = (wr_ptr_r == '0) ? PTR_LAST : wr_ptr_r - ptr_t'(1);
 
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;
@@ -365,11 +372,14 @@ module gys_fec_enc #(
       inj_arm_r <= inj_arm_nxt;
       inj_act_r <= inj_act_nxt;
       inj_busy_r <= inj_busy_nxt;
+      // A row in hand is complete when the next row of its flit is taken; the last row is
+      // complete when taken. The row in hand is always the newest entry, so a full buffer
+      // always has a complete row at its head.
       if (take) begin
-        ent_done_r[wr_ptr_r] <= CRC_IN_LAST || (in_idx != IDX_CRC);
+        ent_done_r[wr_ptr_r] <= !HOLD_ONE || in_last;
       end
-      if (take && in_last && !CRC_IN_LAST) begin
-        ent_done_r[crc_ptr_r] <= 1'b1;
+      if (take && HOLD_ONE && (in_idx != '0)) begin
+        ent_done_r[prv_ptr] <= 1'b1;
       end
     end
   end
@@ -383,12 +393,10 @@ module gys_fec_enc #(
       ent_injf_r[wr_ptr_r] <= inj_flit;
       par_r <= par_nxt;
     end
-    if (take && (in_idx == IDX_CRC)) begin
-      crc_ptr_r <= wr_ptr_r;
-    end
-    // The CRC row of ROW_W = 128 gets the CRC when the last row is taken.
-    if (take && in_last && !CRC_IN_LAST) begin
-      ent_row_r[crc_ptr_r][8*CRC_OFS+:8*FEC_CRC_BYTES] <= crc_in;
+    // The CRC row of ROW_W = 128 is the row in hand when the last row is taken: it gets the
+    // CRC then, in the cycle before it can be offered.
+    if (take && in_last && HOLD_ONE) begin
+      ent_row_r[prv_ptr][8*CRC_OFS+:8*FEC_CRC_BYTES] <= crc_in;
     end
   end
 
@@ -436,6 +444,18 @@ module gys_fec_enc #(
       open_r
   ))
   else $error("gys_fec_enc: mode changed with a flit inside");
+
+  // A full buffer has a complete row at its head (the buffer cannot lock up).
+  a_full_head_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mode && (cnt_r == CNT_FULL) |-> ent_done_r[rd_ptr_r])
+  else $error("gys_fec_enc: full buffer with an incomplete row at its head");
+
+  // The row in hand is the CRC row when the last row is taken.
+  a_crc_in_hand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && in_last && HOLD_ONE |-> (cnt_r != '0) && !ent_done_r[prv_ptr])
+  else $error("gys_fec_enc: CRC row not in hand at the last row");
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_row))

@@ -65,9 +65,14 @@ class fec_test_perf extends fec_test_base;
     rows   = env.n_tx_rows - r0;
     cycles = env.t - t0;
     end_phase();
+    // Specification, Encoder: with the CRC field in the row before the last (ROW_W = 128)
+    // a row is offered from the lane cycle after the next row of its flit is taken.
     fec_log::measured("enc_first_row_latency", $sformatf(
                       "%0d..%0d", env.enc_sb.first_lat_min, env.enc_sb.first_lat_max),
-                      "lane_cycles", "1 (a row taken is offered from the next lane cycle)");
+                      "lane_cycles",
+                      (g.row_w == 128) ?
+                      "2 (a row is offered from the lane cycle after the next row is taken)" :
+                      "1 (a row taken is offered from the next lane cycle)");
     fec_log::measured("enc_throughput", ratio(rows, cycles), "rows/lane_cycle",
                       "1.000, no bubble (includes the pipeline fill)");
     // Decoder, error-free
