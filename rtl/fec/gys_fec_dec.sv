@@ -13,7 +13,8 @@
 //             last row came at t (t+2 for a good one), first row out 4 cycles after its read
 //             (t+14), verdict one cycle after the last row. FEC off: none.
 // Handshakes: none: a row is taken whenever i_valid is high (rows outside a flit are dropped);
-//             the ring cannot overflow (asserted). i_lanes_up low or FEC off flushes.
+//             the ring cannot overflow (asserted). i_lanes_up low or FEC off flushes what is
+//             not sent; the verdict of a copy whose last row left still follows it.
 module gys_fec_dec #(
     parameter int unsigned ROW_W = 512
 ) (
@@ -550,11 +551,14 @@ module gys_fec_dec #(
       rd_pipe_r <= flush ? '0 : {rd_pipe_r[1:0], rd_en};
       out_valid_r <= out_valid_nxt && !flush;
       // Pass-mode verdict: the syndromes are known one cycle after the last row came in,
-      // which is when that row goes out; the verdict is registered from them.
-      vrd_valid_r <= ((syn_valid && done_pass_r) || ch_vrd_valid) && !flush;
-      vrd_drop_r <= syn_valid && done_pass_r && !syn_zero && !flush;
-      vrd_corr_r <= ch_vrd_corr && !flush;
-      vrd_uncorr_r <= ch_vrd_uncorr && !flush;
+      // which is when that row goes out; the verdict is registered from them. Both verdict
+      // sources belong to a last row at the output in this cycle, which has left: a flush
+      // now (lanes down) does not withhold its verdict, only the mode does (the row left
+      // only in FEC mode).
+      vrd_valid_r <= ((syn_valid && done_pass_r) || ch_vrd_valid) && i_mode;
+      vrd_drop_r <= syn_valid && done_pass_r && !syn_zero && i_mode;
+      vrd_corr_r <= ch_vrd_corr && i_mode;
+      vrd_uncorr_r <= ch_vrd_uncorr && i_mode;
     end
   end
 
@@ -599,15 +603,16 @@ module gys_fec_dec #(
       !(syn_valid && done_pass_r && ch_vrd_valid))
   else $error("gys_fec_dec: two verdicts in the same cycle");
 
-  // One verdict per flit sent: one cycle after each last row, and only then.
+  // One verdict per flit sent: one cycle after each last row, and only then, also when the
+  // lanes go down in between.
   a_vrd_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
-      o_valid && o_last && i_mode |=> o_vrd_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_last && i_mode |=> o_vrd_valid || !i_mode)
   else $error("gys_fec_dec: flit without a verdict");
 
   a_vrd_only_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush) o_vrd_valid |-> $past(
-      o_valid && o_last
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vrd_valid |-> $past(
+      o_valid && o_last && i_mode
   ))
   else $error("gys_fec_dec: verdict without a flit");
 
