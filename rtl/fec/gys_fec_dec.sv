@@ -7,8 +7,9 @@
 //             Held mode: flits leave from the ring in arrival order, each once its result is
 //             known (zero syndromes at t+1, the solver's at t+9), through the Chien and Forney
 //             stages; an error-free null idle flit is skipped. The decoder goes back to pass
-//             mode at a flit's first row when nothing earlier is left. Output rows are in
-//             framer form (bytes 236..251 zero, the CRC at 252..255).
+//             mode at a flit's first row when nothing earlier is left to send (a null flit
+//             being removed does not count). Output rows are in framer form (bytes 236..251
+//             zero, the CRC at 252..255).
 // Latency:    pass mode 1 cycle; held mode: read-out from t+10 at the latest for a flit whose
 //             last row came at t (t+2 for a good one), first row out 4 cycles after its read
 //             (t+14), verdict one cycle after the last row. FEC off: none.
@@ -65,6 +66,7 @@ module gys_fec_dec #(
   typedef logic [ADDR_W:0] ptr_t;  // ring pointer with a wrap bit
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [8*CRCB-1:0] crc_t;
+  typedef logic [$clog2(QDEPTH+1)-1:0] qcnt_t;  // entries of a queue
 
   localparam idx_t IDX_LAST = idx_t'(ROWS - 1);
   localparam idx_t IDX_CRC = idx_t'(CRC_ROW);
@@ -115,6 +117,8 @@ module gys_fec_dec #(
   logic held_r;
   logic held_nxt;
   logic drained;  // nothing left in the ring to send
+  qcnt_t snd_cnt_r;  // queued flits to be read (not skipped)
+  qcnt_t snd_cnt_nxt;
 
   // Syndrome unit and the completed flit
   logic syn_valid;
@@ -147,13 +151,17 @@ module gys_fec_dec #(
   idx_t rd_idx_nxt;
   ptr_t rd_base_r;
   ptr_t rd_base_nxt;
+  ptr_t rd_rel_r;  // where the ring is released to when the read-out ends
+  ptr_t rd_rel_nxt;
   logic rd_nz_r;
   logic rd_nz_nxt;
   logic rd_en;  // a row read this cycle
-  ptr_t rd_addr;
+  logic [ADDR_W-1:0] rd_addr;  // ring address of the row read
   idx_t rd_idx;
   logic rd_start;  // a flit's read-out starts this cycle
   logic rd_skip;  // a null flit is removed this cycle
+  ptr_t skip_end;  // ring address after the rows of the null flit removed
+  logic skip_fwd;  // and that address is ahead of the release pointer
   logic rd_end;  // the last row of a flit is read this cycle
   // E0: the row read is at the RAM's output, with its coefficients
   logic e0_valid_r;
@@ -219,16 +227,20 @@ module gys_fec_dec #(
   // ---------------------------------------------------------------------------------------
   // Input: flit framing, pass decision, ring write
   // ---------------------------------------------------------------------------------------
-  assign flush   = !i_mode || !i_lanes_up;
-  assign in_row  = !flush && i_valid && (i_first || open_r);
-  assign in_cut  = in_row && i_first && open_r;
-  assign in_idx  = i_first ? '0 : idx_r;
+  assign flush = !i_mode || !i_lanes_up;
+  assign in_row = !flush && i_valid && (i_first || open_r);
+  assign in_cut = in_row && i_first && open_r;
+  assign in_idx = i_first ? '0 : idx_r;
   assign in_last = (in_idx == IDX_LAST);
   assign wr_addr = in_cut ? fl_start_r : wr_ptr_r;
 
-  // Nothing left to send: no flit queued, being read or between the read and the output,
-  // and no held flit waiting for its syndromes.
-  assign drained = !fq_valid && !rd_busy_r && !rd_pipe_busy && !(syn_valid && !done_pass_r);
+  // Nothing left to send: no flit queued for its read-out, none being read or between the
+  // read and the output, and no held flit completing now that is to be sent. A null idle flit
+  // is not sent in the held mode, so its queue entry and its completion do not count: with
+  // back-to-back null flits the read-out backlog drains by a flit time per null flit, and the
+  // decoder passes the first flit that starts once the last held row is at the output.
+  assign drained = (snd_cnt_r == '0) && !rd_busy_r && !rd_pipe_busy &&
+      !(syn_valid && !done_pass_r && !syn_null);
 
   // A flit goes out in pass mode when the decoder is not held (or is drained), and the flit
   // that completed just before it was not found bad in pass mode this cycle.
@@ -280,7 +292,7 @@ module gys_fec_dec #(
       .i_wr_addr(wr_addr[ADDR_W-1:0]),
       .i_wr_data(i_row),
       .i_rd_en  (rd_en),
-      .i_rd_addr(rd_addr[ADDR_W-1:0]),
+      .i_rd_addr(rd_addr),
       .o_rd_data(ram_rd_data)
   );
 
@@ -305,6 +317,21 @@ module gys_fec_dec #(
   // ---------------------------------------------------------------------------------------
   assign fq_push = syn_valid && (!done_pass_r || !syn_zero);
   assign fq_in   = '{start: done_start_r, nz: !syn_zero, skip: syn_null};
+
+  // Flits queued that the reader is still to start: a counter beside the queue (the queue
+  // itself also holds the skipped null flits, which only release their rows).
+  always_comb begin
+    snd_cnt_nxt = snd_cnt_r;
+    if (fq_push && !fq_in.skip) begin
+      snd_cnt_nxt = snd_cnt_nxt + qcnt_t'(1);
+    end
+    if (rd_start) begin
+      snd_cnt_nxt = snd_cnt_nxt - qcnt_t'(1);
+    end
+    if (flush) begin
+      snd_cnt_nxt = '0;
+    end
+  end
 
   gys_fifo #(
       .WIDTH(FQ_W),
@@ -349,22 +376,26 @@ module gys_fec_dec #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Reader: one flit at a time from the queue head, one row per cycle, back to back
+  // Reader: one flit at a time from the queue head, one row per cycle, back to back. A null
+  // flit at the head is popped in any cycle, also while a flit is being read (it takes no
+  // read cycle); its rows are released with the flit being read, which lies before it.
   // ---------------------------------------------------------------------------------------
   assign rd_start = !flush && !rd_busy_r && fq_valid && !fq_head.skip && (!fq_head.nz || rq_valid);
-  assign rd_skip = !flush && !rd_busy_r && fq_valid && fq_head.skip;
+  assign rd_skip = !flush && fq_valid && fq_head.skip;
   assign fq_pop = rd_start || rd_skip;
   assign rq_pop = rd_start && fq_head.nz;
   assign rd_en = rd_start || rd_busy_r;
   assign rd_idx = rd_start ? '0 : rd_idx_r;
-  assign rd_addr = (rd_start ? fq_head.start : rd_base_r) + ptr_t'(rd_idx);
+  assign rd_addr = ADDR_W'((rd_start ? fq_head.start : rd_base_r) + ptr_t'(rd_idx));
   assign rd_end = rd_en && (rd_idx == IDX_LAST);
+  assign skip_end = fq_head.start + PTR_FLIT;
 
   always_comb begin
     rd_busy_nxt = rd_busy_r;
     rd_idx_nxt  = rd_idx_r;
     rd_base_nxt = rd_base_r;
     rd_nz_nxt   = rd_nz_r;
+    rd_rel_nxt  = rd_rel_r;
     if (rd_en) begin
       rd_busy_nxt = !rd_end;
       rd_idx_nxt  = rd_end ? '0 : rd_idx + idx_t'(1);
@@ -372,6 +403,10 @@ module gys_fec_dec #(
     if (rd_start) begin
       rd_base_nxt = fq_head.start;
       rd_nz_nxt   = fq_head.nz;
+      rd_rel_nxt  = fq_head.start + PTR_FLIT;
+    end
+    if (rd_skip && rd_busy_r) begin
+      rd_rel_nxt = skip_end;
     end
     if (flush) begin
       rd_busy_nxt = 1'b0;
@@ -447,18 +482,25 @@ module gys_fec_dec #(
 
   // ---------------------------------------------------------------------------------------
   // Release of ring rows: a flit's rows are free once it went out good in pass mode or once
-  // its last row was read.
+  // its last row was read; a skipped null flit's rows with it, or with the flit being read
+  // before it (rel never passes a row still to be read). Null flits queued behind a read-out
+  // leave the queue one per cycle, so some may still leave after the decoder is back in the
+  // pass mode and has released a newer pass-mode flit: such a skip is behind the release
+  // pointer and leaves it where it is (all live rows lie within one ring of the pointer, so
+  // the modulo difference tells ahead from behind).
   // ---------------------------------------------------------------------------------------
+  assign skip_fwd = (skip_end - rel_r) < ptr_t'(BUF_ROWS);
+
   always_comb begin
     rel_nxt = rel_r;
-    if (syn_valid && done_pass_r && syn_zero) begin
-      rel_nxt = done_start_r + PTR_FLIT;
-    end
-    if (rd_skip) begin
-      rel_nxt = fq_head.start + PTR_FLIT;
+    if (rd_skip && !rd_busy_r && skip_fwd) begin
+      rel_nxt = skip_end;
     end
     if (rd_end) begin
-      rel_nxt = rd_addr + ptr_t'(1);
+      rel_nxt = rd_skip ? skip_end : rd_rel_r;
+    end
+    if (syn_valid && done_pass_r && syn_zero) begin
+      rel_nxt = done_start_r + PTR_FLIT;
     end
     if (flush) begin
       rel_nxt = '0;
@@ -523,7 +565,9 @@ module gys_fec_dec #(
       rd_busy_r <= 1'b0;
       rd_idx_r <= '0;
       rd_base_r <= '0;
+      rd_rel_r <= '0;
       rd_nz_r <= 1'b0;
+      snd_cnt_r <= '0;
       e0_valid_r <= 1'b0;
       rd_pipe_r <= '0;
       out_valid_r <= 1'b0;
@@ -546,7 +590,9 @@ module gys_fec_dec #(
       rd_busy_r <= rd_busy_nxt;
       rd_idx_r <= rd_idx_nxt;
       rd_base_r <= rd_base_nxt;
+      rd_rel_r <= rd_rel_nxt;
       rd_nz_r <= rd_nz_nxt;
+      snd_cnt_r <= snd_cnt_nxt;
       e0_valid_r <= rd_en && !flush;
       rd_pipe_r <= flush ? '0 : {rd_pipe_r[1:0], rd_en};
       out_valid_r <= out_valid_nxt && !flush;
@@ -615,6 +661,34 @@ module gys_fec_dec #(
       o_valid && o_last && i_mode
   ))
   else $error("gys_fec_dec: verdict without a flit");
+
+  // The counter of flits to read agrees with the queue; a read-out start has its entry.
+  a_snd_cnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snd_cnt_r <= fq_level)
+  else $error("gys_fec_dec: more flits to read than queued");
+
+  a_snd_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_start |-> (snd_cnt_r != '0))
+  else $error("gys_fec_dec: read-out start with no flit to read");
+
+  // A pass-mode release never meets a read-out (nothing is read in the pass mode). A null
+  // flit skipped during a read-out lies after the flit being read (queue order), so its end
+  // is ahead of the release pointer and may wait in rd_rel_r.
+  a_rel_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+      syn_valid && done_pass_r && syn_zero |-> !rd_en)
+  else $error("gys_fec_dec: pass-mode release during a read-out");
+
+  a_skip_busy_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+      rd_skip && rd_busy_r |-> skip_fwd)
+  else $error("gys_fec_dec: null flit skipped during a read-out lies behind the release");
+
+  // Releases only move forward, by at most the ring.
+  a_rel_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+      (rel_nxt - rel_r) <= ptr_t'(BUF_ROWS))
+  else $error("gys_fec_dec: ring release moved back");
 
   // A verdict names at most one outcome; a solver result exists for each flit that needs it.
   a_vrd_onehot :

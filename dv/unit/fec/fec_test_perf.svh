@@ -8,7 +8,8 @@
 // - flits back to back that all need correction: rows out per lane cycle (1.0) and the worst
 //   last-row latency;
 // - a corrected flit followed by error-free data flits (held, final copies good) and then by
-//   null idle flits, after which the decoder is back in the pass mode.
+//   null idle flits, after which the decoder is back in the pass mode;
+// - the return to the pass mode under back-to-back null idle flits, against its bound.
 class fec_test_perf extends fec_test_base;
 
   int unsigned n_flits = 64;
@@ -129,6 +130,63 @@ class fec_test_perf extends fec_test_base;
       fec_log::fail("decoder: not back in the pass mode after the null idle flits");
     fec_log::measured("dec_pass_after_nulls", $sformatf("%0d", env.dec_sb.n_pass_good - pass0),
                       "flits_passed_of_20_after_held", "> 0");
+    null_return();
+  endtask
+
+  // Directed case of the return to the pass mode (specification, "Order and bounds"): after
+  // the last flit sent in the held mode, whose last row arrived at t, the decoder passes every
+  // flit whose first row arrives at t + 13 + R or later when only null idle flits arrived in
+  // between. With back-to-back null idle flits after it (first rows at t + 1 + kR) at most
+  // 1 + ceil(12 / R) of them are removed; every later flit is passed. Once right after the
+  // corrected flit, once after error-free data flits held behind it.
+  task automatic null_return();
+    int unsigned     n_null = 12;
+    int unsigned     n_after = 4;
+    int unsigned     bound;
+    int unsigned     n_data;
+    longint unsigned rem0;
+    longint unsigned pass0;
+    longint unsigned corr0;
+    longint unsigned drop0;
+    longint unsigned removed;
+    bound = 1 + (12 + g.rows - 1) / g.rows;
+    for (int unsigned k = 0; k < 2; k++) begin
+      n_data = (k == 0) ? 0 : 6;
+      begin_phase($sformatf("perf_dec_null_return_%0d", k));
+      rem0  = env.dec_sb.n_removed;
+      pass0 = env.dec_sb.n_pass_good;
+      corr0 = env.dec_sb.n_corr;
+      drop0 = env.dec_sb.n_drop;
+      env.dec_drv.push(add_symbol_errors(next_line(), 1, 3), 0, 0, 0);
+      for (int unsigned j = 0; j < n_data; j++)
+      env.dec_drv.push(encode(env.gen.data_flit()), 0, 0, 0);
+      for (int unsigned j = 0; j < n_null; j++) env.dec_drv.push(encode(null_framer()), 0, 0, 0);
+      for (int unsigned j = 0; j < n_after; j++)
+      env.dec_drv.push(encode(env.gen.data_flit()), 0, 0, 0);
+      end_phase();
+      removed = env.dec_sb.n_removed - rem0;
+      if (env.dec_sb.n_corr - corr0 != 1 || env.dec_sb.n_drop - drop0 != 1)
+        fec_log::fail($sformatf(
+                      "decoder: %0d corrected and %0d drop copies, expected 1 and 1",
+                      env.dec_sb.n_corr - corr0,
+                      env.dec_sb.n_drop - drop0
+                      ));
+      if (removed < 1 || removed > bound)
+        fec_log::fail($sformatf(
+                      "decoder: %0d null idle flits removed after the held ones, expected 1 to %0d",
+                      removed,
+                      bound
+                      ));
+      if (env.dec_sb.n_pass_good - pass0 != n_null + n_after - removed)
+        fec_log::fail($sformatf(
+                      "decoder: %0d flits passed after the null idle flits removed, expected %0d",
+                      env.dec_sb.n_pass_good - pass0,
+                      n_null + n_after - removed
+                      ));
+      fec_log::measured($sformatf("dec_nulls_removed_before_pass_%0d", k), $sformatf("%0d", removed
+                        ), "null_flits", $sformatf(
+                        "1..%0d (pass again at the first flit from t+13+R)", bound));
+    end
   endtask
 
 endclass
