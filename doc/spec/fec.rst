@@ -174,7 +174,9 @@ row, by one verdict (``o_vrd_valid``):
 
 * *good*: the flit is as received.
 * *drop*: this copy was sent before its syndromes were known and is not good; gys_rx_check must
-  discard it (no CRC check, no count, no NACK): a second copy of the same flit follows.
+  discard it (no CRC check, no count, no NACK): a second copy of the same flit follows. A drop
+  copy carries the received bytes in framer form (the pass-mode conversion: bytes 0 to 235 as
+  received, bytes 236 to 251 zero, bytes 252 to 255 the received bytes 236 to 239).
 * *corrected*: the copy carries the corrected bytes.
 * *uncorrectable*: the copy carries the received bytes, possibly with some symbols changed by
   the attempted correction; gys_rx_check treats it as a CRC failure.
@@ -190,7 +192,11 @@ The decoder works in two modes:
   copy. In the held mode an error-free null idle flit (good, bytes 0 to 235 zero, CRC field
   0xA66359F1) is removed from the stream: no rows, no verdict (gys_rx_check takes nothing from
   it anyway). The decoder returns to the pass mode at the first row of a flit that arrives when
-  no earlier flit remains to be sent.
+  no earlier flit remains to be sent: every earlier flit to be sent has left whole (its last
+  row leaving in that lane cycle at the latest), and the null idle flits among them count as
+  sent once they are known to be removed (from one lane cycle after their last row). A removed
+  null idle flit takes no time of the held read-out, so each frees *R* lane cycles of the
+  backlog.
 
 Order and bounds:
 
@@ -201,11 +207,20 @@ Order and bounds:
 * Any flit's final copy (the corrected copy of a flit that needed correction included) leaves
   with its last row at most ``ROWS_PER_FLIT + 16`` lane cycles after its last row arrived
   (``gys_fec_pkg::dec_max_lat(ROW_W)``); the unit page gives the exact pipeline.
+* Return to the pass mode: let *t* be the lane cycle in which the last row of the last flit
+  sent in the held mode arrived. Every flit whose first row arrives at ``t + 13 + R`` or later,
+  with only null idle flits (or nothing) arriving between, is passed. Under back-to-back null
+  idle flits after it (first rows at ``t + 1 + kR``) at most ``1 + ceil(12 / R)`` of them are
+  removed (7, 4 and 2 for ROW_W = 1024, 512 and 128), and the decoder is in the pass mode by
+  ``t + 12 + 2R`` at the latest.
 * Throughput: one row per lane cycle in and out, flits back to back with no bubble, in both
   modes; every row is taken (no backpressure). The held mode's buffer never overflows.
 * A flit cut short (a first row inside an open flit) is abandoned: no verdict; in the held mode
   its rows are not sent. A row without the first flag outside a flit is dropped.
-  ``i_rx_lanes_up`` low discards every flit not yet sent and returns to the pass mode.
+  ``i_rx_lanes_up`` low discards every flit not yet sent and returns to the pass mode. The
+  verdict of a copy whose last row has already left still comes out one lane cycle after that
+  row, whatever ``i_rx_lanes_up`` does in that cycle; a copy whose last row has not left gets
+  no verdict.
 
 Decoder pipeline
 ----------------
@@ -250,7 +265,9 @@ search evaluates every position of a row at once as the row passes. Resulting fi
 * the corrected copy of a flit (pass mode before it): its first row leaves at *t+14*, its last
   at ``t + 13 + R`` (15, 17 and 29 lane cycles for ROW_W = 1024, 512 and 128), its verdict one
   cycle later; every flit in the held mode leaves its last row by ``t + 13 + R`` as well, within
-  the bound ``dec_max_lat(ROW_W) = R + 16``;
+  the bound ``dec_max_lat(ROW_W) = R + 16``; a flit whose first row arrives in the cycle that
+  the last held row leaves, or later, with no other flit to send, is passed (hence the return
+  to the pass mode at ``t + 13 + R`` under null idle flits, Order and bounds);
 * throughput: a flit may enter every *R* cycles (every cycle a row); the solver takes a new flit
   every cycle, so back-to-back flits that all need correction keep the rate;
 * buffer: at most ``2R + 12`` rows are held at any time (a flit is read out at the latest 10
@@ -264,17 +281,25 @@ Encoder
 * The encoder computes each codeword's parity as the rows pass, taking framer-form bytes 236 to
   251 as the zeros they are and the CRC at bytes 252 to 255 as symbols 118 and 119 of the two
   codewords (line-form bytes 236 to 239), and writes the line form.
-* Ready and valid on both sides (the rows of gys_replay, pulled by gys_mlane). A row taken is
-  offered from the next lane cycle, except that when the CRC field lies in the row before the
-  last (ROW_W = 128: bytes 236 to 239 are in row 14) that row is offered once the last row has
-  been taken. Once a flit's first row is offered, its rows are offered back to back at the pull
-  rate, as gys_replay offers them. One row per lane cycle, no bubble.
+* Ready and valid on both sides (the rows of gys_replay, pulled by gys_mlane). At ROW_W = 512
+  and 1024 (the CRC field in the last row) every row taken is offered from the next lane cycle:
+  latency one lane cycle. When the CRC field lies in the row before the last (ROW_W = 128: bytes
+  236 to 239 are in row 14, the CRC arrives in row 15), the encoder keeps one row in hand: every
+  row of a flit is offered from the lane cycle after the *next* row of the same flit has been
+  taken, and the last two rows one after the other once the last row has been taken: latency
+  two lane cycles. gys_replay offers a flit's rows back to back once its first row is offered,
+  so holding one row never stalls the flow. In both cases, once a flit's first row is offered its
+  rows are offered back to back at the pull rate: one row per lane cycle at full pull, with no
+  bubble inside a flit nor between back-to-back flits.
 * Injection, for the tests: on a request the encoder adds errors to the next flit whose first
   row it takes in FEC mode, after the parity: the byte value ``i_inj_val`` is XORed into
   ``i_inj_count`` (1 to 16) consecutive bytes of logical lane ``i_inj_lane``'s part of the flit
   at the transmit width, starting at lane byte ``i_inj_pos`` (the numbering *m* above; bytes
-  past the lane's last byte of the flit are not injected). ``o_inj_done`` pulses when that
-  flit's last row is taken. A request while one is pending is ignored.
+  past the lane's last byte of the flit are not injected). ``o_inj_done`` pulses, on the
+  output side of the encoder, in the lane cycle in which gys_mlane takes that flit's last row
+  (``o_tx_valid`` and ``i_tx_ready`` on the last row); ``o_inj_pend`` is high from the lane
+  cycle after the request up to that cycle, included. A request while one is pending is
+  ignored.
 
 Ports of gys_fec
 ----------------
@@ -314,14 +339,15 @@ Port                     Width        Meaning
 ``o_vrd_corr``           1            corrected copy
 ``o_vrd_uncorr``         1            uncorrectable copy
 ``o_vrd_nsym``           4            corrected symbols of the flit, 0 to 8
-``o_vrd_lane_sym``       8 x 4        per logical lane (index < width): its corrected symbols
+``o_vrd_lane_sym``       32 (8 x 4)   per logical lane (index < width): its corrected symbols;
+                                      8 fields of 4 bits, field *l* at bits ``4l+3:4l``
 ``i_inj_req``            1            injection request (pulse)
 ``i_inj_lane``           3            logical lane
 ``i_inj_pos``            8            first lane byte
 ``i_inj_count``          5            number of bytes, 1 to 16
 ``i_inj_val``            8            XOR value, nonzero
 ``o_inj_pend``           1            a request is pending
-``o_inj_done``           1            the injected flit's last row was taken (pulse)
+``o_inj_done``           1            gys_mlane took the injected flit's last row (pulse)
 ``i_unc_thresh``         16           uncorrectable flits per window that raise ``o_irq_unc``
 ``i_unc_win``            5            window of ``2^i_unc_win`` lane cycles
 ``o_irq_unc``            1            threshold reached in the current window (pulse)

@@ -37,13 +37,20 @@ Encoder
   the CRC bytes' share (symbols 118 and 119, degrees 9 and 8). Each output bit is a constant
   XOR over at most ``8 m + 64`` inputs (576 at ROW_W = 1024: ten levels of XOR2).
 * Rows wait in a buffer of 2 entries (3 at ROW_W = 128) of flops with the injection byte mask
-  of each; ``o_tx_ready`` depends on the level only. At ROW_W = 128 the CRC row (row 14) is
-  held until row 15 is taken, which writes the CRC into it; the third entry lets row 15 be
-  taken while rows 13 and 14 wait, so the flit leaves back to back.
+  of each and a complete flag; ``o_tx_ready`` depends on the level only. At ROW_W = 512 and
+  1024 a row is complete when taken. At ROW_W = 128 one row is kept in hand: a row becomes
+  complete when the next row of its flit is taken (the entry before the write pointer), the
+  last row when taken, and taking row 15 also writes the CRC into row 14, the row in hand. At
+  full pull the buffer holds two rows (the one offered and the one in hand); the third entry
+  keeps ``o_tx_ready`` high while a row leaves and the next is taken, so flits leave back to
+  back, also from one flit to the next. The row in hand is always the newest entry, so a full
+  buffer has a complete row at its head.
 * Injection: the request latches lane, first lane byte, count and value; the next flit whose
   first row is taken is marked and gets the byte mask ``lane(n) = lane and (lane byte(n) -
   pos) mod 256 < count`` per byte as it is taken; the value is XORed in at the output.
-  ``o_inj_pend`` is high from the request until the marked flit's last row is taken.
+  ``o_inj_pend`` is high from the request until gys_mlane takes the marked flit's last row,
+  and ``o_inj_done`` pulses in that cycle (the output side: ``o_tx_valid`` and ``i_tx_ready``
+  on the entry of the marked flit's last row).
 
 Decoder
 -------
@@ -70,21 +77,38 @@ t+13+R+1        verdict register (corrected or uncorrectable), one cycle after t
 ==============  ==========================================================================
 
 * Pass and held modes as on the FEC page. The pass decision is taken at a flit's first row:
-  pass when not held (or held and drained: no flit queued, none being read or in E0 to E2, no
-  held flit waiting for its syndromes), and not when the flit completed at that very cycle is
-  found bad in the pass mode (that flit sets the held mode).
-* The reader takes the queue head when free: a good null idle flit is skipped (its rows
-  released), a good flit is read at once, a flit that is not good when its result is at the
-  result queue's head; a flit's rows are read one per cycle and the next flit can start the
-  cycle after its last row (no bubble).
+  pass when not held (or held and drained: no flit queued for its read-out, none being read or
+  in E0 to E2, no held flit completing at that cycle that is to be sent), and not when the flit
+  completed at that very cycle is found bad in the pass mode (that flit sets the held mode).
+  "Queued for its read-out" is a counter beside the flit queue (``snd_cnt_r``: up at a queue
+  entry that is not a null idle flit, down at a read-out start), so neither a null flit's
+  entry nor a null flit completing at that cycle keeps the decoder held. Drained is thus the
+  cycle in which the last held row is at the output: after the last flit sent in the held mode
+  (last row in at *t*, out at ``t + 13 + R`` at the latest), the first flit arriving from
+  ``t + 13 + R`` on with only null idle flits before it is passed. Under back-to-back null idle
+  flits at most ``1 + ceil(12 / R)`` are removed (7, 4 and 2 at ROW_W = 1024, 512 and 128):
+  the pass mode is back by ``t + 12 + 2R`` (the ``perf`` test's directed case checks the count).
+* The reader takes the queue head when free: a good flit is read at once, a flit that is not
+  good when its result is at the result queue's head; a flit's rows are read one per cycle and
+  the next flit can start the cycle after its last row (no bubble). A good null idle flit at
+  the head is popped in any cycle, also while a flit is being read, so a removed null flit
+  takes no read cycle: each frees *R* cycles of the backlog.
 * Ring: ``buf_rows(ROW_W)`` rows (16, 32 and 64 at ROW_W = 1024, 512 and 128), pointers with a
   wrap bit; rows are released when a pass-mode flit is found good, when a flit's last row is
-  read, or when a null flit is skipped. A read never meets the row written in the same cycle (a
-  flit is read only once complete). The flit and result queues hold ``buf_rows / R + 2``
-  entries.
+  read, or when a null flit is skipped. A null flit skipped while a flit is read lies after
+  that flit in the ring: its end is kept (``rd_rel_r``) and released when the read-out ends, so
+  the release pointer never passes a row still to be read. Null flits queued behind a read-out
+  leave one per cycle, so a few may leave after the decoder is back in the pass mode and has
+  released a newer pass-mode flit; such a skip lies behind the release pointer (a modulo
+  compare of the two addresses) and leaves it unchanged, so the pointer only moves forward. A
+  read never meets the row written in the same cycle (a flit is read only once complete). The
+  flit and result queues hold ``buf_rows / R + 2`` entries.
 * A first row inside an open flit abandons it: the write address goes back to its first row.
   Rows outside a flit are dropped. ``i_lanes_up`` low or FEC off flush the ring, both queues,
-  the solver and the read stages, and return to the pass mode.
+  the solver and the read stages, and return to the pass mode. The verdict register is not
+  flushed: its two sources (the pass-mode syndromes and the Chien unit's verdict) belong to a
+  last row that is at the output in that cycle, so a copy whose last row left gets its verdict
+  even when ``i_lanes_up`` falls in that cycle; only the mode clears it.
 * Output framer form: the CRC row's bytes 236..239 zeroed, the last row's bytes 240..251
   zeroed and the CRC written at 252..255 (from the same row at ROW_W = 512 and 1024, from a
   register of the CRC row at 128; the pass path and the read-out path each have theirs).
@@ -101,8 +125,10 @@ Latency and throughput
   ``t + 13 + R``.
 * One row per cycle in and out, flits back to back, in both modes; the solver takes a flit
   every cycle.
-* Encoder: 1 lane cycle (ROW_W = 128: the CRC row and the last row leave one cycle after the
-  last row is taken).
+* Encoder: 1 lane cycle at ROW_W = 512 and 1024; 2 lane cycles at ROW_W = 128 (a row is offered
+  from the cycle after the next row of its flit is taken; the CRC row and the last row one
+  after the other from the cycle after the last row is taken); one row per cycle at full pull,
+  back to back within and across flits.
 
 Resources
 ---------
@@ -165,8 +191,8 @@ Not built, and known limits
   colleague), and any top-level test with FEC on.
 * No synthesis, timing or formal proof of the unit; the figures above are by construction.
 * Held mode lasts until the input leaves a gap of about ``13 + R`` cycles at a flit boundary or
-  null idle flits are removed; under full load without null flits every flit keeps the held
-  latency (``t + 13 + R``) until then.
+  null idle flits are removed (at most ``1 + ceil(12 / R)`` back-to-back ones, above); under
+  full load without null flits every flit keeps the held latency (``t + 13 + R``) until then.
 * A flit marked uncorrectable may carry symbols changed by the attempted correction (the FEC
   page allows it; gys_rx_check discards it).
 * Per-lane counts are per logical lane at ``i_rx_width``; the mapping to physical lanes is left
@@ -176,11 +202,14 @@ Assertions
 ----------
 
 Encoder: last and first flags against the row count, an offered row held until taken, the mode
-changing only with the encoder empty, rows known. Syndromes: last flag against the row count,
-syndromes known. Solver: results known, result latency. Decoder: ring never overwrites a row
-still needed, queues never refuse an entry, results only for queued flits, a read-out always
-has its result, pass rows and read-out rows never meet at the output nor their verdicts, one
-verdict one cycle after every last row and only then, at most one outcome per verdict, rows
-known. Chien stage: rows of a flit back to back, corrected count in 1..8, verdict not both
-outcomes. Top: events only with a verdict, histogram one-hot, lane counts adding up to the
-flit's count.
+changing only with the encoder empty, a full buffer with a complete row at its head, the CRC row in
+hand when the last row is taken (ROW_W = 128), rows known. Syndromes: last flag against the row
+count, syndromes known. Solver: results known, result latency. Decoder: ring never overwrites a row
+still needed, ring releases only forward (a null flit skipped during a read-out lies ahead of the
+release pointer) and never a pass-mode release during a read-out, queues never refuse an entry,
+results only for queued flits, the counter of flits to read within the queue level and above zero at
+a read-out start, a read-out always has its result, pass rows and read-out rows never meet at the
+output nor their verdicts, one verdict one cycle after every last row (also when the lanes go down)
+and only then, at most one outcome per verdict, rows known. Chien stage: rows of a flit back to
+back, corrected count in 1..8, verdict not both outcomes. Top: events only with a verdict, histogram
+one-hot, lane counts adding up to the flit's count.
