@@ -8,8 +8,8 @@
 //           far-end TS1, software), excluding failed lanes so that the spare substitutes and
 //           the width degrades when no spare is left; keeps a failure reason per failed lane;
 //           takes the link down after three retrains in a row without lanes up and ACK
-//           progress; negotiates the FEC mode (gys_train_fec). The unit page (train) gives the
-//           states, conditions, timers and the worst-case retrain time.
+//           progress; negotiates the FEC mode, with a link reset when the far end's offer
+//           changed in a retrain (gys_train_fec). Unit page (train): states, timers, timing.
 // Latency:  control outputs are registered: one cycle after the state that sets them. A
 //           retrain cause reaches o_retrain in one cycle and the lanes leave data mode after
 //           DRAIN_CYCLES; a transmit ready drop reaches o_link_rst_n in two cycles.
@@ -374,6 +374,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] far_back;
   logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
+  logic fec_reset;
 
   gys_train_fsm #(
       .NUM_LANES(NUM_LANES)
@@ -404,6 +405,7 @@ module gys_train #(
       .i_bip_fail            (bip_fail_phy),
       .i_progress            (i_progress),
       .i_far_reset           (i_far_reset),
+      .i_fec_reset           (fec_reset),
       .i_link_disable        (i_link_disable),
       .i_clear_failed        (i_clear_failed),
       .i_force_fail          (i_force_fail),
@@ -576,7 +578,8 @@ module gys_train #(
   assign align_fail = (i_evt_align_lost ? (i_align_bad & named_r) : '0) | i_align_no_am;
 
   // ---------------------------------------------------------------------------------------
-  // FEC negotiation: offer latched at the link reset, mode decided with the receive map
+  // FEC negotiation: offer latched at the link reset, mode decided with the receive map; a
+  // far-end offer that changed in a retrain asks the state machine for a link reset
   // ---------------------------------------------------------------------------------------
   gys_train_fec #(
       .NUM_LANES(NUM_LANES)
@@ -591,7 +594,8 @@ module gys_train #(
       .i_lane_fec     (lane_ts_fec),
       .o_fec_offer    (o_fec_offer),
       .o_fec_mode     (o_fec_mode),
-      .o_fec_far_offer(o_fec_far_offer)
+      .o_fec_far_offer(o_fec_far_offer),
+      .o_fec_reset    (fec_reset)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -6,7 +6,8 @@
 //           failures split by cause (lock, TS exchange, lock lost, BIP, numbering, alignment,
 //           software, far end) and their OR; keeps the cause of the last retrain: the first
 //           cause of a retrain from the up state, the condition of a restart in training (a
-//           timeout restart keeps the cause it belongs to), LINK_DISABLE while disabled.
+//           timeout restart keeps the cause it belongs to), FAR_TS1 at the link reset for a
+//           changed far-end FEC offer, LINK_DISABLE while disabled.
 // Latency:  restart, cause and failure terms are combinational (next-state terms of
 //           gys_train_fsm); o_retrain_cause is registered with the retrain it names.
 // Handshakes: none; every i_* strobe is single-cycle.
@@ -53,6 +54,8 @@ module gys_train_fail #(
     input  logic                        [NUM_LANES:0] i_force_fail,
     input  logic                        [NUM_LANES:0] i_far_fail,
     input  logic                                      i_return_now,
+    // Link reset for a changed far-end FEC offer (gys_train_fec)
+    input  logic                                      i_fec_reset,
     // Restart and retrain cause to the state machine
     output logic                                      o_restart,
     output logic                                      o_cause_up,
@@ -257,6 +260,11 @@ module gys_train_fail #(
     end else if (restart && (rs_code != RC_NONE)) begin
       cause_nxt = rs_code;
     end
+    // The link reset for a changed far-end FEC offer names the far end's restart: the far end
+    // passed a link reset, and the package has no cause of its own for it.
+    if (i_fec_reset) begin
+      cause_nxt = RC_FAR_TS1;
+    end
     if (i_link_disable) begin
       cause_nxt = RC_LINK_DISABLE;
     end
@@ -305,6 +313,10 @@ module gys_train_fail #(
   a_cause_disable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_link_disable |=> (cause_r == RC_LINK_DISABLE));
+  // The link reset for a changed far-end FEC offer names FAR_TS1 (unless the link is disabled).
+  a_cause_fec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fec_reset && !i_link_disable |=> (cause_r == RC_FAR_TS1));
 `endif
 
 endmodule

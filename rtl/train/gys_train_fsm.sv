@@ -6,8 +6,10 @@
 //           cause while up (draining the current flit first); keeps the failed-lane set (a
 //           software clear empties it, a returned lane leaves it); takes the link down after
 //           RETRAIN_LIMIT retrains in a row that did not end in lanes up with ACK progress;
-//           holds link reset with every lane off while the link is disabled; pulses link
-//           reset for a far-end reset; drives the per-lane transmit mode and the link outputs.
+//           holds link reset with every lane off while the link is disabled; enters link
+//           reset when gys_train_fec finds the far end's FEC offer changed in a retrain; pulses
+//           link reset for a far-end reset; drives the per-lane transmit mode and the link
+//           outputs.
 // Latency:  state and timers update every cycle; o_tx_mode, o_rx_align_en, o_link_rst_n,
 //           o_lanes_up and the events are registered from the current state (one cycle
 //           after it); the decoded controls o_map_start, o_rx_latch and o_rx_good_upd and the
@@ -48,6 +50,8 @@ module gys_train_fsm #(
     // Link layer
     input  logic                                  i_progress,
     input  logic                                  i_far_reset,
+    // FEC negotiation: the far end's offer changed in a retrain (gys_train_fec), link reset
+    input  logic                                  i_fec_reset,
     // Software and far-end lane control
     input  logic                                  i_link_disable,
     input  logic                                  i_clear_failed,
@@ -246,6 +250,7 @@ module gys_train_fsm #(
       .i_force_fail     (i_force_fail),
       .i_far_fail       (i_far_fail),
       .i_return_now     (i_return_now),
+      .i_fec_reset      (i_fec_reset),
       .o_restart        (restart),
       .o_cause_up       (cause_up),
       .o_fail_no_lock   (o_fail_no_lock),
@@ -380,6 +385,16 @@ module gys_train_fsm #(
     none_left = (in_training || ((state_r == S_DRAIN) && drain_done))
               && ((i_en_mask & ~failed_nxt) == '0);
     if (none_left) begin
+      state_nxt = S_RESET;
+      retrain_start = 1'b0;
+      link_down = 1'b0;
+    end
+
+    // The far end's FEC offer changed since the mode was decided (it passed a link reset that
+    // this end saw as a retrain): link reset, so that both ends decide the mode again. The
+    // request comes in S_TS2_DONE, before data mode; like the empty training set it is neither
+    // a retrain nor a link down.
+    if (i_fec_reset) begin
       state_nxt = S_RESET;
       retrain_start = 1'b0;
       link_down = 1'b0;
@@ -631,6 +646,11 @@ module gys_train_fsm #(
   ) && $past(
       i_link_disable
   ) |-> (state_r == S_RESET) && !o_link_rst_n && (o_tx_mode == {NUM_PHY{LTX_OFF}}));
+  // The FEC link reset request comes one cycle after a receive-map latch, in S_TS2_DONE, and
+  // leads to link reset.
+  a_fec_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fec_reset |-> (state_r == S_TS2_DONE) && (state_nxt == S_RESET) && !retrain_start);
   // A training state never keeps an empty training set: the link reset follows at once. The
   // set is seen empty in a training state only in the cycle after link reset or after a
   // change of the enabled lanes (none enabled), and then the next state is link reset.
