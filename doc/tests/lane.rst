@@ -89,7 +89,11 @@ The ``fec_*`` tests also run a monitor at every cycle of A, for both ends: the F
 request seen in the end's last link reset; the mode never changes while the lanes are up, nor
 after a lanes up until the next link reset; at every lanes up the mode is the AND of both
 ends' offers and, from the next cycle, the far-end offer is the other end's offer (zero before
-the first lanes up after the block reset); two ends that are both up are in the same mode.
+the first lanes up after the block reset); two ends that are both up are in the same mode. It
+counts each end's link resets of its own (state 0 entered while the bench does not hold that
+end's link disabled), each of which must show retrain cause FAR_TS1 from its first cycle:
+``fec_both``, ``fec_one`` and ``fec_hold`` must end with none at either end (a retrain, with
+the far end's offer unchanged, keeps the link layer's state).
 
 .. list-table::
    :header-rows: 1
@@ -218,13 +222,17 @@ the first lanes up after the block reset); two ends that are both up are in the 
        modes off, A's offer off, B's far-end offer off, A's TS plain; after the second both on
        again; null flits of the expected form in every phase.
    * - ``fec_one_reset``
-     - All lanes; both request; traffic; then B alone takes a link reset (link disabled for
-       300 cycles) with its request cleared, which A sees as a retrain; traffic, drain.
-     - At the lanes up after B's link reset both ends in FEC mode off (the AND of the offers),
-       A still offering, B not. Fails on the design (A keeps its mode through the retrain, B
-       decides off): the FEC page's "a retrain keeps it" and "both ends reach the same mode"
-       cannot both hold when only one end passes the link reset (gys_train unit page, Known
-       limitations).
+     - All lanes; both request; traffic; then four times one end alone takes a link reset (its
+       link disabled for 300 cycles), which the other end sees as a retrain: B with its request
+       kept, B with it cleared, B with it set again, A with it cleared; traffic after each,
+       drain.
+     - After each: both ends up on every lane in the same mode, the AND of the offers (on,
+       off, on, off), each end's offer its own request and its far-end offer the other end's,
+       each end's TS of its own kind, null flits of the mode's form on the wire and received
+       bit-exact, data both ways. The FEC page: a far end that changed its offer went through a
+       link reset, which resets this end's link as well; so the other end takes at least one
+       link reset of its own after each change (retrain cause FAR_TS1) and none when the
+       request was kept, and the end that was reset by the bench takes none of its own.
    * - ``reset``
      - All lanes; the block reset of both ends from power-up (random initial state), then
        random traffic both ways; a second block reset of both ends with the lanes up and the

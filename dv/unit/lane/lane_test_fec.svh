@@ -13,15 +13,20 @@
 //   come up again in FEC mode, A still offering (its TS stay TS1F/TS2F). A link reset of both
 //   ends then takes A's cleared request: both modes off, A's offer off, B's far-end offer off.
 //   A's request set again and another link reset: both modes on again.
-// * F_ONE_RESET: both request, link up in FEC mode; then B alone takes a link reset (link
-//   disabled for 300 cycles) with its request cleared, which A sees as a retrain: at the next
-//   lanes up both ends must be in the same mode, the AND of the offers (off), as the FEC page
-//   says ("both ends reach the same mode").
+// * F_ONE_RESET: both request, link up in FEC mode; then one end alone takes a link reset (its
+//   link disabled for 300 cycles), which the other end sees as a retrain: B with its request
+//   kept, B with it cleared, B with it set again, A with it cleared. After each, both ends up
+//   in the same mode, the AND of the offers, with traffic. The FEC page: a far end that changed
+//   its offer went through a link reset, which resets this end's link as well; so the other
+//   end takes a link reset of its own after each change (retrain cause FAR_TS1, interfaces
+//   page), and none when the offer was kept.
 // A monitor checks at every cycle of A, for both ends: the offer is the request seen in the
 // last link reset; the mode never changes while the lanes are up, nor after a lanes up until
 // the next link reset; at every lanes up the mode is the AND of both ends' offers and, from
 // one cycle later, the far-end offer is the other end's offer (zero before the first lanes up
-// after the block reset); two ends that are both up have the same mode.
+// after the block reset); two ends that are both up have the same mode. It counts the link
+// resets the bench did not ask for (state 0 entered without the link disabled): none in
+// F_BOTH, F_ONE and F_HOLD (a retrain keeps the link layer's state).
 class lane_test_fec extends lane_test;
 
   typedef enum int {
@@ -47,6 +52,8 @@ class lane_test_fec extends lane_test;
   int unsigned up_cyc[2];  // cycles since the lanes came up
   int unsigned since_lr[2];  // cycles since the end left the link reset
   longint unsigned n_mode_up[2];  // lanes-up events with the mode checked
+  bit prev_lr[2];  // the end was in link reset in the last cycle
+  int unsigned n_lr_own[2];  // link resets entered with the link not disabled by the bench
   longint unsigned ts0[2][4];  // transmit TS counts at the phase start
   int unsigned rx0[2][2];  // received TS counts (FEC kind, plain) at that time
 
@@ -64,6 +71,8 @@ class lane_test_fec extends lane_test;
       up_cyc[k] = 0;
       since_lr[k] = 0;
       n_mode_up[k] = 0;
+      prev_lr[k] = 0;
+      n_lr_own[k] = 0;
     end
   endfunction
 
@@ -95,8 +104,23 @@ class lane_test_fec extends lane_test;
         up_since_lr[e] = 0;
         prev_up[e] = o.lanes_up;
         prev_mode[e] = o.fec_mode;
+        prev_lr[e] = (o.state == 4'd0);
         continue;
       end
+      // A link reset the bench did not ask for: the FEC page's rule for a far end that changed
+      // its offer, named FAR_TS1 (the far end restarted) from its first cycle.
+      if (o.state == 4'd0 && !prev_lr[e] && !env.inp[e].link_disable) begin
+        n_lr_own[e]++;
+        lane_log::note($sformatf("end %0d: link reset of its own", e));
+        if (o.retrain_cause != RC_FAR_TS1) begin
+          lane_log::fail($sformatf(
+                         "end %0d: link reset of its own with retrain cause %0d, expected FAR_TS1",
+                         e,
+                         o.retrain_cause
+                         ));
+        end
+      end
+      prev_lr[e] = (o.state == 4'd0);
       if (o.state == 4'd0) begin
         lr_req[e] = env.inp[e].cfg.fec_req;
         up_since_lr[e] = 0;
@@ -318,6 +342,73 @@ class lane_test_fec extends lane_test;
     check_ts_rx(1, rb, what);
   endtask
 
+  // Link reset of end r alone (its link disabled) with its request set to req; the other end
+  // keeps its request and sees a retrain. Both ends then come up on every lane with the same
+  // mode, the AND of the offers, and carry traffic. The other end takes a link reset of its
+  // own exactly when r's offer changed; with the offer kept it passes none.
+  task link_reset_one(int r, bit req, string what);
+    bit rq[2];
+    bit changed;
+    int unsigned lr0;
+    int unsigned lr_r;
+    lane_log::phase = what;
+    env.src[0].mode = lane_flit_src::SRC_OFF;
+    env.src[1].mode = lane_flit_src::SRC_OFF;
+    cycles(100);
+    rq[0]   = env.inp[0].cfg.fec_req;
+    rq[1]   = env.inp[1].cfg.fec_req;
+    changed = (req != lr_req[r]);
+    rq[r]   = req;
+    set_req(rq[0], rq[1]);
+    lr0 = n_lr_own[1-r];
+    lr_r = n_lr_own[r];
+    env.inp[r].link_disable = 1;
+    cycles(LR_CYCLES);
+    if (env.out[r].state != 4'd0 || env.out[r].link_rst_n) begin
+      lane_log::fail($sformatf("%s: end %0d not in link reset", what, r));
+    end
+    for (int e = 0; e < 2; e++) begin
+      env.tap[e].log.delete();
+      env.tap[e].log_t.delete();
+      env.tap[e].log_in_t.delete();
+      env.sb[e].synced = 0;
+      env.sb[e].lossy  = 0;
+    end
+    env.expect_map(en);
+    expect_mode(rq[0] && rq[1]);
+    mark_ts();
+    env.inp[r].link_disable = 0;
+    wait_up(up_timeout);
+    check_trained(en);
+    cycles(4);
+    check_outputs(rq[0], rq[1], what);
+    for (int e = 0; e < 2; e++) begin
+      check_ts_kind(e, rq[e], what);
+      check_ts_rx(e, rq[e], what);
+    end
+    lane_log::note($sformatf(
+                   "%s: end %0d offer changed %0d, end %0d took %0d link resets of its own",
+                   what,
+                   r,
+                   changed,
+                   1 - r,
+                   n_lr_own[1-r] - lr0
+                   ));
+    if (changed && n_lr_own[1-r] == lr0) begin
+      lane_log::fail($sformatf(
+                     "%s: end %0d took no link reset after the far end's offer changed", what, 1 - r
+                     ));
+    end
+    if (!changed && n_lr_own[1-r] != lr0) begin
+      lane_log::fail($sformatf(
+                     "%s: end %0d took a link reset with the far end's offer kept", what, 1 - r));
+    end
+    if (n_lr_own[r] != lr_r) begin
+      lane_log::fail($sformatf("%s: end %0d took a link reset of its own", what, r));
+    end
+    traffic_nulls({what, ": traffic"}, 1000);
+  endtask
+
   // Block reset of both ends with the given requests, then link up.
   task start_up(bit ra, bit rb);
     en = '0;
@@ -402,27 +493,11 @@ class lane_test_fec extends lane_test;
       end
       F_ONE_RESET: begin
         start_up(1, 1);
-        traffic_nulls("traffic in FEC mode", 1500);
-        lane_log::phase = "link reset of B only";
-        env.src[0].mode = lane_flit_src::SRC_OFF;
-        env.src[1].mode = lane_flit_src::SRC_OFF;
-        cycles(100);
-        set_req(1, 0);
-        env.inp[1].link_disable = 1;
-        cycles(LR_CYCLES);
-        for (int e = 0; e < 2; e++) begin
-          env.tap[e].log.delete();
-          env.tap[e].log_t.delete();
-          env.tap[e].log_in_t.delete();
-          env.sb[e].synced = 0;
-        end
-        env.expect_map(en);
-        expect_mode(0);
-        env.inp[1].link_disable = 0;
-        wait_up(up_timeout);
-        cycles(4);
-        check_outputs(1, 0, "after B's link reset");
-        traffic_nulls("traffic after B's link reset", 1500);
+        traffic_nulls("traffic in FEC mode", 1000);
+        link_reset_one(1, 1, "link reset of B only, request kept");
+        link_reset_one(1, 0, "link reset of B only, request cleared");
+        link_reset_one(1, 1, "link reset of B only, request set again");
+        link_reset_one(0, 0, "link reset of A only, request cleared");
       end
       default: lane_log::fail("unknown mode");
     endcase
@@ -430,6 +505,9 @@ class lane_test_fec extends lane_test;
     mon_on = 0;
     cycles(2);
     for (int e = 0; e < 2; e++) begin
+      if (m != F_ONE_RESET && n_lr_own[e] != 0) begin
+        lane_log::fail($sformatf("end %0d: %0d link resets of its own", e, n_lr_own[e]));
+      end
       if (n_mode_up[e] == 0) lane_log::fail($sformatf("end %0d: no lanes up checked", e));
       lane_log::note($sformatf("end %0d: FEC mode checked at %0d lanes up", e, n_mode_up[e]));
     end
