@@ -369,11 +369,21 @@ Negotiation (gys_train and gys_mlane):
   least four bits from every other control block type and from each one's complement). The
   receive side takes both kinds as a TS of its number (``gys_pkg::is_ts1``, ``is_ts2``) and
   records per lane the offer of the last good TS (``ts_fec_offer``).
-* The link's mode (``o_fec_mode`` of gys_train) is set in the cycle the lanes come up after a
-  link reset: FEC on when this end's offer is set and every lane in use received the far end's
-  offer in its last TS2. It holds until the next link reset: a retrain keeps it (both ends
-  keep the offers they latched, and a far end that changed its offer went through a link reset,
-  which resets this end's link as well). Both ends reach the same mode: each uses both offers.
+* The link's mode (``o_fec_mode`` of gys_train) is set one cycle after the receive map is
+  latched at the end of the TS2 exchange, before data mode, so each end has its mode before it
+  sends its first data block or receives its first row: FEC on when this end's offer is set and
+  every lane of the receive map received the far end's offer in its last TS2. It is decided
+  only in the training after a link reset (at each of its receive-map latches until the lanes
+  are up) and held until the next link reset, which clears it: a retrain keeps it (both ends
+  keep the offers they latched). Both ends reach the same mode: each uses both offers.
+* A far end that changed its offer went through a link reset, which resets this end's link as
+  well: when a training that is not the first after a link reset latches its receive map and
+  the far end's offer on the lanes of the map differs from the one this end's mode was decided
+  with, this end takes a link reset of its own (gys_train, one cycle after that latch, before
+  data mode; ``o_retrain_cause`` FAR_TS1). Its next training then decides the mode again, and
+  so does the far end's, which is still its first after the far end's link reset: both ends
+  decide with the same offers. A retrain with the far end's offer unchanged keeps the mode and
+  the link layer's state.
 * ``FEC_STATUS``: ``ACTIVE`` (the mode), ``OFFER`` (this end's latched offer) and
   ``FAR_OFFER`` (the far end's offer seen on the lanes in use; 0 before the first link up).
 

@@ -47,9 +47,9 @@ Lane sets
 * *Failed*: ``o_lane_failed``, kept by the FSM. A failed lane is excluded from training in both
   directions (``LTX_OFF``, not in the good receive set, not usable for transmit). The set is
   cleared by link reset (block reset, transmit ready drop, link down, link disable, no lane
-  left to train) and by ``i_clear_failed``; single lanes leave it by a return to full width
-  or a far-end return (sections below). Each failed lane carries its reason in
-  ``o_lane_fail_reason`` (section Failure reason).
+  left to train, a far end's FEC offer changed in a retrain) and by ``i_clear_failed``; single
+  lanes leave it by a return to full width or a far-end return (sections below). Each failed
+  lane carries its reason in ``o_lane_fail_reason`` (section Failure reason).
 * *Training* lanes: enabled and not failed.
 * *Ready* (per lane, receive side): block lock and ``READY_CNT`` = 4 good TS in a row from the
   same far-end physical lane since the attempt start.
@@ -147,12 +147,11 @@ registers.
 * Mode: decided when the FSM latches the receive map (``o_rx_latch``, S_TS2 to S_TS2_DONE):
   FEC on when this end's offer is set and every physical lane of the new receive map has the
   far end's offer. Those lanes have 16 identical TS2 in a row (``o_ts2_ok``; a TS1 clears the
-  count), so their last good TS is a TS2: this is the page's "every lane in use received the
-  far end's offer in its last TS2". The mode is decided at every latch until the lanes have
-  been up once since the link reset, then holds (a retrain keeps it) until the next S_RESET,
-  which clears it. The lanes come up only after a latch, so the mode is set when the lanes
-  come up after a link reset, as the FEC page says, and it is already set one cycle after the
-  latch, before the lanes enter data mode.
+  count), so their last good TS is a TS2: this is the page's "every lane of the receive map
+  received the far end's offer in its last TS2". The mode register is set one cycle after the
+  latch (in S_TS2_DONE), before the lanes enter data mode. It is decided at every latch until
+  the lanes have been up once since the link reset, then holds (a retrain keeps it) until the
+  next S_RESET, which clears it.
 * Why at the latch and not at lanes up: each end enters data mode on its own schedule and
   comes up when its deskew has aligned on the far end's first AM, so the two ends' lanes-up
   cycles differ by up to the difference of their S_TS2_DONE entries (tens of lane cycles).
@@ -169,19 +168,41 @@ registers.
 * Far end's offer (status): captured at each latch over the lanes of the new receive map and
   given to ``o_fec_far_offer`` in every cycle the lanes are up; zero from the block reset until
   the first lanes up, then the value of the training that last brought the lanes up.
+* Changed far-end offer: the far-end offer of the latch that decided the mode is kept (the
+  *deciding* offer, cleared in S_RESET). At a latch after the lanes have been up since the link
+  reset (a retrain), a far-end offer on the new map that differs from the deciding one sets
+  ``o_fec_reset`` (to gys_train_fsm) for one cycle, one cycle after the latch. It is a
+  register, for 390.625 MHz: the comparison only lengthens the path into the mode register by
+  one gate, and the state machine takes the request from a flop. gys_train_fsm then goes from
+  S_TS2_DONE to S_RESET, the same override as the other link restarts (no lane left, a
+  transmit ready drop, the link disable): ``o_link_rst_n`` low, the failed set and the retrain
+  count cleared, the mode cleared, the offer latched again. It is neither a retrain nor a link
+  down (no ``o_evt_retrain``, no ``o_evt_link_down``, no sticky flag); ``o_retrain_cause``
+  becomes FAR_TS1 (the far end restarted; the package has no cause of its own for this).
 * Assertions: the offer changes only after an S_RESET cycle; the mode needs the offer, changes
   only at S_RESET or at a latch before the first lanes up, and never while the lanes are up;
-  a latch happens with the lanes down and at least one lane in the map.
+  a latch happens with the lanes down and at least one lane in the map; ``o_fec_reset`` is a
+  single-cycle pulse exactly one cycle after a retrain's latch with a changed far-end offer,
+  with the lanes down, and the state machine takes it in S_TS2_DONE to S_RESET without a
+  retrain event; a set mode has a set deciding offer; the cause is FAR_TS1 after it.
 
 A far end's link reset reaches this end as a retrain (the far end's lanes go LIDLE, this end
 loses alignment), and as ``i_far_reset`` once the link-init flit of the far end arrives, which
-resets this end's link layer only: this end does not pass S_RESET. A far end that changed its
-offer at its link reset (its software changed ``FEC_CTRL.REQ``, or its block reset put it back
-to 0) then decides a new mode at its training, while this end keeps its own through the retrain
-(the FEC page's "a retrain keeps it" rests on the far end's link reset resetting this end's
-link, which in this design it does only for the link layer). The two ends then disagree until
-this end takes a link reset (its own, or the link down after three retrains without progress);
-see Known limitations.
+resets this end's link layer only: this end does not pass S_RESET for it. A far end that
+changed its offer at its link reset (its software changed ``FEC_CTRL.REQ``, or its block reset
+put it back to 0) decides a new mode at its training. This end, in its retrain, sees the new
+offer at its receive-map latch and takes the link reset above, so the FEC page's rule holds: a
+far end that changed its offer went through a link reset, which resets this end's link as
+well. Ordering: this end's latch needs 16 identical TS2 from the far end, so the far end is in
+S_TS2 or later of its first training; it cannot come up, since this end never enters data mode
+in that attempt. Once this end's lanes go LIDLE (S_RESET) and then TS1 (S_HOLD), the far end
+restarts (TS1 after TS2, or its alignment watchdog) and, its lanes never having been up since
+its link reset, decides again at its next latch. This end's training after its link reset is a
+first one, so it decides too and checks nothing: both ends decide with the same two offers and
+no further link reset follows. The cost is one link reset and one training at this end, about
+220 lane cycles more than the retrain alone in the lane bench. A retrain with the far end's
+offer unchanged (the far end's link reset kept the request, or there was none) compares equal
+and keeps the mode and the link layer's state.
 
 Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
 ----------------------------------------------------------
@@ -506,8 +527,9 @@ lock lost on a lane in use (LOCK_LOST), BIP (BIP), a software-failed lane in use
 (REPLAY), the software edge (SW), far-end TS1 on a lane in use (FAR_TS1), alignment lost
 (ALIGN_LOST). A restart in training loads CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1
 (TS1 after TS2), WATCHDOG (S_ALIGN watchdog) or LOCK_LOST, in that order; timeout restarts
-(attempt timer, numbering wait, no usable map) keep the cause. While ``i_link_disable`` is
-high it is LINK_DISABLE. It is RC_NONE after the block reset.
+(attempt timer, numbering wait, no usable map) keep the cause. The link reset for a changed
+far-end FEC offer loads FAR_TS1 (section FEC negotiation). While ``i_link_disable`` is high it
+is LINK_DISABLE. It is RC_NONE after the block reset.
 
 Retrain causes in S_UP (any of them moves to S_DRAIN and sets ``o_retrain``):
 ``i_retrain_req``; rising edge of ``i_sw_retrain``; a good TS1 on a receive lane in use (far-end
@@ -525,7 +547,8 @@ link goes down instead: S_RESET, ``o_link_down_sticky``, ``o_evt_link_down``, fa
 cleared, and training restarts from link reset.
 
 Link reset (``o_link_rst_n`` low): in S_RESET (block reset, transmit ready low on an enabled
-lane in any state, link down, no lane left to train), and for ``LINK_RST_CYCLES`` after
+lane in any state, link down, no lane left to train, link disable, a far end's FEC offer
+changed in a retrain), and for ``LINK_RST_CYCLES`` after
 ``i_far_reset`` without leaving the current state (the lanes stay up and the link-init handshake
 runs again). A transmit ready drop after the lanes have been up once since block reset sets
 ``o_tx_ready_drop_sticky`` (the transmit-ready hold and sticky flag of the SpaceFibre node core
@@ -692,13 +715,8 @@ Known limitations
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until
   the far end changes. The lane bench tests the unstable case only (``num_timeout``).
-* FEC mode after a link reset of one end only: a far end that changed its FEC offer (its
-  request changed, or its block reset cleared it) at a link reset that this end sees only as a
-  retrain and ``i_far_reset`` leaves the two ends in different modes, since a retrain keeps the
-  mode here (section FEC negotiation); the flits then fail at both ends until a link down
-  (three retrains without progress) takes this end through S_RESET. Taking the mode again at a
-  retrain whose far-end offer differs from the one the mode was decided with, or taking the
-  link reset then, would close it; the FEC page does not allow either yet.
+* The link reset for a changed far-end FEC offer reports retrain cause FAR_TS1: the package
+  has no cause of its own for it, so software cannot tell it from a far end's restart.
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package
