@@ -10,8 +10,14 @@ pulses, one per event, in the unit's clock.
 
 Domains: core (``i_clk`` = ``i_clk_core``) for gys_tx_qos, gys_flit_pack, gys_credit,
 gys_rx_buf, gys_sb; lane (``i_clk`` = ``i_clk_lane``) for gys_replay, gys_rx_check, gys_mlane,
-gys_train and the transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized reset of
-its domain; units of the link layer get the link reset instead (protocol page).
+gys_train, gys_fec and the transmit side of gys_pcs. Each unit's ``i_rst_n`` is the synchronized
+reset of its domain; units of the link layer get the link reset instead (protocol page).
+
+Rows between gys_replay, gys_mlane and gys_rx_check pass gys_fec (ports: FEC page): its encoder
+sits between gys_replay's row output and gys_mlane's transmit rows, its decoder between
+gys_mlane's receive rows and gys_rx_check's row input, and gives gys_rx_check its verdicts
+(``i_vrd_*``). With the FEC mode off it passes the rows unchanged with no register, so the
+ports below then meet as if connected directly; the mode is gys_train's ``o_fec_mode``.
 
 gys_tx_qos (core)
 -----------------
@@ -110,6 +116,8 @@ gys_flit_pack (core)
      input  logic                                          i_rst_n,
      // Tuning values
      input  gys_pkg::pack_cfg_t                            i_cfg,
+     // Link mode: FEC on (level, from a synchronizer; changes only while the packer is empty)
+     input  logic                                          i_fec_mode,
      // Messages from gys_tx_qos
      input  logic [1:0]                                    i_msg_valid,
      output logic                                          o_msg_ready,
@@ -134,6 +142,10 @@ gys_flit_pack (core)
   and the CRC field zero.
 * A flit closes when its 15 slots are full, right after a poisoned message, or when no message
   has arrived for ``flush_timeout`` cycles (0: as soon as no message is pending).
+* ``i_fec_mode``: gys_train's ``o_fec_mode`` crossed into the core domain (a level
+  synchronizer); it changes only while the lanes are down after a link reset, so the packer
+  holds no message when it changes. While it is high a data flit is full at 14 slots
+  (``SLOTS_PER_FLIT_FEC``, TYPE 1 to 14): slot 14 and its slot code are always zero (FEC page).
 * Sustains 2.93 slots per cycle or more (a row per cycle when fed).
 
 gys_replay (lane)
@@ -271,6 +283,11 @@ gys_rx_check (lane)
      input  logic                                               i_row_first,
      input  logic                                               i_lanes_up,
      input  logic                                               i_init_done,
+     // FEC mode and the decoder's verdict of the copy whose last row came in the cycle before
+     input  logic                                               i_fec_mode,
+     input  logic                                               i_vrd_valid,
+     input  logic                                               i_vrd_drop,
+     input  logic                                               i_vrd_uncorr,
      // Accepted slots to the lane-to-core FIFO
      output logic                                               o_slot_valid,
      input  logic                                               i_slot_ready,
@@ -314,6 +331,16 @@ gys_rx_check (lane)
   SEQ mod NUM_VCS) and control-flit counts; zero after reset.
 * ``o_rx_ack_valid`` for every CRC-good non-null flit; ``o_local_ack``/``o_local_acc`` per
   accepted flit.
+* FEC mode (``i_fec_mode``, gys_train's ``o_fec_mode``; it changes only while the lanes are
+  down, with no flit in the unit): the rows come from gys_fec's decoder in the framer form, and
+  ``i_vrd_valid`` gives the verdict of each copy one lane cycle after its last row, for every
+  copy while the lanes are up (``i_vrd_drop`` and ``i_vrd_uncorr`` never both high). A *drop*
+  copy is discarded whole as if it had never arrived (no CRC check, no ACK, credit or link-init
+  field, no event, no NACK, no sequence or duplicate decision); an *uncorrectable* copy is a CRC
+  failure (``o_evt_crc_err``, the error episode and its NACK); a good or corrected copy is
+  checked as any flit. A data flit with TYPE 15 or a nonzero code for slot 14 is a bad slot code
+  (``o_evt_bad_slot``). With ``i_fec_mode`` low the verdict inputs are ignored and TYPE 15 is
+  legal. FEC mode adds no cycle.
 
 gys_mlane (lane)
 ----------------
@@ -336,6 +363,9 @@ gys_mlane (lane)
      input  logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0]       i_tx_ts_log_lane,
      input  logic [gys_pkg::MAX_PHY-1:0]                      i_tx_ts_rx_good,
      input  gys_pkg::lsg_t                                    i_tx_ts_lsg,
+     // FEC from gys_train: offer FEC in every TS; FEC mode of the link (null flit line form)
+     input  logic                                             i_fec_offer,
+     input  logic                                             i_fec_mode,
      // Lane control from gys_train, receive
      input  gys_pkg::width_e                                  i_rx_width,
      input  logic [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0]     i_rx_map,
@@ -378,7 +408,12 @@ gys_mlane (lane)
   In data mode the unit sends an AM at once, then every ``am_interval`` data blocks at a flit
   boundary, and a SKIP on all lanes every ``skip_interval`` blocks. ``o_row_ready`` pulls one row
   each time the striper needs one. When no row is offered at a flit boundary the unit sends a
-  null idle flit (constant rows with ``NULL_FLIT_CRC``).
+  null idle flit (constant rows with ``NULL_FLIT_CRC``), in FEC mode its line form (bytes 0 to
+  235 zero, ``gys_fec_pkg::FEC_NULL_TAIL`` in bytes 236 to 255).
+* FEC: ``i_fec_offer`` (gys_train's ``o_fec_offer``, a level that changes only in the link
+  reset, where no lane sends TS) makes every TS1 a ``BT_TS1F`` and every TS2 a ``BT_TS2F``;
+  ``i_fec_mode`` (gys_train's ``o_fec_mode``, stable while any lane is in data mode) selects the
+  null idle flit's form. The rows themselves pass gys_fec on both sides (above).
 * Receive: logical lane *l* is taken from physical lane ``i_rx_map[l]``; SKIP is dropped before
   the deskew FIFOs; with ``i_rx_align_en`` the lanes deskew on AMs and check every later AM;
   ``o_rx_aligned`` is the alignment state; rows go out with ``o_row_first`` at each flit start.
@@ -388,8 +423,9 @@ gys_mlane (lane)
   here. ``i_rx_am_interval`` is gys_train's ``o_rx_am_interval``, the far end's interval from
   its TS2.
   TS blocks are decoded on every physical lane whatever the map, with ``o_rx_ts_inv`` when the
-  block arrives inverted (header SH_DATA and complemented payload). BIP errors per logical lane,
-  one event per AM with a mismatch.
+  block arrives inverted (header SH_DATA and complemented payload); both kinds (TS1/TS2 and
+  TS1F/TS2F) are decoded and ``o_rx_ts`` keeps the block type, so gys_train sees the far end's
+  offer. BIP errors per logical lane, one event per AM with a mismatch.
 * ``o_bip_err_bits[l]``: the number of errored BIP-8 bit positions (0 to 8) of the AM check,
   a bit position being errored when the received BIP-8 or its inverted copy disagrees with the
   computed value. Registered; valid in the cycle of ``o_evt_bip_err[l]`` and nonzero exactly
@@ -530,6 +566,10 @@ gys_train (lane)
      output logic                                          o_link_rst_n,
      output logic                                          o_lanes_up,
      output logic                                          o_retrain,
+     // FEC: this end's offer (to gys_mlane's TS), the link's mode, the far end's offer (status)
+     output logic                                          o_fec_offer,
+     output logic                                          o_fec_mode,
+     output logic                                          o_fec_far_offer,
      // Status and events
      output logic [3:0]                                    o_state,
      output logic [NUM_LANES:0]                            o_lane_failed,
@@ -551,6 +591,24 @@ gys_train (lane)
   ``gys_rst_sync``). ``i_progress`` (ACK progress) marks a retrain as successful.
 * ``o_retrain`` is high from the retrain cause until the lanes are up again; ``o_lanes_up`` high
   when aligned in data mode.
+* FEC negotiation (FEC page, FEC mode in the block), all registered levels:
+
+  * ``o_fec_offer``: ``i_cfg.fec_req`` taken in every cycle of the link reset (state 0), one
+    cycle later; held through every retrain. gys_mlane sends TS1F/TS2F while it is high.
+  * ``o_fec_mode``: set one cycle after the receive map is latched at the end of the TS2
+    exchange (state 5 to 6), before data mode: high when ``o_fec_offer`` is high and every lane
+    of the receive map had the far end's offer in its last TS2. Decided at each latch of the
+    training after a link reset until the lanes are up, then held through retrains; cleared
+    by the link reset. Stable while ``o_lanes_up`` is high.
+  * ``o_fec_far_offer``: the far end's offer on the lanes of the receive map, from the training
+    that last brought the lanes up; zero until the first lanes up after the block reset.
+  * A far end that changed its offer went through a link reset: at a later training's latch
+    (a retrain) whose far-end offer differs from the one the mode was decided with, this end
+    takes a link reset itself (state 6 to 0 one cycle after the latch, ``o_link_rst_n`` low,
+    the failed set cleared), so both ends decide the mode again with the same offers. It is not
+    a retrain and not a link down (no ``o_evt_retrain``, no ``o_evt_link_down``, no sticky
+    flag); ``o_retrain_cause`` becomes FAR_TS1. A retrain with an unchanged far-end offer keeps
+    the mode and ``o_link_rst_n``.
 * ``i_phy_sig_det`` is the PHY signal detect per physical lane, asynchronous (synchronized
   inside with ``gys_sync``); it only selects the failure reason.
 * ``i_bip_err_bits`` is gys_mlane's ``o_bip_err_bits``: a lane in use fails while up when, with
@@ -640,8 +698,9 @@ gys_train (lane)
   cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
   CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training
   that has one (CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1, WATCHDOG, LOCK_LOST; a timeout
-  restart keeps the cause it belongs to), or LINK_DISABLE while and after the link is disabled.
-  RC_NONE until the first one after the block reset.
+  restart keeps the cause it belongs to), or FAR_TS1 after the link reset for a changed far-end
+  FEC offer, or LINK_DISABLE while and after the link is disabled. RC_NONE until the first one
+  after the block reset.
 
 gys_credit (core)
 -----------------
@@ -973,6 +1032,12 @@ gys_regs (APB, core and lane)
      output logic [NUM_PHY-1:0]           o_inj_bit_flip,
      output logic [6:0]                   o_inj_bit,
      output logic [NUM_PHY-1:0]           o_inj_prbs_err,
+     // FEC symbol injection, lane domain: pulse, and its fields held until the next pulse
+     output logic                         o_inj_fec,
+     output logic [2:0]                   o_inj_fec_lane,
+     output logic [7:0]                   o_inj_fec_pos,
+     output logic [4:0]                   o_inj_fec_count,
+     output logic [7:0]                   o_inj_fec_val,
      // Injection hooks: core domain
      output logic [NUM_VCS-1:0]           o_inj_poison,
      output logic                         o_inj_sb_crc,
@@ -1001,4 +1066,9 @@ gys_regs (APB, core and lane)
   ``i_dbg_irq``, ``i_sb_irq``: core clock, single-cycle pulses for causes.
 * Link controls and injection hooks are single-cycle pulses in their domain (``o_link_disable``
   a level); ``o_inj_bit`` is valid with ``o_inj_bit_flip``; ``o_frame_err_clr`` pulses per VC.
+* ``o_inj_fec`` (INJ_CTRL kind 8, to gys_fec's ``i_inj_req``): ``o_inj_fec_lane`` (logical
+  lane), ``o_inj_fec_pos`` (first lane byte), ``o_inj_fec_count`` (1 to 16 bytes) and
+  ``o_inj_fec_val`` (XOR value, nonzero) are the INJ_FEC fields already mapped (count 0 as 1,
+  above 16 as 16, value 0 as 0x01); they load with the pulse and hold until the next one
+  (reset: lane 0, byte 0, count 1, value 0x01).
 * Interrupt outputs are registered levels, high while their STATUS register is not zero.
