@@ -508,11 +508,11 @@ module gys_replay #(
     resync_pend_nxt = resync_pend_r;
     if (i_nack_req) nack_pend_nxt = 1'b1;
     if (sel == SEL_NACK) nack_pend_nxt = 1'b0;
-    // After a retrain the far end replays every outstanding flit anyway: a NACK held across
-    // it would only start a second replay.
+    // A NACK held across a retrain would only start a second replay (the far end replays all
+    // anyway). CK_RESYNC is pending from the retrain on: the cycle of its fall may be a boundary.
     if (i_retrain) nack_pend_nxt = 1'b0;
     if (sel == SEL_RESYNC) resync_pend_nxt = 1'b0;
-    if (resume) resync_pend_nxt = 1'b1;
+    if (i_retrain) resync_pend_nxt = 1'b1;
   end
 
   // Every flit started carries ACK = i_local_ack of that cycle, which already includes an
@@ -759,10 +759,21 @@ module gys_replay #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_new |-> init_done)
   else $error("gys_replay: data flit before the link-init handshake completed");
 
+  // After a retrain the first flit of any kind is CK_RESYNC, from the cycle i_retrain falls
+  // on: after the flush of the retrain nothing is owed, so that cycle is a flit boundary unless
+  // a cut new flit is still draining, and a request seen there (credit, ACK, NACK, a staged new
+  // flit, a timer expiry) must not take it.
   a_resync_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resync_pend_r && start_ctrl |-> (start_kind == CK_RESYNC))
-  else $error("gys_replay: control flit other than CK_RESYNC first after a retrain");
+      (resync_pend_r || resume) && (start_new || start_replay || start_ctrl) |->
+      start_ctrl && (start_kind == CK_RESYNC))
+  else $error("gys_replay: flit other than CK_RESYNC first after a retrain");
+
+  // The go-back-N of the retrain is wanted from the cycle after its fall, before the boundary
+  // after CK_RESYNC (a flit later), so no new flit passes the flits outstanding.
+  a_resume_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume |=> replay_req_r)
+  else $error("gys_replay: no go-back-N wanted after a retrain");
 
   a_retrain_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retrain_req_r |=> !retrain_req_r)
