@@ -116,6 +116,7 @@ module gys_replay_tx #(
   logic                    flush;  // discard everything issued and not taken
   logic                    start;
   logic                    issue;  // a row is issued this cycle
+  logic                    issue_out;  // an issued row goes to the output (not a drain row)
   logic                    issue_first;
   logic                    issue_last;
   src_e                    issue_src;
@@ -215,14 +216,18 @@ module gys_replay_tx #(
   end
 
   assign take = o_row_valid && i_row_ready;
+  // A drain row goes to the replay buffer only. A drain outlives its flush when the stop ends
+  // within a flit time of it (a short retrain): its rows are then issued without a flush and
+  // must not count as owed, or the boundary would wait for rows that never reach the output.
+  assign issue_out = issue && !drain;
 
   always_comb begin : c_owed
     owed_nxt = owed_r;
     if (flush) begin
       owed_nxt = '0;
-    end else if (issue && !take) begin
+    end else if (issue_out && !take) begin
       owed_nxt = owed_r + owed_t'(1);
-    end else if (take && !issue) begin
+    end else if (take && !issue_out) begin
       owed_nxt = owed_r - owed_t'(1);
     end
   end
@@ -280,7 +285,7 @@ module gys_replay_tx #(
   // Send stage: send-time bits and CRC fix. patch_r is taken with row 0; fix_r follows a
   // cycle later and is used by the last row, at least two cycles after row 0.
   // ---------------------------------------------------------------------------------------
-  assign s1_valid_nxt = issue && !flush && !drain;
+  assign s1_valid_nxt = issue_out && !flush;
 
   always_comb begin : c_drain
     drain_nxt = drain_r;
