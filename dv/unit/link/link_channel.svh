@@ -81,6 +81,9 @@ class link_channel;
   bit dst_active = 1'b0;
   bit dst_squash = 1'b0;
   bit dst_reset = 1'b0;  // receiving end in link reset next cycle
+  // Lanes up in the next cycle, when the receiver gets the row put out now: a row put out as
+  // the lanes go down is not received (the flit is partial for the receiver).
+  bit lanes_up_next = 1'b1;
   int unsigned dst_row = 0;
   flit_t dst_flit;
 
@@ -290,7 +293,7 @@ class link_channel;
     drv_ready = cur_slot && lanes_up && !src_reset && ((st == ST_BOUND) || (st == ST_REAL));
     // Receiver side, next cycle.
     out_valid = 1'b0;
-    if ((line.size() > 0) && (line[0].due <= t + 1)) begin
+    if (lanes_up_next && (line.size() > 0) && (line[0].due <= t + 1)) begin
       lrow_t x;
       x = line.pop_front();
       if (x.first) begin

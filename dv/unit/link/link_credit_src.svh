@@ -266,6 +266,19 @@ class link_credit_src;
     end
   endfunction
 
+  // Grants of every VC grown by step at once (within max_ahead of what the far end has taken),
+  // as a burst of freed receive space would: over the threshold, the request follows. t_in:
+  // the first cycle whose inputs carry the new grants.
+  function void bump(longint unsigned t_in, int unsigned step);
+    for (int unsigned v = 0; v < g.num_vcs; v++) begin
+      if (cr_diff(G[v], m.R[v]) + step <= max_ahead) begin
+        G[v] = (G[v] + step) % CREDIT_MOD;
+        G_unw[v] += step;
+        link_ref_model::hist_push(g_hist[v], t_in, G[v]);
+      end
+    end
+  endfunction
+
   function void check_quiet(credit_vec_t fe);
     for (int unsigned v = 0; v < g.num_vcs; v++) begin
       if (fe[v] != G[v])

@@ -46,6 +46,22 @@ class link_env;
   longint unsigned rt_start_t                                                            = 0;
   longint unsigned rt_end_t                                                              = 0;
   int unsigned     train_time                                                            = 200;
+  // A retrain the bench started itself (start_retrain with own), not on a request: the starts
+  // it discards are counted as lost, none being allowed for by a retrain request.
+  bit              rt_own                                                                = 1'b0;
+  // Per end, at the last retrain's end (the cycle whose inputs carry i_retrain low): flits
+  // outstanding (model), bodies taken and not yet seen as new flits, flits cut on the wire (and
+  // data flits among them) and starts discarded during the retrain, the credit-flit request;
+  // and the first row of the CK_RESYNC after it.
+  int unsigned     rt_out          [2];
+  int unsigned     rt_bodies       [2];
+  int unsigned     rt_cut          [2];
+  int unsigned     rt_cut_data     [2];
+  int unsigned     rt_lost         [2];
+  bit              rt_req          [2];
+  int unsigned     rt_cut0         [2];
+  int unsigned     rt_cut_data0    [2];
+  longint unsigned resync_t        [2];
   bit              auto_retrain                                                          = 1'b1;
   bit              auto_far_reset                                                        = 1'b1;
   int unsigned     n_retrains                                                            = 0;
@@ -235,13 +251,20 @@ class link_env;
     end
   endfunction
 
-  function void start_retrain();
+  // own: started by the test, not on o_retrain_req. drain: lane cycles with i_retrain high
+  // before the lanes go down; by default enough for the flit on the wire to finish.
+  function void start_retrain(bit own = 1'b0, int drain = -1);
     if (rt_state != RT_IDLE || !lanes_up) return;
     retrain = 1'b1;
     rt_state = RT_DRAIN;
-    rt_cnt = 2 * g.rows * ch[0].pace + 8;
+    rt_cnt = (drain < 0) ? 2 * g.rows * ch[0].pace + 8 : drain;
+    rt_own = own;
     rt_start_t = t;
-    for (int d = 0; d < 2; d++) m[d].retrain_start();
+    for (int d = 0; d < 2; d++) begin
+      m[d].retrain_start();
+      rt_cut0[d] = ch[d].n_cut;
+      rt_cut_data0[d] = ch[d].n_cut_kind[int'(FK_DATA)];
+    end
     link_log::note("retrain starts");
   endfunction
 
@@ -277,9 +300,28 @@ class link_env;
           rt_end_t = t;
           n_retrains++;
           for (int x = 0; x < 2; x++) begin
+            rt_out[x] = m[x].outstanding();
+            rt_bodies[x] = sb[x].exp_bodies.size();
+            rt_cut[x] = ch[x].n_cut - rt_cut0[x];
+            rt_cut_data[x] = ch[x].n_cut_kind[int'(FK_DATA)] - rt_cut_data0[x];
+            rt_req[x] = cr[x].req;
+            rt_lost[x] = 0;
             m[x].retrain_end(t + 1);
             resync_wait[x] = 1'b1;
-            // Rows discarded at the retrain are allowed for by the retrain request.
+            // Rows discarded at a requested retrain are allowed for by the request; at the
+            // bench's own retrains they are counted here. A first row needs its start (the
+            // event comes a cycle after the start, the row two or more).
+            if (rt_own) begin
+              if (ch[x].n_first > starts[x])
+                link_log::fail($sformatf(
+                               "end %0d: %0d first rows on the wire, %0d flit starts",
+                               x,
+                               ch[x].n_first,
+                               starts[x]
+                               ));
+              else rt_lost[x] = starts[x] - ch[x].n_first;
+              lost_start[x] += rt_lost[x];
+            end
             starts[x] = ch[x].n_first;
           end
           link_log::note("retrain ends, lanes up");
@@ -379,6 +421,7 @@ class link_env;
         link_log::fail($sformatf(
                        "%s: first flit after the retrain is %s, not CK_RESYNC", who, kind_name(k)));
       resync_wait[x] = 1'b0;
+      resync_t[x] = ts;
     end else if (k == FK_RESYNC) begin
       link_log::fail($sformatf("%s sent CK_RESYNC outside a retrain", who));
     end
@@ -597,6 +640,9 @@ class link_env;
       c[x].timer++;
       m[x].timer_expiry(t, chk);
     end
+    // CK_RESYNC at the first framer boundary after the retrain, within the replay bound.
+    if (resync_wait[x] && lanes_up && !retrain && (t > rt_end_t + m[x].rep_bound))
+      link_log::fail($sformatf("%s: no CK_RESYNC %0d cycles after the retrain", who, t - rt_end_t));
     if (o.retrain_req) begin
       c[x].retrain_req++;
       m[x].retrain_req(t);
@@ -664,9 +710,11 @@ class link_env;
       if (in[x].rst_n && rst_cnt[x] == 0) gen[x].tick(out[x].body_ready);
       while (gen[x].done_q.size() > 0) sb[x].push_body(gen[x].done_q.pop_front());
     end
-    // Channels
+    // Channels. The train stand-in below takes the lanes down at the end of a retrain's drain:
+    // the rows put out now reach the receivers with the lanes down.
     for (int d = 0; d < 2; d++) begin
-      ch[d].lanes_up  = lanes_up;
+      ch[d].lanes_up = lanes_up;
+      ch[d].lanes_up_next = !((rt_state == RT_DRAIN) && (rt_cnt == 0));
       ch[d].src_reset = !in[d].rst_n;
       ch[d].dst_reset = (rst_cnt[1-d] > 0);
       ch[d].tick(t, out[d].row_valid && in[d].rst_n, out[d].row_data, out[d].row_first);

@@ -88,6 +88,10 @@ class link_ref_model;
   longint unsigned pend_timer_t = 0;
   bit pend_resync = 1'b0;
   longint unsigned pend_resync_t = 0;
+  // The replay after a retrain made needless by an ACK that released every outstanding flit:
+  // the design may have decided its first flit before it took that ACK.
+  bit resync_rel = 1'b0;
+  longint unsigned resync_rel_t = 0;
   longint unsigned last_progress_t = 0;
   hist_t a_hist[$];  // A before each recent update
   int unsigned tmr = 0;
@@ -96,6 +100,7 @@ class link_ref_model;
   longint unsigned new_total = 0;
   int unsigned s_new, s_replayed, s_runs, s_nack_rcvd, s_timer, s_retrain_req, s_wrap_runs;
   int unsigned s_nack_in_replay, s_runs_nack, s_runs_timer, s_runs_resync;
+  int unsigned s_resync_acked;  // retrains whose outstanding flits ACKs released before a replay
   // NACKs received just before a link reset of this end: the design may lose their event.
   int unsigned s_nack_unc;
   int unsigned s_runs_amb;  // replay starts the design may count on top of s_runs
@@ -141,6 +146,7 @@ class link_ref_model;
     s_runs_nack = 0;
     s_runs_timer = 0;
     s_runs_resync = 0;
+    s_resync_acked = 0;
     lat_n = 0;
     lat_sum = 0;
     lat_min = 64'hFFFF_FFFF;
@@ -187,6 +193,7 @@ class link_ref_model;
     pend_nack_opt = 1'b0;
     pend_timer = 1'b0;
     pend_resync = 1'b0;
+    resync_rel = 1'b0;
     a_hist.delete();
     tmr = 0;
     rep_cnt = 0;
@@ -382,6 +389,11 @@ class link_ref_model;
       tmr = 0;
       last_progress_t = t;
       if (outstanding() == 0) begin
+        if (pend_resync) begin
+          s_resync_acked++;
+          resync_rel   = 1'b1;
+          resync_rel_t = t;
+        end
         pend_nack   = 1'b0;
         pend_timer  = 1'b0;
         pend_resync = 1'b0;
@@ -429,6 +441,18 @@ class link_ref_model;
     int unsigned remaining;
     s = f_seq(f);
     if (s == next_new) begin
+      // After a retrain every outstanding flit is replayed before any new one (protocol page,
+      // retrain): a new SEQ while that replay has not started passes the go-back-N.
+      if (pend_resync && (outstanding() > 0))
+        link_log::fail($sformatf(
+                       "%s: new SEQ %0d sent after a retrain before replaying %0d flits from %0d",
+                       name,
+                       s,
+                       outstanding(),
+                       seq_add(
+                           A, 1
+                       )
+                       ));
       if (in_run) begin
         remaining = (seq_diff(run_next, seq_add(A, 1)) < outstanding()) ?
             seq_diff(next_new, run_next) : 0;
@@ -442,6 +466,7 @@ class link_ref_model;
                          ));
         in_run = 1'b0;
       end
+      resync_rel = 1'b0;  // a replay decided before the ACK would have come first
       sb.check_new(f, s);
       sent_body[s] = f_body(f);
       if (outstanding() == 0) tmr = 0;
@@ -487,6 +512,16 @@ class link_ref_model;
       run_next = seq_add(s, 1);
     end else begin
       bit keep_nack;
+      bit resync_late;
+      bit by_resync;  // the replay after a retrain
+      // A replay start after a retrain, decided before the ACK that made it needless reached
+      // the design (within the receive window of that ACK): counted as the retrain's replay.
+      resync_late = !pend_resync && resync_rel && (t < resync_rel_t + lag);
+      if (resync_late) begin
+        pend_resync = 1'b1;
+        s_resync_acked--;
+      end
+      resync_rel = 1'b0;
       if (!is_oldest(s, t))
         link_log::fail(
             $sformatf(
@@ -499,11 +534,14 @@ class link_ref_model;
       // restart from the oldest flit then outstanding).
       keep_nack = pend_nack && (t < pend_nack_t + 5) &&
           ((pend_nack_first_t + 5 <= t) || pend_timer || pend_resync || pend_nack_opt);
+      by_resync = 1'b0;
       if (keep_nack) begin
         if (pend_nack_first_t + 5 <= t) s_runs_nack++;
         else if (pend_timer) s_runs_timer++;
-        else if (pend_resync) s_runs_resync++;
-        else s_runs_nack++;
+        else if (pend_resync) begin
+          s_runs_resync++;
+          by_resync = 1'b1;
+        end else s_runs_nack++;
       end else if (pend_nack) begin
         longint unsigned lat;
         lat = t - pend_nack_t;
@@ -513,8 +551,10 @@ class link_ref_model;
         if (lat > lat_max) lat_max = lat;
         s_runs_nack++;
       end else if (pend_timer) s_runs_timer++;
-      else if (pend_resync) s_runs_resync++;
-      else s_runs_nack++;
+      else if (pend_resync) begin
+        s_runs_resync++;
+        by_resync = 1'b1;
+      end else s_runs_nack++;
       pend_nack = keep_nack;
       pend_nack_first_t = pend_nack_t;
       pend_nack_opt = 1'b0;
@@ -524,7 +564,10 @@ class link_ref_model;
       run_next = seq_add(s, 1);
       s_runs++;
       tmr = 0;
-      if (skip_cnt) skip_cnt = 1'b0;
+      // The replay after a retrain resumes the one before it (protocol page: the count clears
+      // at the request and the replay resumes after the retrain): it takes the skip a retrain
+      // request left and adds nothing to the count.
+      if (by_resync || skip_cnt) skip_cnt = 1'b0;
       else rep_cnt++;
       if (new_total > SEQ_MOD) s_wrap_runs++;
     end
@@ -564,6 +607,7 @@ class link_ref_model;
   // replay of every outstanding flit follow.
   function void retrain_start();
     in_run = 1'b0;
+    resync_rel = 1'b0;
     pend_nack = 1'b0;
     pend_nack_opt = 1'b0;
     pend_timer = 1'b0;

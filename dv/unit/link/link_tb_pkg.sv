@@ -232,7 +232,9 @@ package link_tb_pkg;
   `include "link_credit_src.svh"
   `include "link_env.svh"
   typedef class link_test_inj;
+  typedef class link_test_rt;
   `include "link_test.svh"
   `include "link_test_inj.svh"
+  `include "link_test_rt.svh"
 
 endpackage

@@ -3,7 +3,8 @@
 // load with a 100-cycle channel round trip, a lost NACK recovered by the timer followed by a
 // NACK during the replay, a retrain after the replay limit with the channel dropping
 // everything, long random traffic with errors across a sequence-number wrap, slot overflow,
-// a far-end reset and a link reset under traffic.
+// a far-end reset and a link reset under traffic. +test=<name> runs link init and one
+// directed test instead (retrain_end: link_test_rt).
 class link_test;
 
   link_env         env;
@@ -377,7 +378,22 @@ class link_test;
     return 1'b0;
   endfunction
 
+  // +test=<name> runs link init and then that directed test only; without it every sequence
+  // runs in order.
   task automatic run();
+    string name;
+    if ($value$plusargs("test=%s", name)) begin
+      t_init();
+      case (name)
+        "retrain_end": begin
+          link_test_rt rt;
+          rt = new(env, this);
+          rt.run();
+        end
+        default: link_log::fail($sformatf("unknown test %s", name));
+      endcase
+      return;
+    end
     t_init();
     if (!skip("basic")) t_basic();
     if (!skip("perf")) t_perf();
