@@ -25,6 +25,8 @@ link_scoreboard.svh    bodies against new data flits, accepted flits against slo
 link_credit_src.svh    grants ``G[v]`` of one end, credit-flit requests, far-end credit checks
 link_env.svh           the two ends, train stand-in (lanes up, retrain, link reset), checks
 link_test.svh          the test sequences
+link_test_inj.svh      the error-injection sequences
+link_test_rt.svh       the retrain-end sweep (``+test=retrain_end``)
 =====================  ====================================================================
 
 Stimulus
@@ -46,6 +48,11 @@ Stimulus
   (``i_retrain`` high, the current flit finishes, lanes down 200 cycles, flits in flight lost,
   partial flits at the receiver, lanes up with ``i_retrain`` low); on ``o_far_reset`` a link
   reset of that end. Link resets of one end or both, with or without the lanes going down.
+  Retrains the test starts itself, with a drain (lanes up, ``i_retrain`` high) and a down time
+  of its choice, from zero. A row the channel puts out as the lanes go down is not received
+  (the flit is partial for the receiver). The flit starts a retrain discards before their first
+  row (``o_evt_tx_data`` and ``o_evt_tx_ctrl`` less the first rows on the wire) count as lost
+  starts in the event bounds; at a requested retrain the request allows for them.
 * Grants: ``i_credit_cum`` grows at random per VC, within 900 slots of what the far end has
   taken; ``i_credit_flit_req`` raised as ``gys_credit`` would (threshold 64 slots or 64 cycles
   with credit not carried by a control flit), dropped by ``o_credit_flit_sent``.
@@ -80,8 +87,8 @@ Every flit on the channel, first sending and replay alike:
   wrap).
 * CK_INIT: CFG_ID of the configuration, SEEN = 1 only after a CK_INIT was received. Data flits
   only after that end's ``o_init_done``. No flit started more than three cycles after
-  ``i_retrain`` rose; after the retrain the first non-null flit is CK_RESYNC, no CK_RESYNC
-  otherwise.
+  ``i_retrain`` rose; after the retrain the first non-null flit is CK_RESYNC, within
+  ``4 * ROWS_PER_FLIT * pace + 40`` cycles of the fall, no CK_RESYNC otherwise.
 
 Go-back-N (sender model):
 
@@ -89,7 +96,11 @@ Go-back-N (sender model):
   replay starts at the oldest outstanding flit (for an ACK value the design may still hold,
   window ``3 * ROWS_PER_FLIT * pace + 24`` cycles), only after a NACK, a timer expiry or a
   retrain, and resends every outstanding flit in order before any new flit; flits released
-  during the replay may be skipped.
+  during the replay may be skipped. After a retrain with flits outstanding no new SEQ goes
+  before that replay starts. An ACK that releases every outstanding flit after a retrain makes
+  its replay needless; a replay from the oldest flit reaching the wire within the receive
+  window (``3 * ROWS_PER_FLIT * pace + 24`` cycles) of that ACK was decided before the design
+  took it and counts as the retrain's replay.
 * After a NACK, a timer expiry or the end of a retrain with flits outstanding, the replay
   starts within ``4 * ROWS_PER_FLIT * pace + 40`` cycles.
 * Where the bench cannot tell from the wire whether the design took a NACK before or after a
@@ -104,7 +115,8 @@ Go-back-N (sender model):
   plus the window without an expiry while flits are outstanding.
 * Replay count: ``o_retrain_req`` only when the count of replays without progress reaches
   ``replay_limit`` (one less where the last replay is not yet visible), no more than one
-  replay beyond it without a request.
+  replay beyond it without a request. The replay after a retrain resumes the one before it
+  and is not counted.
 
 Receiver model (applied to the flits as they reach the far end):
 
@@ -160,8 +172,10 @@ wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per 
 Sequences
 ---------
 
-Every run executes all of them in this order (``runs``: CONFIG 0 seeds 1, 2, 3; CONFIG 1
-seeds 1, 2; ``make test`` runs seed 1 of each configuration, ``make regress`` all five).
+A run without ``+test`` executes all of them but ``retrain_end`` in this order (``runs``: CONFIG
+0 seeds 1, 2, 3; CONFIG 1 seeds 1, 2; ``make test`` runs seed 1 of each configuration, ``make
+regress`` all five). ``+test=retrain_end`` runs ``init`` and then the two retrain-end sequences
+(``runs``: seed 1 at each configuration, in both sets).
 
 ==============  ===========================================================================
 Sequence        Content and directed expectations
@@ -190,6 +204,25 @@ far_reset       B alone reset under traffic (lanes up): A reports the far-end re
                 handshake and is not counted as received, and the old session's counts
                 that reach B then are not taken
 reset_traffic   both ends reset under traffic with lanes down, random corruption
+retrain_end     both ends at full load, channel delays 4 to 24, full width; the bench starts
+                each retrain k cycles after a first row of A on the wire, with a drain of 0
+                to a flit time + 2 cycles and drain + down making the fall of ``i_retrain``
+                come at every offset of the flit time from that row (10 repetitions at
+                SOCKET, 3 at TESTCHIP; half of them a flit time later), inside and after the
+                drain of a new flit cut by the lanes going down; then one retrain per start
+                offset with 200 cycles down. Both ends' grants grow past the credit-flit
+                threshold at each retrain start, and A holds unacknowledged flits. Per
+                retrain: CK_RESYNC first at both ends, the replay of every outstanding flit
+                before any new SEQ. Per sequence: one CK_RESYNC per retrain and end, a replay
+                after every retrain that left flits outstanding (unless ACKs released them
+                first), no error episode, NACK-started replay, timer expiry or retrain
+                request, every body sent once as a new flit and accepted once; at A every
+                retrain had the credit request and unacknowledged flits, some had new data
+                queued (bodies taken beyond the flits cut or discarded), and the falls hit
+                every offset. Then sequence ``retrain_end_half``, the same at half width
+                (pace 2, flit time twice as long, without the long retrains): the bodies come
+                in twice as fast as the rows leave, so every retrain must find new data
+                queued at A
 ==============  ===========================================================================
 
 Measured (``MEASURED link <name> <value>``)
@@ -204,6 +237,10 @@ Measured (``MEASURED link <name> <value>``)
 * ``nack_to_replay_cycles`` and ``lost_nack_nack_to_replay_cycles``: from the NACK flit's last
   row at the sender's receive input to the first row of the replayed flit.
 * ``overflow_entries``, ``total_cycles``.
+* ``retrain_end_retrains`` and ``retrain_end_half_retrains`` (retrains and those with new data
+  queued at A), ``*_resync_max_cycles`` (fall of ``i_retrain`` to the first row of CK_RESYNC,
+  worst of both ends), ``*_replays_A`` and ``*_replays_B`` (replays after a retrain, retrains
+  with flits outstanding, replays made needless by ACKs).
 
 Not tested
 ----------
@@ -218,3 +255,9 @@ Not tested
 * Rows of a flit that overlap a receiver's link reset are not driven (the receiver sees whole
   flits only after its reset).
 * Two clock domains: both ends run on one lane clock.
+* ``retrain_end``: whether a fall came inside the drain of a cut new flit is not observed (the
+  sweep covers every offset of the fall and drain times from zero); new data queued at a
+  retrain is a lower bound from the bodies taken, less the flits cut on the wire and the starts
+  discarded, which are counted from ``o_evt_tx_data`` and ``o_evt_tx_ctrl``; at full width some
+  retrains have none. Retrains shorter than a flit time are outside what ``gys_train`` makes
+  (it trains for hundreds of cycles) but inside the unit's interface.

@@ -113,7 +113,7 @@ Framer decision
 Taken at each framer boundary (``o_boundary`` of ``gys_replay_tx``: no flit part-way issued,
 fewer than 3 rows owed, not stopped), in this order:
 
-1. CK_RESYNC, pending after a retrain (``i_retrain`` falling).
+1. CK_RESYNC, pending from the first cycle of a retrain (``i_retrain`` high) until it starts.
 2. CK_NACK, pending from ``i_nack_req`` (also in the cycle of the pulse).
 3. Replay: a go-back-N request (a NACK received, in the cycle of ``i_rx_nack``; a replay-timer
    expiry; the end of a retrain) restarts from A+1, where A already includes the ACK carried by
@@ -211,6 +211,19 @@ Go-back-N, replay count, retrain
   (drain), since it holds a SEQ and is replayed later. A pending NACK is dropped (the far end
   replays everything after the retrain anyway). When ``i_retrain`` falls: CK_RESYNC, then
   go-back-N from the oldest outstanding flit; this replay is not counted.
+* Retrain end. The flush leaves nothing owed, so the cycle ``i_retrain`` falls is a framer
+  boundary unless a drain is still running, and every request of that cycle (a credit request,
+  a due ACK, a NACK request, a staged new flit, a timer expiry or a NACK received) competes for
+  it. ``resync_pend_r`` is therefore set while ``i_retrain`` is high, not at its fall: at the
+  first boundary from the cycle of the fall on, CK_RESYNC is the first flit of any kind. The
+  go-back-N request is set in the cycle of the fall (registered: wanted from the next cycle)
+  and CK_RESYNC holds the framer for a flit time, so at the next boundary the replay of every
+  outstanding flit comes before any new flit. The decision reads both as registers;
+  ``i_retrain`` enters only their next-state logic, off the decision path.
+* A retrain shorter than a flit time: a new flit cut by the flush may still be draining into
+  the replay buffer when the stop ends. The drain goes on without a flush, one row per cycle,
+  and holds the boundary low until its last row is written; its rows go to the buffer only and
+  are not counted as owed to gys_mlane. The first boundary after it then takes CK_RESYNC.
 
 Link-init handshake
 ~~~~~~~~~~~~~~~~~~~
@@ -284,7 +297,8 @@ Assertions
 In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds ``REPLAY_DEPTH``; no
 new flit into a full buffer; a staged flit's SEQ equals the next SEQ to send; SEQs assigned stay
 within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothing starts while
-stopped; no data before the handshake; the first control flit after a retrain is CK_RESYNC;
+stopped; no data before the handshake; the first flit of any kind after a retrain is CK_RESYNC,
+the cycle ``i_retrain`` falls included; the go-back-N is wanted from the cycle after that fall;
 ``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing; every
 non-null control flit started is reported with its counts; no body taken while stopped. In
 ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
