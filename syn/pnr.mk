@@ -19,7 +19,7 @@ else
 export SDC_FILE = $(GYS_ROOT)/syn/pnr_unit.sdc
 endif
 # abc's delay target: the fastest clock of the run (core 2,000 ps, lane 2,560 ps).
-GYS_LANE_UNITS = gys_replay gys_rx_check gys_mlane gys_train gys_pcs
+GYS_LANE_UNITS = gys_replay gys_fec gys_rx_check gys_mlane gys_train gys_pcs
 export ABC_CLOCK_PERIOD_IN_PS = $(if $(filter $(GYS_UNIT),$(GYS_LANE_UNITS)),2560,2000)
 
 # TESTCHIP parameters of the whole block (the Makefile's CFG_TESTCHIP).
@@ -30,6 +30,7 @@ VERILOG_TOP_PARAMS_gys_c2c = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 20
 VERILOG_TOP_PARAMS_gys_tx_qos = NUM_VCS 2 ROW_W 128
 VERILOG_TOP_PARAMS_gys_flit_pack = ROW_W 128 NUM_VCS 2
 VERILOG_TOP_PARAMS_gys_replay = ROW_W 128 NUM_VCS 2 REPLAY_DEPTH 8 CFG_ID 17
+VERILOG_TOP_PARAMS_gys_fec = ROW_W 128
 VERILOG_TOP_PARAMS_gys_credit = NUM_VCS 2 ROW_W 128 RXBUF_BYTES 2048
 VERILOG_TOP_PARAMS_gys_rx_check = ROW_W 128 NUM_VCS 2 REPLAY_DEPTH 8 CFG_ID 17
 VERILOG_TOP_PARAMS_gys_rx_buf = NUM_VCS 2 ROW_W 128 RXBUF_BYTES 2048
@@ -41,7 +42,7 @@ VERILOG_TOP_PARAMS_gys_dbg = NUM_LANES 2 NUM_VCS 2 TRACE_DEPTH 64 NUM_COUNTERS 8
   AXI_ID_W 4
 VERILOG_TOP_PARAMS_gys_regs = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 2048 \
   TRACE_DEPTH 64 NUM_COUNTERS 8 DESKEW_DEPTH 4
-GYS_UNITS = gys_tx_qos gys_flit_pack gys_replay gys_credit gys_rx_check gys_rx_buf gys_mlane \
+GYS_UNITS = gys_tx_qos gys_flit_pack gys_replay gys_fec gys_credit gys_rx_check gys_rx_buf gys_mlane \
             gys_pcs gys_train gys_sb gys_dbg gys_regs
 ifeq ($(filter $(GYS_UNIT),gys_c2c $(GYS_UNITS)),)
 $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)

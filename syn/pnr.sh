@@ -10,7 +10,7 @@
 {
   set -euo pipefail
   root=$(cd "$(dirname "$0")/.." && pwd)
-  units=${PNR_UNITS:-gys_tx_qos gys_flit_pack gys_replay gys_credit gys_rx_check gys_rx_buf
+  units=${PNR_UNITS:-gys_tx_qos gys_flit_pack gys_replay gys_fec gys_credit gys_rx_check gys_rx_buf
     gys_mlane gys_pcs gys_train gys_sb gys_dbg gys_regs}
   work=$root/build/pnr
   logs=$work/logs_gys

@@ -24,7 +24,7 @@ proc gys_ports {pat} {
 # clocks.
 # ---------------------------------------------------------------------------------------------
 set core_units {gys_tx_qos gys_flit_pack gys_credit gys_rx_buf gys_sb gys_dbg}
-set lane_units {gys_replay gys_rx_check gys_mlane gys_train gys_pcs}
+set lane_units {gys_replay gys_fec gys_rx_check gys_mlane gys_train gys_pcs}
 if {[lsearch -exact $core_units $unit] >= 0} {
   create_clock -name clk_core -period $core_period [gys_ports i_clk]
   set main_clk clk_core
