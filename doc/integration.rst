@@ -93,16 +93,16 @@ ideal and there are no wires, so the slack is the logic depth against the period
 sign-off. ``syn/report.sh`` prints the worst slack per clock, the worst endpoints, and the cell,
 flop and macro counts.
 
-Measured (SOCKET, the whole block, WC, before placement, ``make synth``): worst setup slack
-201.3 ps in the core domain (the packer's placement stage), 782.3 ps in the lane domain,
-926.3 ps in the receive domains, 1042.9 ps in the APB domain, no negative slack (352.1 ps
-before the fanout buffers); 1,185,937 cells (1,296,923 with the fanout buffers), 171,703 flops,
-50 RAM macros. Not synthesized at SOCKET: the RTL changes since that run (the SEQ injection's
-CREDIT VC and the early flit offer of gys_replay, the credit-report hold gys_credit_sent_hold,
-the muted PHY word of gys_pcs in loopback, the lane-state generation and the far end's AM
-interval in gys_train, gys_mlane and gys_sb); a synthesis of the current RTL was started and
-had not finished on the shared machine. The synthesis step takes about 75 minutes on an idle
-machine, most of it in abc.
+Measured (SOCKET, the whole block, WC, before placement, ``make synth``, on the RTL before the
+FEC mode: the FEC unit and its wiring are not in this run): worst setup slack 201.3 ps in the
+core domain (a register-to-register path inside gys_dbg's trace capture), 577.7 ps in the lane
+domain (the far-end failure FIFO into gys_train's lane-state generation), 926.3 ps in the receive
+domains, 1080.8 ps in the APB domain, no negative slack (280.7 ps before the fanout buffers);
+1,206,351 cells (1,319,502 with the fanout buffers), 172,903 flops, 50 RAM macros. The flow's
+synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most of it in abc;
+the timing and the per-unit pass then ran side by side. The FEC mode adds ``gys_fec`` (two
+RS(128,120) codecs on the 512-bit row) and a few selects in the packer and the receive check;
+its synthesis at SOCKET has not run.
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
@@ -119,12 +119,18 @@ bit), not ASAP7 cells. The pass also lists every flop register with its bits
 column counts the flow's own netlist flops by instance name (each flop keeps its register's
 hierarchical name).
 
-SOCKET, measured with ``syn/hier_stat.tcl`` alone on the flow's elaborated design of the current
-RTL (the pass took 43 minutes on a loaded machine; the flow's synthesis of that RTL had not
-finished, so the netlist column is missing): 172,751 flop bits in all, against 171,703 flops in
-the flow's netlist of the previous RTL (below). At TESTCHIP, where both ran, the pass counts
-63,409 and the netlist 60,877: the flow flattens the whole block first and so removes more
-constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check).
+SOCKET, measured with ``make synth`` on the RTL before the FEC mode (the run above): 173,239 flop
+bits in the hierarchical pass, 172,853 flops of the flow's netlist found by instance name and
+172,903 in the flow's own count; the flow flattens the whole block first and so removes a few
+more constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check). Per
+unit, hierarchical pass and netlist: gys_rx_buf 41,604 / 41,552, gys_tx_qos 32,008 / 31,984,
+gys_dbg 21,517 / 21,410, gys_pcs (9 instances) 18,252 / 18,252, the row and failure FIFOs
+(``gys_async_fifo``, 4 instances) 12,892 / 12,881, gys_mlane 11,040 / 11,008, gys_replay
+10,253 / 10,248, gys_flit_pack 7,660 / 7,660, gys_regs 7,124 / 7,096, gys_rx_check 5,472 /
+5,217, gys_credit 1,633 / 1,633, gys_sb 1,554 / 1,549, gys_train 1,502 / 1,502, top level 728
+/ 861. The table below gives where they are (bits of the hierarchical pass; with the FEC mode the
+lane-event FIFO of gys_dbg grows to 3,664 bits and its capture FIFO shrinks to 4,020, as the
+debug unit page says).
 
 ==================  =========  ===========  ========  ==============================================
 Unit                Instances  Cells        Flops     Where the flops are (bits)
