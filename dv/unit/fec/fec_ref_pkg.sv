@@ -336,10 +336,13 @@ package fec_ref_pkg;
         nerr++;
       end
     end
+    // Fewer roots than the locator's degree: beyond the code's reach, where a zero Forney value
+    // at a root is no inconsistency of the decoder itself.
     if (nerr != len) begin
-      unc  = 1'b1;
-      c    = v;
-      nerr = 0;
+      unc      = 1'b1;
+      internal = 1'b0;
+      c        = v;
+      nerr     = 0;
       return;
     end
     if (syndromes(c) != '0) internal = 1'b1;

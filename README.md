@@ -337,34 +337,16 @@ Missed targets, open items and features not built:
 
 Design weaknesses:
 
-- `gys_replay`, retrain: in the cycle `i_retrain` falls, `resync_pend_r` is not yet set, so
-  the framer can start another flit ahead of CK_RESYNC (seen at both ends of `degrade` as a
-  CK_CREDIT before the CK_RESYNC in two retrains, against the protocol page's "the first control
-  flit after a retrain is CK_RESYNC"); by reading, a new data flit could start ahead of the
-  go-back-N in the same cycle (not seen). Both are recovered by the protocol (cumulative credit,
-  a sequence gap and its NACK), so nothing is lost; the assertion on `resync_pend_r` misses the
-  case. Not fixed yet, no test shows it.
 - Lane-state generation: 8 bits, stepping once at most between two TS or repair requests an
   end sends, so no run of clears, link resets or returns between two of its TS can hide a
   change (`gen_clears`). A change still hides after 256 steps (or a multiple) of the far end
   while this end cannot receive on the failed lane: for instance the far end's software
   clearing 256 times while the wire from it is broken; the lane then stays failed until the
   next clear or link reset at either end (unit page train, Far-end return). The TS pattern
-  gave six of its sixteen bits to the generation (ten bits now), so before alignment a data
-  block passes for an inverted TS about once in 131,072 instead of once in 8.4 million (the
-  training tracker takes it as a bad TS; the aligned lanes have inverted decode off).
-- `gys_fec` (not wired into `gys_c2c` yet), found by its unit bench `fec`: at ROW_W 128 the
-  encoder offers the CRC row (row 14) one cycle late, a bubble inside every flit at full pull
-  (gys_mlane pulls a row every cycle at TESTCHIP x2); the decoder drops the verdict of a copy
-  whose last row left in the cycle before `i_rx_lanes_up` fell; after a held flit, back-to-back
-  null idle flits never return the decoder to the pass mode, so under full load every later
-  error-free flit keeps the held latency (t + 13 + R) until the input leaves a gap, against the
-  architecture's one lane cycle for an error-free flit.
-- FEC page: at ROW_W 128 "a row taken is offered from the next lane cycle" and "rows offered
-  back to back" cannot both hold (row 14 needs the CRC of row 15); "the flit's last row is
-  taken" for `o_inj_done` does not say by which side (the design pulses when gys_mlane takes it,
-  the bench accepts either side); the data of a drop copy is not stated (the bench expects the
-  received flit in framer form, which the design gives).
+  gave six of its sixteen bits to the generation (ten bits now), and the FEC offer doubled the TS
+  block types (TS1F, TS2F), so before alignment a data block passes for an inverted TS about once
+  in 65,536 instead of once in 8.4 million (the training tracker takes it as a bad TS; the
+  aligned lanes have inverted decode off).
 - AM interval: each end sends its own in every TS in units of 32 data blocks (the register's bits
   4:0 are ignored) and the deskew uses the far end's; the sideband's training-parameter mismatch
   flag still reports two different AM intervals, although they work together. With the far
