@@ -434,15 +434,64 @@ INJ_NACK_DROP
 The snapshot latches every counter while its DBG_CMD write is served; the lane models' counts
 are taken as that write starts and again after the reads. Flits may cross a channel in
 between (a standalone credit or ACK flit; at the end of SOCKET ``degrade``, seed 1, a retrain
-of end A and one control flit after it), and the reads take about 6.5 us at SOCKET. The
-transmit counts lead the wire (the framer counts a flit before it enters the channel) and the
-receive counts follow it, so an
-exact count must lie between its predictions from the two views (equal on a quiet link), and
+of end A and one control flit after it; with no data to send the link streams control flits,
+about 500 per direction during a SOCKET snapshot), and the reads take about 6.5 us at SOCKET.
+The transmit counts lead the wire (the framer counts a flit before it enters the channel), so
+an exact one must lie between its predictions from the two views (equal on a quiet link), and
 a lower bound holds from the first view; an event with no prediction in either view is set
-aside. For a receive count the first view also assumes that a flit which entered the
-channel before the write has reached the receive check by the latch (8 APB cycles, 80 ns,
-at least): a longer channel (``dbg_hist_far``) needs a quiet link at the snapshot. Each run
-prints what the lane models saw during the snapshot, if anything.
+aside.
+
+A receive count follows the wire: the receiving end counts a flit only once it has crossed that
+end's pipeline, and the latch comes after the first view by an access time that the
+specification does not give. The prediction from the first view of a receive count taken from
+the far channel's flits (RX_DATA, RX_CTRL, CRC_ERR, SEQ_GAP, DUP, EPISODE, NACK_RCVD) is
+therefore lowered by the most flits that can be between the channel entry and the counters at
+that view, N = ceil(L / F); the prediction from the second view stays the upper end, with
+nothing added, since every flit counted at the latch entered the channel before it. The range is
+one-sided: a receive count can lag the channel, never lead it. No other count gets an allowance
+(transmit counts, those of the reference model and of the register agents). F is the flit time,
+32 blocks over the width (4 lane cycles at x8, 8 at x4, 16 at x2, 32 at x1); flit headers enter
+the channel at least F apart. L is the latency from the lane model's view of a flit's header
+block, as it enters the channel, to its event in the counter value that a snapshot latches:
+
+=========================================  ==========  ==========  ==========================
+Stage                                      lane        core        from
+                                           cycles      cycles
+=========================================  ==========  ==========  ==========================
+rest of the flit after its header block,   F - 1 + 1               lane format page (striping;
+and one SKIP inside it                                             a SKIP may fall inside a
+                                                                   flit)
+channel: the lane model's delay of its     D + 1                   the bench (``delay_words``,
+latest lane, and its word register                                 ``skew_bits``)
+receive front end through deskew                       12          latency budget (``lane``
+                                                                   bench page, latency)
+receive check: last row to its events      3                       receive check page
+lane events into the debug unit            4           3           debug unit page
+(crossing)
+event to the counter's low half, which                 4           debug unit page
+the snapshot latches
+NACK_RCVD only: gys_replay's event after   1                       replay page
+the receive check's report
+=========================================  ==========  ==========  ==========================
+
+Lane cycles are taken at 390.625 MHz and core cycles at 500 MHz, with 0.05 % added to L and
+taken from F for the bench's clock offsets (200 ppm at most). With no channel delay: at SOCKET
+x8, L is 12 lane and 19 core cycles (68.7 ns), so N is 7 flits; x4 N = 4, x2 N = 3, x1 N = 2;
+TESTCHIP x2 N = 3, x1 N = 2. The random lane skew that some tests set (up to 14 blocks at
+SOCKET, 2 at TESTCHIP) raises SOCKET x8's N to 11 at most; with no skew, the 80-word channel of
+``one_vc`` gives 27, the 60-word one of ``dbg_hist_far`` 22. The width is the one at which the
+lane model saw the direction stream during the snapshot (data mode at both views, no training
+between them, at least 8 flit headers, their mean spacing within 25 % of that width's flit
+time); otherwise the configuration's full width, which has the most flits in flight. A training
+lasts hundreds of lane cycles and sends no flit, so the flits in flight at the first view were
+sent at that width too. The bound is not tight: no stage page bounds the elastic buffer's phase,
+which drifts with the 200 ppm between the ends, so the front end is taken at its latency budget
+(the architecture's as-built table gives at most 17.51 core cycles from row 0 at the striper to
+row 0 at the receive check: less the three lane cycles to the channel entry and the channel's
+register, 12.4 core cycles, which changes no N above), and the access time from the write to the
+latch is not subtracted (the specification gives only the whole access, 8 to 12 APB cycles).
+Each run prints the flit time and N of each channel, the largest lag of a receive count behind
+the first view, and what the lane models saw during the snapshot, if anything.
 
 The snapshot reads the low word of every counter, and the high words as well only when a
 count may have reached 2^32 since the clear (at most 7 per core cycle, the core cycles

@@ -9,7 +9,9 @@
 // receiver of the protocol page applied to those flits). A count with no prediction in a run
 // (a fault the lane model cannot place in a flit, a link reset, a retrain) is set aside and
 // listed with its reason; events the stimulus never causes (framing errors, bad control
-// flits, overruns) must stay at zero.
+// flits, overruns) must stay at zero. A receive count predicted from the far channel may lag
+// it by the flits still between the channel entry and the receiving end's counters: at most
+// the flits that fit in that latency (specification's stage budgets, the flit time).
 class c2c_cnt_check;
   typedef enum int {
     P_MSG_IN,
@@ -79,6 +81,7 @@ class c2c_cnt_check;
 
   int unsigned num_vcs;
   int unsigned num_counters;
+  int unsigned num_lanes;
   string test;
   plan_e plan_sel;
   pred_e what[$];
@@ -95,6 +98,44 @@ class c2c_cnt_check;
   localparam int unsigned MAX_INC = (1 << gys_evt_pkg::EVT_CNT_W) - 1;
   localparam realtime MIN_CORE_PERIOD = 1ns;
   localparam real CNT_LO_RANGE = 4294967296.0;  // 2^32: values the low word holds alone
+
+  // Latency from a flit's header block entering the channel (where the lane model counts the
+  // flit) to its receive event in the counter value a snapshot latches, by stage, from the
+  // specification: the rest of the flit (the flit time less one lane cycle: 32 blocks striped
+  // over the width) and one SKIP inside it (lane format page); the channel model's delay of
+  // the latest lane and its word register (the PHY's); the receive front end through deskew
+  // at its latency budget, 12 core cycles (no stage page bounds the elastic buffer's phase;
+  // the lane bench's latency test holds the lane path to the budget); the receive check from
+  // the last row to its events (3 lane cycles); the lane events' crossing into the debug unit
+  // (4 lane and 3 core cycles) and an event to the counter's low half (4 core cycles: debug
+  // unit page); gys_replay's NACK_RCVD one lane cycle after the receive check's report (replay
+  // page). Lane cycles at 390.625 MHz and core cycles at 500 MHz, CLK_TOL above the bench's
+  // ppm offsets, so that the bound holds.
+  localparam int unsigned FLIT_BLKS = gys_pkg::FLIT_W / gys_pkg::BLOCK_W;  // blocks of a flit
+  localparam int unsigned WORD_W = 66;  // bits of a lane word
+  localparam int unsigned RX_SKIP_IN_FLIT = 1;  // lane cycles
+  localparam int unsigned RX_CHAN_REG = 1;  // lane cycles
+  localparam int unsigned RX_FRONT_CORE = 12;  // core cycles
+  localparam int unsigned RX_CHECK_LANE = 3;  // lane cycles
+  localparam int unsigned DBG_XING_LANE = 4;  // lane cycles
+  localparam int unsigned DBG_XING_CORE = 3;  // core cycles
+  localparam int unsigned DBG_CNT_CORE = 4;  // core cycles
+  localparam int NACK_RCVD_LANE = 1;  // lane cycles after the receive check's events
+  localparam real LANE_PERIOD_NS = 2.56;
+  localparam real CORE_PERIOD_NS = 2.0;
+  localparam real CLK_TOL = 0.0005;
+  // The width a direction runs at, from the lane model's flit headers during the snapshot:
+  // at least GRID_MIN_FLITS headers, their mean spacing below GRID_TOL flit times (AM and
+  // SKIP blocks add under 7 % at the bench's intervals, counting adds one flit at most).
+  localparam longint unsigned GRID_MIN_FLITS = 8;
+  localparam real GRID_TOL = 1.25;
+
+  // The lane model's flit grid of one direction at one view.
+  typedef struct {
+    longint unsigned cycle;  // lane cycles of the transmitting end's clock
+    longint unsigned flits;  // flit headers seen on logical lane 0
+    bit data_mode;  // not training
+  } grid_t;
 
   // Tests whose counters the bench cannot predict, with the reason (the bench page lists
   // them); "" for the others.
@@ -134,6 +175,7 @@ class c2c_cnt_check;
   function new(int unsigned cfg);
     num_vcs = gys_cfg_pkg::NUM_VCS_TAB[cfg];
     num_counters = gys_cfg_pkg::NUM_COUNTERS_TAB[cfg];
+    num_lanes = gys_cfg_pkg::NUM_LANES_TAB[cfg];
     if (!$value$plusargs("test=%s", test)) test = "linkup";
     plan_sel = plan_of(test);
     plan();
@@ -321,15 +363,17 @@ class c2c_cnt_check;
   endfunction
 
   // The prediction for counter c of end e; known is 0 with the reason when there is none;
-  // at_least: the prediction is a lower bound. t: what end e sent into its channel, r: what it
-  // received, both since the clear. The transmit events count the framer's decisions: a
-  // retrain drops the flits in the transmit pipeline after the framer counted them, so with a
-  // retrain the flits seen on the wire bound those counts from below. An injected SEQ error
-  // sends a wrong SEQ, which the SEQ-based counts of the wire would take for a replay.
+  // at_least: the prediction is a lower bound; lag: -1, or the prediction counts flits of the
+  // far channel as they enter it, and the event is counted lag lane cycles after the receive
+  // check's events. t: what end e sent into its channel, r: what it received, both since the
+  // clear. The transmit events count the framer's decisions: a retrain drops the flits in the
+  // transmit pipeline after the framer counted them, so with a retrain the flits seen on the
+  // wire bound those counts from below. An injected SEQ error sends a wrong SEQ, which the
+  // SEQ-based counts of the wire would take for a replay.
   function longint unsigned predict(pred_e p, int unsigned v, int e, c2c_ref_model m,
                                     c2c_reg_agent ag[2], longint unsigned t[W_NUM],
                                     longint unsigned r[W_NUM], bit lanes_quiet, output bit known,
-                                    output bit at_least, output string why);
+                                    output bit at_least, output int lag, output string why);
     bit inj;
     bit rx_exact;
     bit crc_exact;
@@ -348,6 +392,7 @@ class c2c_cnt_check;
         (m.timer_episodes[0] == 0) && (m.timer_episodes[1] == 0);
     known = 1;
     at_least = 0;
+    lag = -1;
     why = "";
     case (p)
       P_MSG_IN: return m.sent_msgs[e][v];
@@ -382,8 +427,10 @@ class c2c_cnt_check;
       end
       P_RX_DATA: begin
         if (!far_seq_ok) why = "injected SEQ errors at the far end";
-        else if (r[W_LINK_INITS] == 0) return r[W_NEW];
-        else why = "link reset: flits in the replay buffer lost";
+        else if (r[W_LINK_INITS] == 0) begin
+          lag = 0;
+          return r[W_NEW];
+        end else why = "link reset: flits in the replay buffer lost";
       end
       P_REPLAY: begin
         if ((t[W_TRAININGS] == 0) && seq_ok) return t[W_REPLAY_RUNS];
@@ -395,27 +442,40 @@ class c2c_cnt_check;
         why = "errors the model does not count";
       end
       P_NACK_RCVD: begin
-        if ((r[W_UNTRACKED] == 0) && (r[W_BLOCK_HITS] == 0) && (r[W_TRAININGS] == 0) && !inj)
+        if ((r[W_UNTRACKED] == 0) && (r[W_BLOCK_HITS] == 0) && (r[W_TRAININGS] == 0) && !inj) begin
+          lag = NACK_RCVD_LANE;
           return r[W_NACK] - r[W_NACK_HITS];
+        end
         if (!m.unpredicted_errors) return m.episodes[e] - m.nack_drops[e];
         why = "NACK flits may meet faults the model does not place";
       end
       P_RX_CTRL: begin
-        if (rx_exact) return r[W_RX_CTRL];
+        if (rx_exact) begin
+          lag = 0;
+          return r[W_RX_CTRL];
+        end
         why = "faults the lane model does not place in a flit, injections or a retrain";
       end
       P_CRC_ERR: begin
-        if (crc_exact)
+        if (crc_exact) begin
+          lag = 0;
           return r[W_RX_CRC] + r[W_BLOCK_HITS] + ag[1-e].inj_kinds[gys_reg_pkg::INJ_FLIT_CRC];
+        end
         why = "random or lane faults, injections or a retrain";
       end
       P_EPISODE: begin
-        if (rx_exact) return r[W_RX_EPISODES];
+        if (rx_exact) begin
+          lag = 0;
+          return r[W_RX_EPISODES];
+        end
         if (!m.unpredicted_errors) return m.episodes[1-e];
         why = "errors the model does not count";
       end
       P_SEQ_GAP, P_DUP: begin
-        if (rx_exact) return (p == P_DUP) ? r[W_RX_DUP] : r[W_RX_GAP];
+        if (rx_exact) begin
+          lag = 0;
+          return (p == P_DUP) ? r[W_RX_DUP] : r[W_RX_GAP];
+        end
         if (clean) return 0;
         why = "data flits hit by faults the lane model does not place";
       end
@@ -485,36 +545,104 @@ class c2c_cnt_check;
     end
   endfunction
 
+  static function grid_t grid_now(virtual c2c_lane_if l);
+    grid_t g;
+    g.cycle = l.cycle;
+    g.flits = l.flits_seen;
+    g.data_mode = l.data_mode;
+    return g;
+  endfunction
+
+  // Flit time of one direction in lane cycles (32 blocks over the width): that of the width
+  // the lane model saw the direction stream at from g0 to g1, with no training in between;
+  // the configuration's full width (the shortest flit time) when the headers do not show one.
+  // The flits in flight at g0 left the transmitter at that width too: a training lasts
+  // hundreds of lane cycles, far longer than the receive latency, and sends no flit.
+  function int unsigned flit_time(grid_t g0, grid_t g1, longint unsigned trainings0,
+                                  longint unsigned trainings1);
+    int unsigned full;
+    int unsigned t;
+    real mean;
+    full = FLIT_BLKS / num_lanes;
+    if (!g0.data_mode || !g1.data_mode || (trainings1 != trainings0) ||
+        ((g1.flits - g0.flits) < GRID_MIN_FLITS))
+      return full;
+    mean = real'(g1.cycle - g0.cycle) / real'(g1.flits - g0.flits);
+    t = full;
+    while (((2 * t) <= FLIT_BLKS) && (mean >= real'(2 * t))) t = 2 * t;
+    if ((mean < real'(t)) || (mean >= (GRID_TOL * real'(t)))) return full;
+    return t;
+  endfunction
+
+  // The most flits of the channel l that can be between its entry and the receiving end's
+  // counters at one moment, for an event counted extra lane cycles after the receive check's:
+  // headers enter at least one flit time apart, so at most ceil(latency / flit time) of them
+  // entered within the latency before that moment.
+  function int unsigned in_flight(virtual c2c_lane_if l, int unsigned t_flit, int extra);
+    int unsigned chan;
+    real lane_cyc;
+    real lat_ns;
+    chan = 0;
+    for (int p = 0; p < int'(gys_pkg::MAX_PHY); p++) begin
+      int unsigned k;
+      k = (l.skew_bits[p] + WORD_W * l.delay_words + WORD_W - 1) / WORD_W;
+      if (k > chan) chan = k;
+    end
+    lane_cyc = real'(t_flit - 1 + RX_SKIP_IN_FLIT + chan + RX_CHAN_REG + RX_CHECK_LANE +
+                     DBG_XING_LANE) + real'(extra);
+    lat_ns = (lane_cyc * LANE_PERIOD_NS + real'(RX_FRONT_CORE + DBG_XING_CORE + DBG_CNT_CORE) *
+              CORE_PERIOD_NS) * (1.0 + CLK_TOL);
+    return int'($ceil(lat_ns / (real'(t_flit) * LANE_PERIOD_NS * (1.0 - CLK_TOL))));
+  endfunction
+
   // The snapshot latches the counters while its DBG_CMD write is served, after the lane
   // models' counts w0 (taken as the write starts) and before w1 (taken after the reads, a
   // few microseconds later at SOCKET). Flits may still cross the channels in between: a
   // standalone credit or ACK flit, or a retrain and its CK_RESYNC. The transmit counts lead
-  // the wire (the framer counts a flit before it enters the channel) and the receive counts
-  // follow it, so an exact count lies between its predictions from w0 and from w1, equal on a
-  // quiet link; a lower bound holds from w0, the earlier view. A count is set aside when
-  // either view has no prediction.
+  // the wire (the framer counts a flit before it enters the channel), so an exact one lies
+  // between its predictions from w0 and from w1, equal on a quiet link, and a lower bound
+  // holds from w0, the earlier view. The receive counts follow the wire: a flit counted in
+  // w0 may still be inside the receiving end's pipeline at the latch, which comes after w0 by
+  // an access time the specification does not give, so their prediction from w0 is lowered
+  // by the flits that can be in flight at w0 (in_flight), and nothing is added to their
+  // prediction from w1: every flit counted at the latch entered the channel before w1. A
+  // count is set aside when either view has no prediction.
   task automatic check(c2c_reg_agent ag[2], c2c_ref_model m, virtual c2c_lane_if lane[2],
                        string name);
     longint unsigned v[2][];
     longint unsigned w0[2][W_NUM];
     longint unsigned w[2][W_NUM];
+    grid_t g0[2];
+    grid_t g1[2];
+    int unsigned t_flit[2];
     bit lanes_quiet;
     bit quiet0;
     int unsigned n;
     int unsigned n_bound;
     int unsigned n_range;
+    int unsigned n_lag;
+    longint unsigned lag_max;  // the largest lag behind the first view seen, in flits
+    string lag_where;
     string aside;
     string words;
     for (int e = 0; e < 2; e++) begin
       if (!programmed[e]) $fatal(1, "%s: counters of end %0d never programmed", name, e);
     end
     wire_since_clear(lane, w0);
+    for (int d = 0; d < 2; d++) g0[d] = grid_now(lane[d]);
     // Both ends read at once: the reads are the cost of the check
     fork
       snapshot(ag[0], 0, v[0]);
       snapshot(ag[1], 1, v[1]);
     join
     wire_since_clear(lane, w);
+    for (int d = 0; d < 2; d++) begin
+      g1[d] = grid_now(lane[d]);
+      t_flit[d] = flit_time(g0[d], g1[d], w0[d][W_TRAININGS], w[d][W_TRAININGS]);
+      $display("%s: end %0d's channel: flit time %0d lane cycles, at most %0d flits %s %0d", name,
+               d, t_flit[d], in_flight(lane[d], t_flit[d], 0),
+               "between its entry and the receive counters of end", 1 - d);
+    end
     for (int d = 0; d < 2; d++) begin
       string moved;
       moved = "";
@@ -536,32 +664,51 @@ class c2c_cnt_check;
     n = 0;
     n_bound = 0;
     n_range = 0;
+    n_lag = 0;
+    lag_max = 0;
+    lag_where = "";
     aside = "";
     for (int e = 0; e < 2; e++) begin
       foreach (what[c]) begin
         bit known0, known;
         bit at_least0, at_least;
+        int lag0, lag;
         string why;
         longint unsigned want0, want;
-        want0 = predict(what[c], vc[c], e, m, ag, w0[e], w0[1-e], quiet0, known0, at_least0, why);
-        want  = predict(what[c], vc[c], e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why);
+        longint unsigned fly;
+        want0 =
+            predict(what[c], vc[c], e, m, ag, w0[e], w0[1-e], quiet0, known0, at_least0, lag0, why);
+        want =
+            predict(what[c], vc[c], e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, lag, why);
         if (!known0 || !known) continue;
         n++;
+        // Flits of the far channel in flight at w0: end e has not counted them yet
+        fly = 0;
+        if (lag0 >= 0) begin
+          fly = in_flight(lane[1-e], t_flit[1-e], lag0);
+          if (fly > want0) fly = want0;
+          n_lag++;
+          if ((v[e][c] < want0) && ((want0 - v[e][c]) > lag_max)) begin
+            lag_max   = want0 - v[e][c];
+            lag_where = $sformatf("end %0d %s, at most %0d", e, cname(c), fly);
+          end
+        end
         if (at_least0 || at_least) begin
           n_bound++;
-          if (v[e][c] < want0) begin
+          if (v[e][c] < (want0 - fly)) begin
             $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %s%0d",
-                   name, e, c, cname(c), code[c], v[e][c], "at least ", want0);
+                   name, e, c, cname(c), code[c], v[e][c], "at least ", want0 - fly);
           end
         end else begin
           longint unsigned lo, hi;
           string span;
-          lo   = (want0 < want) ? want0 : want;
+          lo   = ((want0 < want) ? want0 : want) - fly;
           hi   = (want0 < want) ? want : want0;
           span = "";
           if (lo != hi) begin
             n_range++;
-            span = $sformatf(" to %0d (flits during the snapshot)", hi);
+            span = $sformatf(" to %0d (%0d in flight at w0, %0d during the snapshot)", hi, fly,
+                             hi - lo - fly);
           end
           if ((v[e][c] < lo) || (v[e][c] > hi)) begin
             $fatal(1, "%s: end %0d counter %0d (%s, code 0x%03h): %0d, the bench predicts %0d%s",
@@ -576,20 +723,26 @@ class c2c_cnt_check;
       for (int p = P_MSG_IN; p <= P_LINK_DOWN; p++) begin
         bit known;
         bit at_least;
+        int lag;
         string why;
         pred_e ev;
         ev = pred_e'(p);
-        void'(predict(ev, 0, e, m, ag, w0[e], w0[1-e], quiet0, known, at_least, why));
+        void'(predict(ev, 0, e, m, ag, w0[e], w0[1-e], quiet0, known, at_least, lag, why));
         if (known) begin
-          void'(predict(ev, 0, e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, why));
+          void'(predict(ev, 0, e, m, ag, w[e], w[1-e], lanes_quiet, known, at_least, lag, why));
         end
         if (!known) aside = {aside, $sformatf(" end %0d %s (%s);", e, ev.name(), why)};
       end
     end
     if (n == 0) $fatal(1, "%s: no counter predicted", name);
     $display("%s: %0d counter values of %0d counters per end match the bench's predictions %s",
-             name, n, what.size(), $sformatf("(%0d of them lower bounds, %0d ranges)", n_bound,
-                                             n_range));
+             name, n, what.size(),
+             $sformatf("(%0d of them lower bounds, %0d ranges, %0d allowing for flits in flight)",
+                       n_bound, n_range, n_lag));
+    if (lag_where != "") begin
+      $display("%s: largest receive count behind the first view: %0d flits (%s)", name, lag_max,
+               lag_where);
+    end
     if (hi_read[0] || hi_read[1]) words = "low and high (a count may have reached 2^32)";
     else words = "low only (no count can have reached 2^32 since the clear)";
     $display("%s: counter words read: %s", name, words);
