@@ -326,12 +326,14 @@ Missed targets, open items and features not built:
   65 + L lane cycles after the death. Measured with the same test and seed, sideband up and
   sideband stuck (`c2c` sb_repair, TESTCHIP seed 1): 402 and 402 lane cycles from the death to
   the link up again.
-- Reed-Solomon FEC per flit: the specification (`doc/spec/fec.rst`), the unit `gys_fec`
-  (`rtl/fec`, checked by `make lint` and `make elab` as its own top at word widths 128, 512 and
-  1024) and its unit bench `fec` against an independent reference codec are built; the unit is
-  not yet in `gys_c2c` (no packer 14-slot mode, framer and receive-check wiring, training offer,
-  registers, counters or top-level tests), and its bench finds three faults in it (below). No
-  synthesis or timing of `gys_fec` yet.
+- Reed-Solomon FEC per flit (a feature of the next release): built through the block, checked by the
+  unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec) and by the
+  top-level FEC tests (`c2c` fec_*, results above where measured). Not done: synthesis, timing
+  and layout of `gys_fec` (it is in the layout's unit list but has not been laid out; its
+  mode-off path is a combinational pass from gys_replay to gys_mlane, which the unit SDC gives no
+  feedthrough budget yet), the FEC counters in the top-level counter check (the FEC tests read
+  their counters themselves), a dedicated retrain cause for a far end that changed its FEC offer
+  (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this end).
 - Not built, next release: the low-power link state with its quiesce handshake, cut-through
   receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
@@ -401,19 +403,13 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there): eight runs of the `fec` unit
-  bench, all failing on `gys_fec` (below; its other 13 per-landing runs pass: SOCKET, TESTCHIP and
-  the bench's 1024-bit CONFIG 2), and the SOCKET seed-1 runs of `c2c` sb_errors and sb_stuck, which
-  fail the counter check only: end A's RX_CTRL is 2 below the lane model's count at the snapshot's
-  start. With no data sent the link streams control flits (about 500 during the snapshot) and the
-  receive counts lag the channel entry by the receive pipeline, which the check's earlier view does
-  not allow for (a bench limit; every other check of the runs passes, and they passed before the
-  counter check was added). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off` and `perf`
-  early, so their later phases have not run on the design there.
+- Runs listed in `dv/known_failures` (each with its reason there): `fec 2 2 reset`, a regression
+  run of the `fec` bench whose own check expects a verdict across a one-cycle reset (the FEC page
+  does not say whether a link reset drops the verdict of a row that left in its first cycle).
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
-  enumerated; the `regress` lines of the bench (seed 2) have not been run.
+  enumerated.
 - `sb` event_pulse: that the EVENT carrying a pulse was built after it is judged from the start
   of its first sending on the wire; an EVENT built just before a pulse and sent after it (a wait
   for the transmitter) would pass for it. In `regs` wr_rd, a read returning the snapshot from
