@@ -271,28 +271,22 @@ that wire in Verilator read the flop's value, and an unmapped cell failed the sc
 The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
 left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
 
-Measured on the current RTL, on the shared machine (load average 19 to 36 on eight cores, every
-step under ``nice``):
+Measured (``make gl``) on the RTL before the FEC mode (the FEC unit and its wiring are not in
+this netlist), on the shared machine (load average 10 to 22 on eight cores, the run under
+``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 1 h 29 min wall, 1,545 s of
-  CPU, 1.4 GB; its database step 2 min. 362,034 cells (16 RAM macros, ``fakeram7_128x64``),
-  61,004 flops (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers
-  of the clock muxes), no clock gate or latch.
-* Flat netlist (``dv/gl/gl_flat.tcl``): 257 s wall, 179 s of CPU, 2.8 GB; 1.57 million lines
-  (64 MB), one register per flop; ``gl_probes`` found every probed bit.
-* ``gl_reset`` (``dv/gl/run_gl reset``): Icarus build 1 min, run 7 min wall; every group of
-  control outputs known from the first edge of its clock after the reset release (already
-  during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=2``): verilating 636 s wall, 526 s of CPU, 6.2 GB (both
-  ends, 185 MB of C++ in 501 files); the C++ compile (``-O1``, construction code ``-O0``) on
-  the script's two job slots had compiled 32 files in its first 4 minutes; helped by a second
-  ``make`` of the same makefile on other objects (three more slots, by hand), 497 of the 501
-  files were compiled after 30 minutes, when the session's time ran out and the build was
-  stopped: the ``linkup`` run has not been made and there is no gate-level traffic result
-  yet. The two ends share the netlist's code (one module, two instances), so one end at gate
-  level would not make the compile shorter. What would: compile units grouped as in the
-  runner (``--output-groups``: every file loads the model's precompiled header of 174 MB),
-  more job slots, or a machine with fewer jobs beside it.
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 38 min wall, 1,747 s of
+  CPU, 1.4 GB. 365,846 cells, 55,772.5 um2 (16 RAM macros, ``fakeram7_128x64``), 61,249 flops
+  (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
+  muxes), no clock gate or latch.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 260 s wall, 223 s of CPU; ``gl_probes`` found every
+  probed bit.
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 694 s wall (594 s of CPU), the C++
+  compile 3,778 s wall (3,630 s of CPU), then the ``linkup`` test on seed 1 in 11 s: link up
+  after 332 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
+  model, the credit balance held: passed.
+* ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
+  edge of its clock after the reset release (already during the reset) to the end: passed.
 
 Layout
 ------

@@ -204,7 +204,8 @@ names; targets are those of the requirements.
 | size (the same earlier RTL) | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
 | flops per unit (hierarchical pass, RTL before the 8-bit lane-state generation) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL before the FEC mode) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL before the FEC mode) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train` and `gys_mlane` pass; `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); `gys_pcs` BC hold -0.9 ps; 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
@@ -304,11 +305,9 @@ Missed targets, open items and features not built:
   `gys_regs` were in detailed routing at the end of the run, the other units not laid out to the
   end (`gys_flit_pack` is 68,052 cells and `gys_dbg` 56,352, past the size that routes in an
   hour). State per unit: `doc/integration.rst`, Layout.
-- `make gl`: `gl_reset` passes on the current TESTCHIP netlist (Icarus, from X). The top-level
-  test on the netlist now builds with Verilator from the netlist flattened with the cells'
-  Liberty functions (`dv/gl/gl_flat.tcl`): verilating took 636 s and 6.2 GB and gave 501 C++
-  files, whose compile had not finished at the end of the run, so there is still no gate-level
-  traffic result.
+- `make gl` passed on the TESTCHIP netlist of the RTL before the FEC mode (`linkup` on the
+  netlist in Verilator, 40 and 40 messages checked by the model; `gl_reset` in Icarus from X);
+  the netlist with the FEC mode has not been synthesized or simulated.
 - CI time: `make ci` on two cores took 45.6 minutes in its last measurement, against the half
   hour aimed at; within CI's limit of 120 minutes. Not measured again on two cores: the last run
   (Checks of make ci) spent 8,273 s of CPU in the runner on a loaded machine, which puts two
