@@ -200,9 +200,9 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (an earlier RTL: known issues) | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size (the same earlier RTL) | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
-| flops per unit (hierarchical pass, RTL before the 8-bit lane-state generation) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| worst setup slack, slow corner, before placement (RTL before the FEC mode) | core 201.3 ps (debug trace capture), lane 577.7 ps, receive 926.3 ps, APB 1080.8 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size (the same RTL) | 1,206,351 cells (1,319,502 with fanout buffers), 172,903 flops, 50 RAM macros | -- | `make synth` |
+| flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL before the FEC mode) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL before the FEC mode) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
@@ -284,14 +284,10 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET: the figures above are of an earlier RTL (before the early flit offer of
-  gys_replay, the lane-state generation and AM-interval exchange, the credit-report hold, the
-  muted loopback word, the SEQ injection's CREDIT VC, the registered credit loop and message
-  ready). A synthesis of the RTL before the registered credit loop ran about 3 hours on the
-  loaded machine, was still in the flow's abc mapping and was stopped; so neither its timing nor
-  the per-unit report has run through at SOCKET on the current RTL (two attempts now). TESTCHIP
-  was last synthesized on the RTL before the registered credit loop and message ready: 362,034
-  cells, 61,004 flops (the flow's synthesis step for `make gl`; its timing was not run).
+- `make synth` at SOCKET passed on the RTL before the FEC mode (TNS 0 at the slow corner before
+  placement; the flow's synthesis step 1 h 48 min on the shared machine); the FEC mode
+  (`gys_fec` on the 512-bit row and the selects it adds) has not been synthesized at SOCKET or
+  TESTCHIP.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
   and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
   registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
