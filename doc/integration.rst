@@ -348,14 +348,16 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
 gys_credit    4,260   571.6       43.0%  -48.2 / 106.5   89.4 / 17.6     0    0
-gys_pcs       13,573  1,917.7     43.0%  735.7 / 942.6   53.2 / -0.9     0    0
+gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` and
-``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` misses BC hold by 0.9 ps
-(TNS -1.7 ps; margin 20 ps, an earlier RTL); its 30 ps margin has not been laid out yet.
+``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` passes with its 30 ps hold
+repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a 20 ps margin
+its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
+shared machine's cores (load average 10 to 22).
 
 ``gys_credit`` is the second attempt, after the credit loop was registered (hold margin
 20 ps): WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
