@@ -154,6 +154,14 @@ Each has its own bench or top-level tests, both configurations:
   register reads and writes both ways at once, training parameters with the mismatch check,
   repair requests, interrupt causes of the far end (every rise latched until an EVENT carrying
   it is acknowledged, so a one-cycle cause is reported).
+- FEC mode (a feature of the next release; unit benches only so far, known issues): the mode
+  offered by FEC_CTRL.REQ and negotiated in the TS block types, held across retrains, a far
+  end's changed offer taking a link reset; 14-slot flits in the packer; gys_fec between the
+  framer and the striper and between the destriper and the receive check (two interleaved
+  RS(128,120) codes per flit, one lane cycle for an error-free flit); drop and uncorrectable
+  verdicts in the receive check; FEC_STATUS, the FEC_UNC interrupt cause, symbol-error injection
+  (INJ_FEC), corrected and uncorrectable flits, the histogram and corrected symbols per physical
+  lane in the counters.
 - Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver on an
   integrator's register access hook, compiled by `make lint`.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
@@ -212,7 +220,9 @@ names; targets are those of the requirements.
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
 | FEC unit alone: every flit corrected, back to back | 0.955 rows/lane cycle over the run (the first flit's drop copy and the pipeline included); worst last row 17 lane cycles | one row per cycle; <= 20 | `fec` perf |
-| FEC unit alone: encoder, flits back to back at full pull | first row 1 lane cycle after it is taken; 0.992 rows/lane cycle (fill included) | 1 lane cycle, no bubble | `fec` perf |
+| FEC unit alone: encoder, flits back to back at full pull (ROW_W 512 / 128) | first row 1 / 2 lane cycles after it is taken; 0.992 / 0.997 rows/lane cycle (fill included) | 1 / 2 lane cycles (FEC page), no bubble | `fec` perf |
+| FEC unit alone: held decoder under back-to-back null idle flits (ROW_W 512 / 128) | null flits removed before pass mode again: 4 / 2; later flits passed | at most 1 + ceil(12/R): 4 / 2 | `fec` perf |
+| packer in FEC mode, two VCs or more | 3.50 slots/core cycle (14-slot flits) | >= 2.93 | `tx_path` fec |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -321,13 +331,15 @@ Missed targets, open items and features not built:
   65 + L lane cycles after the death. Measured with the same test and seed, sideband up and
   sideband stuck (`c2c` sb_repair, TESTCHIP seed 1): 402 and 402 lane cycles from the death to
   the link up again.
-- Reed-Solomon FEC per flit (a feature of the next release): built through the block, checked by the
-  unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec) and by the
-  top-level FEC tests (`c2c` fec_*, results above where measured). Not done: synthesis, timing
+- Reed-Solomon FEC per flit (a feature of the next release): built through the block and checked
+  by the unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec); the
+  top-level tests run with FEC off, and no top-level test turns it on yet (throughput, latency,
+  bit errors corrected without replay, bursts beyond the code, negotiation with one end off,
+  injection and counters at the top level are not measured). Not done either: synthesis, timing
   and layout of `gys_fec` (it is in the layout's unit list but has not been laid out; its
   mode-off path is a combinational pass from gys_replay to gys_mlane, which the unit SDC gives no
-  feedthrough budget yet), the FEC counters in the top-level counter check (the FEC tests read
-  their counters themselves), a dedicated retrain cause for a far end that changed its FEC offer
+  feedthrough budget yet), the FEC counters in the top-level counter check, a dedicated retrain
+  cause for a far end that changed its FEC offer
   (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this end).
 - Not built, next release: the low-power link state with its quiesce handshake, cut-through
   receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
