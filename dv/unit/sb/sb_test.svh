@@ -246,13 +246,28 @@ class sb_test;
       for (int e = 0; e < 2; e++) begin
         gys_reg_pkg::irq_vec_t n;
         gys_reg_pkg::irq_vec_t rise;
+        int unsigned b;
         n = r[e];
+        // Any cause but the far end's own (FAR_ERR, FAR_LINK, FAR_DBG), whose rise raises no
+        // interrupt at the other end (no echo): one of the other bits of the chosen line.
         case ($urandom_range(
             3
         ))
-          0: n.err[$urandom_range(gys_reg_pkg::IRQ_ERR_W-2)] = 1'b1;
-          1: n.link[$urandom_range(gys_reg_pkg::IRQ_LINK_W-2)] = 1'b1;
-          2: n.dbg[$urandom_range(gys_reg_pkg::IRQ_DBG_W-2)] = 1'b1;
+          0: begin
+            b = $urandom_range(gys_reg_pkg::IRQ_ERR_W - 2);
+            if (b >= gys_reg_pkg::IE_FAR_ERR) b++;
+            n.err[b] = 1'b1;
+          end
+          1: begin
+            b = $urandom_range(gys_reg_pkg::IRQ_LINK_W - 2);
+            if (b >= gys_reg_pkg::IL_FAR_LINK) b++;
+            n.link[b] = 1'b1;
+          end
+          2: begin
+            b = $urandom_range(gys_reg_pkg::IRQ_DBG_W - 2);
+            if (b >= gys_reg_pkg::ID_FAR_DBG) b++;
+            n.dbg[b] = 1'b1;
+          end
           default: n = '0;
         endcase
         rise = n & ~r[e];
