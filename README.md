@@ -236,21 +236,20 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, on the RTL and tests of this README: `.ci/run` from a clean clone with an empty HOME
-(`env -i HOME= PATH=$PATH`) on the 8-core machine, first under `taskset -c 0,1` (stopped after
-136 runs, layouts and a synthesis on the other cores), then again in the same tree with `JOBS=7`,
-its builds from that first run's ccache: 402 runs passed, 0 failed, 10 known failures
-(`dv/known_failures`); the planted double-replay bug caught; every top-level covergroup bin hit;
-formal 30 tasks passed (245 s of CPU); the runner's CPU total 8,273 s (builds 2,931 s, runs 5,341
-s, on a loaded machine). The coverage step of that run failed on the missing coverage files of
-the known-failing runs (they stop before writing it); `dv/bin/cov_report` now names and skips
-them, and run again on that run's files it passed: lines 6,370 of 6,433 (99.0 %), branches 2,738
-of 2,794 (98.0 %), `rtl/fec` 90.0 / 88.4 %. Mutants: 30 rows, 28 killed, 2 waived (as before),
-418 s wall; `make ci` 2,256 s wall at 7 jobs. Not measured this time: the two-core wall time. The
-CPU total (about 4,100 s of runs and builds a core at two cores, plus formal, lint, elab and the
-mutants) puts it above the 45.6 minutes below: the counter check in every top-level test, the
-B-to-A latency sweep and the `fec` bench's three builds added more than the shorter sideband runs
-saved. The figures below are those of the earlier two-core run.
+Last run, on the RTL of this README: `.ci/run` from a clean clone with an empty HOME
+(`env -i HOME= PATH=$PATH`) on the 8-core machine with `JOBS=4`, not pinned (two layouts, a
+synthesis and other builds on the machine, load average 8 to 22), with an empty ccache: lint and
+elab passed (with `gys_fec` at three widths); formal 30 tasks passed (471 s wall, 282 s of CPU);
+428 runs of the per-landing set, 427 passed and 1 failed: `sb` events seed 13 at SOCKET, whose
+bench picked the far-end error cause by position (the top bit) while the FEC cause now sits
+above it; the bench picks the causes by name now and the `sb` bench's 28 runs (both sets) pass.
+The planted double-replay bug was caught; every top-level covergroup bin was hit; coverage 6,534
+of 6,594 lines (99.1 %) and 2,844 of 2,895 branches (98.2 %), `rtl/fec` 90.6 / 90.4 %. Mutants:
+30 rows, 27 killed, 2 waived (M04, M27, as before), M05 reported surviving because its expected
+message named the first STATUS read, which is FEC_STATUS now; the row's message covers the
+STATUS block now and the mutant, run again by hand on the `regs` status test, fails with it. The
+runner's CPU total was 11,683 s (builds 5,030 s, of which C++ 4,347 s; runs 6,654 s) on the
+loaded machine; `make ci` on two cores was not measured.
 
 `taskset -c 0,1 bash .ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
 so `JOBS=2` and an empty `build/ccache`, cores 0 and 1 to itself, the other six cores of the
@@ -315,9 +314,10 @@ Missed targets, open items and features not built:
   netlist in Verilator, 40 and 40 messages checked by the model; `gl_reset` in Icarus from X);
   the netlist with the FEC mode has not been synthesized or simulated.
 - CI time: `make ci` on two cores took 45.6 minutes in its last measurement, against the half
-  hour aimed at; within CI's limit of 120 minutes. Not measured again on two cores: the last run
-  (Checks of make ci) spent 8,273 s of CPU in the runner on a loaded machine, which puts two
-  cores above 45.6 minutes. Shorter `sb_errors`, `sb_crc_inject`, `sb_remote` and `reg_access`
+  hour aimed at; within CI's limit of 120 minutes. Not measured on two cores since; the last
+  run's CPU total on the loaded machine (11,683 s, Checks of make ci) would put two cores well
+  above that, and the FEC tests added runs to the `lane`, `link`, `tx_path` and `dbg` benches
+  (`.ci/run` took 86 minutes wall at `JOBS=4` on that machine). Shorter `sb_errors`, `sb_crc_inject`, `sb_remote` and `reg_access`
   (989 s of CPU against about 1,500 s, no check removed; test plan) saved less than was added:
   the counter check in every top-level test (about 13 s of CPU per SOCKET run, after reading
   only the low words), the latency test's sweep from B to A (the SOCKET latency run doubles) and
