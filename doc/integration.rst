@@ -380,5 +380,8 @@ the clock tree (the flow's own report, before routing), ``gys_regs`` -0.3 ps, ``
 +101.5 ps and ``gys_rx_buf`` +66.0 ps. ``gys_replay``, ``gys_rx_check`` and ``gys_regs`` were in
 detailed routing when these figures were written; ``gys_dbg`` and ``gys_rx_buf`` were stopped in
 global routing, ``gys_flit_pack`` and ``gys_tx_qos`` in placement, to free the machine for the
-checks; ``gys_sb`` was not run again.
+checks; ``gys_sb`` was not run again. In a second attempt on the RTL before the FEC mode
+(``PNR_CORES=3``, two layouts at a time, the machine shared with other builds) ``gys_tx_qos``
+reached detailed routing and ``gys_flit_pack`` the clock tree in about 4 h 20 min and 1 h 15 min
+when the run was stopped; ``gys_fec`` (new in the list) has not been laid out.
 

@@ -306,10 +306,12 @@ Missed targets, open items and features not built:
   registered message ready +143.4 ps). `gys_pcs` passes with its 30 ps hold repair margin (BC
   hold +23.4 ps; it had missed by 0.9 ps at 20 ps). With a 20 ps hold margin `gys_replay`,
   `gys_rx_check` and `gys_dbg` stopped at the repair's buffer cap in the clock-tree step; at
-  the 10 ps margin now in `syn/pnr.mk` they pass that step; `gys_replay`, `gys_rx_check` and
-  `gys_regs` were in detailed routing at the end of the run, the other units not laid out to the
-  end (`gys_flit_pack` is 68,052 cells and `gys_dbg` 56,352, past the size that routes in an
-  hour). State per unit: `doc/integration.rst`, Layout.
+  the 10 ps margin now in `syn/pnr.mk` they pass that step. Second attempts on the RTL before
+  the FEC mode: `gys_tx_qos` reached detailed routing and `gys_flit_pack` the clock tree when the
+  run was stopped (best figures so far are those before placement: +19.2 ps and +107.2 ps);
+  `gys_replay`, `gys_rx_check`, `gys_regs`, `gys_dbg`, `gys_rx_buf` and `gys_sb` were not run
+  again, `gys_fec` not at all (layouts take 1 to 3 hours each on three cores of the shared
+  machine). State per unit: `doc/integration.rst`, Layout.
 - `make gl` passed on the TESTCHIP netlist of the RTL before the FEC mode (`linkup` on the
   netlist in Verilator, 40 and 40 messages checked by the model; `gl_reset` in Icarus from X);
   the netlist with the FEC mode has not been synthesized or simulated.
