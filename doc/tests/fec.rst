@@ -116,8 +116,9 @@ Encoder:
   once a flit's first row is offered every cycle until its last row has a row offered;
   ``o_tx_first`` and ``o_tx_last`` on the first and last row only.
 * Injection: ``o_inj_pend`` while an accepted request waits; one ``o_inj_done`` per accepted
-  request, when the injected flit's last row is taken: the page does not say by which side, so
-  either at most 2 cycles after the encoder took it or in the cycle gys_mlane took it.
+  request, when the injected flit's last row is taken. The FEC page now says by which side (when
+  gys_mlane takes it); the check still accepts either that cycle or at most 2 cycles after the
+  encoder took the row, a tightening not made yet.
 
 Decoder (the scoreboard matches each copy to the oldest flit not yet delivered):
 
