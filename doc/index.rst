@@ -12,6 +12,7 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    spec/flit
    spec/lane
    spec/fec
+   spec/cut_through
    spec/protocol
    spec/interfaces
    spec/errors

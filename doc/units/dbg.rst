@@ -110,18 +110,18 @@ Capture
 T1 registers the event vector ANDed with the capture mask (the codes of the enabled trace
 groups), the code-trigger compare ``|(events & ((code ^ TRIG.code) & TRIG.mask) == 0)``, the
 timestamp and the contexts. A vector with a captured event, or with the trigger marker, goes
-into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 10
-(10 at SOCKET, 8 at TESTCHIP; checked at elaboration to stay within the 4,096 bits of a flop
+into the capture FIFO of ``CAP_DEPTH`` vectors, an eighth of the trace ring and at most 9
+(9 at SOCKET, 8 at TESTCHIP; checked at elaboration to stay within the 4,096 bits of a flop
 array). Bit 0 of the vector (code EVT_NONE, never an event) is the
 trigger marker. A FIFO entry keeps only the codes that can fire in the configuration and belong
 to a trace group, and the marker (a constant selection of the vector's bits, wiring only); the
 SLOTS_IN bits are not stored either, since a SLOTS_IN event is a nonzero slot count: the counts
 enter the FIFO zeroed where their code is not captured, and the bit is their OR at the FIFO's
-output (a 3-input OR per VC before the serializer's register). That is 205 of the 512 bits at
-SOCKET and 91 at TESTCHIP, with the slot counts, both contexts and the timestamp: an entry is
-402 bits at SOCKET (4,020 flops for the FIFO; storing the eight SLOTS_IN bits too would give
-4,100, above the flop-array limit, once the four FEC singletons joined) and 288 at TESTCHIP
-(2,304 flops). The FEC groups (FEC_HIST, FEC_SYM) are in no trace group: counted, able to
+output (a 3-input OR per VC before the serializer's register). That is 213 of the 512 bits at
+SOCKET and 93 at TESTCHIP, with the slot counts, both contexts and the timestamp: an entry is
+410 bits at SOCKET (3,690 flops for a FIFO of 9; ten entries, the depth before the per-VC abort
+group of the cut-through mode joined, would need 4,100, above the flop-array limit) and 290 at
+TESTCHIP (2,320 flops). The FEC groups (FEC_HIST, FEC_SYM) are in no trace group: counted, able to
 trigger on a code match, never captured; an entry's 3-bit count could not hold a FEC_SYM count
 of 8 (checked at elaboration). A vector meeting a full FIFO is dropped: its events are
 added to TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while
@@ -131,7 +131,7 @@ the FIFO; while the FIFO is full the cause waits.
 Burst guarantee: the events of one cycle can be many (every enabled trace group may fire in the
 same cycle: the per-VC transmit groups alone give up to 48 events a cycle at SOCKET, and a lane
 word can carry the per-lane groups of all nine lanes), while the serializer writes one entry per
-cycle. Any ``CAP_DEPTH + 1`` consecutive cycles with captured events (11 at SOCKET, 9 at
+cycle. Any ``CAP_DEPTH + 1`` consecutive cycles with captured events (10 at SOCKET, 9 at
 TESTCHIP), however many events each, are captured without a drop, starting from an empty FIFO
 and serializer: the serializer holds the first vector and the FIFO the others. The entries then
 leave at one per cycle; the next burst is safe once as many cycles have passed as the first had

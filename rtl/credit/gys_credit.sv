@@ -32,8 +32,8 @@ module gys_credit #(
     input  logic                 [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] i_consume_slots,
     output gys_pkg::credit_t     [NUM_VCS-1:0]                           o_avail,
     // Receiver side: slots written and freed in the receive buffer
-    input  logic                 [NUM_VCS-1:0][ $clog2(ROW_W/128+1)-1:0] i_rcvd_slots,
-    input  logic                 [NUM_VCS-1:0][ $clog2(ROW_W/128+1)-1:0] i_freed_slots,
+    input  logic                 [NUM_VCS-1:0][   gys_pkg::RX_CNT_W-1:0] i_rcvd_slots,
+    input  logic                 [NUM_VCS-1:0][   gys_pkg::RX_CNT_W-1:0] i_freed_slots,
     // This end's grants to the framer (snapshot) and credit-flit request
     output gys_pkg::credit_t     [NUM_VCS-1:0]                           o_grant_cum,
     output logic                                                         o_credit_flit_req,

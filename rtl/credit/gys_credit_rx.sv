@@ -21,7 +21,7 @@ module gys_credit_rx #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
     parameter int unsigned RXBUF_BYTES = 32768,
-    localparam int unsigned CNT_W = $clog2(ROW_W / 128 + 1)
+    localparam int unsigned CNT_W = gys_pkg::RX_CNT_W
 ) (
     // Clock, block reset and link reset
     input  logic                                                   i_clk,

@@ -71,11 +71,11 @@ module gys_dbg #(
   import gys_cfg_pkg::MAX_VCS;
 
   localparam int unsigned LANE_FIFO_DEPTH = 16;
-  // Trace capture FIFO, vectors: an eighth of the trace ring, at most 10 (its flop storage
+  // Trace capture FIFO, vectors: an eighth of the trace ring, at most 9 (its flop storage
   // stays within the 4,096 bits of a flop array). Any CAP_DEPTH + 1 consecutive cycles of
   // captured events, however many per cycle, are taken without a drop (the serializer holds
   // one vector, the FIFO the rest), and such a burst fits the ring.
-  localparam int unsigned CAP_DEPTH = (TRACE_DEPTH / 8 < 10) ? TRACE_DEPTH / 8 : 10;
+  localparam int unsigned CAP_DEPTH = (TRACE_DEPTH / 8 < 9) ? TRACE_DEPTH / 8 : 9;
   localparam int unsigned TIDX_W = $clog2(TRACE_DEPTH);
   localparam int unsigned CIDX_W = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1;
 

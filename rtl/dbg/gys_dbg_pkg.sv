@@ -137,6 +137,7 @@ package gys_dbg_pkg;
         v[evt_vc_code(EVG_MSG_OUT, q)] = c.msg_out[q];
         v[evt_vc_code(EVG_RXB_OVERRUN, q)] = c.rxb_overrun[q];
         v[evt_vc_code(EVG_RXB_LEN_ERR, q)] = c.rxb_len_err[q];
+        v[evt_vc_code(EVG_RXB_ABORT, q)] = c.rxb_abort[q];
       end
     end
     v[9'h020] = l.tx_data;

@@ -38,6 +38,7 @@ package gys_evt_pkg;
     logic [MAX_VCS-1:0]                msg_out;       // message delivered at the master (TLAST)
     logic [MAX_VCS-1:0]                rxb_overrun;   // slots beyond the VC's grants dropped
     logic [MAX_VCS-1:0]                rxb_len_err;   // received message longer than 5 slots
+    logic [MAX_VCS-1:0]                rxb_abort;     // message ended by the abort beat
     // gys_flit_pack, gys_credit
     logic                              pack_flit;     // flit body closed
     logic                              pack_timeout;  // partial flit closed by the timeout
@@ -177,7 +178,8 @@ package gys_evt_pkg;
   localparam int unsigned EVG_MSG_OUT = 6;
   localparam int unsigned EVG_RXB_OVERRUN = 7;
   localparam int unsigned EVG_RXB_LEN_ERR = 8;
-  localparam int unsigned EVG_VC_GROUPS = 9;
+  localparam int unsigned EVG_RXB_ABORT = 9;  // cut-through: message aborted by a bad flit
+  localparam int unsigned EVG_VC_GROUPS = 10;
 
   // Per-lane groups: code = EVT_LANE_BASE + 16 * group + lane (physical lane, or logical
   // lane for BIP and deskew)
@@ -215,7 +217,7 @@ package gys_evt_pkg;
   localparam int unsigned TRG_LINK_RX = 3;  // lane singletons 0x02C..0x034
   localparam int unsigned TRG_TRAIN = 4;  // lane singletons 0x035..0x038
   localparam int unsigned TRG_VC_TX = 5;  // VC groups 0..5
-  localparam int unsigned TRG_VC_RX = 6;  // VC groups 6..8
+  localparam int unsigned TRG_VC_RX = 6;  // VC groups 6..9
   localparam int unsigned TRG_LANE_ERR = 7;  // lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK,
                                              // BIP_ERR, DESKEW_OVF, INJ_BIT_FLIP
   localparam int unsigned TRG_LANE_LOCK = 8;  // lane groups LOCK_GAINED, LOCK_LOST

@@ -140,6 +140,30 @@ package gys_pkg;
 
   localparam int unsigned SLOT_TAG_W = $bits(slot_tag_t);
 
+  // Receive mode of the slot stream, set at the link reset (RX_CTRL.CUT_THROUGH).
+  typedef enum logic {
+    RXM_STORE_FWD = 1'b0,  // a flit's entries leave gys_rx_check after its CRC and sequence check
+    RXM_CUT_THRU  = 1'b1   // entries leave as rows arrive, tentative until the flit's verdict
+  } rx_mode_e;
+
+  // Per-entry control of the slot stream. Store-and-forward entries are all zero (committed).
+  // In cut-through every entry of a data flit is tentative; the flit's last entry (entry
+  // ROWS_PER_FLIT-1, sent even with no valid slot) carries the verdict of the whole flit: good
+  // commits every tentative slot since the previous verdict, bad rolls them back. flit_tgl
+  // alternates per flit, so that the receive buffer rolls back a flit whose verdict was lost.
+  typedef struct packed {
+    logic tentative;  // the entry's slots wait for a verdict
+    logic verdict;    // this entry closes its flit (with tentative)
+    logic good;       // with verdict: commit (1) or roll back (0) the flit
+    logic flit_tgl;   // with tentative: flit index modulo 2
+  } entry_ctl_t;
+
+  localparam int unsigned ENTRY_CTL_W = $bits(entry_ctl_t);
+
+  // Width of the per-VC slot counts from gys_rx_buf to gys_credit (received, freed): a good
+  // verdict in cut-through reports up to SLOTS_PER_FLIT slots of one VC in one cycle.
+  localparam int unsigned RX_CNT_W = $clog2(SLOTS_PER_FLIT + 1);
+
   // ---------------------------------------------------------------------------------------
   // Lane format
   // ---------------------------------------------------------------------------------------
@@ -260,7 +284,8 @@ package gys_pkg;
     RC_FAR_REQ      = 4'd9,   // the far end asked to fail a lane in use
     RC_LINK_DISABLE = 4'd10,  // link disabled by software
     RC_CLEAR_FAILED = 4'd11,  // software cleared the failed lanes
-    RC_RETURN       = 4'd12   // a failed lane came back: return to full width
+    RC_RETURN       = 4'd12,  // a failed lane came back: return to full width
+    RC_FAR_FEC      = 4'd13   // the far end changed its FEC offer (link reset here)
   } retrain_cause_e;
 
   // PRBS test mode of a lane.

@@ -95,6 +95,7 @@ package gys_reg_pkg;
   localparam reg_addr_t R_CREDIT_RESERVE0 = 16'h0180;  // + 4 * vc
   localparam reg_addr_t R_CREDIT_CAP0 = 16'h01A0;  // + 4 * vc
   localparam reg_addr_t R_FEC_CTRL = 16'h01C0;
+  localparam reg_addr_t R_RX_CTRL = 16'h01C4;  // [0] CUT_THROUGH, link reset
   localparam reg_addr_t R_TS_TABLE0 = 16'h0200;  // + 4 * entry, 64 entries
 
   // ---------------------------------------------------------------------------------------

@@ -24,30 +24,34 @@ module gys_rx_buf #(
     parameter int unsigned RXBUF_BYTES = 32768
 ) (
     // Clock, block reset and link reset (both synchronous, active low, core clock)
-    input  logic                                                                    i_clk,
-    input  logic                                                                    i_rst_n,
-    input  logic                                                                    i_link_rst_n,
+    input  logic                                                                   i_clk,
+    input  logic                                                                   i_rst_n,
+    input  logic                                                                   i_link_rst_n,
     // This end's cumulative grants per VC (gys_credit o_grant_cum)
-    input  gys_pkg::credit_t   [              NUM_VCS-1:0]                          i_grant_cum,
+    input  gys_pkg::credit_t    [              NUM_VCS-1:0]                        i_grant_cum,
     // Slots from the lane-to-core FIFO
-    input  logic                                                                    i_slot_valid,
-    output logic                                                                    o_slot_ready,
-    input  gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0]                          i_slot_tag,
-    input  logic               [ROW_W/gys_pkg::SLOT_W-1:0][    gys_pkg::SLOT_W-1:0] i_slot_data,
+    input  logic                                                                   i_slot_valid,
+    output logic                                                                   o_slot_ready,
+    input  gys_pkg::slot_tag_t  [ROW_W/gys_pkg::SLOT_W-1:0]                        i_slot_tag,
+    input  logic                [ROW_W/gys_pkg::SLOT_W-1:0][  gys_pkg::SLOT_W-1:0] i_slot_data,
+    input  gys_pkg::entry_ctl_t                                                    i_slot_ctl,
+    // Receive mode: cut-through egress rules (stable while the link is up)
+    input  logic                                                                   i_cut_thru,
     // Fabric egress: AXI4-Stream master per VC
-    output logic               [              NUM_VCS-1:0]                          o_m_tvalid,
-    input  logic               [              NUM_VCS-1:0]                          i_m_tready,
-    output logic               [              NUM_VCS-1:0][              ROW_W-1:0] o_m_tdata,
-    output logic               [              NUM_VCS-1:0][            ROW_W/8-1:0] o_m_tkeep,
-    output logic               [              NUM_VCS-1:0]                          o_m_tlast,
-    output logic               [              NUM_VCS-1:0]                          o_m_tuser,
+    output logic                [              NUM_VCS-1:0]                        o_m_tvalid,
+    input  logic                [              NUM_VCS-1:0]                        i_m_tready,
+    output logic                [              NUM_VCS-1:0][            ROW_W-1:0] o_m_tdata,
+    output logic                [              NUM_VCS-1:0][          ROW_W/8-1:0] o_m_tkeep,
+    output logic                [              NUM_VCS-1:0]                        o_m_tlast,
+    output logic                [              NUM_VCS-1:0]                        o_m_tuser,
     // Credit accounting to gys_credit
-    output logic               [              NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0] o_rcvd_slots,
-    output logic               [              NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0] o_freed_slots,
+    output logic                [              NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0] o_rcvd_slots,
+    output logic                [              NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0] o_freed_slots,
     // Events
-    output logic               [              NUM_VCS-1:0]                          o_evt_msg_out,
-    output logic               [              NUM_VCS-1:0]                          o_evt_overrun,
-    output logic               [              NUM_VCS-1:0]                          o_evt_len_err
+    output logic                [              NUM_VCS-1:0]                        o_evt_msg_out,
+    output logic                [              NUM_VCS-1:0]                        o_evt_overrun,
+    output logic                [              NUM_VCS-1:0]                        o_evt_len_err,
+    output logic                [              NUM_VCS-1:0]                        o_evt_abort
 );
 
   // ---------------------------------------------------------------------------------------
@@ -102,6 +106,8 @@ module gys_rx_buf #(
   vvec_t                                                      s2_overrun;
   logic                                                       s2_fire;
   logic                                                       in_drop;
+  logic               [  NUM_VCS-1:0][ CNT_W-1:0]             rcvd_row;
+  logic               [  NUM_VCS-1:0][ CNT_W-1:0]             freed_beat;
   vvec_t                                                      overrun_r;
   vvec_t                                                      overrun_nxt;
   logic               [   FREE_W-1:0]                         freed_pages;
@@ -198,7 +204,7 @@ module gys_rx_buf #(
       .o_eom        (s2_eom),
       .o_poison     (s2_poison),
       .o_overrun    (s2_overrun),
-      .o_rcvd       (o_rcvd_slots)
+      .o_rcvd       (rcvd_row)
   );
 
   assign overrun_nxt = s2_fire ? s2_overrun : '0;
@@ -329,12 +335,26 @@ module gys_rx_buf #(
         .o_tkeep      (o_m_tkeep[v]),
         .o_tlast      (o_m_tlast[v]),
         .o_tuser      (o_m_tuser[v]),
-        .o_freed      (o_freed_slots[v]),
+        .o_freed      (freed_beat[v]),
         .o_evt_msg_out(o_evt_msg_out[v])
     );
   end
 
   assign o_evt_overrun = overrun_r;
+
+  // Slot counts to gys_credit at the width of the cut-through commit report.
+  always_comb begin : c_slot_counts
+    for (int v = 0; v < NUM_VCS; v++) begin
+      o_rcvd_slots[v]  = gys_pkg::RX_CNT_W'(rcvd_row[v]);
+      o_freed_slots[v] = gys_pkg::RX_CNT_W'(freed_beat[v]);
+    end
+  end
+
+  // Cut-through is not built yet: entries are taken as committed, no abort beat.
+  logic unused_ct;
+
+  assign unused_ct   = ^{i_slot_ctl, i_cut_thru};
+  assign o_evt_abort = '0;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

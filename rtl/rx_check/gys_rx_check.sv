@@ -35,11 +35,14 @@ module gys_rx_check #(
     input logic i_vrd_valid,
     input logic i_vrd_drop,
     input logic i_vrd_uncorr,
+    // Receive mode (stable while the link is up)
+    input gys_pkg::rx_mode_e i_rx_mode,
     // Accepted slots to the lane-to-core FIFO
     output logic o_slot_valid,
     input logic i_slot_ready,
     output gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0] o_slot_tag,
     output logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] o_slot_data,
+    output gys_pkg::entry_ctl_t o_slot_ctl,
     // To this end's replay unit
     output logic o_rx_ack_valid,
     output gys_pkg::seq_t o_rx_ack,
@@ -542,6 +545,12 @@ module gys_rx_check #(
   assign o_evt_episode    = evt_episode_r;
   assign o_evt_bad_ctrl   = evt_bad_ctrl_r;
   assign o_evt_bad_slot   = evt_bad_slot_r;
+
+  // Cut-through is not built yet: every entry leaves after its flit's decision, committed.
+  logic unused_rx_mode;
+
+  assign unused_rx_mode = ^i_rx_mode;
+  assign o_slot_ctl     = '0;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

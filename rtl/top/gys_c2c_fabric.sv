@@ -84,8 +84,6 @@ module gys_c2c_fabric #(
     $error("gys_c2c_fabric: NUM_VCS, ROW_W or RXBUF_BYTES out of range");
   end
 
-  localparam int unsigned SLOTS_PER_ROW = ROW_W / gys_pkg::SLOT_W;
-  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS_PER_ROW + 1);
   localparam int unsigned CREDIT_BUS_W = NUM_VCS * gys_pkg::CREDIT_W;
 
   // ---------------------------------------------------------------------------------------
@@ -265,10 +263,10 @@ module gys_c2c_fabric #(
   // ---------------------------------------------------------------------------------------
   // Receive: credits and the receive buffer
   // ---------------------------------------------------------------------------------------
-  logic [NUM_VCS-1:0][SLOT_CNT_W-1:0] rcvd_slots;
-  logic [NUM_VCS-1:0][SLOT_CNT_W-1:0] freed_slots;
-  logic [NUM_VCS-1:0][          10:0] held_slots;
-  logic                               evt_credit_flit_req;
+  logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0] rcvd_slots;
+  logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0] freed_slots;
+  logic [NUM_VCS-1:0][                 10:0] held_slots;
+  logic                                      evt_credit_flit_req;
 
   gys_credit #(
       .NUM_VCS    (NUM_VCS),
@@ -297,7 +295,9 @@ module gys_c2c_fabric #(
   logic [NUM_VCS-1:0] evt_rxb_msg_out;
   logic [NUM_VCS-1:0] evt_rxb_overrun;
   logic [NUM_VCS-1:0] evt_rxb_len_err;
+  logic [NUM_VCS-1:0] evt_rxb_abort;
 
+  // Store-and-forward only so far: the receive buffer takes every entry as committed.
   gys_rx_buf #(
       .NUM_VCS    (NUM_VCS),
       .ROW_W      (ROW_W),
@@ -311,6 +311,8 @@ module gys_c2c_fabric #(
       .o_slot_ready (o_slot_ready),
       .i_slot_tag   (i_slot_tag),
       .i_slot_data  (i_slot_data),
+      .i_slot_ctl   ('0),
+      .i_cut_thru   (1'b0),
       .o_m_tvalid   (o_m_axis_tvalid),
       .i_m_tready   (i_m_axis_tready),
       .o_m_tdata    (o_m_axis_tdata),
@@ -321,7 +323,8 @@ module gys_c2c_fabric #(
       .o_freed_slots(freed_slots),
       .o_evt_msg_out(evt_rxb_msg_out),
       .o_evt_overrun(evt_rxb_overrun),
-      .o_evt_len_err(evt_rxb_len_err)
+      .o_evt_len_err(evt_rxb_len_err),
+      .o_evt_abort  (evt_rxb_abort)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -355,6 +358,7 @@ module gys_c2c_fabric #(
       o_evt_core.msg_out[v]      = evt_rxb_msg_out[v];
       o_evt_core.rxb_overrun[v]  = evt_rxb_overrun[v];
       o_evt_core.rxb_len_err[v]  = evt_rxb_len_err[v];
+      o_evt_core.rxb_abort[v]    = evt_rxb_abort[v];
       o_evt_core.inj_poison[v]   = evt_qos_inj_poison[v];
     end
     o_evt_core.pack_flit    = evt_pack_flit;

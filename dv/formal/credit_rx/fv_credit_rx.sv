@@ -74,6 +74,18 @@ module fv_credit_rx #(
   s_t [NUM_VCS-1:0] h_capr0_r;
   s_t h_lent_sum;
 
+  // The unit takes counts of gys_pkg::RX_CNT_W bits (a cut-through commit reports up to a
+  // flit's slots at once); the proof drives at most SPR per cycle, as store-and-forward does.
+  logic [NUM_VCS-1:0][RX_CNT_W-1:0] rcvd_dut;
+  logic [NUM_VCS-1:0][RX_CNT_W-1:0] freed_dut;
+
+  always_comb begin : c_dut_counts
+    for (int v = 0; v < NUM_VCS; v++) begin
+      rcvd_dut[v]  = RX_CNT_W'(i_rcvd_slots[v]);
+      freed_dut[v] = RX_CNT_W'(i_freed_slots[v]);
+    end
+  end
+
   gys_credit_rx #(
       .NUM_VCS    (NUM_VCS),
       .ROW_W      (ROW_W),
@@ -84,8 +96,8 @@ module fv_credit_rx #(
       .i_link_rst_n   (i_link_rst_n),
       .i_reserve_pages(i_reserve_pages),
       .i_cap_slots    (i_cap_slots),
-      .i_rcvd_slots   (i_rcvd_slots),
-      .i_freed_slots  (i_freed_slots),
+      .i_rcvd_slots   (rcvd_dut),
+      .i_freed_slots  (freed_dut),
       .o_grant_cum    (grant_cum),
       .o_held_slots   ()
   );

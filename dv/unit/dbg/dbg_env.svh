@@ -96,10 +96,10 @@ class dbg_env;
   endtask
 
   // Cycles in a row of captured events, however many per cycle, that the capture takes without
-  // a drop (unit page: a capture FIFO of an eighth of the ring, at most 10 vectors, and the
+  // a drop (unit page: a capture FIFO of an eighth of the ring, at most 9 vectors, and the
   // vector in the serializer).
   function int unsigned cap_burst();
-    return ((depth / 8 < 10) ? depth / 8 : 10) + 1;
+    return ((depth / 8 < 9) ? depth / 8 : 9) + 1;
   endfunction
 
   task trace_status(output int unsigned state, output int unsigned held, output bit wrapped);

@@ -7,7 +7,7 @@ interface rx_path_if;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned RW = gys_pkg::MAX_ROW_W;
   localparam int unsigned SPRM = RW / gys_pkg::SLOT_W;
-  localparam int unsigned CW = 3;  // slot-count width at the largest row
+  localparam int unsigned CW = gys_pkg::RX_CNT_W;  // slot-count width to gys_credit
 
   // Clock, block reset and link reset
   logic clk;

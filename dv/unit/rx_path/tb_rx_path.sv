@@ -14,7 +14,7 @@ module tb_rx_path #(
   localparam int unsigned RXBUF_BYTES = gys_cfg_pkg::RXBUF_BYTES_TAB[CONFIG];
   localparam int unsigned ROW_W = 64 * NUM_LANES;
   localparam int unsigned SPR = ROW_W / gys_pkg::SLOT_W;
-  localparam int unsigned CNT_W = $clog2(SPR + 1);
+  localparam int unsigned CNT_W = gys_pkg::RX_CNT_W;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned HALF_PERIOD = 5;
 
@@ -98,6 +98,8 @@ module tb_rx_path #(
       .o_slot_ready (vif.slot_ready),
       .i_slot_tag   (slot_tag),
       .i_slot_data  (slot_data),
+      .i_slot_ctl   ('0),
+      .i_cut_thru   (1'b0),
       .o_m_tvalid   (m_tvalid),
       .i_m_tready   (vif.m_tready[NUM_VCS-1:0]),
       .o_m_tdata    (m_tdata),
@@ -108,7 +110,8 @@ module tb_rx_path #(
       .o_freed_slots(freed_slots),
       .o_evt_msg_out(evt_msg_out),
       .o_evt_overrun(evt_overrun),
-      .o_evt_len_err(evt_len_err)
+      .o_evt_len_err(evt_len_err),
+      .o_evt_abort  ()
   );
 
   gys_credit #(

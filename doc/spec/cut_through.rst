@@ -1,0 +1,142 @@
+Cut-through receive with late poison
+====================================
+
+This page fixes the receive mode in which a message may leave on its VC master before the CRC
+of its flit is checked: the slot stream between gys_rx_check and gys_rx_buf in that mode, the
+verdict that commits or rolls back a flit, the abort beat, the redelivery of an aborted message,
+and the register fields, events and targets of the mode. Flits, rows, slots, entries and the
+receiver rules are those of the flit format, protocol and unit interfaces pages.
+
+Mode
+----
+
+* ``RX_CTRL.CUT_THROUGH`` (a link-reset field) selects the receive mode of this end:
+  store-and-forward (0, the reset value) or cut-through (1). The mode in effect is taken at the
+  link reset and reported in ``LINK_STATUS.CUT_THROUGH``; changing the field takes a link reset.
+  The two ends may differ: nothing in the flit format, the protocol or the far end's behaviour
+  changes (replay, NACK episodes and credits are those of the protocol page).
+* Store-and-forward is the behaviour of the unit interfaces page: a flit's entries leave
+  gys_rx_check only after its CRC and sequence check, and all of them are committed.
+* The mode reaches gys_rx_check as ``i_rx_mode`` (lane domain, ``gys_pkg::rx_mode_e``) and
+  gys_rx_buf as ``i_cut_thru`` (core domain); both are stable while the link is up and change
+  only during the link reset, when neither unit holds an open flit.
+
+Slot stream in cut-through
+--------------------------
+
+Each lane-to-core FIFO entry carries, beside its slot positions and tags, an
+``gys_pkg::entry_ctl_t``: ``tentative``, ``verdict``, ``good`` and ``flit_tgl``. In
+store-and-forward all four are zero.
+
+In cut-through, for every data flit (header TYPE 1 or more; control flits give no entry):
+
+* Entry *e* (slot positions ``SLOTS_PER_ROW*e`` onward, flit bits ``ROW_W*e+96`` up, as in
+  store-and-forward) is sent as soon as rows *e* and *e+1* are in, for *e* = 0 to
+  ``ROWS_PER_FLIT-2``, when it holds at least one valid slot; its tags come from the header
+  (row 0) alone. Every such entry is ``tentative``.
+* Entry ``ROWS_PER_FLIT-1`` is always sent, after the flit's decision, with ``tentative`` and
+  ``verdict`` set, whether or not it holds a valid slot. ``good`` is the flit's verdict:
+  1 when the flit is accepted in order with its slots (CRC good, SEQ = E, link initialized, no
+  bad slot code; in FEC mode a good or corrected final copy), 0 otherwise (CRC failure, sequence
+  gap, duplicate, bad slot code, before ``i_init_done``, a FEC *drop* or *uncorrectable* copy).
+  A verdict of 0 covers the entry's own slots too.
+* ``flit_tgl`` is the same on all entries of one flit and alternates from flit to flit (the
+  flits that send entries).
+* A flit cut short after it sent an entry (a first row inside the open flit, or the lanes going
+  down) gets a verdict entry with ``good`` 0 and no valid slot.
+* Sequence and duplicate decisions, ACK, credit fields, NACK episodes and events are those of
+  store-and-forward and are taken at the same decision cycle; only the slots leave earlier.
+* Latency: entry *e* < ``ROWS_PER_FLIT-1`` leaves 2 lane cycles after the cycle its row *e+1*
+  arrives; the verdict entry leaves in the cycle store-and-forward sends its first entry (3 lane
+  cycles after the flit's last row). So at most one entry per lane cycle leaves, flits back to
+  back at x8 included.
+* ``i_slot_ready`` low when an entry is offered is an overflow, as in store-and-forward (counted,
+  the entry lost; the FIFO is sized so that it does not happen): the flit of a lost tentative
+  entry gets the verdict 0. A lost verdict entry is found by the receive buffer from the next
+  tentative entry's ``flit_tgl``.
+
+In FEC mode a flit that needs correction first comes as a *drop* copy: its entries leave
+tentatively and its verdict is 0 with no NACK; the corrected copy follows as a new flit (the
+other ``flit_tgl``) and takes the place of the rolled-back slots with no replay.
+
+Receive buffer in cut-through
+-----------------------------
+
+Terms: per VC the *slot stream* is the sequence of the VC's admitted slots in arrival order;
+the *commit point* is the end of the slots of the last flit with a good verdict. Slots after the
+commit point are *tentative*. Tentative slots always are the youngest slots of each VC.
+
+* **Admission.** Tentative slots pass the grant check like committed ones, with the tentative
+  slots of the open flit counted against the room (so a flit never exceeds the grants), but are
+  neither in ``received`` nor in ``o_rcvd_slots`` until the verdict. A good verdict adds the
+  flit's admitted slots of each VC to ``received`` and reports them in ``o_rcvd_slots`` in one
+  cycle (``gys_pkg::RX_CNT_W`` bits per VC: up to ``SLOTS_PER_FLIT``).
+* **Commit.** A good verdict moves every VC's commit point to the end of its slots.
+* **Rollback.** A verdict of 0, a tentative entry with the other ``flit_tgl`` while slots of
+  the open flit wait for their verdict (the verdict was lost: the open flit is rolled back before
+  the new entry is taken), or a link reset with tentative slots, rolls every VC back to its
+  state before the flit: its tentative slots are removed wherever they are (staging, pending
+  pages, page lists, head queues, slot queue), the pages allocated for them are returned to
+  the free list, the tail-page staging, fill and open-message length are restored, and the
+  tentative grant count is cleared. Rollback takes a bounded number of cycles (at most
+  ``NUM_PAGES_FLIT + 2``, where ``NUM_PAGES_FLIT = ceil((SLOTS_PER_FLIT + NUM_VCS * (SPR - 1))
+  / SPR)`` is the most pages one flit can fill: 10 at SOCKET, 15 at TESTCHIP), with no loop or
+  search over the buffer's pages (the unit keeps the pages the open flit took); ``o_slot_ready`` is low while it lasts. The free count after the rollback
+  equals the free count at the flit's first entry plus the pages egress freed since.
+* **Egress.** A beat of a message's slots that does not hold the message's end slot leaves as
+  soon as its slots are in the slot queue, tentative or not; the beat that holds the end slot
+  (TLAST) is formed only when that slot is committed. So no TLAST beat leaves while a flit
+  holding part of its message is unverified.
+* **Abort beat.** When a rollback removes slots of a message whose first beat has already been
+  transferred, that VC's master ends the message with the *abort beat*: TLAST 1, TUSER 1, TKEEP
+  all zero, TDATA zero. A beat already presented (TVALID high) is not withdrawn: it transfers
+  first, and the abort beat follows it. A message poisoned at its source still ends with a
+  TLAST beat whose TKEEP is not zero, so the fabric tells the two apart by TKEEP. Each abort
+  beat pulses ``o_evt_abort[v]``. A message that had not begun egress is rolled back silently.
+* **Redelivery.** The slots of the message at the head of a VC's egress stay in the unit until
+  its good TLAST beat transfers; pages may be freed when read, as in store-and-forward, since
+  the retained slots are in the slot queue, which holds at least five slots beyond one beat
+  (``max(4 * SPR, 8)`` slots). After an abort the message is sent again from its first slot,
+  whole and in order, once the replay has brought its rolled-back slots; a first part that came
+  in an earlier good flit (which go-back-N does not resend) is still there.
+* **Freed slots.** In cut-through a message's slots are reported in ``o_freed_slots`` when its
+  good TLAST beat transfers (all of them, at most five); in store-and-forward per beat, as
+  before. An aborted message's beats free nothing.
+* Every message completes exactly once and in order per VC; the credit balance holds.
+
+Store-and-forward in gys_rx_buf is unchanged by this page but for the widths of
+``o_rcvd_slots`` and ``o_freed_slots``: a beat is formed only when its whole message is stored.
+
+Ports added
+-----------
+
+==============  ==========================  ====================================================
+Unit            Port                        Meaning
+==============  ==========================  ====================================================
+gys_rx_check    ``i_rx_mode``               receive mode (``rx_mode_e``), lane domain
+gys_rx_check    ``o_slot_ctl``              ``entry_ctl_t`` of the entry at ``o_slot_*``
+gys_rx_buf      ``i_cut_thru``              cut-through egress rules, core domain
+gys_rx_buf      ``i_slot_ctl``              ``entry_ctl_t`` of the entry at ``i_slot_*``
+gys_rx_buf      ``o_evt_abort[v]``          abort beat transferred on VC *v*
+gys_rx_buf      ``o_rcvd_slots[v]``,        now ``gys_pkg::RX_CNT_W`` bits per VC
+                ``o_freed_slots[v]``
+gys_credit      ``i_rcvd_slots[v]``,        now ``gys_pkg::RX_CNT_W`` bits per VC
+                ``i_freed_slots[v]``
+==============  ==========================  ====================================================
+
+Registers, events, trace
+------------------------
+
+* ``RX_CTRL`` (0x1C4, tuning block, effect *link reset*, reset 0): [0] ``CUT_THROUGH``.
+* ``LINK_STATUS`` [16] ``CUT_THROUGH``: the receive mode in effect since the last link reset.
+* Per-VC event group ``EVG_RXB_ABORT`` (``gys_evt_pkg``, codes 0x088 + VC): aborted messages,
+  counted by gys_dbg and traced in the ``TRG_VC_RX`` group.
+
+Targets (SOCKET)
+----------------
+
+* Idle latency in cut-through, one message, zero-delay channel, worst of the arrival-phase sweep
+  at x8, fabric in to the far TLAST: at most 52 core cycles (store-and-forward keeps at most 60).
+* Throughput in cut-through: both directions, all VCs, 80-byte messages, at least 0.68 messages
+  per lane cycle; one corrupted flit at full load with a 100-lane-cycle round trip loses at most
+  the round trip plus 40 lane cycles.
