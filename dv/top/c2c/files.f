@@ -9,6 +9,7 @@ dv/env/axi/c2c_axi_if.sv
 dv/env/sb/c2c_sb_if.sv
 dv/env/sb/c2c_sb_channel.sv
 dv/env/c2c_tune_if.sv
+dv/unit/fec/fec_ref_pkg.sv
 dv/env/c2c_cov_pkg.sv
 dv/env/c2c_cov_if.sv
 dv/env/c2c_lane_channel.sv

@@ -120,7 +120,8 @@ module tb_c2c #(
   );
 
   c2c_end #(
-      .CONFIG(CONFIG)
+      .CONFIG (CONFIG),
+      .END_IDX(0)
   ) u_a (
       .i_clk_core(clk_core_a),
       .i_clk_lane(clk_lane_a),
@@ -146,7 +147,8 @@ module tb_c2c #(
   );
 
   c2c_end #(
-      .CONFIG(CONFIG)
+      .CONFIG (CONFIG),
+      .END_IDX(1)
   ) u_b (
       .i_clk_core(clk_core_b),
       .i_clk_lane(clk_lane_b),
