@@ -12,6 +12,14 @@
 // Each flit header seen on logical lane 0 also feeds the link-layer view of c2c_lane_if
 // (flit kinds, new and resent SEQs, the receiver of the protocol page); every fault the view
 // cannot place in a flit is counted there.
+// FEC mode (ctl.fec_on): every flit is taken whole from all active lanes at the entrance (the
+// far end's transmit lanes are aligned: each lane carries its blocks of a flit in the same
+// block times), its line form is checked against the reference encoder of fec_ref_pkg, and
+// the wire errors the channel places itself (bursts in a block whose next block is a flit
+// block, decided one block late, so the channel needs a delay of a word or more) are followed
+// through a descrambler of the error stream into the bytes of the flits they hit; the
+// reference decoder then predicts the far end's verdict of each flit, which drives the
+// receiver view (a flit the decoder restores is received good).
 `timescale 1ps / 1fs
 module c2c_lane_channel #(
     parameter int unsigned NUM_PHY = 9,
@@ -37,11 +45,172 @@ module c2c_lane_channel #(
   localparam int unsigned SCR_TAP = 39;
   localparam int unsigned CLS_DEPTH = 128;  // above MAX_SKEW_WORDS + 1
   localparam int unsigned FLIT_BLKS = 32;  // blocks of a flit over all logical lanes
+  localparam int unsigned BLK_W = 64;  // payload bits of a block
+  localparam int unsigned FLIT_W = fec_ref_pkg::FLIT_W;
+  localparam int unsigned CRC_LSB = 8 * fec_ref_pkg::FRAMER_CRC;  // CRC-32 in the framer form
+  localparam int unsigned FEC_MAX_SLOTS = 14;  // data flit slots in FEC mode
+  localparam int unsigned SLOT14_CODE_LSB = 92;  // header bits of slot 14's slot code
+  localparam int unsigned HIST_BINS = 8;  // corrected flits by corrected symbols, 1 to 8
   typedef enum logic [1:0] {
     CLS_OTHER = 2'd0,
     CLS_AM    = 2'd1,
     CLS_SKIP  = 2'd2
   } cls_e;
+
+  // FEC mode: the flits being taken whole, by key (the lane edge count of the flit's first
+  // block time, the same on every lane): line form as sent, the descrambled wrong bits the
+  // channel put in it, blocks taken, lanes of the width, time of the first block, physical
+  // lane of each logical lane (4 bits each) and the TYPE of its header.
+  fec_ref_pkg::flit_t f_line[longint unsigned];
+  fec_ref_pkg::flit_t f_err[longint unsigned];
+  int unsigned f_n[longint unsigned];
+  int unsigned f_lanes[longint unsigned];
+  realtime f_t0[longint unsigned];
+  logic [31:0] f_phys[longint unsigned];
+  logic [3:0] f_type[longint unsigned];
+  fec_ref_pkg::flit_t null_line;  // the null idle flit's line form
+
+  initial null_line = fec_ref_pkg::encode(fec_ref_pkg::null_framer());
+
+  // The bytes an INJ_FEC_SYM injection changes (Forward error correction, Encoder): val in
+  // count consecutive bytes of logical lane lane's part of the flit at width lanes, from lane
+  // byte pos (the lane format's numbering); bytes past the lane's last byte are left alone.
+  function automatic fec_ref_pkg::flit_t inj_pattern(
+      int unsigned lane, int unsigned pos, int unsigned count, logic [7:0] val, int unsigned lanes);
+    fec_ref_pkg::flit_t x;
+    x = '0;
+    for (int unsigned m = pos; m < pos + count; m++) begin
+      if (m < fec_ref_pkg::lane_bytes(lanes)) x[8*fec_ref_pkg::lane_byte(lane, m, lanes)+:8] = val;
+    end
+    return x;
+  endfunction
+
+  // A new flit of key k, width code w, its first block entering now.
+  function automatic void fec_open(longint unsigned k, logic [1:0] w);
+    if (f_n.exists(k)) return;
+    f_line[k] = '0;
+    f_err[k] = '0;
+    f_n[k] = 0;
+    f_lanes[k] = 1 << w;
+    f_t0[k] = $realtime;
+    f_phys[k] = '0;
+    f_type[k] = '0;
+  endfunction
+
+  // Flits older than k still incomplete were cut short (the lanes left data mode).
+  function automatic void fec_purge(longint unsigned k);
+    longint unsigned j;
+    while (f_n.first(
+        j
+    ) && (j < k)) begin
+      ctl.fec_flits_cut++;
+      f_line.delete(j);
+      f_err.delete(j);
+      f_n.delete(j);
+      f_lanes.delete(j);
+      f_t0.delete(j);
+      f_phys.delete(j);
+      f_type.delete(j);
+    end
+  endfunction
+
+  // A complete flit: the transmitter's line form, then the far end's decoder and receiver.
+  function automatic void fec_done(longint unsigned k);
+    fec_ref_pkg::flit_t line;
+    fec_ref_pkg::flit_t err;
+    fec_ref_pkg::flit_t sent;
+    fec_ref_pkg::flit_t want;
+    fec_ref_pkg::flit_t framer;
+    fec_ref_pkg::flit_t rx;
+    fec_ref_pkg::dec_res_t res;
+    int unsigned lanes;
+    realtime t0;
+    logic [31:0] phys;
+    bit good;
+    line  = f_line[k];
+    err   = f_err[k];
+    lanes = f_lanes[k];
+    t0    = f_t0[k];
+    phys  = f_phys[k];
+    fec_purge(k);
+    f_line.delete(k);
+    f_err.delete(k);
+    f_n.delete(k);
+    f_lanes.delete(k);
+    f_t0.delete(k);
+    f_phys.delete(k);
+    f_type.delete(k);
+    ctl.fec_flits++;
+    if (ctl.fec_flits == 1) $display("%m: FEC mode: first flit taken whole at %0t", t0);
+    // The transmitter: the line form of the specification's encoder over the framer form, or
+    // that line form with the pattern of an injection the test requested.
+    sent = line;
+    if (line == null_line) begin
+      framer = fec_ref_pkg::null_framer();
+      want   = line;
+    end else begin
+      framer = fec_ref_pkg::to_framer(line);
+      want   = fec_ref_pkg::encode(framer);
+      if ((want != line) && (ctl.fec_inj_pend != 0)) begin
+        sent = line ^ inj_pattern(ctl.fec_inj_lane, ctl.fec_inj_pos, ctl.fec_inj_count,
+                                  ctl.fec_inj_val, lanes);
+        framer = fec_ref_pkg::to_framer(sent);
+        want = fec_ref_pkg::encode(framer);
+        if (want != sent) begin
+          $fatal(1, "%m: FEC flit %0d (%0t): not the line form of the encoder, %s", ctl.fec_flits,
+                 t0, "with or without the injection expected");
+        end
+        ctl.fec_inj_pend--;
+        ctl.fec_inj_seen++;
+      end else if (want != line) begin
+        $fatal(1, "%m: FEC flit %0d (%0t, header %h): bytes 236 to 255 %h, the encoder gives %h",
+               ctl.fec_flits, t0, line[95:0], line[8*fec_ref_pkg::LINE_CRC+:160],
+               want[8*fec_ref_pkg::LINE_CRC+:160]);
+      end
+      if (fec_ref_pkg::crc32(framer) != framer[CRC_LSB+:32]) begin
+        $fatal(1, "%m: FEC flit %0d (%0t): CRC field %h, the CRC-32 of the framer form is %h",
+               ctl.fec_flits, t0, framer[CRC_LSB+:32], fec_ref_pkg::crc32(framer));
+      end
+    end
+    if (framer[3:0] != gys_pkg::FTYPE_CTRL) begin
+      if ((framer[3:0] > FEC_MAX_SLOTS) || (framer[SLOT14_CODE_LSB+:4] != 0)) begin
+        $fatal(1, "%m: FEC flit %0d (%0t): TYPE %0d, slot 14 code %h: at most %0d slots in FEC %s",
+               ctl.fec_flits, t0, framer[3:0], framer[SLOT14_CODE_LSB+:4], FEC_MAX_SLOTS, "mode");
+      end
+    end
+    // The far end's decoder takes the line form with the channel's wrong bits.
+    rx   = line ^ err;
+    good = 1'b1;
+    if (err != '0) ctl.fec_flits_hit++;
+    if (rx != want) begin
+      res = fec_ref_pkg::decode(rx, lanes);
+      if (res.internal) $fatal(1, "%m: FEC flit %0d: the reference decoder failed", ctl.fec_flits);
+      case (res.verdict)
+        fec_ref_pkg::V_CORR: begin
+          ctl.fec_corr++;
+          ctl.fec_hist[res.nsym-1]++;
+          for (int l = 0; l < int'(lanes); l++) ctl.fec_sym[phys[4*l+:4]] += res.lane_sym[l];
+        end
+        fec_ref_pkg::V_UNCORR: ctl.fec_uncorr++;
+        default: ;
+      endcase
+      if (res.verdict == fec_ref_pkg::V_UNCORR) begin
+        good = 1'b0;
+      end else if (res.framer != framer) begin
+        // Restored to another codeword: its CRC decides
+        good = (fec_ref_pkg::crc32(res.framer) == res.framer[CRC_LSB+:32]);
+        ctl.fec_miscorr++;
+        if (good) begin
+          $fatal(1, "%m: FEC flit %0d (%0t): %s", ctl.fec_flits, t0,
+                 "corrected to another flit that passes CRC-32: beyond the bench's prediction");
+        end
+      end
+      if (!good) ctl.fec_beyond++;
+    end
+    // The receiver of the protocol page, with the flit the transmitter meant
+    if (framer[3:0] != gys_pkg::FTYPE_CTRL) ctl.data_flit(int'(framer[14:5]), !good, t0);
+    else ctl.ctrl_flit(int'(framer[7:4]), !good, t0);
+  endfunction
 
   logic [NUM_PHY-1:0] out_am;  // the block leaving in this block time is an AM
   logic [NUM_PHY-1:0] out_skip;  // ... a SKIP
@@ -81,6 +250,19 @@ module c2c_lane_channel #(
     int unsigned grid_bt;
     logic am_o;
     logic skip_o;
+    // FEC mode: the block entered at the last edge, kept until this edge shows the next block
+    // (a burst placed in it must leave its copies in flit blocks): in a flit, its flit key and
+    // block, its payload as sent, the scrambled bits the channel flipped in it; the state of
+    // the error stream's descrambler; the lane's edge count and the key of its current flit.
+    bit pv_in;
+    longint unsigned pv_key;
+    int unsigned pv_blk;
+    logic [BLK_W-1:0] pv_d;
+    logic [BLK_W-1:0] pv_es;
+    logic [gys_pkg::LANE_ID_W-1:0] pv_lane;
+    logic [SCR_ST_W-1:0] err_st;
+    longint unsigned n_edge;
+    longint unsigned cur_key;
 
     assign out_am[p]   = am_o;
     assign out_skip[p] = skip_o;
@@ -97,6 +279,15 @@ module c2c_lane_channel #(
       grid_width = '0;
       grid_bt = 0;
       foreach (cls_buf[i]) cls_buf[i] = CLS_OTHER;
+      pv_in = 1'b0;
+      pv_key = 0;
+      pv_blk = 0;
+      pv_d = '0;
+      pv_es = '0;
+      pv_lane = '0;
+      err_st = '0;
+      n_edge = 0;
+      cur_key = 0;
     end
 
     // Recovered clock: the transmit clock, half a period and a lane-dependent phase later, so
@@ -115,7 +306,14 @@ module c2c_lane_channel #(
       logic [63:0] d;
       cls_e cls;
       bit hit;
+      logic [WORD_W-1:0] raw0;
+      bit in_flit;
+      int unsigned blk;
       raw = {i_tx_data[p], i_tx_hdr[p]};
+      raw0 = raw;
+      in_flit = 1'b0;
+      blk = 0;
+      n_edge++;
       // Descramble the entering block (x^58+x^39+1, self-synchronizing).
       ext = {raw[WORD_W-1:2], dsc_st};
       // d[i] = s[i] ^ s[i-39] ^ s[i-58], with ext[58 + i] = s[i]
@@ -144,6 +342,8 @@ module c2c_lane_channel #(
           cls = CLS_SKIP;
         end else begin
           grid_ok = 1'b0;
+          if ((d[7:0] == gys_pkg::BT_TS1) || (d[7:0] == gys_pkg::BT_TS2)) ctl.ts_plain_seen++;
+          if ((d[7:0] == gys_pkg::BT_TS1F) || (d[7:0] == gys_pkg::BT_TS2F)) ctl.ts_fec_seen++;
           // Training or lane idle on the lane of logical lane 0 after data mode: the
           // transmitter retrains or takes a link reset.
           if (ctl.data_mode && ctl.carries_lane0[p]) begin
@@ -154,21 +354,30 @@ module c2c_lane_channel #(
           end
         end
       end else if ((raw[1:0] == gys_pkg::SH_DATA) && grid_ok) begin
+        // Block grid_lane + W * grid_bt of the flit (W lanes), the flit keyed by the edge of
+        // its first block time
+        in_flit = 1'b1;
+        blk = int'(grid_lane) + (1 << grid_width) * grid_bt;
+        if (grid_bt == 0) cur_key = n_edge;
+        if (ctl.fec_on && (grid_bt == 0)) fec_open(cur_key, grid_width);
         // Row block 0 of a flit (flit bits 0..63, the header) is logical lane 0's block in the
         // flit's first block time.
         if ((grid_lane == '0) && (grid_bt == 0)) begin
           ctl.flits_seen++;
           ctl.last_flit_type = (d[3:0] != gys_pkg::FTYPE_CTRL) ? int'(d[3:0]) : 16 + int'(d[7:4]);
+          if (ctl.fec_on) f_type[cur_key] = d[3:0];
           hit = 1'b0;
           if (d[3:0] != gys_pkg::FTYPE_CTRL) begin
             ctl.data_flits_seen++;
+            ctl.type_seen[d[3:0]]++;
             if ((ctl.corrupt_seq_cnt != 0) && (int'(d[14:5]) == ctl.corrupt_seq)) begin
               raw[7] ^= 1'b1;
               ctl.corrupt_seq_cnt--;
               ctl.flits_corrupted++;
               hit = 1'b1;
             end
-            ctl.data_flit(int'(d[14:5]), hit);
+            // FEC mode: the receiver view follows once the flit is complete
+            if (!ctl.fec_on) ctl.data_flit(int'(d[14:5]), hit);
           end else begin
             if ((d[7:4] == gys_pkg::CK_NACK) && (ctl.corrupt_nack_cnt != 0)) begin
               raw[7] ^= 1'b1;
@@ -176,10 +385,68 @@ module c2c_lane_channel #(
               ctl.nacks_corrupted++;
               hit = 1'b1;
             end
-            ctl.ctrl_flit(int'(d[7:4]), hit);
+            if (!ctl.fec_on) ctl.ctrl_flit(int'(d[7:4]), hit);
           end
         end
         grid_bt = (grid_bt + 1) % (FLIT_BLKS >> grid_width);
+      end
+      if (ctl.fec_on) begin
+        logic [BLK_W-1:0] es;
+        logic [SCR_ST_W+BLK_W-1:0] ext_e;
+        logic [BLK_W-1:0] ed;
+        bit fits;
+        // A burst in the block entered last, now that this block is known to be a flit block
+        // too (and the same flit, or a data flit, when the test asks for it). The block has
+        // not left yet: the channel delays every lane by at least a word.
+        es   = pv_es;
+        fits = (ctl.fec_err_req[p] != 0) && pv_in && in_flit;
+        if (ctl.fec_err_same_flit && (pv_key != cur_key)) fits = 1'b0;
+        if (ctl.fec_err_data_only && !f_type.exists(pv_key)) fits = 1'b0;
+        else if (ctl.fec_err_data_only && (f_type[pv_key] == gys_pkg::FTYPE_CTRL)) fits = 1'b0;
+        if (fits) begin
+          int unsigned len;
+          int unsigned b0;
+          logic [BLK_W-1:0] m;
+          len = ctl.fec_err_len[p];
+          if ((len == 0) || (len > BLK_W)) $fatal(1, "%m: burst of %0d bits", len);
+          if (ctl.skew_bits[p] + WORD_W * ctl.delay_words < WORD_W) begin
+            $fatal(1, "%m: a placed FEC error needs a channel delay of a word (delay_words)");
+          end
+          if (ctl.fec_err_bit[p] < 0) b0 = $urandom_range(BLK_W - len, 0);
+          else b0 = ctl.fec_err_bit[p];
+          if (b0 + len > BLK_W) $fatal(1, "%m: burst of %0d bits from bit %0d", len, b0);
+          m = '0;
+          for (int unsigned i = b0; i < b0 + len; i++) m[i] = 1'b1;
+          // The word entered last sits at the top of the history: payload above its header
+          hist[HIST_W-BLK_W+:BLK_W] ^= m;
+          es ^= m;
+          ctl.fec_err_req[p]--;
+          ctl.fec_err_placed[p]++;
+          ctl.bits_flipped[p] += len;
+        end
+        // The descrambled error of the block entered last: d = s ^ s[-39] ^ s[-58] over the
+        // flipped bits alone (the descrambler is linear)
+        ext_e = {es, err_st};
+        ed = ext_e[SCR_ST_W+:BLK_W] ^ ext_e[SCR_ST_W-SCR_TAP+:BLK_W] ^ ext_e[0+:BLK_W];
+        err_st = ext_e[BLK_W+:SCR_ST_W];
+        if (pv_in && f_n.exists(pv_key)) begin
+          f_line[pv_key][BLK_W*pv_blk+:BLK_W] = pv_d;
+          f_err[pv_key][BLK_W*pv_blk+:BLK_W] = ed;
+          f_phys[pv_key][4*pv_lane+:4] = 4'(p);
+          f_n[pv_key]++;
+          if (f_n[pv_key] == FLIT_BLKS) fec_done(pv_key);
+        end
+        pv_in = in_flit;
+        pv_key = cur_key;
+        pv_blk = blk;
+        pv_d = d;
+        pv_lane = grid_lane;
+        // Bits the entrance faults above flipped in this block (AM, SEQ or NACK corruption)
+        pv_es = raw[WORD_W-1:2] ^ raw0[WORD_W-1:2];
+      end else begin
+        pv_in  = 1'b0;
+        pv_es  = '0;
+        err_st = '0;
       end
       cls_buf[cls_wr%CLS_DEPTH] = cls;
       hist = {raw, hist[HIST_W-1:WORD_W]};
@@ -209,7 +476,9 @@ module c2c_lane_channel #(
         w[2+$urandom_range(5, 0)] ^= 1'b1;
         ctl.flip_data_req[p]--;
         ctl.bits_flipped[p]++;
-        ctl.data_block_hits++;
+        // FEC mode: the decoder corrects such a flip, so it is no CRC error the view can count
+        if (ctl.fec_on) ctl.faults_untracked++;
+        else ctl.data_block_hits++;
       end
       if (ctl.dead[p]) begin
         w = {$urandom(), $urandom(), 2'($urandom())};

@@ -85,11 +85,92 @@ interface c2c_lane_if;
   bit log_on;
   logic [8:0] log_code[$];
   realtime log_t[$];
+  // Data flits by TYPE (slots used) entering the channel, from the flit headers on logical
+  // lane 0; TS blocks by kind (the offer of FEC in the block type) on every lane.
+  longint unsigned type_seen[16];
+  longint unsigned ts_plain_seen;
+  longint unsigned ts_fec_seen;
+  // ---- FEC mode (Forward error correction page) ----
+  // Set while the link is expected in FEC mode (both ends offer it). The channel then takes
+  // every flit whole at its entrance: it checks the line form against the reference encoder
+  // (parity, CRC-32 of the framer form, at most 14 slots), and predicts the far end's decoder
+  // verdict with the reference decoder from the wire errors the channel itself placed. The
+  // receiver view above is then updated when the flit is complete, from that prediction (a
+  // flit the decoder restores is no CRC error), with the time of the flit's first block.
+  bit fec_on;
+  // Wire errors placed at the entrance, per physical lane: fec_err_req bursts of fec_err_len
+  // consecutive scrambled payload bits (1: a single bit error), all flipped, from payload bit
+  // fec_err_bit (-1: a random bit where the burst fits the block). A burst is placed in a data
+  // block of a flit whose next block on the lane is a data block of a flit, so that the
+  // descrambler's copies of it (39 and 58 bits later) stay in flit blocks; with
+  // fec_err_same_flit both blocks belong to one flit, with fec_err_data_only to a data flit.
+  // The placement needs a channel delay of at least one word (delay_words >= 1): the burst
+  // goes into the block entered before the one that shows where its copies fall.
+  int unsigned fec_err_req[MAX_PHY];
+  int unsigned fec_err_len[MAX_PHY];
+  int fec_err_bit[MAX_PHY];
+  bit fec_err_same_flit;
+  bit fec_err_data_only;
+  longint unsigned fec_err_placed[MAX_PHY];
+  // Flits taken whole; of them, flits with wrong bits from the channel, and the far end's
+  // decoder results the reference decoder predicts for them: corrected, uncorrectable, not
+  // restored (a CRC failure: uncorrectable, or corrected to another codeword, which fec_miscorr
+  // counts), the corrected flits by corrected symbols (bin k-1: k symbols) and the corrected
+  // symbols per physical lane (the receiver's lane is the sender's: lane p reaches lane p).
+  longint unsigned fec_flits;
+  longint unsigned fec_flits_hit;
+  longint unsigned fec_corr;
+  longint unsigned fec_uncorr;
+  longint unsigned fec_beyond;
+  longint unsigned fec_miscorr;
+  longint unsigned fec_hist[8];
+  longint unsigned fec_sym[MAX_PHY];
+  longint unsigned fec_flits_cut;  // flits left incomplete (a retrain or a link reset)
+  // INJ_FEC_SYM injections of the sending end the channel expects, with the effective fields
+  // of the request (count 1 to 16, value nonzero): the next flit that is not in line form must
+  // be in line form once the injection's pattern is taken off.
+  int unsigned fec_inj_pend;
+  int unsigned fec_inj_lane;
+  int unsigned fec_inj_pos;
+  int unsigned fec_inj_count;
+  logic [7:0] fec_inj_val;
+  longint unsigned fec_inj_seen;
 
-  function automatic void log(logic [8:0] code);
+  // The trace entry of an event, at time t (negative: now).
+  function automatic void log(logic [8:0] code, realtime t = -1.0);
     if (!log_on) return;
     log_code.push_back(code);
-    log_t.push_back($realtime);
+    log_t.push_back((t < 0.0) ? $realtime : t);
+  endfunction
+
+  // FEC counts back to zero (a test's phase of its own), with the packing and TS counts.
+  function automatic void fec_clear();
+    foreach (type_seen[k]) type_seen[k] = 0;
+    ts_plain_seen = 0;
+    ts_fec_seen   = 0;
+    for (int p = 0; p < MAX_PHY; p++) begin
+      fec_err_req[p] = 0;
+      fec_err_len[p] = 1;
+      fec_err_bit[p] = -1;
+      fec_err_placed[p] = 0;
+      fec_sym[p] = 0;
+    end
+    fec_err_same_flit = 1'b0;
+    fec_err_data_only = 1'b0;
+    fec_flits = 0;
+    fec_flits_hit = 0;
+    fec_corr = 0;
+    fec_uncorr = 0;
+    fec_beyond = 0;
+    fec_miscorr = 0;
+    foreach (fec_hist[k]) fec_hist[k] = 0;
+    fec_flits_cut = 0;
+    fec_inj_pend  = 0;
+    fec_inj_lane  = 0;
+    fec_inj_pos   = 0;
+    fec_inj_count = 1;
+    fec_inj_val   = 8'h01;
+    fec_inj_seen  = 0;
   endfunction
 
   // Link-layer state back to that of a link reset (a block reset of both ends).
@@ -104,13 +185,14 @@ interface c2c_lane_if;
     carries_lane0 = '0;
   endfunction
 
-  // One data flit with SEQ seq entering the channel; hit: the model corrupted it.
-  function automatic void data_flit(int seq, bit hit);
+  // One data flit with SEQ seq entering the channel at time t (negative: now); hit: it fails
+  // its CRC at the receiver (the model corrupted it).
+  function automatic void data_flit(int seq, bit hit, realtime t = -1.0);
     int e;
     link_active = 1'b1;
     if (seq == (tx_high + 1) % 1024) begin
       new_data_seen++;
-      log(EVT_PACK_FLIT);
+      log(EVT_PACK_FLIT, t);
       tx_high = seq;
     end
     if (seq != (tx_prev + 1) % 1024) replay_runs_seen++;
@@ -118,27 +200,35 @@ interface c2c_lane_if;
     e = (rx_last + 1) % 1024;
     if (hit) begin
       rx_crc_err++;
-      rx_error();
+      rx_error(t);
     end else if (seq == e) begin
       rx_accepted++;
-      log(EVT_RX_DATA);
+      log(EVT_RX_DATA, t);
       rx_last = seq;
       rx_episode = 1'b0;
     end else if (((seq - e + 1024) % 1024) <= 511) begin
       rx_seq_gap++;
-      log(EVT_SEQ_GAP);
-      rx_error();
+      log(EVT_SEQ_GAP, t);
+      rx_error(t);
     end else begin
       rx_dup++;
     end
   endfunction
 
-  // One control flit of kind k; hit: the model corrupted it.
-  function automatic void ctrl_flit(int unsigned k, bit hit);
+  // One control flit of kind k entering the channel at time t (negative: now); hit: it fails
+  // its CRC at the receiver. A null idle flit that fails (FEC mode: beyond what the decoder
+  // restores) is a CRC error like any other, since the receiver cannot tell its kind.
+  function automatic void ctrl_flit(int unsigned k, bit hit, realtime t = -1.0);
     ctrl_seen[k]++;
-    if (k == gys_pkg::CK_NULL) return;
-    log(EVT_TX_CTRL);
-    if (k == gys_pkg::CK_ACK) log(EVT_ACK_SENT);
+    if (k == gys_pkg::CK_NULL) begin
+      if (hit) begin
+        rx_crc_err++;
+        rx_error(t);
+      end
+      return;
+    end
+    log(EVT_TX_CTRL, t);
+    if (k == gys_pkg::CK_ACK) log(EVT_ACK_SENT, t);
     // CK_INIT after a training is a link reset when the link layer had run before it (and
     // the handshake after a training that never brought the link up otherwise)
     if (after_training) begin
@@ -155,18 +245,18 @@ interface c2c_lane_if;
     if (k != gys_pkg::CK_INIT) link_active = 1'b1;
     if (hit) begin
       rx_crc_err++;
-      rx_error();
+      rx_error(t);
     end else begin
       rx_ctrl_good++;
-      log(EVT_RX_CTRL);
+      log(EVT_RX_CTRL, t);
     end
   endfunction
 
   // An error at the receiver opens an episode unless one is open.
-  function automatic void rx_error();
+  function automatic void rx_error(realtime t = -1.0);
     if (!rx_episode) begin
       rx_episodes++;
-      log(EVT_EPISODE);
+      log(EVT_EPISODE, t);
     end
     rx_episode = 1'b1;
   endfunction
@@ -201,6 +291,8 @@ interface c2c_lane_if;
     rx_dup = 0;
     rx_episodes = 0;
     log_on = 1'b0;
+    fec_on = 1'b0;
+    fec_clear();
     link_restart();
     corrupt_seq = -1;
     corrupt_seq_cnt = 0;
