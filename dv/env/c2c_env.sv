@@ -29,6 +29,17 @@ class c2c_env;
   c2c_coverage cov;
   localparam longint unsigned RESUME_TARGET = 8192;  // lane cycles, lane death to link up
   // ---- end ----
+  // ---- FEC mode ----
+  // Each end's FEC offer (FEC_CTRL.REQ) from the plusargs: +fec=<0|1> for both ends, then
+  // +fec_a=<0|1> and +fec_b=<0|1> for one end each; none of them: FEC off, the reset value.
+  // The link runs in FEC mode when both ends offer it. A test that changes an offer through
+  // the register sets fec_req too. fec_checked: a plusarg was given, so the checks of the TS
+  // offers and of the FEC flits run in every final check.
+  bit fec_req[2];
+  bit fec_link;
+  bit fec_checked;
+  localparam int unsigned FEC_SELF_TEST_FLITS = 4;  // flits of the reference codec's self-test
+  // ---- end FEC mode ----
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -56,6 +67,7 @@ class c2c_env;
     end
     next_id = 1;
     feed_epoch = 0;
+    fec_plusargs();
     // ---- Lane repair and link-layer races ----
     model.credit_limit = gys_cfg_pkg::RXBUF_BYTES_TAB[cfg] / 16;
     if (model.credit_limit > 1023) model.credit_limit = 1023;
@@ -83,6 +95,9 @@ class c2c_env;
     for (int d = 0; d < 2; d++) mon[d].abort();
     // Away from the lane clock's edge: the reset is asynchronous to every clock of the block.
     #(RST_SKEW_PS);
+    // The offers are forced before the block reset, which latches them (after the start of
+    // the run, when the interfaces have taken their initial values).
+    fec_setup();
     ctrl.rst_n_a = 1'b0;
     ctrl.rst_n_b = 1'b0;
     lane[0].tx_ready = 1'b0;
@@ -217,6 +232,8 @@ class c2c_env;
     logic [gys_pkg::CREDIT_W-1:0] grant[];
     lane_cycles(QUIET_CYCLES);
     model.check_counts();
+    for (int d = 0; d < 2; d++) model.check_flit_types(d, lane[d].type_seen);
+    fec_checks();
     avail = new[num_vcs];
     grant = new[num_vcs];
     for (int d = 0; d < 2; d++) begin
@@ -233,6 +250,107 @@ class c2c_env;
           probe[1-d].n_crc_err, $sformatf("%0d duplicates", probe[1-d].n_dup));
     end
   endtask
+
+  // ---- FEC mode ----
+  function void fec_plusargs();
+    int v;
+    fec_req[0]  = 0;
+    fec_req[1]  = 0;
+    fec_checked = 0;
+    if ($value$plusargs("fec=%d", v)) begin
+      fec_req[0]  = (v != 0);
+      fec_req[1]  = (v != 0);
+      fec_checked = 1;
+    end
+    if ($value$plusargs("fec_a=%d", v)) begin
+      fec_req[0]  = (v != 0);
+      fec_checked = 1;
+    end
+    if ($value$plusargs("fec_b=%d", v)) begin
+      fec_req[1]  = (v != 0);
+      fec_checked = 1;
+    end
+    fec_link = fec_req[0] && fec_req[1];
+  endfunction
+
+  // Before a block reset: the offers forced on the ends that make one (the others keep their
+  // FEC_CTRL register), and the link's mode given to the lane models and the model.
+  function void fec_setup();
+    if (fec_checked) begin
+      string err;
+      err = fec_ref_pkg::self_test(FEC_SELF_TEST_FLITS, $urandom());
+      if (err != "") $fatal(1, "the reference FEC codec fails its self-test:%s", err);
+    end
+    if (tune != null) tune.fec_force = {fec_req[1], fec_req[0]};
+    fec_expect(fec_req[0] && fec_req[1]);
+    $display("FEC offers: A %0d, B %0d: link in %s mode", fec_req[0], fec_req[1],
+             fec_link ? "FEC" : "plain");
+  endfunction
+
+  // The mode the next link comes up in (set while the lanes are down): the lane models take
+  // the flits whole in FEC mode and the packing limit follows; their packing, TS and FEC
+  // counts start again.
+  function void fec_expect(bit on);
+    fec_link = on;
+    model.set_fec(on);
+    for (int d = 0; d < 2; d++) begin
+      lane[d].fec_on = on;
+      lane[d].fec_clear();
+    end
+  endfunction
+
+  // FEC_STATUS of both ends (Forward error correction, registers): ACTIVE the link's mode,
+  // OFFER the end's own offer, FAR_OFFER the far end's (seen on the lanes in use, so once the
+  // link has been up).
+  task automatic check_fec_status();
+    for (int e = 0; e < 2; e++) begin
+      logic [31:0] v;
+      logic [ 2:0] want;
+      regs[e].check_rd(16'h0428, v);
+      want = {fec_req[1-e], fec_req[e], fec_link};
+      $display("end %0d FEC_STATUS 0x%08h", e, v);
+      if (v[2:0] !== want) begin
+        $fatal(1, "end %0d FEC_STATUS 0x%08h: FAR_OFFER, OFFER, ACTIVE %b, the offers give %b", e,
+               v, v[2:0], want);
+      end
+    end
+  endtask
+
+  // Where a test asks for FEC with a plusarg: each end's TS blocks say its offer (TS1F and
+  // TS2F from an end that offers, TS1 and TS2 otherwise), and in FEC mode flits were taken
+  // whole and checked in both directions, no injection expected is still missing and no
+  // placed error is still waiting for its block.
+  function void fec_checks();
+    if (!fec_checked) return;
+    for (int d = 0; d < 2; d++) begin
+      bit offer;
+      offer = fec_req[d];
+      if (offer && ((lane[d].ts_plain_seen != 0) || (lane[d].ts_fec_seen == 0))) begin
+        $fatal(1, "end %0d offers FEC: %0d TS blocks without the offer, %0d with it", d,
+               lane[d].ts_plain_seen, lane[d].ts_fec_seen);
+      end
+      if (!offer && ((lane[d].ts_fec_seen != 0) || (lane[d].ts_plain_seen == 0))) begin
+        $fatal(1, "end %0d does not offer FEC: %0d TS blocks with the offer, %0d without it", d,
+               lane[d].ts_fec_seen, lane[d].ts_plain_seen);
+      end
+      if (!fec_link) continue;
+      if (lane[d].fec_flits == 0) $fatal(1, "dir %0d: FEC mode, but no flit was checked", d);
+      if (lane[d].fec_inj_pend != 0) begin
+        $fatal(1, "dir %0d: %0d FEC injections requested never reached the wire", d,
+               lane[d].fec_inj_pend);
+      end
+      for (int p = 0; p < int'(num_phy); p++) begin
+        if (lane[d].fec_err_req[p] != 0) begin
+          $fatal(1, "dir %0d lane %0d: %0d FEC wire errors never placed", d, p,
+                 lane[d].fec_err_req[p]);
+        end
+      end
+      $display("dir %0d FEC: %0d flits checked, %0d hit, %0d corrected, %0d uncorrectable, %s", d,
+               lane[d].fec_flits, lane[d].fec_flits_hit, lane[d].fec_corr, lane[d].fec_uncorr,
+               $sformatf("%0d not restored, %0d cut", lane[d].fec_beyond, lane[d].fec_flits_cut));
+    end
+  endfunction
+  // ---- end FEC mode ----
 
   // Probe counts restart with the link (a block reset of both ends).
   function void clear_probes();

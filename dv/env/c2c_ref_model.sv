@@ -6,6 +6,11 @@
 // keeps the messages' core-domain events per end for the trace check.
 class c2c_ref_model;
   localparam int unsigned MAX_VCS = gys_cfg_pkg::MAX_VCS;
+  // Data flit slots (flit format: slots 0 to 14), and in FEC mode (Forward error correction:
+  // slot 14 holds no data, its room taken by the parity)
+  localparam int unsigned SLOTS_PER_FLIT = 15;
+  localparam int unsigned SLOTS_PER_FLIT_FEC = 14;
+  localparam int unsigned FLIT_BLOCKS = 32;  // 64-bit blocks of a flit over the lanes
 
   c2c_msg expected[2][MAX_VCS][$];
   longint unsigned sent_msgs[2][MAX_VCS];
@@ -58,12 +63,50 @@ class c2c_ref_model;
   logic [8:0] log_code[2][$];
   int unsigned log_count[2][$];
   realtime log_t[2][$];
+  // The link's mode: FEC on (both ends offer it) packs at most SLOTS_PER_FLIT_FEC slots in a
+  // data flit. Kept across clear(): the environment sets it before each link comes up.
+  bit fec_mode;
+  int unsigned slots_per_flit;
+  // Slots each VC had sent at the last link reset without a block reset (the credit counts
+  // restart there, the message and slot counts do not).
+  longint unsigned slots_at_link_reset[2][MAX_VCS];
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
     credit_limit = 1023;
     quiet = 1;
+    set_fec(0);
     clear();
+  endfunction
+
+  function void set_fec(bit on);
+    fec_mode = on;
+    slots_per_flit = on ? SLOTS_PER_FLIT_FEC : SLOTS_PER_FLIT;
+  endfunction
+
+  // A link reset of both ends with nothing in flight: the credit unit's cumulative counts
+  // start again from zero.
+  function void link_reset();
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < MAX_VCS; v++) slots_at_link_reset[d][v] = sent_slots[d][v];
+    end
+  endfunction
+
+  // Most messages of msg_slots slots per lane cycle one direction can carry at lanes lanes:
+  // a flit of FLIT_BLOCKS blocks takes FLIT_BLOCKS / lanes lane cycles and holds
+  // slots_per_flit slots, and messages run on from one flit into the next.
+  function real peak_msg_rate(int unsigned msg_slots, int unsigned lanes);
+    return real'(slots_per_flit) / real'(msg_slots) / (real'(FLIT_BLOCKS) / real'(lanes));
+  endfunction
+
+  // Data flits by TYPE (slots used) that one direction carried: none above the packing limit.
+  function void check_flit_types(int unsigned dir, longint unsigned type_seen[16]);
+    for (int t = slots_per_flit + 1; t < 16; t++) begin
+      if (type_seen[t] != 0) begin
+        $fatal(1, "dir %0d: %0d data flits with %0d slots, at most %0d in %s mode", dir,
+               type_seen[t], t, slots_per_flit, fec_mode ? "FEC" : "plain");
+      end
+    end
   endfunction
 
   // Block reset of both ends: nothing in flight survives.
@@ -71,9 +114,10 @@ class c2c_ref_model;
     for (int d = 0; d < 2; d++) begin
       for (int v = 0; v < MAX_VCS; v++) begin
         expected[d][v].delete();
-        sent_msgs[d][v]  = 0;
+        sent_msgs[d][v] = 0;
         sent_slots[d][v] = 0;
-        delivered[d][v]  = 0;
+        delivered[d][v] = 0;
+        slots_at_link_reset[d][v] = 0;
         for (int n = 0; n <= gys_pkg::MSG_MAX_SLOTS; n++) begin
           cov_msg[d][v][n][0] = 0;
           cov_msg[d][v][n][1] = 0;
@@ -199,11 +243,12 @@ class c2c_ref_model;
                              logic [gys_pkg::CREDIT_W-1:0] receiver_grant[]);
     for (int v = 0; v < int'(num_vcs); v++) begin
       logic [gys_pkg::CREDIT_W-1:0] want;
-      want = receiver_grant[v] - gys_pkg::CREDIT_W'(sent_slots[dir][v]);
+      longint unsigned slots;
+      slots = sent_slots[dir][v] - slots_at_link_reset[dir][v];
+      want  = receiver_grant[v] - gys_pkg::CREDIT_W'(slots);
       if (sender_avail[v] != want) begin
         $fatal(1, "dir %0d vc %0d: credit balance: sender has %0d available, %s %0d - %0d = %0d",
-               dir, v, sender_avail[v], "grant minus slots sent", receiver_grant[v],
-               sent_slots[dir][v], want);
+               dir, v, sender_avail[v], "grant minus slots sent", receiver_grant[v], slots, want);
       end
     end
   endfunction
