@@ -80,4 +80,13 @@ package c2c_env_pkg;
   `include "tests/c2c_test_far_reset.sv"
   `include "tests/c2c_test_far_reset_stagger.sv"
   // ---- end ----
+  // ---- FEC mode ----
+  `include "tests/c2c_test_fec_base.sv"
+  `include "tests/c2c_test_fec_tput.sv"
+  `include "tests/c2c_test_fec_latency.sv"
+  `include "tests/c2c_test_fec_ber.sv"
+  `include "tests/c2c_test_fec_burst.sv"
+  `include "tests/c2c_test_fec_neg.sv"
+  `include "tests/c2c_test_fec_inj.sv"
+  // ---- end FEC mode ----
 endpackage

@@ -255,12 +255,12 @@ class c2c_test_latency extends c2c_test_base;
                sfx, ev_name(e), ev_before[e], ev_after[e]);
       end
     end
-    $display("MEASURED c2c_latency sweep_messages%s %0d", sfx, n_msgs);
-    $display("MEASURED c2c_latency idle_message_core_cycles_min%s %0.1f", sfx,
+    $display("MEASURED %s sweep_messages%s %0d", name, sfx, n_msgs);
+    $display("MEASURED %s idle_message_core_cycles_min%s %0.1f", name, sfx,
              lat_min / CORE_PERIOD_PS);
-    $display("MEASURED c2c_latency idle_message_core_cycles_mean%s %0.1f", sfx,
+    $display("MEASURED %s idle_message_core_cycles_mean%s %0.1f", name, sfx,
              lat_sum / real'(n_msgs) / CORE_PERIOD_PS);
-    $display("MEASURED c2c_latency idle_message_core_cycles_max%s %0.1f", sfx,
+    $display("MEASURED %s idle_message_core_cycles_max%s %0.1f", name, sfx,
              lat_max / CORE_PERIOD_PS);
   endtask
 

@@ -480,6 +480,38 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      // ---- FEC mode ----
+      "fec_tput": begin
+        c2c_test_fec_tput t;
+        t = new(env);
+        test = t;
+      end
+      "fec_latency": begin
+        c2c_test_fec_latency t;
+        t = new(env);
+        test = t;
+      end
+      "fec_ber": begin
+        c2c_test_fec_ber t;
+        t = new(env);
+        test = t;
+      end
+      "fec_burst": begin
+        c2c_test_fec_burst t;
+        t = new(env);
+        test = t;
+      end
+      "fec_neg": begin
+        c2c_test_fec_neg t;
+        t = new(env);
+        test = t;
+      end
+      "fec_inj": begin
+        c2c_test_fec_inj t;
+        t = new(env);
+        test = t;
+      end
+      // ---- end FEC mode ----
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();
