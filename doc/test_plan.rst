@@ -202,6 +202,123 @@ observation 0 of the code" (the link-init handshake's CK_INIT flits in place of 
 while the traces were armed; the test now ends the handshake first and fails if a flit passes
 during the arming).
 
+Top-level FEC tests
+-------------------
+
+The FEC mode of the block (Forward error correction page, "FEC mode in the block") at the top
+level: six tests in ``dv/env/tests`` (``c2c_test_fec_*``), each once per configuration in
+``make test`` (seed 1) and on seeds 2 and 3 of each configuration in ``make regress`` (12 and 24
+runs). Expected values come from the specification, the reference codec ``fec_ref_pkg``
+(``dv/unit/fec``, written from the same page by another hand, used as it is; it runs its own
+self-test against the page's generator and worked examples at every bring-up of a FEC run) and
+the reference model, never from the design.
+
+Environment:
+
+* Mode selection: ``+fec=<0|1>`` sets both ends' offer (``FEC_CTRL.REQ``), ``+fec_a`` and
+  ``+fec_b`` one end each; without them FEC stays off, the reset value, and every other test
+  runs as before. ``REQ`` is a link-reset field: like the other link-reset values the tests set
+  before the link comes up, the offer is forced on the end's applied lane set (``c2c_tune_if``,
+  ``fec_force``) before the block reset, whose link reset latches it. An end that is not forced
+  takes its ``FEC_CTRL`` register, which ``fec_neg`` writes through the register agent.
+* Reference model: the packing limit, 15 slots a data flit, 14 in FEC mode; every test's final
+  checks fail on a data flit above the limit seen on the wire, and ``peak_msg_rate`` gives the
+  most messages a direction can carry (0.70 of 80 bytes per lane cycle at SOCKET's x8 in FEC
+  mode).
+* Lane model at the channel entrance (``c2c_lane_channel``, ``c2c_lane_if``): in FEC mode it
+  takes every flit whole from all active lanes (the transmit lanes are aligned, so each carries
+  its blocks of a flit in the same block times) and checks that bytes 236 to 255 are those of
+  the reference encoder over the framer form (null idle flits against its constant line form),
+  that the CRC-32 of the framer form is right and that a data flit has at most 14 slots with a
+  zero slot-14 code. Its receiver view (the protocol page's receiver, feeding the counter and
+  trace predictions of flit counts) then follows the flit once it is complete, with the time of
+  its first block: a flit the far end's decoder restores is received good. The lane model
+  counts the TS blocks of each kind (TS1/TS2, TS1F/TS2F); a run with a ``+fec`` plusarg requires
+  the kind of each end's offer only.
+* Wire errors placed by the lane model: a burst of 1 to 64 scrambled payload bits on one lane,
+  all flipped, decided one block late (when the next block on the lane is known to be a flit
+  block too, so that the descrambler's copies 39 and 58 bits later stay in flit blocks and no AM
+  or SKIP is hit; this needs a channel delay of a word, which the error tests set). A
+  descrambler of the error stream gives the wrong bits of each block; they are put into the
+  bytes of the flits they land in, and the reference decoder predicts the far end's verdict
+  (good, corrected with its symbols per logical lane, uncorrectable, or corrected to another
+  codeword, which CRC-32 decides), so the flits hit and the verdicts are known exactly.
+* An ``INJ_FEC_SYM`` request the test makes is given to the lane model with its effective fields:
+  the next flit that is not in line form must be, once the injection's pattern is taken off
+  (lane, first lane byte, count and value checked on the wire).
+* Counters: ``fec_ber``, ``fec_burst`` and ``fec_inj`` program a plan of their own at both ends
+  through the register agents once the link is up and before the first error (the bench's
+  counter check ``c2c_cnt_check`` uses every counter and is off in these runs), then compare the
+  snapshot, taken on the quiet link after the final checks, exactly: ``EVT_FEC_CORR``,
+  ``EVT_FEC_UNCORR``, the histogram ``EVG_FEC_HIST`` and the per-physical-lane symbols
+  ``EVG_FEC_SYM`` against the reference decoder's verdicts of the far channel; ``CRC_ERR``
+  against its receiver model; ``NACK_SENT`` and ``REPLAY`` against the NACK flits and replay runs
+  entering the end's channel; ``EVT_INJ_FEC`` against the injected flits seen; ``FEC_UNC_IRQ``
+  zero (``UNC_THRESH`` at its reset value). At TESTCHIP the first eight of the plan are counted.
+  ``fec_tput``, ``fec_latency`` and ``fec_neg`` keep the bench's counter check.
+
+====================  ===========================================  ================================
+Test                  What it checks                               Derivation of the expected
+                                                                   values
+====================  ===========================================  ================================
+``fec_tput``          FEC at both ends (``FEC_STATUS`` 1, 1, 1),   14 slots a flit, 2.8 messages
+                      both directions, all VCs, 80-byte messages,  of five slots, a flit every
+                      no errors; messages per lane cycle each way  32 / W lane cycles: at most
+                      over 6,000 lane cycles (MEASURED); at least  0.70 at x8, 0.175 at x2 (the
+                      0.68 at SOCKET, never above the peak; flits  model's peak, with two flits
+                      of 14 slots seen, none above                 of margin for the window)
+``fec_latency``       the latency test's idle sweep (offsets       none beyond printing: the
+                      against the grid, AM and SKIP) in FEC mode,  error-free decoder adds one
+                      A to B and at SOCKET B to A; minimum, mean   lane cycle (pass mode), printed
+                      and worst printed                            with the figures
+``fec_ber``           single wire bit errors at random bits of     spacing from the page's
+                      random flit blocks on random lanes in use,   analysis: 3 wrong symbols at
+                      both ways under full load (40 per direction  most per error, in at most two
+                      at SOCKET, 16 at TESTCHIP): no NACK, no      flits; errors 32 / W + 2 lane
+                      replay, no CRC error, nothing lost or        cycles apart never share a
+                      duplicated; the far end's ``EVT_FEC_CORR``   flit; on one lane two AM
+                      equal to the flits the lane model found      intervals apart (3 errored BIP
+                      hit, within [E, 2E] for E errors;            bits each, threshold 4); the
+                      ``EVT_FEC_UNCORR`` zero; histogram (1 to 3   flits hit and their symbols
+                      symbols) and symbols per lane                from the error stream and the
+                                                                   reference decoder
+``fec_burst``         bursts on one lane inside one data flit:     the wrong bytes of an all-wrong
+                      41 to 64 bits, 16 bits from bit 7 of a       burst of L bits after the
+                      byte, 1 to 15 bits, in a random order per    descrambler, counted for every
+                      direction; one NACK and one replay run per   start bit: more than 4 in a
+                      burst not restored, none for the others,     codeword for 22 <= L <= 64,
+                      nothing lost or duplicated;                  never for L <= 15; the page's
+                      ``EVT_FEC_UNCORR`` at least 1 and as         row r = 7 for 16 bits; each
+                      predicted, ``EVT_FEC_CORR``, ``CRC_ERR``,    burst's verdict from the
+                      ``NACK_SENT``, ``REPLAY`` exact              reference decoder must be the
+                                                                   one its kind stands for
+``fec_neg``           one end offers, the other not: both          the page: the mode is on only
+                      ``ACTIVE`` 0, ``OFFER`` the end's own,       when both offer, ``FAR_OFFER``
+                      ``FAR_OFFER`` the other's, TS kinds by       the far end's offer on the
+                      offer, full load with 15-slot flits; then    lanes in use, 15 slots a flit
+                      ``FEC_CTRL.REQ`` written and applied at the  without FEC, 14 with it
+                      other end and a link reset of both ends
+                      (``LINK_DISABLE``): FEC on, ``FEC_STATUS``
+                      1, 1, 1 at both, full load with 14-slot
+                      flits in line form
+``fec_inj``           ``INJ_FEC_SYM`` at both ends at once under   consecutive lane bytes
+                      full load: 2 bytes, 8 bytes, count 0 with    alternate codewords: n bytes
+                      value 0 (one byte, 0x01), 4 bytes from the   are n / 2 symbols per codeword,
+                      lane's last byte (one byte): corrected, no   corrected up to 4; the
+                      replay; 16 bytes and count 31: NACK and      register's rules for count and
+                      replay; the injected flit on the wire is     value; the verdict of each
+                      the encoder's line form with exactly that    case from the reference
+                      pattern; ``EVT_INJ_FEC``, ``INJ_COUNT``,     decoder must be the case's
+                      the far end's FEC events, ``CRC_ERR``,
+                      ``NACK_SENT``, ``REPLAY`` exact
+====================  ===========================================  ================================
+
+``fec_burst`` sets ``BIP_THRESH`` to 255 at both ends after the bring-up: a burst flips many BIP-8
+bits of its lane, which would fail the lane and retrain the link before the FEC path could be
+checked (the BIP check is the lane bench's and ``ber``'s). Every FEC test also runs the checks of
+every test (messages exactly once and in order, credit balance, NACK and replay counts from the
+model's episodes, the credit bound, the RTL assertions).
+
 Top-level cover points
 ----------------------
 
