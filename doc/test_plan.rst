@@ -269,8 +269,9 @@ Test                  What it checks                               Derivation of
                       of 14 slots seen, none above                 of margin for the window)
 ``fec_latency``       the latency test's idle sweep (offsets       none beyond printing: the
                       against the grid, AM and SKIP) in FEC mode,  error-free decoder adds one
-                      A to B and at SOCKET B to A; minimum, mean   lane cycle (pass mode), printed
-                      and worst printed                            with the figures
+                      A to B (the latency test's SOCKET run of     lane cycle (pass mode), printed
+                      both directions is near the runner's CPU     with the figures
+                      limit); minimum, mean and worst printed
 ``fec_ber``           single wire bit errors at random bits of     spacing from the page's
                       random flit blocks on random lanes in use,   analysis: 3 wrong symbols at
                       both ways under full load (40 per direction  most per error, in at most two
