@@ -95,15 +95,16 @@ class c2c_env;
     for (int d = 0; d < 2; d++) mon[d].abort();
     // Away from the lane clock's edge: the reset is asynchronous to every clock of the block.
     #(RST_SKEW_PS);
-    // The offers are forced before the block reset, which latches them (after the start of
-    // the run, when the interfaces have taken their initial values).
-    fec_setup();
     ctrl.rst_n_a = 1'b0;
     ctrl.rst_n_b = 1'b0;
     lane[0].tx_ready = 1'b0;
     lane[1].tx_ready = 1'b0;
     lane_cycles(RST_REACH_CYCLES);
     for (int d = 0; d < 2; d++) drv[d].abort();
+    // The offers are forced while the block reset holds the design, whose link reset latches
+    // them; the lane models' FEC, TS and packing counts start here, after what the flops'
+    // power-up values sent before the reset reached them.
+    fec_setup();
     lane_cycles(cycles);
     model.clear();
     clear_probes();

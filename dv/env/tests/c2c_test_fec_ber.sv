@@ -75,7 +75,9 @@ class c2c_test_fec_ber extends c2c_test_fec_base;
     int unsigned n;
     need_fec();
     n = (env.cfg == gys_cfg_pkg::CFG_SOCKET) ? ERRORS_SOCKET : ERRORS_TESTCHIP;
-    // The lane model places an error one block late: a word of channel delay on every lane
+    // The lane model places an error one block late: a word of channel delay on every lane,
+    // set after the first cycle (the lane interfaces take their initial values at time 0)
+    env.lane_cycles(1);
     for (int d = 0; d < 2; d++) env.lane[d].delay_words = 1;
     bring_up(1);
     env.check_fec_status();

@@ -126,6 +126,8 @@ class c2c_test_fec_burst extends c2c_test_fec_base;
 
   virtual task body();
     need_fec();
+    // A word of channel delay for the placement, after the interfaces' initial values
+    env.lane_cycles(1);
     for (int d = 0; d < 2; d++) begin
       env.lane[d].delay_words = 1;
       n_beyond[d] = 0;
