@@ -76,6 +76,7 @@ class c2c_test_fec_burst extends c2c_test_fec_base;
       longint unsigned hit0;
       longint unsigned beyond0;
       longint unsigned corr0;
+      string from;
       p = env.used_lane(d, env.pick(lanes));
       case (order[i])
         K_LONG: begin
@@ -99,8 +100,9 @@ class c2c_test_fec_burst extends c2c_test_fec_base;
       env.lane[d].fec_err_bit[p] = b0;
       env.lane[d].fec_err_req[p]++;
       wait_placed(d, p, placed0, hit0);
-      $display("%s: dir %0d burst %0d: %s, %0d bits on lane %0d from bit %0d: %0d flits hit, %s",
-               name, d, i, order[i].name(), len, p, b0, env.lane[d].fec_flits_hit - hit0,
+      from = (b0 < 0) ? "a random bit" : $sformatf("bit %0d", b0);
+      $display("%s: dir %0d burst %0d: %s, %0d bits on lane %0d from %s: %0d flits hit, %s", name,
+               d, i, order[i].name(), len, p, from, env.lane[d].fec_flits_hit - hit0,
                $sformatf("%0d corrected, %0d not restored", env.lane[d].fec_corr - corr0,
                          env.lane[d].fec_beyond - beyond0));
       if (env.lane[d].fec_flits_hit != hit0 + 1) begin
@@ -114,8 +116,8 @@ class c2c_test_fec_burst extends c2c_test_fec_base;
         end
       end else begin
         if (env.lane[d].fec_beyond != beyond0 + 1) begin
-          $fatal(1, "%s: dir %0d: a %0d-bit burst from bit %0d is restored by the %s", name, d,
-                 len, b0, "reference decoder: the bench's burst analysis is wrong");
+          $fatal(1, "%s: dir %0d: a %0d-bit burst from %s is restored by the %s", name, d, len,
+                 from, "reference decoder: the bench's burst analysis is wrong");
         end
         env.model.episodes[d]++;
         n_beyond[d]++;
