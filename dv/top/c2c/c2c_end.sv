@@ -200,8 +200,11 @@ module c2c_end #(
   end
 
   // FEC offer of this end (FEC_CTRL.REQ, link reset): forced on the applied lane set from the
-  // time the test sets it, before the block reset.
+  // time the test sets it, before the block reset. The wait starts after time 0: with random
+  // initial values the flag may read 1 before the interface has set it to 0, and the force
+  // would then hold for the whole run.
   initial begin
+    #1;
     wait (tune.fec_force[END_IDX] === 1'b1);
     force u_dut.u_mgmt.lane_cfg.fec_req = 1'b1;
   end
