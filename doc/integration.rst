@@ -93,16 +93,16 @@ ideal and there are no wires, so the slack is the logic depth against the period
 sign-off. ``syn/report.sh`` prints the worst slack per clock, the worst endpoints, and the cell,
 flop and macro counts.
 
-Measured (SOCKET, the whole block, WC, before placement, ``make synth``): worst setup slack
-201.3 ps in the core domain (the packer's placement stage), 782.3 ps in the lane domain,
-926.3 ps in the receive domains, 1042.9 ps in the APB domain, no negative slack (352.1 ps
-before the fanout buffers); 1,185,937 cells (1,296,923 with the fanout buffers), 171,703 flops,
-50 RAM macros. Not synthesized at SOCKET: the RTL changes since that run (the SEQ injection's
-CREDIT VC and the early flit offer of gys_replay, the credit-report hold gys_credit_sent_hold,
-the muted PHY word of gys_pcs in loopback, the lane-state generation and the far end's AM
-interval in gys_train, gys_mlane and gys_sb); a synthesis of the current RTL was started and
-had not finished on the shared machine. The synthesis step takes about 75 minutes on an idle
-machine, most of it in abc.
+Measured (SOCKET, the whole block, WC, before placement, ``make synth``, on the RTL before the
+FEC mode: the FEC unit and its wiring are not in this run): worst setup slack 201.3 ps in the
+core domain (a register-to-register path inside gys_dbg's trace capture), 577.7 ps in the lane
+domain (the far-end failure FIFO into gys_train's lane-state generation), 926.3 ps in the receive
+domains, 1080.8 ps in the APB domain, no negative slack (280.7 ps before the fanout buffers);
+1,206,351 cells (1,319,502 with the fanout buffers), 172,903 flops, 50 RAM macros. The flow's
+synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most of it in abc;
+the timing and the per-unit pass then ran side by side. The FEC mode adds ``gys_fec`` (two
+RS(128,120) codecs on the 512-bit row) and a few selects in the packer and the receive check;
+its synthesis at SOCKET has not run.
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
@@ -119,12 +119,18 @@ bit), not ASAP7 cells. The pass also lists every flop register with its bits
 column counts the flow's own netlist flops by instance name (each flop keeps its register's
 hierarchical name).
 
-SOCKET, measured with ``syn/hier_stat.tcl`` alone on the flow's elaborated design of the current
-RTL (the pass took 43 minutes on a loaded machine; the flow's synthesis of that RTL had not
-finished, so the netlist column is missing): 172,751 flop bits in all, against 171,703 flops in
-the flow's netlist of the previous RTL (below). At TESTCHIP, where both ran, the pass counts
-63,409 and the netlist 60,877: the flow flattens the whole block first and so removes more
-constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check).
+SOCKET, measured with ``make synth`` on the RTL before the FEC mode (the run above): 173,239 flop
+bits in the hierarchical pass, 172,853 flops of the flow's netlist found by instance name and
+172,903 in the flow's own count; the flow flattens the whole block first and so removes a few
+more constant and duplicate flops across unit boundaries (most in gys_dbg and gys_rx_check). Per
+unit, hierarchical pass and netlist: gys_rx_buf 41,604 / 41,552, gys_tx_qos 32,008 / 31,984,
+gys_dbg 21,517 / 21,410, gys_pcs (9 instances) 18,252 / 18,252, the row and failure FIFOs
+(``gys_async_fifo``, 4 instances) 12,892 / 12,881, gys_mlane 11,040 / 11,008, gys_replay
+10,253 / 10,248, gys_flit_pack 7,660 / 7,660, gys_regs 7,124 / 7,096, gys_rx_check 5,472 /
+5,217, gys_credit 1,633 / 1,633, gys_sb 1,554 / 1,549, gys_train 1,502 / 1,502, top level 728
+/ 861. The table below gives where they are (bits of the hierarchical pass; with the FEC mode the
+lane-event FIFO of gys_dbg grows to 3,664 bits and its capture FIFO shrinks to 4,020, as the
+debug unit page says).
 
 ==================  =========  ===========  ========  ==============================================
 Unit                Instances  Cells        Flops     Where the flops are (bits)
@@ -265,28 +271,22 @@ that wire in Verilator read the flop's value, and an unmapped cell failed the sc
 The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
 left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
 
-Measured on the current RTL, on the shared machine (load average 19 to 36 on eight cores, every
-step under ``nice``):
+Measured (``make gl``) on the RTL before the FEC mode (the FEC unit and its wiring are not in
+this netlist), on the shared machine (load average 10 to 22 on eight cores, the run under
+``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 1 h 29 min wall, 1,545 s of
-  CPU, 1.4 GB; its database step 2 min. 362,034 cells (16 RAM macros, ``fakeram7_128x64``),
-  61,004 flops (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers
-  of the clock muxes), no clock gate or latch.
-* Flat netlist (``dv/gl/gl_flat.tcl``): 257 s wall, 179 s of CPU, 2.8 GB; 1.57 million lines
-  (64 MB), one register per flop; ``gl_probes`` found every probed bit.
-* ``gl_reset`` (``dv/gl/run_gl reset``): Icarus build 1 min, run 7 min wall; every group of
-  control outputs known from the first edge of its clock after the reset release (already
-  during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=2``): verilating 636 s wall, 526 s of CPU, 6.2 GB (both
-  ends, 185 MB of C++ in 501 files); the C++ compile (``-O1``, construction code ``-O0``) on
-  the script's two job slots had compiled 32 files in its first 4 minutes; helped by a second
-  ``make`` of the same makefile on other objects (three more slots, by hand), 497 of the 501
-  files were compiled after 30 minutes, when the session's time ran out and the build was
-  stopped: the ``linkup`` run has not been made and there is no gate-level traffic result
-  yet. The two ends share the netlist's code (one module, two instances), so one end at gate
-  level would not make the compile shorter. What would: compile units grouped as in the
-  runner (``--output-groups``: every file loads the model's precompiled header of 174 MB),
-  more job slots, or a machine with fewer jobs beside it.
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 38 min wall, 1,747 s of
+  CPU, 1.4 GB. 365,846 cells, 55,772.5 um2 (16 RAM macros, ``fakeram7_128x64``), 61,249 flops
+  (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
+  muxes), no clock gate or latch.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 260 s wall, 223 s of CPU; ``gl_probes`` found every
+  probed bit.
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 694 s wall (594 s of CPU), the C++
+  compile 3,778 s wall (3,630 s of CPU), then the ``linkup`` test on seed 1 in 11 s: link up
+  after 332 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
+  model, the credit balance held: passed.
+* ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
+  edge of its clock after the reset release (already during the reset) to the end: passed.
 
 Layout
 ------
@@ -348,14 +348,16 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
 gys_credit    4,260   571.6       43.0%  -48.2 / 106.5   89.4 / 17.6     0    0
-gys_pcs       13,573  1,917.7     43.0%  735.7 / 942.6   53.2 / -0.9     0    0
+gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` and
-``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` misses BC hold by 0.9 ps
-(TNS -1.7 ps; margin 20 ps, an earlier RTL); its 30 ps margin has not been laid out yet.
+``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` passes with its 30 ps hold
+repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a 20 ps margin
+its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
+shared machine's cores (load average 10 to 22).
 
 ``gys_credit`` is the second attempt, after the credit loop was registered (hold margin
 20 ps): WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
@@ -378,5 +380,8 @@ the clock tree (the flow's own report, before routing), ``gys_regs`` -0.3 ps, ``
 +101.5 ps and ``gys_rx_buf`` +66.0 ps. ``gys_replay``, ``gys_rx_check`` and ``gys_regs`` were in
 detailed routing when these figures were written; ``gys_dbg`` and ``gys_rx_buf`` were stopped in
 global routing, ``gys_flit_pack`` and ``gys_tx_qos`` in placement, to free the machine for the
-checks; ``gys_sb`` was not run again.
+checks; ``gys_sb`` was not run again. In a second attempt on the RTL before the FEC mode
+(``PNR_CORES=3``, two layouts at a time, the machine shared with other builds) ``gys_tx_qos``
+reached detailed routing and ``gys_flit_pack`` the clock tree in about 4 h 20 min and 1 h 15 min
+when the run was stopped; ``gys_fec`` (new in the list) has not been laid out.
 

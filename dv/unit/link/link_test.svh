@@ -3,7 +3,8 @@
 // load with a 100-cycle channel round trip, a lost NACK recovered by the timer followed by a
 // NACK during the replay, a retrain after the replay limit with the channel dropping
 // everything, long random traffic with errors across a sequence-number wrap, slot overflow,
-// a far-end reset and a link reset under traffic.
+// a far-end reset and a link reset under traffic. +test=<name> runs link init and one
+// directed test instead (retrain_end: link_test_rt).
 class link_test;
 
   link_env         env;
@@ -377,14 +378,26 @@ class link_test;
     return 1'b0;
   endfunction
 
+  // +test=<name> runs link init and then that directed test only; without it every sequence
+  // runs in order.
   task automatic run();
-    string tn;
-    // +test=fec: the FEC-mode verdict test alone (link_test_fec).
-    if ($value$plusargs("test=%s", tn) && tn == "fec") begin
-      link_test_fec fec;
+    string name;
+    if ($value$plusargs("test=%s", name)) begin
       t_init();
-      fec = new(env, this);
-      fec.run();
+      case (name)
+        "fec": begin
+          // The FEC-mode verdict test alone (link_test_fec).
+          link_test_fec fec;
+          fec = new(env, this);
+          fec.run();
+        end
+        "retrain_end": begin
+          link_test_rt rt;
+          rt = new(env, this);
+          rt.run();
+        end
+        default: link_log::fail($sformatf("unknown test %s", name));
+      endcase
       return;
     end
     t_init();

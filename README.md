@@ -154,6 +154,14 @@ Each has its own bench or top-level tests, both configurations:
   register reads and writes both ways at once, training parameters with the mismatch check,
   repair requests, interrupt causes of the far end (every rise latched until an EVENT carrying
   it is acknowledged, so a one-cycle cause is reported).
+- FEC mode (a feature of the next release; unit benches only so far, known issues): the mode
+  offered by FEC_CTRL.REQ and negotiated in the TS block types, held across retrains, a far
+  end's changed offer taking a link reset; 14-slot flits in the packer; gys_fec between the
+  framer and the striper and between the destriper and the receive check (two interleaved
+  RS(128,120) codes per flit, one lane cycle for an error-free flit); drop and uncorrectable
+  verdicts in the receive check; FEC_STATUS, the FEC_UNC interrupt cause, symbol-error injection
+  (INJ_FEC), corrected and uncorrectable flits, the histogram and corrected symbols per physical
+  lane in the counters.
 - Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver on an
   integrator's register access hook, compiled by `make lint`.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
@@ -200,18 +208,21 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (an earlier RTL: known issues) | core 201.3 ps (packer), lane 782.3 ps, receive 926.3 ps, APB 1042.9 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size (the same earlier RTL) | 1,185,937 cells (1,296,923 with fanout buffers), 171,703 flops, 50 RAM macros | -- | `make synth` |
-| flops per unit (hierarchical pass, RTL before the 8-bit lane-state generation) | 172,751 in all: rx_buf 41,604, tx_qos 31,998, dbg 21,517, pcs 9 x 2,028, top-level row FIFOs 12,828, mlane 11,076, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| worst setup slack, slow corner, before placement (RTL before the FEC mode) | core 201.3 ps (debug trace capture), lane 577.7 ps, receive 926.3 ps, APB 1080.8 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size (the same RTL) | 1,206,351 cells (1,319,502 with fanout buffers), 172,903 flops, 50 RAM macros | -- | `make synth` |
+| flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL before the FEC mode) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL before the FEC mode) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train` and `gys_mlane` pass; `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); `gys_pcs` BC hold -0.9 ps; 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane` and `gys_pcs` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin); `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
 | FEC unit alone: every flit corrected, back to back | 0.955 rows/lane cycle over the run (the first flit's drop copy and the pipeline included); worst last row 17 lane cycles | one row per cycle; <= 20 | `fec` perf |
-| FEC unit alone: encoder, flits back to back at full pull | first row 1 lane cycle after it is taken; 0.992 rows/lane cycle (fill included) | 1 lane cycle, no bubble | `fec` perf |
+| FEC unit alone: encoder, flits back to back at full pull (ROW_W 512 / 128) | first row 1 / 2 lane cycles after it is taken; 0.992 / 0.997 rows/lane cycle (fill included) | 1 / 2 lane cycles (FEC page), no bubble | `fec` perf |
+| FEC unit alone: held decoder under back-to-back null idle flits (ROW_W 512 / 128) | null flits removed before pass mode again: 4 / 2; later flits passed | at most 1 + ceil(12/R): 4 / 2 | `fec` perf |
+| packer in FEC mode, two VCs or more | 3.50 slots/core cycle (14-slot flits) | >= 2.93 | `tx_path` fec |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -225,21 +236,20 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, on the RTL and tests of this README: `.ci/run` from a clean clone with an empty HOME
-(`env -i HOME= PATH=$PATH`) on the 8-core machine, first under `taskset -c 0,1` (stopped after
-136 runs, layouts and a synthesis on the other cores), then again in the same tree with `JOBS=7`,
-its builds from that first run's ccache: 402 runs passed, 0 failed, 10 known failures
-(`dv/known_failures`); the planted double-replay bug caught; every top-level covergroup bin hit;
-formal 30 tasks passed (245 s of CPU); the runner's CPU total 8,273 s (builds 2,931 s, runs 5,341
-s, on a loaded machine). The coverage step of that run failed on the missing coverage files of
-the known-failing runs (they stop before writing it); `dv/bin/cov_report` now names and skips
-them, and run again on that run's files it passed: lines 6,370 of 6,433 (99.0 %), branches 2,738
-of 2,794 (98.0 %), `rtl/fec` 90.0 / 88.4 %. Mutants: 30 rows, 28 killed, 2 waived (as before),
-418 s wall; `make ci` 2,256 s wall at 7 jobs. Not measured this time: the two-core wall time. The
-CPU total (about 4,100 s of runs and builds a core at two cores, plus formal, lint, elab and the
-mutants) puts it above the 45.6 minutes below: the counter check in every top-level test, the
-B-to-A latency sweep and the `fec` bench's three builds added more than the shorter sideband runs
-saved. The figures below are those of the earlier two-core run.
+Last run, on the RTL of this README: `.ci/run` from a clean clone with an empty HOME
+(`env -i HOME= PATH=$PATH`) on the 8-core machine with `JOBS=4`, not pinned (two layouts, a
+synthesis and other builds on the machine, load average 8 to 22), with an empty ccache: lint and
+elab passed (with `gys_fec` at three widths); formal 30 tasks passed (471 s wall, 282 s of CPU);
+428 runs of the per-landing set, 427 passed and 1 failed: `sb` events seed 13 at SOCKET, whose
+bench picked the far-end error cause by position (the top bit) while the FEC cause now sits
+above it; the bench picks the causes by name now and the `sb` bench's 28 runs (both sets) pass.
+The planted double-replay bug was caught; every top-level covergroup bin was hit; coverage 6,534
+of 6,594 lines (99.1 %) and 2,844 of 2,895 branches (98.2 %), `rtl/fec` 90.6 / 90.4 %. Mutants:
+30 rows, 27 killed, 2 waived (M04, M27, as before), M05 reported surviving because its expected
+message named the first STATUS read, which is FEC_STATUS now; the row's message covers the
+STATUS block now and the mutant, run again by hand on the `regs` status test, fails with it. The
+runner's CPU total was 11,683 s (builds 5,030 s, of which C++ 4,347 s; runs 6,654 s) on the
+loaded machine; `make ci` on two cores was not measured.
 
 `taskset -c 0,1 bash .ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
 so `JOBS=2` and an empty `build/ccache`, cores 0 and 1 to itself, the other six cores of the
@@ -283,36 +293,33 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET: the figures above are of an earlier RTL (before the early flit offer of
-  gys_replay, the lane-state generation and AM-interval exchange, the credit-report hold, the
-  muted loopback word, the SEQ injection's CREDIT VC, the registered credit loop and message
-  ready). A synthesis of the RTL before the registered credit loop ran about 3 hours on the
-  loaded machine, was still in the flow's abc mapping and was stopped; so neither its timing nor
-  the per-unit report has run through at SOCKET on the current RTL (two attempts now). TESTCHIP
-  was last synthesized on the RTL before the registered credit loop and message ready: 362,034
-  cells, 61,004 flops (the flow's synthesis step for `make gl`; its timing was not run).
+- `make synth` at SOCKET passed on the RTL before the FEC mode (TNS 0 at the slow corner before
+  placement; the flow's synthesis step 1 h 48 min on the shared machine); the FEC mode
+  (`gys_fec` on the 512-bit row and the selects it adds) has not been synthesized at SOCKET or
+  TESTCHIP.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
   and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
   registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
   paths of `o_avail`: the unit's 154 ps clock insertion delay and the flop's 114 ps
   clock-to-output against the 15 % share the unit SDC gives a registered driver; the loop itself
   now meets before placement (`gys_credit` +33.3 ps, `gys_tx_qos` +19.2 ps, `gys_flit_pack`'s
-  registered message ready +143.4 ps). `gys_pcs` misses BC hold by 0.9 ps (an earlier layout;
-  its 30 ps repair margin is not laid out yet). With a 20 ps hold margin `gys_replay`,
+  registered message ready +143.4 ps). `gys_pcs` passes with its 30 ps hold repair margin (BC
+  hold +23.4 ps; it had missed by 0.9 ps at 20 ps). With a 20 ps hold margin `gys_replay`,
   `gys_rx_check` and `gys_dbg` stopped at the repair's buffer cap in the clock-tree step; at
-  the 10 ps margin now in `syn/pnr.mk` they pass that step; `gys_replay`, `gys_rx_check` and
-  `gys_regs` were in detailed routing at the end of the run, the other units not laid out to the
-  end (`gys_flit_pack` is 68,052 cells and `gys_dbg` 56,352, past the size that routes in an
-  hour). State per unit: `doc/integration.rst`, Layout.
-- `make gl`: `gl_reset` passes on the current TESTCHIP netlist (Icarus, from X). The top-level
-  test on the netlist now builds with Verilator from the netlist flattened with the cells'
-  Liberty functions (`dv/gl/gl_flat.tcl`): verilating took 636 s and 6.2 GB and gave 501 C++
-  files, whose compile had not finished at the end of the run, so there is still no gate-level
-  traffic result.
+  the 10 ps margin now in `syn/pnr.mk` they pass that step. Second attempts on the RTL before
+  the FEC mode: `gys_tx_qos` reached detailed routing and `gys_flit_pack` the clock tree when the
+  run was stopped (best figures so far are those before placement: +19.2 ps and +107.2 ps);
+  `gys_replay`, `gys_rx_check`, `gys_regs`, `gys_dbg`, `gys_rx_buf` and `gys_sb` were not run
+  again, `gys_fec` not at all (layouts take 1 to 3 hours each on three cores of the shared
+  machine). State per unit: `doc/integration.rst`, Layout.
+- `make gl` passed on the TESTCHIP netlist of the RTL before the FEC mode (`linkup` on the
+  netlist in Verilator, 40 and 40 messages checked by the model; `gl_reset` in Icarus from X);
+  the netlist with the FEC mode has not been synthesized or simulated.
 - CI time: `make ci` on two cores took 45.6 minutes in its last measurement, against the half
-  hour aimed at; within CI's limit of 120 minutes. Not measured again on two cores: the last run
-  (Checks of make ci) spent 8,273 s of CPU in the runner on a loaded machine, which puts two
-  cores above 45.6 minutes. Shorter `sb_errors`, `sb_crc_inject`, `sb_remote` and `reg_access`
+  hour aimed at; within CI's limit of 120 minutes. Not measured on two cores since; the last
+  run's CPU total on the loaded machine (11,683 s, Checks of make ci) would put two cores well
+  above that, and the FEC tests added runs to the `lane`, `link`, `tx_path` and `dbg` benches
+  (`.ci/run` took 86 minutes wall at `JOBS=4` on that machine). Shorter `sb_errors`, `sb_crc_inject`, `sb_remote` and `reg_access`
   (989 s of CPU against about 1,500 s, no check removed; test plan) saved less than was added:
   the counter check in every top-level test (about 13 s of CPU per SOCKET run, after reading
   only the low words), the latency test's sweep from B to A (the SOCKET latency run doubles) and
@@ -326,45 +333,31 @@ Missed targets, open items and features not built:
   65 + L lane cycles after the death. Measured with the same test and seed, sideband up and
   sideband stuck (`c2c` sb_repair, TESTCHIP seed 1): 402 and 402 lane cycles from the death to
   the link up again.
-- Reed-Solomon FEC per flit: the specification (`doc/spec/fec.rst`), the unit `gys_fec`
-  (`rtl/fec`, checked by `make lint` and `make elab` as its own top at word widths 128, 512 and
-  1024) and its unit bench `fec` against an independent reference codec are built; the unit is
-  not yet in `gys_c2c` (no packer 14-slot mode, framer and receive-check wiring, training offer,
-  registers, counters or top-level tests), and its bench finds three faults in it (below). No
-  synthesis or timing of `gys_fec` yet.
+- Reed-Solomon FEC per flit (a feature of the next release): built through the block and checked
+  by the unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec); the
+  top-level tests run with FEC off, and no top-level test turns it on yet (throughput, latency,
+  bit errors corrected without replay, bursts beyond the code, negotiation with one end off,
+  injection and counters at the top level are not measured). Not done either: synthesis, timing
+  and layout of `gys_fec` (it is in the layout's unit list but has not been laid out; its
+  mode-off path is a combinational pass from gys_replay to gys_mlane, which the unit SDC gives no
+  feedthrough budget yet), the FEC counters in the top-level counter check, a dedicated retrain
+  cause for a far end that changed its FEC offer
+  (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this end).
 - Not built, next release: the low-power link state with its quiesce handshake, cut-through
   receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
 Design weaknesses:
 
-- `gys_replay`, retrain: in the cycle `i_retrain` falls, `resync_pend_r` is not yet set, so
-  the framer can start another flit ahead of CK_RESYNC (seen at both ends of `degrade` as a
-  CK_CREDIT before the CK_RESYNC in two retrains, against the protocol page's "the first control
-  flit after a retrain is CK_RESYNC"); by reading, a new data flit could start ahead of the
-  go-back-N in the same cycle (not seen). Both are recovered by the protocol (cumulative credit,
-  a sequence gap and its NACK), so nothing is lost; the assertion on `resync_pend_r` misses the
-  case. Not fixed yet, no test shows it.
 - Lane-state generation: 8 bits, stepping once at most between two TS or repair requests an
   end sends, so no run of clears, link resets or returns between two of its TS can hide a
   change (`gen_clears`). A change still hides after 256 steps (or a multiple) of the far end
   while this end cannot receive on the failed lane: for instance the far end's software
   clearing 256 times while the wire from it is broken; the lane then stays failed until the
   next clear or link reset at either end (unit page train, Far-end return). The TS pattern
-  gave six of its sixteen bits to the generation (ten bits now), so before alignment a data
-  block passes for an inverted TS about once in 131,072 instead of once in 8.4 million (the
-  training tracker takes it as a bad TS; the aligned lanes have inverted decode off).
-- `gys_fec` (not wired into `gys_c2c` yet), found by its unit bench `fec`: at ROW_W 128 the
-  encoder offers the CRC row (row 14) one cycle late, a bubble inside every flit at full pull
-  (gys_mlane pulls a row every cycle at TESTCHIP x2); the decoder drops the verdict of a copy
-  whose last row left in the cycle before `i_rx_lanes_up` fell; after a held flit, back-to-back
-  null idle flits never return the decoder to the pass mode, so under full load every later
-  error-free flit keeps the held latency (t + 13 + R) until the input leaves a gap, against the
-  architecture's one lane cycle for an error-free flit.
-- FEC page: at ROW_W 128 "a row taken is offered from the next lane cycle" and "rows offered
-  back to back" cannot both hold (row 14 needs the CRC of row 15); "the flit's last row is
-  taken" for `o_inj_done` does not say by which side (the design pulses when gys_mlane takes it,
-  the bench accepts either side); the data of a drop copy is not stated (the bench expects the
-  received flit in framer form, which the design gives).
+  gave six of its sixteen bits to the generation (ten bits now), and the FEC offer doubled the TS
+  block types (TS1F, TS2F), so before alignment a data block passes for an inverted TS about once
+  in 65,536 instead of once in 8.4 million (the training tracker takes it as a bad TS; the
+  aligned lanes have inverted decode off).
 - AM interval: each end sends its own in every TS in units of 32 data blocks (the register's bits
   4:0 are ignored) and the deskew uses the far end's; the sideband's training-parameter mismatch
   flag still reports two different AM intervals, although they work together. With the far
@@ -419,19 +412,13 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there): eight runs of the `fec` unit
-  bench, all failing on `gys_fec` (below; its other 13 per-landing runs pass: SOCKET, TESTCHIP and
-  the bench's 1024-bit CONFIG 2), and the SOCKET seed-1 runs of `c2c` sb_errors and sb_stuck, which
-  fail the counter check only: end A's RX_CTRL is 2 below the lane model's count at the snapshot's
-  start. With no data sent the link streams control flits (about 500 during the snapshot) and the
-  receive counts lag the channel entry by the receive pipeline, which the check's earlier view does
-  not allow for (a bench limit; every other check of the runs passes, and they passed before the
-  counter check was added). At TESTCHIP the encoder's bubble stops `enc`, `inj`, `off` and `perf`
-  early, so their later phases have not run on the design there.
+- Runs listed in `dv/known_failures` (each with its reason there): `fec 2 2 reset`, a regression
+  run of the `fec` bench whose own check expects a verdict across a one-cycle reset (the FEC page
+  does not say whether a link reset drops the verdict of a row that left in its first cycle).
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
-  enumerated; the `regress` lines of the bench (seed 2) have not been run.
+  enumerated.
 - `sb` event_pulse: that the EVENT carrying a pulse was built after it is judged from the start
   of its first sending on the wire; an EVENT built just before a pulse and sent after it (a wait
   for the transmitter) would pass for it. In `regs` wr_rd, a read returning the snapshot from
