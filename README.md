@@ -154,7 +154,7 @@ Each has its own bench or top-level tests, both configurations:
   register reads and writes both ways at once, training parameters with the mismatch check,
   repair requests, interrupt causes of the far end (every rise latched until an EVENT carrying
   it is acknowledged, so a one-cycle cause is reported).
-- FEC mode (a feature of the next release; unit benches only so far, known issues): the mode
+- FEC mode (a feature of the next release; unit benches and top-level tests, known issues): the mode
   offered by FEC_CTRL.REQ and negotiated in the TS block types, held across retrains, a far
   end's changed offer taking a link reset; 14-slot flits in the packer; gys_fec between the
   framer and the striper and between the destriper and the receive check (two interleaved
@@ -223,6 +223,11 @@ names; targets are those of the requirements.
 | FEC unit alone: encoder, flits back to back at full pull (ROW_W 512 / 128) | first row 1 / 2 lane cycles after it is taken; 0.992 / 0.997 rows/lane cycle (fill included) | 1 / 2 lane cycles (FEC page), no bubble | `fec` perf |
 | FEC unit alone: held decoder under back-to-back null idle flits (ROW_W 512 / 128) | null flits removed before pass mode again: 4 / 2; later flits passed | at most 1 + ceil(12/R): 4 / 2 | `fec` perf |
 | packer in FEC mode, two VCs or more | 3.50 slots/core cycle (14-slot flits) | >= 2.93 | `tx_path` fec |
+| FEC on: both directions, all VCs, 80-byte messages | 0.699 / 0.699 msg/lane cycle (14-slot flits: 0.700 at most) | >= 0.68 | `c2c` fec_tput |
+| FEC on: one message, idle link, worst of the arrival-phase sweep, A to B (173 messages) | 59.0 core cycles (minimum 52.6, mean 55.7) | <= 60 | `c2c` fec_latency |
+| FEC on: 40 single wire bit errors each way under full load | 51 / 49 flits corrected, counted as the reference decoder predicts; 0 CRC errors, 0 NACK, 0 replay, nothing lost | corrected with no replay | `c2c` fec_ber |
+| FEC on: 5 bursts beyond the code each way | 5 uncorrectable flits, 5 CRC errors, 5 NACKs and 5 replays each way, as predicted; nothing lost | replay, no loss | `c2c` fec_burst |
+| FEC offered at one end only, then at both after a link reset | plain 15-slot flits, then 14-slot flits (relink 282 lane cycles) | mode off unless both offer | `c2c` fec_neg |
 
 The top-level tests also inject CRC errors (one NACK and one replay per error, checked
 exactly), random bit errors, errors through the injection registers (flit CRC, SEQ, dropped
@@ -334,15 +339,17 @@ Missed targets, open items and features not built:
   sideband stuck (`c2c` sb_repair, TESTCHIP seed 1): 402 and 402 lane cycles from the death to
   the link up again.
 - Reed-Solomon FEC per flit (a feature of the next release): built through the block and checked
-  by the unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec); the
-  top-level tests run with FEC off, and no top-level test turns it on yet (throughput, latency,
-  bit errors corrected without replay, bursts beyond the code, negotiation with one end off,
-  injection and counters at the top level are not measured). Not done either: synthesis, timing
-  and layout of `gys_fec` (it is in the layout's unit list but has not been laid out; its
-  mode-off path is a combinational pass from gys_replay to gys_mlane, which the unit SDC gives no
-  feedthrough budget yet), the FEC counters in the top-level counter check, a dedicated retrain
-  cause for a far end that changed its FEC offer
-  (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this end).
+  by the unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec) and by
+  six top-level tests at both configurations (`c2c` fec_tput, fec_latency, fec_ber, fec_burst,
+  fec_neg, fec_inj; seed 1 per landing, seeds 2 and 3 in the regression, not run yet). The
+  top-level tests turn the offer on by forcing the applied FEC_CTRL.REQ of each end before the
+  block reset, not through an APB write and a link reset; the FEC counters are checked by those
+  tests' own counter plans against the lane model's reference decoder, not by the bench's
+  general counter check (which is off in them). Not done: layout of `gys_fec` (in the layout's
+  unit list; its mode-off path is a combinational pass from gys_replay to gys_mlane, which the
+  unit SDC gives no feedthrough budget yet); a dedicated retrain cause for a far end that changed
+  its FEC offer (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this
+  end).
 - Not built, next release: the low-power link state with its quiesce handshake, cut-through
   receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
