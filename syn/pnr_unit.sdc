@@ -156,6 +156,8 @@ set io_unit 0.5
 set io_block 0.4
 set io_reset 0.25
 set io_reg_in 0.15
+set io_fec_tx_in 0.35
+set io_fec_rdy 0.4
 set io_reg_out 0.85
 set io_req_in 0.35
 set io_req_out 0.65
@@ -362,6 +364,22 @@ switch $unit {
     gys_io clk_lane $io_reg_in {i_lanes_up}
     gys_io clk_lane $io_reg_out {o_rx_ack_valid o_rx_ack*}
     lappend other_ports {*}[get_ports {i_lanes_up o_rx_ack_valid o_rx_ack*}]
+  }
+  gys_fec {
+    # With FEC off the unit passes rows through a 2:1 select in both directions, so its row
+    # ports carry paths from one neighbour through it to the other. Receive: the rows come
+    # from gys_mlane's destripe registers (a registered driver, io_reg_in) and go on to
+    # gys_rx_check's CRC stage (io_unit), which leaves 35 % for the select. Transmit: the rows
+    # come from gys_replay's output FIFO, flops through its read select and the row-last
+    # compare of the top level (io_fec_tx_in, 35 %), and go on to gys_mlane's striper
+    # (io_unit), 15 % left for the select; the ready goes back from gys_mlane's row ready to
+    # gys_replay's FIFO pop through the same select: 40 % at each side (io_fec_rdy), 20 % left.
+    gys_io clk_lane $io_reg_in {i_rx_valid i_rx_row* i_rx_first i_rx_last}
+    gys_io clk_lane $io_fec_tx_in {i_tx_valid i_tx_row* i_tx_first i_tx_last}
+    gys_io clk_lane $io_fec_rdy {i_tx_ready o_tx_ready}
+    lappend other_ports {*}[get_ports {i_rx_valid i_rx_row* i_rx_first i_rx_last}]
+    lappend other_ports {*}[get_ports {i_tx_valid i_tx_row* i_tx_first i_tx_last}]
+    lappend other_ports {*}[get_ports {i_tx_ready o_tx_ready}]
   }
 }
 
