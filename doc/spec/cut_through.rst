@@ -40,6 +40,8 @@ In cut-through, for every data flit (header TYPE 1 or more; control flits give n
   bad slot code; in FEC mode a good or corrected final copy), 0 otherwise (CRC failure, sequence
   gap, duplicate, bad slot code, before ``i_init_done``, a FEC *drop* or *uncorrectable* copy).
   A verdict of 0 covers the entry's own slots too.
+* A tentative entry's tags never name a VC at or above ``NUM_VCS``: a slot code that does (a
+  bad slot code, so the flit's verdict is 0) leaves its position without a valid tag.
 * ``flit_tgl`` is the same on all entries of one flit and alternates from flit to flit (the
   flits that send entries).
 * A flit cut short after it sent an entry (a first row inside the open flit, or the lanes going
