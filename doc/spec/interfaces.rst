@@ -288,11 +288,14 @@ gys_rx_check (lane)
      input  logic                                               i_vrd_valid,
      input  logic                                               i_vrd_drop,
      input  logic                                               i_vrd_uncorr,
+     // Receive mode (stable while the link is up)
+     input  gys_pkg::rx_mode_e                                  i_rx_mode,
      // Accepted slots to the lane-to-core FIFO
      output logic                                               o_slot_valid,
      input  logic                                               i_slot_ready,
      output gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0]     o_slot_tag,
      output logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] o_slot_data,
+     output gys_pkg::entry_ctl_t                                o_slot_ctl,
      // To this end's replay unit
      output logic                                               o_rx_ack_valid,
      output gys_pkg::seq_t                                      o_rx_ack,
@@ -341,6 +344,18 @@ gys_rx_check (lane)
   checked as any flit. A data flit with TYPE 15 or a nonzero code for slot 14 is a bad slot code
   (``o_evt_bad_slot``). With ``i_fec_mode`` low the verdict inputs are ignored and TYPE 15 is
   legal. FEC mode adds no cycle.
+* Receive mode ``i_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain; it changes only during the
+  link reset, with no flit in the unit). Store-and-forward (``RXM_STORE_FWD``): the entries
+  above, ``o_slot_ctl`` all zero. Cut-through (``RXM_CUT_THRU``, cut-through page, "Slot stream
+  in cut-through"): each data flit's entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot
+  leave ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; entry
+  ``ROWS_PER_FLIT-1`` always leaves with ``tentative``, ``verdict`` and ``good`` (accepted in
+  order with its slots, no tentative entry of it lost to an overflow) in the cycle the first
+  store-and-forward entry would (3 lane cycles after the last row); a flit cut short after it
+  sent an entry gets a verdict entry with ``good`` 0 and no valid slot, 2 lane cycles after the
+  cut; ``flit_tgl`` alternates per flit that sends entries. At most one entry per lane cycle;
+  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the
+  same cycle.
 
 gys_mlane (lane)
 ----------------

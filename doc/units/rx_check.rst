@@ -17,7 +17,9 @@ Module                   Function
                          episode, far-end credit), outputs to gys_replay, events
 ``gys_rx_check_hdr``     data-flit slot-code checks, slot tags, entry count (combinational)
 ``gys_rx_check_hold``    two flit hold buffers (flops), low-row read-out for control fields,
-                         slot-entry sequencer and output registers
+                         store-and-forward entry sequencer, cut-through entry pipeline
+                         (rows to entries, verdict, flit toggle), output registers of both
+                         modes
 =======================  ==================================================================
 
 Pipeline
@@ -41,7 +43,7 @@ t+1         C1: slot-code checks and tags (``gys_rx_check_hdr``), control fields
 t+2         C2 with the finished CRC (``o_crc`` of the cell): decision by the receiver rules;
             L, the episode flag and ``o_fe_credit`` updated; the first slot entry loaded
 t+3         ``o_nack_req``, ``o_rx_*``, ``o_local_acc`` and ``o_local_ack``, the first entry at
-            ``o_slot_*``, events
+            ``o_slot_*`` (cut-through: the verdict entry), events
 ==========  ================================================================================
 
 Latency from the last row of a flit in to ``o_nack_req`` or the first entry out: **3 lane
@@ -58,7 +60,109 @@ leaves it, and its rows are overwritten by the next flit. Entry *e* of an accept
 bits ``ROW_W*e+96`` to ``ROW_W*e+ROW_W+95`` (slot positions ``SLOTS_PER_ROW*e`` onward), read
 from rows *e* and *e+1* in cycle t+2+e. The next flit but one writes row *j* of the same buffer
 in cycle t+ROWS_PER_FLIT+1+j or later, after entry *j* was read, so no row is overwritten before
-its entry is out (asserted). Positions without a valid tag carry zero data.
+its entry is out (asserted). Positions without a valid tag carry zero data. In cut-through the
+buffers are still written (the control fields are read from them at t+1), but no entry is read
+from them.
+
+Cut-through
+-----------
+
+``i_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain) selects the mode; it is static while the link
+is up (asserted: it changes only with no flit open, in C1 or C2, and no entry at the output). In
+store-and-forward nothing changes: the sequencer above sends the entries and ``o_slot_ctl`` is
+zero (asserted). In cut-through (specification: cut-through page, "Slot stream in cut-through")
+the decision of the pipeline above is unchanged and taken in the same cycle, so every ACK,
+credit, NACK, event and sequence decision is that of store-and-forward; ``d_fwd`` (accepted in
+order with slots: CRC good, SEQ = E, ``i_init_done``, no bad slot code, in FEC mode neither a
+drop nor an uncorrectable copy) does not start the sequencer but becomes the flit's verdict.
+
+The entries are built in ``gys_rx_check_hold`` from the rows as they arrive, bypassing the hold
+buffers. Let *a* be the cycle of row *e+1* at ``i_row_*`` and *t* that of the flit's last row.
+
+==========  ================================================================================
+Cycle       Work and registers
+==========  ================================================================================
+each row    upper ``ROW_W-96`` bits of the row into ``prev_hi_r`` (the start of its entry)
+a           capture, entry *e* = *a*'s row index - 1: ``{row[95:0], prev_hi_r}`` into
+            ``ct_data_r`` (no multiplexer on the row), the entry's ``SLOTS_PER_ROW`` tags from
+            the registered header (``hdr_r`` through ``gys_rx_check_hdr``, selected by the row
+            index) into ``ct_tag_r``; only when the entry's first position holds a slot
+            (``SLOTS_PER_ROW*e`` < TYPE)
+a+1         stage B: slots without a valid tag zeroed, entry control ``tentative``,
+            ``flit_tgl``, into the output registers (shared with store-and-forward through a
+            multiplexer selected by the static mode)
+a+2         entry *e* at ``o_slot_*``, tentative
+t+1         capture of the verdict entry (entry ``ROWS_PER_FLIT-1``) of a data flit (C1, TYPE
+            1 or more): ``prev_hi_r`` still holds the last row's upper part and ``hdr_r`` the
+            flit's header (the next flit's row 0, if any, replaces both at the end of t+1)
+t+2         stage B with the decision: ``good`` = ``d_fwd`` and no tentative entry of the flit
+            lost (``ovf_flit_r``, and the entry at the output in this cycle)
+t+3         the verdict entry at ``o_slot_*``, with ``tentative``, ``verdict``, ``good``
+==========  ================================================================================
+
+A flit cut short (``row_cut``: a first row inside the open flit, or ``i_lanes_up`` low with a
+flit open) that had sent an entry (``sent_r``) captures a verdict entry in the cycle of the cut,
+with no valid tag: it leaves 2 cycles after the cut with ``good`` 0 and no slot. A cut flit
+that sent nothing gives nothing.
+
+Latencies in lane cycles, the same at every ``ROW_W``:
+
+==================================  =====================================  ===============
+Entry                               leaves                                 from
+==================================  =====================================  ===============
+*e* = 0 to ``ROWS_PER_FLIT-2``      2 after its row *e+1*                  the rows
+``ROWS_PER_FLIT-1`` (verdict)       3 after the flit's last row (t+3),     the decision
+                                    as store-and-forward's first entry
+verdict of a cut flit               2 after the cut                        the intake
+==================================  =====================================  ===============
+
+One entry per cycle at most, by construction: entry *e* is captured with the row *e+1* (a row
+that is not the first of its flit); the verdict entry in t+1, when only a first row can arrive;
+a cut flit's verdict in the cycle of the cut, whose row, if any, is a first row. The three
+captures exclude each other (asserted), so flits back to back at x8 give entries 0 to R-2 in
+t-R+4 to t+2 (R = ``ROWS_PER_FLIT``), the verdict in t+3 and the next flit's entry 0 in t+4 at
+the earliest, with no entry delayed. Rows with gaps (narrower widths) only
+space the entries further.
+
+``flit_tgl`` toggles when a verdict entry (either kind) is loaded: every entry of a flit is
+loaded before its verdict and every entry of the next flit after it. ``ovf_flit_r`` is set by a
+tentative entry offered while ``i_slot_ready`` is low and cleared at the verdict's load; the
+loss of the entry at the output in the verdict's load cycle (entry ``ROWS_PER_FLIT-2`` at t+2)
+enters ``good`` in that cycle. A lost verdict entry changes nothing here (the receive buffer
+finds it from the next flit's toggle). ``o_evt_slot_overflow`` counts every lost entry, as in
+store-and-forward.
+
+Timing (390.625 MHz lane clock, 2.56 ns): every new path starts at a flop or at ``i_row_data``. The
+capture is the row straight into ``ct_data_r`` (enable only: ``row_acc`` and the tag-valid bit); the
+tags come from ``hdr_r`` (TYPE compare per position, a ``ROWS_PER_FLIT``-way select by the
+registered row count); stage B is one AND per data bit, the 2:1 mode multiplexer and, for ``good``,
+``d_fwd`` (already the store-and-forward start signal) and ``i_slot_ready`` through two gates. The
+outputs are registered. The store-and-forward load path (hold buffer, entry select, slot mask) gains
+the 2:1 multiplexer in front of the shared output registers, one gate level. Flops added:
+``prev_hi_r`` (``ROW_W``-96), ``ct_data_r`` (``ROW_W``) and ``ct_tag_r``, about 1,000 at ``ROW_W``
+512 beside the 4,096 of the hold buffers; the output registers are shared with store-and-forward.
+Not synthesized yet.
+
+Choices where the cut-through page is silent:
+
+* Tentative entries are sent for every data flit as its rows arrive, before anything of its
+  header is checked: also before ``i_init_done``, for duplicates, during an error episode and
+  for a flit with a bad slot code (whose tags then carry its codes as received, a VC up to 7 at
+  TESTCHIP too). Each of these gets the verdict 0. The sequence decision needs L, which the
+  previous flit may still change in the cycle of this flit's row 1.
+* The verdict entry of a complete data flit carries the tags and slots of its entry whatever
+  the verdict (``good`` alone tells); a cut flit's verdict entry has no valid slot and zero
+  data.
+* A FEC drop copy is a data flit like another: its entries leave, its verdict is 0; the final
+  copy is the next flit (the other ``flit_tgl``).
+* ``ROW_W`` 1024 (two rows, eight slots per entry): ``gys_rx_check_hold`` and
+  ``gys_rx_check_hdr`` take it (entry 0 from rows 0 and 1 in t+2, the verdict entry in t+3);
+  ``gys_rx_check`` itself does not, since ``gys_cfg_pkg::params_ok`` allows at most
+  ``MAX_LANES`` = 8 lanes and ``gys_crc32_row`` at most ``gys_pkg::MAX_ROW_W`` = 512 bits (its
+  XOR matrices are sized by ``MAX_ROW_W``). What is missing: a 16-lane configuration in
+  ``gys_cfg_pkg`` (or a row width apart from the lane count) and a 1024-bit CRC row, whose single
+  stage of about 1,000 XOR inputs per bit may need a third stage at 390.625 MHz; the 1024-bit
+  width of the hold module was run in a unit smoke bench only.
 
 FEC mode
 --------
@@ -85,7 +189,8 @@ beside the CRC compare.
 
 With ``i_fec_mode`` low the verdict inputs are ignored and TYPE 15 is legal: the unit behaves as
 before the mode existed. The FEC logic does not depend on ``ROW_W``; the unit as a whole takes
-``ROW_W`` 128 to 512 (``MAX_ROW_W`` of gys_pkg), not the 1024 of gys_fec's third width.
+``ROW_W`` 128 to 512 (``MAX_ROW_W`` of gys_pkg), not the 1024 of gys_fec's third width (section
+Cut-through, last choice).
 
 Assertions of the mode: a verdict only in the cycle after a complete copy; in FEC mode every
 complete copy gets one while the lanes are up (gys_fec gives a verdict to every copy it sends;
@@ -146,4 +251,13 @@ only outside an episode and every episode opened with one; the outcomes of a dat
 exclusive; L moves by one; far-end credits move forward only; nothing is taken from a flit
 with a failed CRC; rows known when valid; the FEC-mode assertions above. In
 ``gys_rx_check_hold``: a flit's entries never overlap the previous flit's; entry count in range;
-no row overwritten before its entry is out; every entry sent has a valid slot.
+no row overwritten before its entry is out; every entry sent has a valid slot (but a
+cut-through verdict entry). Cut-through, in ``gys_rx_check_hold`` (the expected entries from
+the intake alone, with their own flags): at most one entry per cycle (the three captures and
+the two modes exclusive); a tentative entry exactly 2 cycles after a row *e+1* whose entry
+holds a slot; exactly one verdict entry per data flit, 3 cycles after its last row or 2 after
+the cut of one that had its row 1, a cut flit's with ``good`` 0 and no slot; ``good`` only with
+the verdict, for a flit accepted with its slots (``d_fwd`` the cycle before) and with no
+tentative entry lost; ``flit_tgl`` constant within a flit and the other value after a verdict;
+``o_slot_ctl`` zero in store-and-forward. In ``gys_rx_check``: the mode changes only with no
+flit in the unit.

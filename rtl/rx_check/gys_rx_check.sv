@@ -215,6 +215,10 @@ module gys_rx_check #(
   credit_t      [  NUM_VCS-1:0] fe_r;
   credit_t      [  NUM_VCS-1:0] fe_nxt;
 
+  // Slot entries
+  logic                         row_cut;  // the open flit is abandoned
+  logic                         c1_data;  // a data flit's last row came in the cycle before
+
   // Registered outputs
   logic                         rx_ack_valid_r;
   seq_t                         rx_ack_r;
@@ -501,18 +505,31 @@ module gys_rx_check #(
   // ---------------------------------------------------------------------------------------
   // Hold buffers and slot entries
   // ---------------------------------------------------------------------------------------
+  // Store-and-forward: d_fwd starts the flit's entries. Cut-through: the entries leave as the
+  // rows arrive and d_fwd is the flit's verdict; the decision itself is the same in both modes.
+  assign row_cut = in_flit_r && (!i_lanes_up || (i_row_valid && i_row_first));
+  assign c1_data = c1_valid_r && !c1_ctrl;
+
   gys_rx_check_hold #(
       .ROW_W(ROW_W),
       .LOW_W(LOW_W)
   ) u_hold (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_rx_mode     (i_rx_mode),
       .i_wr          (row_acc),
       .i_wr_buf      (wbuf_r),
       .i_wr_row      (row_idx),
       .i_wr_data     (i_row_data),
+      .i_wr_first    (i_row_first),
+      .i_wr_last     (row_last),
+      .i_ftype       (hdr_r.ftype),
+      .i_poison      (hdr_r.poison),
+      .i_slot_code   (hdr_r.slot_code),
+      .i_cut         (row_cut),
       .i_low_buf     (c1_buf_r),
       .o_low_data    (c1_low),
+      .i_done        (c1_data),
       .i_start       (d_fwd),
       .i_start_buf   (c2_buf_r),
       .i_num_ent     (c2_num_ent_r),
@@ -521,6 +538,7 @@ module gys_rx_check #(
       .i_slot_ready  (i_slot_ready),
       .o_slot_tag    (o_slot_tag),
       .o_slot_data   (o_slot_data),
+      .o_slot_ctl    (o_slot_ctl),
       .o_evt_overflow(o_evt_slot_overflow)
   );
 
@@ -545,12 +563,6 @@ module gys_rx_check #(
   assign o_evt_episode    = evt_episode_r;
   assign o_evt_bad_ctrl   = evt_bad_ctrl_r;
   assign o_evt_bad_slot   = evt_bad_slot_r;
-
-  // Cut-through is not built yet: every entry leaves after its flit's decision, committed.
-  logic unused_rx_mode;
-
-  assign unused_rx_mode = ^i_rx_mode;
-  assign o_slot_ctl     = '0;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -647,6 +659,13 @@ module gys_rx_check #(
       i_fec_mode
   ) |-> !in_flit_r && !c1_valid_r && !c2_valid_r)
   else $error("gys_rx_check: FEC mode changed with a flit in the receive check");
+
+  // The receive mode changes only with no flit open, being decided or sending entries.
+  a_mode_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      i_rx_mode
+  ) |-> !in_flit_r && !c1_valid_r && !c2_valid_r && !o_slot_valid)
+  else $error("gys_rx_check: receive mode changed with a flit in the receive check");
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> !$isunknown(

@@ -40,8 +40,9 @@ module gys_rx_check_hdr #(
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!((ROW_W >= 128) && (ROW_W <= MAX_ROW_W) && ((FLIT_W % ROW_W) == 0))) begin : g_bad_param
-    $error("gys_rx_check_hdr: ROW_W must divide the flit and lie in 128..512");
+  // The tags do not depend on the lane count: the cut-through entries take ROW_W up to 1024.
+  if (!((ROW_W >= 128) && (ROW_W <= 1024) && ((FLIT_W % ROW_W) == 0))) begin : g_bad_param
+    $error("gys_rx_check_hdr: ROW_W must divide the flit and lie in 128..1024");
   end
   if (!(gys_cfg_pkg::is_pow2(NUM_VCS) && (NUM_VCS <= gys_cfg_pkg::MAX_VCS))) begin : g_bad_vcs
     $error("gys_rx_check_hdr: NUM_VCS must be a power of two up to MAX_VCS");
