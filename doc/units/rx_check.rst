@@ -121,8 +121,8 @@ that is not the first of its flit); the verdict entry in t+1, when only a first 
 a cut flit's verdict in the cycle of the cut, whose row, if any, is a first row. The three
 captures exclude each other (asserted), so flits back to back at x8 give entries 0 to R-2 in
 t-R+4 to t+2 (R = ``ROWS_PER_FLIT``), the verdict in t+3 and the next flit's entry 0 in t+4 at
-the earliest, with no entry delayed. Rows with gaps (narrower widths) only
-space the entries further.
+the earliest, with no entry delayed. Rows with gaps (narrower widths) only space the entries
+further.
 
 ``flit_tgl`` toggles when a verdict entry (either kind) is loaded: every entry of a flit is
 loaded before its verdict and every entry of the next flit after it. ``ovf_flit_r`` is set by a
@@ -132,16 +132,17 @@ enters ``good`` in that cycle. A lost verdict entry changes nothing here (the re
 finds it from the next flit's toggle). ``o_evt_slot_overflow`` counts every lost entry, as in
 store-and-forward.
 
-Timing (390.625 MHz lane clock, 2.56 ns): every new path starts at a flop or at ``i_row_data``. The
-capture is the row straight into ``ct_data_r`` (enable only: ``row_acc`` and the tag-valid bit); the
-tags come from ``hdr_r`` (TYPE compare per position, a ``ROWS_PER_FLIT``-way select by the
-registered row count); stage B is one AND per data bit, the 2:1 mode multiplexer and, for ``good``,
-``d_fwd`` (already the store-and-forward start signal) and ``i_slot_ready`` through two gates. The
-outputs are registered. The store-and-forward load path (hold buffer, entry select, slot mask) gains
-the 2:1 multiplexer in front of the shared output registers, one gate level. Flops added:
-``prev_hi_r`` (``ROW_W``-96), ``ct_data_r`` (``ROW_W``) and ``ct_tag_r``, about 1,000 at ``ROW_W``
-512 beside the 4,096 of the hold buffers; the output registers are shared with store-and-forward.
-Not synthesized yet.
+Timing (390.625 MHz lane clock, 2.56 ns): every new path starts at a flop or at
+``i_row_data``. The capture is the row straight into ``ct_data_r`` (enable only: ``row_acc`` and
+the tag-valid bit); the tags come from ``hdr_r`` (TYPE compare per position, a
+``ROWS_PER_FLIT``-way select by the registered row count); stage B is one AND per data bit, the
+2:1 mode multiplexer and, for ``good``, ``d_fwd`` (already the store-and-forward start signal)
+and ``i_slot_ready`` through two gates. The outputs are registered. The store-and-forward load
+path (hold buffer, entry select, slot mask) gains the 2:1 multiplexer in front of the shared
+output registers, one gate level. Flops added, counted from the RTL: ``prev_hi_r``
+(``ROW_W``-96), ``ct_data_r`` (``ROW_W``), ``ct_tag_r`` and a few control bits, about 960 at
+``ROW_W`` 512 beside the 4,096 of the hold buffers; the output registers are shared with
+store-and-forward. Not synthesized yet (no timing figure).
 
 Choices where the cut-through page is silent:
 
@@ -159,10 +160,10 @@ Choices where the cut-through page is silent:
   ``gys_rx_check_hdr`` take it (entry 0 from rows 0 and 1 in t+2, the verdict entry in t+3);
   ``gys_rx_check`` itself does not, since ``gys_cfg_pkg::params_ok`` allows at most
   ``MAX_LANES`` = 8 lanes and ``gys_crc32_row`` at most ``gys_pkg::MAX_ROW_W`` = 512 bits (its
-  XOR matrices are sized by ``MAX_ROW_W``). What is missing: a 16-lane configuration in
-  ``gys_cfg_pkg`` (or a row width apart from the lane count) and a 1024-bit CRC row, whose single
-  stage of about 1,000 XOR inputs per bit may need a third stage at 390.625 MHz; the 1024-bit
-  width of the hold module was run in a unit smoke bench only.
+  XOR matrices are sized by ``MAX_ROW_W``). What is missing: a 1024-bit configuration in
+  ``gys_cfg_pkg`` (16 lanes, or a row width apart from the lane count), ``MAX_ROW_W`` 1024 or a
+  1024-bit ``gys_crc32_row``, and the unit's own parameter check. No committed bench runs the
+  hold module at 1024.
 
 FEC mode
 --------
