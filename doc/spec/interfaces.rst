@@ -321,13 +321,14 @@ gys_rx_check (lane)
    );
 
 * Rows arrive at the width's pace with ``i_row_first`` on each flit's first row; no
-  backpressure. CRC in two stages (``gys_crc32_row``); the flit is held until its CRC is known,
-  so only accepted flits are forwarded.
+  backpressure. CRC in two stages (``gys_crc32_row``); in store-and-forward the flit is held
+  until its CRC is known, so only accepted flits are forwarded (cut-through: last item).
 * Output entries: ``SLOTS_PER_ROW`` slot positions per entry, positions in flit order (entry *e*
   holds flit slots ``SLOTS_PER_ROW*e`` onward); only entries with at least one valid slot are
-  sent. ``slot_tag_t`` gives valid, EOM, poison (on the EOM slot of a poisoned flit's last
-  message) and VC. ``i_slot_ready`` low when an entry is offered is an overflow: counted, the
-  entry is lost (the FIFO is sized so that it does not happen at line rate).
+  sent (but cut-through verdict entries). ``slot_tag_t`` gives valid, EOM, poison (on the EOM
+  slot of a poisoned flit's last message) and VC. ``i_slot_ready`` low when an entry is offered
+  is an overflow: counted, the entry is lost (the FIFO is sized so that it does not happen at
+  line rate).
 * Data flits before ``i_init_done`` are discarded. The receiver rules of the protocol page apply:
   exactly one ``o_nack_req`` per episode.
 * ``o_fe_credit[v]`` moves forward only (``credit_fwd``), from data-flit CREDIT fields (VC =
