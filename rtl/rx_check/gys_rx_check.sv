@@ -511,8 +511,9 @@ module gys_rx_check #(
   assign c1_data = c1_valid_r && !c1_ctrl;
 
   gys_rx_check_hold #(
-      .ROW_W(ROW_W),
-      .LOW_W(LOW_W)
+      .ROW_W  (ROW_W),
+      .NUM_VCS(NUM_VCS),
+      .LOW_W  (LOW_W)
   ) u_hold (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

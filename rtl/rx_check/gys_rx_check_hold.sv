@@ -17,8 +17,9 @@
 //             (o_evt_overflow one cycle later), the entry lost; in cut-through a lost tentative
 //             entry turns its flit's verdict to 0. At most one entry per cycle in both modes.
 module gys_rx_check_hold #(
-    parameter int unsigned ROW_W = 512,
-    parameter int unsigned LOW_W = 352
+    parameter int unsigned ROW_W   = 512,
+    parameter int unsigned NUM_VCS = 8,
+    parameter int unsigned LOW_W   = 352
 ) (
     // Clock and reset (link reset)
     input logic i_clk,
@@ -128,6 +129,7 @@ module gys_rx_check_hold #(
   ent_cnt_t unused_hdr_num;
   row_idx_t cap_ent;
   ent_tag_t cap_tag;
+  ent_tag_t cap_tag_vc;  // the same with the VCs out of range left invalid
   logic cap_tent;  // entry e of the open flit
   logic cap_vd;  // verdict entry of a complete data flit
   logic cap_cut;  // verdict entry of a flit cut short
@@ -278,6 +280,16 @@ module gys_rx_check_hold #(
     end
   end
 
+  // A slot code naming a VC at or above NUM_VCS (a bad slot code: the flit's verdict is 0)
+  // leaves its position without a valid tag, so the receive buffer never sees a VC out of
+  // range; the entry itself still goes out (its timing follows the header's TYPE).
+  always_comb begin : c_cap_vc
+    for (int unsigned s = 0; s < SLOTS_PER_ROW; s++) begin
+      cap_tag_vc[s] = cap_tag[s];
+      if (32'(cap_tag[s].vc) >= NUM_VCS) cap_tag_vc[s].valid = 1'b0;
+    end
+  end
+
   // Slots are positions 0 to TYPE-1: an entry holds a valid slot when its first one is valid.
   assign cap_tent = ct && i_wr && !i_wr_first && cap_tag[0].valid;
   assign cap_vd   = ct && i_done;
@@ -319,7 +331,7 @@ module gys_rx_check_hold #(
   // beyond the flit (masked, position POSITIONS-1); a cut flit's entry has no valid tag.
   always_ff @(posedge i_clk) begin
     if (cap_any) begin
-      ct_tag_r  <= cap_cut ? '0 : cap_tag;
+      ct_tag_r  <= cap_cut ? '0 : cap_tag_vc;
       ct_data_r <= {i_wr_data[HDR_W-1:0], prev_hi_r};
     end
   end
@@ -410,11 +422,18 @@ module gys_rx_check_hold #(
       seq_active_r && i_wr |-> (i_wr_buf != seq_buf_r) || (ent_cnt_t'(i_wr_row) <= seq_ent_r))
   else $error("gys_rx_check_hold: row overwritten before its entry went out");
 
-  // Only entries with a valid slot are sent, but for a cut-through verdict entry.
+  // Only entries with a valid slot are sent in store-and-forward (in cut-through a verdict
+  // entry may hold none, and a tentative entry of a flit with a bad slot code may lose its
+  // slots to the VC range).
   a_entry_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_slot_valid && !o_slot_ctl.verdict |-> (o_slot_tag[0].valid))
+      o_slot_valid && !ct |-> (o_slot_tag[0].valid))
   else $error("gys_rx_check_hold: entry sent without a valid slot");
+
+  a_ct_vc_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_valid && ct |-> (o_slot_tag[0].valid == 1'b0) || (32'(o_slot_tag[0].vc) < NUM_VCS))
+  else $error("gys_rx_check_hold: cut-through entry with a valid slot of a VC out of range");
 
   // Cut-through. Expected entries, from the intake alone: a tentative entry 2 cycles after a
   // row e+1 of a data flit whose entry e holds a slot (SLOTS_PER_ROW*e < TYPE); a verdict entry
