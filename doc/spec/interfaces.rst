@@ -288,11 +288,14 @@ gys_rx_check (lane)
      input  logic                                               i_vrd_valid,
      input  logic                                               i_vrd_drop,
      input  logic                                               i_vrd_uncorr,
+     // Receive mode (stable while the link is up)
+     input  gys_pkg::rx_mode_e                                  i_rx_mode,
      // Accepted slots to the lane-to-core FIFO
      output logic                                               o_slot_valid,
      input  logic                                               i_slot_ready,
      output gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0]     o_slot_tag,
      output logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] o_slot_data,
+     output gys_pkg::entry_ctl_t                                o_slot_ctl,
      // To this end's replay unit
      output logic                                               o_rx_ack_valid,
      output gys_pkg::seq_t                                      o_rx_ack,
@@ -318,13 +321,14 @@ gys_rx_check (lane)
    );
 
 * Rows arrive at the width's pace with ``i_row_first`` on each flit's first row; no
-  backpressure. CRC in two stages (``gys_crc32_row``); the flit is held until its CRC is known,
-  so only accepted flits are forwarded.
+  backpressure. CRC in two stages (``gys_crc32_row``); in store-and-forward the flit is held
+  until its CRC is known, so only accepted flits are forwarded (cut-through: last item).
 * Output entries: ``SLOTS_PER_ROW`` slot positions per entry, positions in flit order (entry *e*
   holds flit slots ``SLOTS_PER_ROW*e`` onward); only entries with at least one valid slot are
-  sent. ``slot_tag_t`` gives valid, EOM, poison (on the EOM slot of a poisoned flit's last
-  message) and VC. ``i_slot_ready`` low when an entry is offered is an overflow: counted, the
-  entry is lost (the FIFO is sized so that it does not happen at line rate).
+  sent (but cut-through verdict entries). ``slot_tag_t`` gives valid, EOM, poison (on the EOM
+  slot of a poisoned flit's last message) and VC. ``i_slot_ready`` low when an entry is offered
+  is an overflow: counted, the entry is lost (the FIFO is sized so that it does not happen at
+  line rate).
 * Data flits before ``i_init_done`` are discarded. The receiver rules of the protocol page apply:
   exactly one ``o_nack_req`` per episode.
 * ``o_fe_credit[v]`` moves forward only (``credit_fwd``), from data-flit CREDIT fields (VC =
@@ -341,6 +345,18 @@ gys_rx_check (lane)
   checked as any flit. A data flit with TYPE 15 or a nonzero code for slot 14 is a bad slot code
   (``o_evt_bad_slot``). With ``i_fec_mode`` low the verdict inputs are ignored and TYPE 15 is
   legal. FEC mode adds no cycle.
+* Receive mode ``i_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain; it changes only during the
+  link reset, with no flit in the unit). Store-and-forward (``RXM_STORE_FWD``): the entries
+  above, ``o_slot_ctl`` all zero. Cut-through (``RXM_CUT_THRU``, cut-through page, "Slot stream
+  in cut-through"): each data flit's entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot
+  leave ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; entry
+  ``ROWS_PER_FLIT-1`` always leaves with ``tentative``, ``verdict`` and ``good`` (accepted in
+  order with its slots, no tentative entry of it lost to an overflow) in the cycle the first
+  store-and-forward entry would (3 lane cycles after the last row); a flit cut short after it
+  sent an entry gets a verdict entry with ``good`` 0 and no valid slot, 2 lane cycles after the
+  cut; ``flit_tgl`` alternates per flit that sends entries. At most one entry per lane cycle;
+  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the
+  same cycle.
 
 gys_mlane (lane)
 ----------------
