@@ -35,4 +35,5 @@ dv/unit/rx_path/rx_avail_model.sv
 dv/unit/rx_path/rx_env.sv
 dv/unit/rx_path/rx_test.sv
 dv/unit/rx_path/rx_test_reset_entry.sv
+dv/unit/rx_path/rx_test_ct.sv
 dv/unit/rx_path/tb_rx_path.sv

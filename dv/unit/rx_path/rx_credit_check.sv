@@ -9,8 +9,9 @@
 // and the credit unit page): granted and held slots of the VC then never exceed it. A link
 // reset clears G but not the buffer: slots taken before it and reported after it count as
 // held, not as received against the new grants. Slots count as taken when the buffer's router
-// takes them from its input register (the sender's model of it). Event counts are kept for the
-// end-of-test checks. A VC marked break_rule in the sender is left out of the grant checks.
+// takes them from its input register (sender's model); in cut-through at their flit's good
+// verdict (only committed slots are received). Event counts are kept for the end-of-test checks;
+// a VC marked break_rule in the sender is left out of the grant checks.
 // Balance: o_held_slots is resident plus outstanding (received less freed, plus granted less
 // received), that is granted less freed, saturated at 2047; the resident count and the grant
 // are registers and the status output is one cycle old (credit unit page, receiver side), so
@@ -43,6 +44,7 @@ class rx_credit_check;
   longint n_overrun[NV];
   longint n_len_err[NV];
   longint n_msg_out[NV];
+  longint n_abort_evt[NV];  // o_evt_abort pulses
   int unsigned rst_cyc;  // cycles the link reset has been active
   int unsigned max_pages;  // largest page sum seen
   // Balance history: resident slots and received-since-link-reset of the last two samples, the
@@ -91,6 +93,7 @@ class rx_credit_check;
       n_overrun[v] = 0;
       n_len_err[v] = 0;
       n_msg_out[v] = 0;
+      n_abort_evt[v] = 0;
       max_hold[v] = 0;
       n_ent_top[v] = 0;
     end
@@ -132,7 +135,7 @@ class rx_credit_check;
           ) || $isunknown(
               vif.freed_slots[v]
           ) || $isunknown(
-              {vif.evt_overrun[v], vif.evt_len_err[v], vif.evt_msg_out[v]}
+              {vif.evt_overrun[v], vif.evt_len_err[v], vif.evt_msg_out[v], vif.evt_abort[v]}
           )) begin
         fail($sformatf("VC %0d: unknown slot report or event (cycle %0d)", v, cyc));
         continue;
@@ -148,6 +151,7 @@ class rx_credit_check;
       if (vif.evt_overrun[v]) n_overrun[v]++;
       if (vif.evt_len_err[v]) n_len_err[v]++;
       if (vif.evt_msg_out[v]) n_msg_out[v]++;
+      if (vif.evt_abort[v]) n_abort_evt[v]++;
       if (rcvd_all[v] > acc_all[v])
         fail($sformatf(
              "VC %0d: %0d slots reported received, only %0d taken (cycle %0d)",

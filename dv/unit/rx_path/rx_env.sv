@@ -4,7 +4,9 @@
 // unit after the rising edge and everything is sampled 2 time units before the next one. Also
 // drives TREADY per VC (random, or held low), the tuning values and the two resets, runs the
 // end-of-test checks and enforces the cycle watchdog. Any failed check ends the run with
-// "TEST FAILED".
+// "TEST FAILED". With ct the buffer runs in cut-through (i_cut_thru, set only under the block
+// reset here): the slots freed never exceed the slots of the messages delivered (freed at the
+// good TLAST beat), and o_evt_abort counts the abort beats.
 class rx_env;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
 
@@ -21,6 +23,9 @@ class rx_env;
   rx_cflit cf;
   rx_avail_model am;
   string test_name;
+  bit ct;  // cut-through: i_cut_thru and the models' mode
+  int unsigned ready_low_run;  // consecutive cycles of o_slot_ready low, link up
+  int unsigned ready_low_max;
 
   longint cyc;
   longint max_cycles;
@@ -60,6 +65,9 @@ class rx_env;
     cf = new(vif, num_vcs);
     am = new(vif, num_vcs);
     cyc = 0;
+    ct = 1'b0;
+    ready_low_run = 0;
+    ready_low_max = 0;
     max_cycles = 1500000;
     rst_n = 1'b0;
     link_rst_n = 1'b0;
@@ -128,6 +136,7 @@ class rx_env;
     vif.rst_n = rst_n;
     vif.link_rst_n = link_rst_n;
     vif.credit_cfg = ccfg;
+    vif.cut_thru = ct;
     for (int v = 0; v < NV; v++) begin
       bit r;
       if (stall_left[v] != 0) stall_left[v]--;
@@ -142,6 +151,7 @@ class rx_env;
       vif.slot_valid = 1'b0;
       vif.slot_tag   = '0;
       vif.slot_data  = '0;
+      vif.slot_ctl   = '0;
     end
     cf.drive();
     am.drive(active());
@@ -158,6 +168,29 @@ class rx_env;
     if (cf.err != "") fail(cf.err);
     if (am.err != "") fail(am.err);
     if (rst_n && $isunknown(vif.slot_ready)) fail("o_slot_ready unknown");
+    if (active() && vif.slot_ready === 1'b0) begin
+      ready_low_run++;
+      if (ready_low_run > ready_low_max) ready_low_max = ready_low_run;
+    end else ready_low_run = 0;
+    if (ct && rst_n) begin
+      for (int unsigned v = 0; v < num_vcs; v++) begin
+        if (cc.freed_all[v] > sb.slots_out[v])
+          fail($sformatf(
+               "VC %0d: %0d slots freed, delivered messages hold %0d (cut-through frees at TLAST)",
+               v,
+               cc.freed_all[v],
+               sb.slots_out[v]
+               ));
+      end
+    end
+  endfunction
+
+  // Sets the receive mode of the buffer and of the models (the buffer takes it under reset).
+  function void set_ct(bit on);
+    ct = on;
+    snd.ct = on;
+    sb.ct = on;
+    sb.snd = snd;
   endfunction
 
   task run(longint n);
@@ -258,6 +291,10 @@ class rx_env;
              ref_m.n_len_err[v]
              ));
       if (vif.m_tvalid[v]) fail($sformatf("VC %0d: TVALID high after the drain", v));
+      if (cc.n_abort_evt[v] != sb.n_abort[v])
+        fail($sformatf(
+             "VC %0d: o_evt_abort counted %0d, %0d abort beats", v, cc.n_abort_evt[v], sb.n_abort[v]
+             ));
     end
     if (cf.n_evt != cf.n_rise)
       fail($sformatf(

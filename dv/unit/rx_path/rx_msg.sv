@@ -7,6 +7,7 @@ class rx_msg;
   bit poison;
   bit bad_len;
   longint id;
+  longint commit_cyc;  // cycle the reference model completed the message (-1: not yet)
   logic [gys_pkg::SLOT_W-1:0] data[$];
 
   function new(int unsigned vc_, bit poison_, longint id_);
@@ -14,6 +15,7 @@ class rx_msg;
     poison = poison_;
     bad_len = 1'b0;
     id = id_;
+    commit_cyc = -1;
   endfunction
 
   // Fills n slots with random bytes; the first word of each slot names the message and slot so

@@ -20,6 +20,9 @@ interface rx_path_if;
   logic slot_ready;
   gys_pkg::slot_tag_t [SPRM-1:0] slot_tag;
   logic [SPRM-1:0][gys_pkg::SLOT_W-1:0] slot_data;
+  gys_pkg::entry_ctl_t slot_ctl;  // tentative, verdict, good, flit_tgl (cut-through)
+  // Receive mode of the buffer (cut-through egress rules), changed only under reset
+  logic cut_thru;
   // Fabric egress per VC
   logic [NV-1:0] m_tvalid;
   logic [NV-1:0] m_tready;
@@ -34,6 +37,7 @@ interface rx_path_if;
   logic [NV-1:0] evt_msg_out;
   logic [NV-1:0] evt_overrun;
   logic [NV-1:0] evt_len_err;
+  logic [NV-1:0] evt_abort;  // abort beat transferred (cut-through)
   // Sender side of gys_credit: far-end grants and consumption by the arbiter
   logic fe_credit_valid;
   gys_pkg::credit_t [NV-1:0] fe_credit;

@@ -3,7 +3,9 @@
 // entry the buffer accepts, in order, and predicts the messages of each VC: a message is the
 // VC's slots up to its EOM slot, delivered with the poison of that slot; a fifth slot without
 // EOM ends the message, which is then delivered poisoned and counted as a length error. The
-// buffer is not cleared by a link reset, so only a block reset clears the model.
+// buffer is not cleared by a link reset, so only a block reset clears the model. In cut-through
+// it is fed only the committed slots (the entries of a flit with a good verdict, at the verdict),
+// so that its queues are the messages the buffer must complete.
 class rx_ref_model;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned SPRM = gys_pkg::MAX_ROW_W / gys_pkg::SLOT_W;
@@ -16,6 +18,7 @@ class rx_ref_model;
   longint n_len_err[NV];  // length errors predicted
   longint n_slots_in[NV];  // slots accepted by the buffer
   longint next_id;
+  longint now;  // cycle of the entry being taken, stamped on the messages it completes
   string mutate;  // bench self-test: data, poison or drop corrupts one prediction
   // VCs whose sender breaks the credit rule: every slot the buffer takes is also kept in order,
   // since the buffer may drop any of them (the scoreboard checks a subsequence)
@@ -26,6 +29,7 @@ class rx_ref_model;
     num_vcs = num_vcs_;
     spr = spr_;
     next_id = 0;
+    now = 0;
     mutate = "";
     for (int v = 0; v < NV; v++) track_all[v] = 1'b0;
     clear();
@@ -70,6 +74,7 @@ class rx_ref_model;
 
   function void finish(int unsigned v);
     if (mutate == "poison" && v == 0 && n_exp[v] == 20) cur[v].poison ^= 1'b1;
+    cur[v].commit_cyc = now;
     if (mutate != "drop" || v != 0 || n_exp[v] != 30) exp_q[v].push_back(cur[v]);
     n_exp[v]++;
     cur[v] = null;

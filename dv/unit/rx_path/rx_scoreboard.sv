@@ -7,13 +7,26 @@
 // reference model's queue for that VC: order per VC, exact bytes, and counts (a message
 // delivered twice or never fails). A VC marked loose (an overrun stimulus, whose slots the
 // buffer may drop) is checked for framing and for delivering only slots it took, in order,
-// each once.
+// each once. Cut-through (ct; cut-through page, receive buffer): beats may leave before their
+// message is complete, so only the TLAST beat needs the model's committed message; the abort beat
+// (TLAST 1, TUSER 1, TKEEP and TDATA zero) ends a message that the scoreboard then drops. An abort
+// must follow a beat of its message and a rollback of a flit holding slots of its VC (the
+// sender's record: a bad or lost verdict or a link reset) recorded no earlier than rb_win cycles
+// before the message's first beat was presented (a presented beat is not withdrawn, so under
+// backpressure it transfers long after the rollback), before the abort, and before the message
+// at the head of the committed queue was completed (a committed message cannot lose a slot).
+// rb_win covers the buffer's pipeline between the port and the rollback: its input register and
+// router (2 cycles), the rollback itself (at most NUM_PAGES_FLIT + 2 cycles) and 2 cycles of
+// margin.
 class rx_scoreboard;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned RW = gys_pkg::MAX_ROW_W;
 
   virtual rx_path_if vif;
   rx_ref_model ref_m;
+  rx_sender snd;  // rollback record (cut-through)
+  bit ct;
+  int unsigned rb_win;
   int unsigned num_vcs;
   int unsigned spr;
   string err;  // first error seen, empty while all is well
@@ -32,6 +45,12 @@ class rx_scoreboard;
   longint n_beats_vc[NV];
   longint n_poison_out[NV];
   longint first_valid_cyc[NV];  // first cycle with TVALID since the last mark
+  longint beat0_cyc[NV];  // first beat of the message being delivered (-1: none yet)
+  longint pres0_cyc[NV];  // first cycle that beat was presented (TVALID)
+  longint last_beat0_cyc[NV];  // first beat of the last message delivered
+  longint n_abort[NV];  // abort beats
+  longint slots_out[NV];  // slots of the messages delivered
+  longint last_tlast_cyc[NV];  // last TLAST transfer of a delivered message
 
   function new(virtual rx_path_if vif_, rx_ref_model ref_m_, int unsigned num_vcs_,
                int unsigned spr_);
@@ -40,6 +59,10 @@ class rx_scoreboard;
     num_vcs = num_vcs_;
     spr = spr_;
     err = "";
+    ct = 1'b0;
+    snd = null;
+    // NUM_PAGES_FLIT of the cut-through page: the most pages one flit can fill
+    rb_win = (gys_pkg::SLOTS_PER_FLIT + num_vcs * (spr - 1) + spr - 1) / spr + 2 + 4;
     for (int v = 0; v < NV; v++) loose[v] = 1'b0;
     clear();
   endfunction
@@ -54,6 +77,12 @@ class rx_scoreboard;
       n_beats_vc[v] = 0;
       n_poison_out[v] = 0;
       first_valid_cyc[v] = -1;
+      beat0_cyc[v] = -1;
+      pres0_cyc[v] = -1;
+      last_beat0_cyc[v] = -1;
+      n_abort[v] = 0;
+      slots_out[v] = 0;
+      last_tlast_cyc[v] = -1;
     end
     n_beats = 0;
   endfunction
@@ -87,6 +116,7 @@ class rx_scoreboard;
     h_last[v] = vif.m_tlast[v];
     h_user[v] = vif.m_tuser[v];
     if (vif.m_tvalid[v] && first_valid_cyc[v] < 0) first_valid_cyc[v] = cyc;
+    if (vif.m_tvalid[v] && pres0_cyc[v] < 0) pres0_cyc[v] = cyc;
     if (!(vif.m_tvalid[v] && vif.m_tready[v])) return;
     if ($isunknown(
             vif.m_tkeep[v]
@@ -100,9 +130,15 @@ class rx_scoreboard;
     end
     n_beats++;
     n_beats_vc[v]++;
+    if (ct && vif.m_tlast[v] && vif.m_tkeep[v] == '0) begin
+      abort_beat(v, cyc);
+      return;
+    end
+    if (beat0_cyc[v] < 0) beat0_cyc[v] = cyc;
     // A message is eligible for egress only once its EOM slot is in (Unit interfaces,
-    // gys_rx_buf), so every beat belongs to a message the model has completed.
-    if (!loose[v] && ref_m.exp_q[v].size() == 0)
+    // gys_rx_buf), so every beat belongs to a message the model has completed. In cut-through
+    // only its TLAST beat waits for the commit (checked in end_msg).
+    if (!ct && !loose[v] && ref_m.exp_q[v].size() == 0)
       fail($sformatf("VC %0d: beat sent before its message's EOM slot was taken (cycle %0d)", v, cyc
            ));
     d = vif.m_tdata[v];
@@ -136,8 +172,38 @@ class rx_scoreboard;
     end_msg(v, vif.m_tuser[v], cyc);
   endfunction
 
+  // The abort beat of cut-through: the message so far is dropped; see the class header for when
+  // it may come.
+  function void abort_beat(int unsigned v, longint cyc);
+    longint head_commit;
+    n_abort[v]++;
+    if (!vif.m_tuser[v])
+      fail($sformatf("VC %0d: TLAST with no byte kept and TUSER 0 (cycle %0d)", v, cyc));
+    if (vif.m_tdata[v] != '0) fail($sformatf("VC %0d: abort beat with TDATA not zero", v));
+    if (got[v].size() == 0) begin
+      fail($sformatf("VC %0d: abort beat with no beat of its message before it (cycle %0d)", v, cyc
+           ));
+      return;
+    end
+    head_commit = (ref_m.exp_q[v].size() != 0) ? ref_m.exp_q[v][0].commit_cyc : -1;
+    if (snd == null || !snd.take_rb(v, pres0_cyc[v] - longint'(rb_win), cyc, head_commit))
+      fail($sformatf(
+           "VC %0d: abort beat (cycle %0d) of a message presented from cycle %0d %s",
+           v,
+           cyc,
+           pres0_cyc[v],
+           "with no bad or lost verdict of a flit holding its slots after that"
+           ));
+    got[v].delete();
+    beat0_cyc[v] = -1;
+    pres0_cyc[v] = -1;
+  endfunction
+
   function void end_msg(int unsigned v, bit poison, longint cyc);
     rx_msg e;
+    last_beat0_cyc[v] = beat0_cyc[v];
+    beat0_cyc[v] = -1;
+    pres0_cyc[v] = -1;
     if (poison) n_poison_out[v]++;
     if (loose[v]) begin
       // Dropped slots may be anywhere, but what is delivered was taken, in order, once.
@@ -206,6 +272,8 @@ class rx_scoreboard;
            cyc
            ));
     n_out[v]++;
+    slots_out[v] += got[v].size();
+    last_tlast_cyc[v] = cyc;
     got[v].delete();
   endfunction
 

@@ -5,7 +5,8 @@
 // the sender side, as the framer answering the credit-flit request, and as the fabric taking
 // the egress streams. The block reset goes to both units and the link reset to gys_credit
 // only, as at the top level. CONFIG selects the parameter set of gys_cfg_pkg (0 SOCKET,
-// 1 TESTCHIP). Prints TEST PASSED when the selected test (+test=NAME) has passed.
+// 1 TESTCHIP). Prints TEST PASSED when the selected test (+test=NAME) has passed; the tests named
+// ct_* run the buffer in cut-through (rx_test_ct), the others in store-and-forward.
 module tb_rx_path #(
     parameter int unsigned CONFIG = 0
 );
@@ -37,6 +38,7 @@ module tb_rx_path #(
   logic [NUM_VCS-1:0] evt_msg_out;
   logic [NUM_VCS-1:0] evt_overrun;
   logic [NUM_VCS-1:0] evt_len_err;
+  logic [NUM_VCS-1:0] evt_abort;
   gys_pkg::credit_t [NUM_VCS-1:0] fe_credit;
   logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] consume_slots;
   gys_pkg::credit_t [NUM_VCS-1:0] avail;
@@ -60,6 +62,7 @@ module tb_rx_path #(
       assign vif.evt_msg_out[v] = evt_msg_out[v];
       assign vif.evt_overrun[v] = evt_overrun[v];
       assign vif.evt_len_err[v] = evt_len_err[v];
+      assign vif.evt_abort[v] = evt_abort[v];
       assign fe_credit[v] = vif.fe_credit[v];
       assign consume_slots[v] = vif.consume_slots[v];
       assign vif.avail[v] = avail[v];
@@ -76,6 +79,7 @@ module tb_rx_path #(
       assign vif.evt_msg_out[v] = 1'b0;
       assign vif.evt_overrun[v] = 1'b0;
       assign vif.evt_len_err[v] = 1'b0;
+      assign vif.evt_abort[v] = 1'b0;
       assign vif.avail[v] = '0;
       assign vif.grant_cum[v] = '0;
       assign vif.held_slots[v] = '0;
@@ -98,8 +102,8 @@ module tb_rx_path #(
       .o_slot_ready (vif.slot_ready),
       .i_slot_tag   (slot_tag),
       .i_slot_data  (slot_data),
-      .i_slot_ctl   ('0),
-      .i_cut_thru   (1'b0),
+      .i_slot_ctl   (vif.slot_ctl),
+      .i_cut_thru   (vif.cut_thru),
       .o_m_tvalid   (m_tvalid),
       .i_m_tready   (vif.m_tready[NUM_VCS-1:0]),
       .o_m_tdata    (m_tdata),
@@ -111,7 +115,7 @@ module tb_rx_path #(
       .o_evt_msg_out(evt_msg_out),
       .o_evt_overrun(evt_overrun),
       .o_evt_len_err(evt_len_err),
-      .o_evt_abort  ()
+      .o_evt_abort  (evt_abort)
   );
 
   gys_credit #(
@@ -142,14 +146,19 @@ module tb_rx_path #(
     rx_env env;
     rx_test test;
     rx_test_reset_entry test_re;
+    rx_test_ct test_ct;
     string name;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     env = new(vif, CONFIG);
-    if ($value$plusargs("test=%s", name) && name == "reset_entry") begin
+    if (!$value$plusargs("test=%s", name)) name = "";
+    if (name == "reset_entry") begin
       test_re = new(env);
       test = test_re;
+    end else if (name.len() > 3 && name.substr(0, 2) == "ct_") begin
+      test_ct = new(env);
+      test = test_ct;
     end else begin
       test = new(env);
     end
