@@ -4,7 +4,9 @@
 // sources, checks the design's outputs, and leaves the inputs for the next cycle in in[].
 // The bench also stands in for gys_train: lanes up after a reset, a retrain when an end
 // requests one (i_retrain high, the current flit finishes, lanes down, lanes up again) and a
-// link reset of an end that reports a far-end reset.
+// link reset of an end that reports a far-end reset. An end whose ct is set receives in
+// cut-through (i_rx_mode, changed only in a link reset of both ends): its slot stream goes to a
+// cut-through monitor (link_ct_mon), which passes the committed entries to the scoreboard.
 class link_env;
 
   typedef struct {
@@ -29,6 +31,8 @@ class link_env;
   link_scoreboard  sb              [2];
   link_ref_model   m               [2];
   link_credit_src  cr              [2];
+  link_ct_mon      ctm             [2];  // by receiving end
+  bit              ct              [2];  // receive mode of each end: 1 cut-through
   end_in_t         in              [2];
   end_out_t        out             [2];
   event            tick_ev;
@@ -132,6 +136,7 @@ class link_env;
       sb[d] = new(g, nm[d]);
       m[d] = new(g, nm[d], sb[d]);
       cr[d] = new(g, d == 0 ? "A grants" : "B grants", m[d]);
+      ct[d] = 1'b0;
       fec[d] = new(g, nm[d]);
       fin[d] = '0;
       in[d] = '0;
@@ -144,6 +149,7 @@ class link_env;
       rx_ackv_off[d] = 1'b0;
       clear_end(d);
     end
+    for (int y = 0; y < 2; y++) ctm[y] = new(g, y == 0 ? "A rx" : "B rx", sb[1-y]);
     set_win();
     clear_counts();
   endfunction
@@ -230,6 +236,7 @@ class link_env;
       gen[x].reset();
       sb[1-x].reset_dst();
       m[1-x].reset_dst(t);
+      ctm[x].reset();
       cr[x].reset(t + 1);
       cr[1-x].reset_fe();
       last_reset_t[x] = t;
@@ -459,10 +466,13 @@ class link_env;
   // A flit reached end y (last row in cycle e.t); it was sent by end 1-y.
   // ---------------------------------------------------------------------------------------
   function void on_dlvr(int y, link_channel::fev_t e);
-    bit     good;
-    fkind_e k;
+    bit          good;
+    fkind_e      k;
+    int unsigned n_acc0;
     if (rst_cnt[y] > 0) return;
-    good = m[1-y].rx_flit(e.f, e.t, out[y].init_done);
+    n_acc0 = sb[1-y].n_accepted;
+    good   = m[1-y].rx_flit(e.f, e.t, out[y].init_done);
+    if (ct[y]) ctm[y].decided(e.t, sb[1-y].n_accepted != n_acc0);
     if (link_log::verbose > 0)
       link_log::note($sformatf(
                      "%s gets %s seq %0d ack %0d good %0d L %0d seen %0d",
@@ -520,10 +530,14 @@ class link_env;
       end
       void'(nack_pend[y].pop_front());
     end
+    if (ct[y])
+      ctm[y].row(t, in[y].rx_row_valid, in[y].rx_row_data, in[y].rx_row_first, in[y].lanes_up);
     if (o.slot_valid) begin
-      sb[1-y].check_entry(o.slot_tag, o.slot_data, in[y].slot_ready, t);
+      if (ct[y]) ctm[y].entry(t, o.slot_tag, o.slot_data, o.slot_ctl);
+      else sb[1-y].check_entry(o.slot_tag, o.slot_data, in[y].slot_ready, t);
       if (!in[y].slot_ready) ovf_exp[y]++;
     end
+    if (ct[y]) ctm[y].tick(t);
     if (o.local_acc) begin
       link_ref_model::acc_t a;
       if (r.exp_acc.size() == 0)
@@ -771,6 +785,7 @@ class link_env;
       in[x].rx_row_first = fec[1-x].out_first;
       fin[x] = fec[1-x].vrd;
       in[x].slot_ready = slot_ready[x];
+      in[x].rx_mode = ct[x];
       in[x].replay_timer = 16'(replay_timer);
       in[x].replay_limit = 4'(replay_limit);
       in[x].ack_coal_count = 6'(ack_coal_count);

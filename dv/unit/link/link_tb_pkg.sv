@@ -72,6 +72,7 @@ package link_tb_pkg;
     bit                      slot_valid;
     bit [MAX_SPR-1:0][5:0]   slot_tag;           // gys_pkg::slot_tag_t per position
     bit [MAX_SPR-1:0][127:0] slot_data;
+    bit [3:0]                slot_ctl;           // gys_pkg::entry_ctl_t of the entry
     bit                      rx_ack_valid;
     bit [9:0]                rx_ack;
     bit                      rx_nack;
@@ -108,6 +109,7 @@ package link_tb_pkg;
     row_t        rx_row_data;
     bit          rx_row_first;
     bit          slot_ready;
+    bit          rx_mode;          // gys_pkg::rx_mode_e: 1 cut-through
     bit [15:0]   replay_timer;
     bit [3:0]    replay_limit;
     bit [5:0]    ack_coal_count;
@@ -229,15 +231,18 @@ package link_tb_pkg;
   `include "link_channel.svh"
   `include "link_fec_dec.svh"
   `include "link_scoreboard.svh"
+  `include "link_ct_mon.svh"
   `include "link_ref_model.svh"
   `include "link_credit_src.svh"
   `include "link_env.svh"
   typedef class link_test_inj;
   typedef class link_test_fec;
   typedef class link_test_rt;
+  typedef class link_test_ct;
   `include "link_test.svh"
   `include "link_test_inj.svh"
   `include "link_test_fec.svh"
   `include "link_test_rt.svh"
+  `include "link_test_ct.svh"
 
 endpackage

@@ -4,7 +4,7 @@
 // NACK during the replay, a retrain after the replay limit with the channel dropping
 // everything, long random traffic with errors across a sequence-number wrap, slot overflow,
 // a far-end reset and a link reset under traffic. +test=<name> runs link init and one
-// directed test instead (retrain_end: link_test_rt).
+// directed test instead (retrain_end: link_test_rt; fec: link_test_fec; ct: link_test_ct).
 class link_test;
 
   link_env         env;
@@ -395,6 +395,12 @@ class link_test;
           link_test_rt rt;
           rt = new(env, this);
           rt.run();
+        end
+        "ct": begin
+          // The receive check in cut-through (link_test_ct).
+          link_test_ct ct;
+          ct = new(env, this);
+          ct.run();
         end
         default: link_log::fail($sformatf("unknown test %s", name));
       endcase

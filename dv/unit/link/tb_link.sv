@@ -4,7 +4,9 @@
 // Function: instantiates the four units for configuration CONFIG (gys_cfg_pkg tables), drives
 //           the lane clock, samples every output at each rising edge into link_env, and
 //           applies the inputs link_env leaves for the next cycle (nonblocking, so the units
-//           see them after the edge). Handshake assertions on both ends at the end.
+//           see them after the edge); the receive mode of each gys_rx_check (i_rx_mode) and
+//           its entry control (o_slot_ctl) come from and go to link_env as well. Handshake
+//           assertions on both ends at the end.
 // Latency:  the bench adds one register stage between the channel model and the units.
 // Handshakes: rows under i_row_ready, bodies under valid/ready (AXI rules), slot entries
 //           under i_slot_ready (an entry offered with i_slot_ready low is lost).
@@ -74,6 +76,8 @@ module tb_link #(
   logic                  [1:0]                                   slot_ready;
   gys_pkg::slot_tag_t    [1:0][    SPR-1:0]                      slot_tag;
   logic                  [1:0][    SPR-1:0][gys_pkg::SLOT_W-1:0] slot_data;
+  gys_pkg::entry_ctl_t   [1:0]                                   slot_ctl;
+  gys_pkg::rx_mode_e     [1:0]                                   rx_mode;
   gys_pkg::credit_t      [1:0][NUM_VCS-1:0]                      fe_credit;
   gys_pkg::credit_t      [1:0][NUM_VCS-1:0]                      credit_sent_cum;
   logic                  [1:0][        8:0]                      evt_rx;
@@ -96,6 +100,7 @@ module tb_link #(
     assign rx_row_data[e] = in_r[e].rx_row_data[ROW_W-1:0];
     assign rx_row_first[e] = in_r[e].rx_row_first;
     assign slot_ready[e] = in_r[e].slot_ready;
+    assign rx_mode[e] = gys_pkg::rx_mode_e'(in_r[e].rx_mode);
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       assign credit_cum[e][v] = in_r[e].credit_cum[v];
     end
@@ -173,12 +178,12 @@ module tb_link #(
         .i_vrd_valid(fin_r[e].vrd_valid),
         .i_vrd_drop(fin_r[e].vrd_drop),
         .i_vrd_uncorr(fin_r[e].vrd_uncorr),
-        .i_rx_mode(gys_pkg::RXM_STORE_FWD),
+        .i_rx_mode(rx_mode[e]),
         .o_slot_valid(slot_valid[e]),
         .i_slot_ready(slot_ready[e]),
         .o_slot_tag(slot_tag[e]),
         .o_slot_data(slot_data[e]),
-        .o_slot_ctl(),
+        .o_slot_ctl(slot_ctl[e]),
         .o_rx_ack_valid(rx_ack_valid[e]),
         .o_rx_ack(rx_ack[e]),
         .o_rx_nack(rx_nack[e]),
@@ -224,6 +229,7 @@ module tb_link #(
       out_s[e].evt_ack_sent = evt_tx[e][7];
       out_s[e].evt_inj = evt_inj[e];
       out_s[e].slot_valid = slot_valid[e];
+      out_s[e].slot_ctl = slot_ctl[e];
       for (int p = 0; p < SPR; p++) begin
         out_s[e].slot_tag[p]  = slot_tag[e][p];
         out_s[e].slot_data[p] = slot_data[e][p];
@@ -350,9 +356,11 @@ module tb_link #(
     assert property (@(posedge clk) disable iff (!rst_n[e])
         !(rx_init_valid[e] && rx_other_valid[e]) && (!rx_nack[e] || rx_ack_valid[e]))
     else $fatal(1, "FAIL end %0d: o_rx_init_valid with o_rx_other_valid, or a lone NACK", e);
-    // An entry starts at a valid position (slots of a flit are contiguous from slot 0).
+    // An entry starts at a valid position (slots of a flit are contiguous from slot 0); in
+    // cut-through a verdict entry may hold no slot.
     a_slot_first :
-    assert property (@(posedge clk) disable iff (!rst_n[e]) slot_valid[e] |-> slot_tag[e][0].valid)
+    assert property (@(posedge clk) disable iff (!rst_n[e])
+        slot_valid[e] && !slot_ctl[e].verdict |-> slot_tag[e][0].valid)
     else $fatal(1, "FAIL end %0d: slot entry with position 0 empty", e);
   end
 `endif

@@ -311,6 +311,7 @@ class rx_test_ct extends rx_test;
       random_verdicts(100, 20);
       queue_msgs(num_vcs * 60, all_vcs());
       env.run(300 + urand(1500));
+      queue_msgs(num_vcs * 10, all_vcs());  // a flit to cut, whatever was sent meanwhile
       env.snd.cut_next = 1'b1;
       wait_sent();
       if (!env.snd.open) env.fail("link reset round: no flit open at the buffer");
