@@ -30,6 +30,9 @@ link_test.svh          the test sequences
 link_test_fec.svh      the FEC-mode sequences (``+test=fec``)
 link_test_inj.svh      the error-injection sequences
 link_test_rt.svh       the retrain-end sweep (``+test=retrain_end``)
+link_ct_mon.svh        slot stream of one receiving end in cut-through, against its rows and
+                       the receiver model
+link_test_ct.svh       the cut-through sequences (``+test=ct``)
 =====================  ====================================================================
 
 Stimulus
@@ -270,6 +273,64 @@ fec_noise       the mode off again, random values on every verdict input each cy
                 no NACK, no replay), no bad slot code
 ==============  ===========================================================================
 
+Cut-through sequences
+---------------------
+
+The lines of ``runs.ct`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the regression)
+run the init sequence and then the cut-through sequences (Cut-through page, "Slot stream in
+cut-through"). They are kept out of ``runs`` until ``gys_rx_check``'s cut-through mode lands:
+against the store-and-forward behaviour (``o_slot_ctl`` zero) they fail at the first data flit
+(``B rx: entry 0 due at cycle 264 not sent`` at SOCKET seed 1: nothing leaves before the flit's
+CRC). ``i_rx_mode`` of each end changes only in a link reset of both ends with the lanes down.
+For an end in cut-through, ``link_ct_mon`` follows the rows at its ``gys_rx_check`` input and
+its entries, both at the bench's sample point (the same cycle numbering in which
+store-and-forward sends a flit's first entry 3 lane cycles after its last row):
+
+* per data flit (TYPE of the received row 0 not zero): entry *e* < ``ROWS_PER_FLIT-1`` when it
+  holds a valid slot by that TYPE, tentative and not a verdict, exactly 2 lane cycles after the
+  cycle its row *e+1* arrived; tags from the received header (valid, EOM, VC, poison on the last
+  slot of a POISON flit), data from the received rows (skipped, and counted as odd headers, where
+  a bit error in the header names a VC at or above NUM_VCS);
+* then exactly one verdict entry (tentative and verdict set), exactly 3 lane cycles after the
+  last row, ``good`` exactly when the receiver model accepts the flit (CRC good, SEQ = E,
+  initialized), with its own slots checked when good;
+* ``flit_tgl`` the same on every entry of a flit and different from the flit before (the flits
+  that send entries); an entry where none is due, or one missing in its cycle, fails;
+* a flit cut short after it sent an entry (a first row inside it, or the lanes going down) gets
+  a verdict entry with ``good`` 0 and no valid slot, before any entry of the next flit and within
+  ``8 + 2 x ROWS_PER_FLIT`` lane cycles of the cut; a flit cut before its first entry gets none;
+  control flits give none;
+* the entries a good verdict commits (those with a valid slot) go to the direction's
+  scoreboard as store-and-forward entries: they must equal, in order and exactly once, the slots
+  of the flits the model accepted; at the end of each sequence the good verdicts equal the flits
+  accepted and the committed entries the scoreboard's entries, and no data flit waits for an
+  entry.
+
+Every other check of the bench runs unchanged (receiver rules, events, ACK and credit fields,
+replays, counts). The assertion that an entry starts at a valid position exempts verdict
+entries.
+
+==============  ===========================================================================
+Sequence        Content and directed expectations
+==============  ===========================================================================
+ct_directed     B in cut-through, A in store-and-forward; delay 8, A to B at light load,
+                B to A light: A-to-B data flits 5, 12 and 13 after the start corrupted, 25
+                dropped: at least 3 bad verdicts at B, 3 replays at A, 3 error episodes
+ct_random       both ends in cut-through, random delays, pace and alignment-marker slots, 1 %
+                of flits corrupted (null flits included), 0.4 % of data flits and 2 % of
+                ACK, NACK and credit flits dropped, both ways: bad verdicts at both ends
+ct_cut          both ends in cut-through at full load, delays 4 to 30, six retrains the bench
+                starts 0 to ``ROWS_PER_FLIT-1`` cycles after a first row of A on the wire with
+                a drain of 0 to ``ROWS_PER_FLIT-1`` cycles and 40 to 140 cycles down: the flits
+                on the wire are cut at the receivers, at least one verdict of a cut flit
+ct_back         both ends back in store-and-forward, clean traffic
+==============  ===========================================================================
+
+Before the mode landed, the sequences were checked against a stand-in of the mode built around
+the store-and-forward unit outside the repository (tentative entries from the rows, the verdict
+from the store-and-forward unit's first entry): they passed at SOCKET seeds 1 to 6 and TESTCHIP
+seeds 1 to 4, with 1 to 6 verdicts of cut flits per end and sequence.
+
 Measured (``MEASURED link <name> <value>``)
 -------------------------------------------
 
@@ -304,6 +365,10 @@ Not tested
 * Rows of a flit that overlap a receiver's link reset are not driven (the receiver sees whole
   flits only after its reset).
 * Two clock domains: both ends run on one lane clock.
+* Cut-through: FEC mode with cut-through (drop copies and their corrected copies), a lost
+  entry (``i_slot_ready`` low) in cut-through, and the tags of tentative entries whose corrupted
+  header names a VC at or above NUM_VCS (the page does not say what such a tag carries; the
+  receive buffer ignores such slots).
 * ``retrain_end``: whether a fall came inside the drain of a cut new flit is not observed (the
   sweep covers every offset of the fall and drain times from zero); new data queued at a
   retrain is a lower bound from the bodies taken, less the flits cut on the wire and the starts

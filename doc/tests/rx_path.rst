@@ -74,7 +74,9 @@ One class per file:
   sampling 2 time units before the next one), drives TREADY, tuning values and both resets,
   enforces the watchdog and runs the end-of-test checks; it can also start a link reset in the
   cycle of a pipeline stall (``o_slot_ready`` low at the drive point); ``rx_test``: the tests;
-  ``rx_test_reset_entry``: the ``reset_entry`` test (a subclass of ``rx_test``).
+  ``rx_test_reset_entry``: the ``reset_entry`` test (a subclass of ``rx_test``);
+  ``rx_test_ct``: the cut-through tests (a subclass of ``rx_test``, section "Cut-through"
+  below).
 
 What is checked
 ---------------
@@ -284,6 +286,122 @@ message missing, as for a design that delivers a message twice), ``credit`` (the
 counts the flit carried, as a unit that records G at the pulse would behave: ``credit_req``,
 ``random_cfg``). Each was run at both configurations, seed 1, and fails in its check.
 
+Cut-through
+-----------
+
+The tests named ``ct_*`` (``rx_test_ct``) run gys_rx_buf in cut-through (``i_cut_thru`` high from
+the first block reset) by the Cut-through page, "Receive buffer in cut-through". Their lines are
+in ``runs.ct`` (seed 1 at each configuration, seeds 2 and 3 in the regression), kept out of
+``runs`` until the buffer's cut-through mode lands. Against the store-and-forward behaviour
+(``i_cut_thru`` and ``i_slot_ctl`` ignored) every one of them fails at its first flit:
+``VC 0: 4 slots reported received, only 0 taken`` at SOCKET seed 1 (``ct_random``: VC 1, 2
+slots), that is ``o_rcvd_slots`` for tentative slots before their verdict; with the
+received-slot checks (and the balance, which follows the reports) and the freed-slot check set
+aside in a copy outside the repository, ``ct_random`` then fails on a
+message delivered with none expected (the slots of a bad flit stored), ``ct_latency`` on a TLAST
+beat before the verdict, ``ct_abort`` on a split message whose first beat never leaves before
+its end is in; ``ct_rate`` (every verdict good) passes there with the figures of the
+store-and-forward buffer, which checks the sender and the models.
+
+Sender (``rx_sender`` with ``ct``): every flit is sent as gys_rx_check sends it in that mode: its
+entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot as tentative, then the verdict entry
+(entry ``ROWS_PER_FLIT-1``, always, tentative, verdict and good set as decided), ``flit_tgl``
+alternating per transmission. A verdict is good, bad (``bad_pm`` per mille) or lost
+(``lost_pm``: no verdict entry), or given by a directed plan. After a bad or lost verdict up to
+``gbn_max`` further flits go out, all bad (a sequence gap at the far end), then the bad flit and
+every later flit again in order, as go-back-N resends them; so every message is eventually
+committed. A transmission can end before its verdict entry and stop the sender (a flit left open
+for a link reset), and the verdict entry can be held back behind the flit's other entries.
+A link reset loses the flits not yet committed with the entries on the way.
+
+Port-side record: the entries the buffer takes (valid and ready at an edge) make the open flit;
+a good verdict commits it (its entries go to the reference model and count as taken for the
+credit checks, in that cycle); a bad verdict, a tentative entry with the other ``flit_tgl``
+(the lost verdict) or a link reset rolls it back, and each VC with slots in it records the
+cycle. So the reference model predicts exactly the committed messages.
+
+Checks added in cut-through, every cycle:
+
+* Beats before TLAST may leave before their message is complete; the TLAST beat must complete a
+  committed message of the model (the page: no TLAST before the end slot's commit), with every
+  byte and the poison as in store-and-forward. Every committed message arrives exactly once, in
+  order per VC.
+* The abort beat (TLAST 1, TUSER 1, TKEEP zero; TDATA must be zero, and TKEEP zero with TUSER 0
+  fails) drops the message so far. It must follow a transferred beat of its message, and a
+  rollback of a flit holding slots of its VC recorded no earlier than ``NUM_PAGES_FLIT + 6``
+  cycles before that message's first beat was presented (the input register and router, the
+  rollback's ``NUM_PAGES_FLIT + 2`` cycles and 2 of margin; presented, not transferred: a
+  presented beat is not withdrawn, so under backpressure it may transfer long after the
+  rollback), not after the abort, and before the completion of the message at the head of the
+  model's committed queue, if any (a committed message loses no slot). Each rollback allows one
+  abort per VC.
+* Slots freed never above the slots of the messages delivered (freed at the good TLAST beat);
+  ``o_rcvd_slots`` never ahead of the committed slots; the other credit checks unchanged (the
+  grant and page-fit checks count tentative slots as granted and not received).
+
+At the end of each test: ``o_evt_abort`` per VC equal to the abort beats, ``o_evt_msg_out``
+equal to the messages delivered (an aborted message is not delivered), ``o_evt_len_err`` at
+least the committed length errors (the length rule also meets tentative slots that are rolled
+back later: after a bad flit the slots of the next flits follow the VC's committed ones), and
+the store-and-forward end-of-test checks (every committed slot received and freed).
+
+``ct_random``
+   Twenty-four rounds of random traffic as in ``random`` with 0 to 15 % bad and 0 to 4 % lost
+   verdicts per round, 0 to 3 flits after a bad one before the replay, TREADY 30 to 100 % with
+   stalls. Fails unless bad and lost verdicts and abort beats occurred.
+``ct_abort``
+   Directed, twice per VC, one entry per cycle, TREADY high: messages of 5, 5 and 1 slots and the
+   first four slots of a 5-slot message D in a committed flit, D's fifth slot in the next flit.
+   (1) D's first beat out, then the next flit bad: exactly one abort beat, D redelivered whole
+   after the replay. (2) D's first beat presented and held without TREADY through the bad flit
+   and its replay: 0 or 1 abort beat (see the open points). (3) The same flit bad twice in a row:
+   1 or 2 (the second only if D's first beat was sent again in between). (4) The flit with D's end
+   and three more messages bad, the next flit bad by the sequence gap, both resent: 1 or 2 (the
+   second flit's slots follow D's first part in the buffer). (5) D over three flits: its first
+   four slots, then a flit of another VC's whole messages, then its end: the middle flit bad
+   aborts nothing on D's VC (0, checked before the third flit is sent), the third flit bad aborts
+   D (1), the other VC at most 1. Then ``ct_slot_ready_low_max``: the longest run of
+   ``o_slot_ready`` low, at most ``NUM_PAGES_FLIT + 4`` cycles (the rollback's bound plus 2).
+``ct_lost_verdict``
+   Directed, twice per VC: D's end in a flit whose verdict entry is lost, its replay next: one
+   abort (0 or 1 with D's first beat held without TREADY). Then sixteen rounds of random traffic
+   with 5 to 20 % lost and 0 to 5 % bad verdicts. Fails unless every lost verdict was found by
+   the next flit's ``flit_tgl`` (the port-side record) and 20 or more were sent.
+``ct_link_reset``
+   Thirty rounds: random traffic with verdicts, then a flit left open (its tentative entries
+   taken, no verdict), a third of the VCs held without TREADY, a link reset of 16 to 35 cycles,
+   more traffic and a drain. The open flit is rolled back (an abort where its message had
+   begun); the flits the far end had not committed are lost with the reset, so a message begun
+   in a committed flit is continued by the VC's next slots (length rule), as the model predicts.
+   Fails unless all 30 resets found a flit open.
+``ct_latency``
+   Idle buffer, one message at a time on every VC (5, 1, ``SLOTS_PER_ROW + 1`` and 2 slots), the
+   verdict entry held 24 cycles behind the flit's other entries: ``ct_latency_verdict_to_tlast``,
+   cycles from the cycle the good verdict entry is taken to the TLAST beat, at most 3 core
+   cycles; and for messages of more than one beat the first beat must leave before the verdict
+   (``ct_first_beat_before_verdict_min``).
+``ct_rate``
+   Every verdict good, as ``in_rate`` and ``out_rate``: ``ct_in_entries_per_cycle``,
+   ``ct_in_slots_per_cycle``, ``ct_out_beats_per_cycle``, ``ct_out_one_vc_beats_per_cycle``, each
+   at least the store-and-forward figure of the gys_rx_buf unit page (SOCKET 1.000 entry, 3.75
+   slots, 1.50 beats, 1.00 beat per cycle; TESTCHIP 1.000, 1.00, 1.00, 1.00) less 5 %, or, where
+   lower, the input's bound less 5 %: in cut-through the verdict entry is always sent, so one
+   entry per cycle carries at most ``15 / (16 / SLOTS_PER_ROW)`` slots (3.75 at SOCKET, 0.9375 at
+   TESTCHIP, where the slot figure and the egress of 5-slot messages are 0.9375 x the
+   store-and-forward figure by the format).
+
+Before the mode landed, the six tests were run against a behavioural stand-in of the buffer in
+cut-through outside the repository (unbounded per-VC slot queues, the grant check with the open
+flit's slots, commit and rollback, the abort beat after a presented beat, freed slots at TLAST),
+with gys_credit: all passed at both configurations, seeds 1 to 3, with 326 to 724 abort beats
+per random test at SOCKET seed 1, ``ct_latency_verdict_to_tlast`` 1 cycle and the rates above.
+
+Open points of the page that the tests leave open: whether a first beat presented but not yet
+transferred at a rollback takes the abort beat after it or goes on as the redelivery's first
+beat (both accepted); whether ``o_evt_msg_out`` counts an abort beat's TLAST (the tests expect
+not); whether ``o_evt_len_err`` counts length errors of tentative slots (both accepted); the 3-cycle verdict-to-TLAST figure is not on the Cut-through page (the page has only the
+top-level latency target); ``o_slot_ready`` low is bounded only for the rollback.
+
 Not checked
 -----------
 
@@ -299,3 +417,8 @@ Not checked
   through a link reset (no stall was found there).
 * The exact cycle of ``o_rcvd_slots``, ``o_freed_slots`` and ``o_evt_msg_out`` beyond the bounds
   above (counts are exact at the end of each test).
+* Cut-through: the free count after a rollback (not observable at the ports), a rollback racing
+  a link reset with the verdict entry in the buffer's input register (the tests leave the input
+  empty before a link reset), a lost verdict entry at the end of traffic (a lost verdict is
+  always followed by the flit's replay), and changes of ``i_cut_thru`` (set once, under the first
+  block reset).

@@ -283,7 +283,10 @@ class rx_env;
       if (sb.n_out[v] != ref_m.n_exp[v])
         fail($sformatf(
              "VC %0d: %0d messages delivered, %0d expected", v, sb.n_out[v], ref_m.n_exp[v]));
-      if (cc.n_len_err[v] != ref_m.n_len_err[v])
+      // In cut-through the length rule also meets tentative slots that are rolled back later
+      // (the slots after a bad flit follow the VC's committed ones), and the page does not say
+      // whether their events count: only the committed length errors are required.
+      if (ct ? cc.n_len_err[v] < ref_m.n_len_err[v] : cc.n_len_err[v] != ref_m.n_len_err[v])
         fail($sformatf(
              "VC %0d: o_evt_len_err counted %0d, expected %0d",
              v,

@@ -165,7 +165,7 @@ class rx_test_ct extends rx_test;
   function void expect_aborts(string what, int unsigned v, longint a0, longint lo, longint hi);
     longint n;
     n = aborts(v) - a0;
-    $display("rx_path: ct_abort %s: %0d abort beats on VC %0d", what, n, v);
+    $display("rx_path: %s: %0d abort beats on VC %0d", what, n, v);
     if (n < lo || n > hi)
       env.fail($sformatf("%s: %0d abort beats on VC %0d, expected %0d to %0d", what, n, v, lo, hi));
   endfunction
