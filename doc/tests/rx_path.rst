@@ -293,9 +293,9 @@ The tests named ``ct_*`` (``rx_test_ct``) run gys_rx_buf in cut-through (``i_cut
 the first block reset) by the Cut-through page, "Receive buffer in cut-through". Their lines are
 in ``runs.ct`` (seed 1 at each configuration, seeds 2 and 3 in the regression), kept out of
 ``runs`` until the buffer's cut-through mode lands. Against the store-and-forward behaviour
-(``i_cut_thru`` and ``i_slot_ctl`` ignored) every one of them fails at its first flit:
-``VC 0: 4 slots reported received, only 0 taken`` at SOCKET seed 1 (``ct_random``: VC 1, 2
-slots), that is ``o_rcvd_slots`` for tentative slots before their verdict; with the
+(``i_cut_thru`` and ``i_slot_ctl`` ignored) every one of them fails at its first flit (runner,
+seed 1): ``VC 0: 4 slots reported received, only 0 taken`` at SOCKET (3 slots in ``ct_rate``), 1
+slot at TESTCHIP, that is ``o_rcvd_slots`` for tentative slots before their verdict; with the
 received-slot checks (and the balance, which follows the reports) and the freed-slot check set
 aside in a copy outside the repository, ``ct_random`` then fails on a
 message delivered with none expected (the slots of a bad flit stored), ``ct_latency`` on a TLAST
