@@ -360,21 +360,21 @@ class link_ct_mon;
     int              e;
     longint unsigned et;
     int unsigned     k;
+    string           what;
     skip_done();
     if (q.size() == 0) return;
     k = expect_next(q[0], e, et);
-    if ((k == 1 || k == 2) && t >= et)
-      link_log::fail($sformatf(
-                     "%s: %s due at cycle %0d not sent (flit from cycle %0d, %0d rows%s)",
-                     name,
-                     k == 1 ? $sformatf(
-                         "entry %0d", e
-                     ) : "verdict entry",
-                     et,
-                     q[0].row_t[0],
-                     q[0].nrows,
-                     q[0].cut ? ", cut" : ""
-                     ));
+    if (!((k == 1 || k == 2) && t >= et)) return;
+    what = (k == 1) ? $sformatf("entry %0d", e) : "verdict entry";
+    if (q[0].cut) what = {what, " of a cut flit"};
+    link_log::fail($sformatf(
+                   "%s: %s due at cycle %0d not sent (flit from cycle %0d, %0d rows in)",
+                   name,
+                   what,
+                   et,
+                   q[0].row_t[0],
+                   q[0].nrows
+                   ));
   endfunction
 
 endclass
