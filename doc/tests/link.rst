@@ -276,12 +276,12 @@ fec_noise       the mode off again, random values on every verdict input each cy
 Cut-through sequences
 ---------------------
 
-The lines of ``runs.ct`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the regression)
-run the init sequence and then the cut-through sequences (Cut-through page, "Slot stream in
-cut-through"). They are kept out of ``runs`` until ``gys_rx_check``'s cut-through mode lands:
-against the store-and-forward behaviour (``o_slot_ctl`` zero) they fail at the first data flit
-(``B rx: entry 0 due at cycle 264 not sent`` at SOCKET seed 1: nothing leaves before the flit's
-CRC). ``i_rx_mode`` of each end changes only in a link reset of both ends with the lanes down.
+The ``ct`` lines of ``runs`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the
+regression) run the init sequence and then the cut-through sequences (Cut-through page, "Slot
+stream in cut-through"). Both per-landing lines pass against ``gys_rx_check``'s cut-through mode
+(``dv/bin/run_tests link``); against the store-and-forward stub that came before it
+(``o_slot_ctl`` zero) they failed at the first data flit (``B rx: entry 0 due at cycle 264 not
+sent`` at SOCKET seed 1: nothing left before the flit's CRC). ``i_rx_mode`` of each end changes only in a link reset of both ends with the lanes down.
 For an end in cut-through, ``link_ct_mon`` follows the rows at its ``gys_rx_check`` input and
 its entries, both at the bench's sample point (the same cycle numbering in which
 store-and-forward sends a flit's first entry 3 lane cycles after its last row):

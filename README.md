@@ -350,8 +350,17 @@ Missed targets, open items and features not built:
   unit SDC gives no feedthrough budget yet); a dedicated retrain cause for a far end that changed
   its FEC offer (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this
   end).
-- Not built, next release: the low-power link state with its quiesce handshake, cut-through
-  receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
+- Cut-through receive with late poison (next release): in progress. Built: its specification
+  page, the receive check's cut-through slot stream (tentative entries as rows arrive, the verdict
+  entry, the flit toggle; `link` ct at both configurations) and the interfaces (entry control,
+  receive mode, the commit-width slot counts to gys_credit). Not built: the receive buffer's
+  tentative slots, rollback, abort beat and redelivery (gys_rx_buf takes every entry as
+  committed), the register field and the wiring at the top level (the mode is tied to
+  store-and-forward), the top-level tests and targets. The rx_path bench's cut-through tests
+  (`ct_*`, in `dv/unit/rx_path/runs.ct`, kept out of the runs) fail against today's buffer at
+  their first flit.
+- Not built, next release: the low-power link state with its quiesce handshake, bonding of two
+  links into x16, the 128-bit-per-lane PHY interface.
 
 Design weaknesses:
 
