@@ -187,6 +187,15 @@ offset  name              access  fields
 0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors of physical lane p, saturating
 ======  ================  ======  ===================================================
 
+LINK_STATUS[15:12], the cause of the last retrain or link restart (``gys_pkg::retrain_cause_e``):
+0 NONE (none since the block reset), 1 REPLAY (replay count reached), 2 LOCK_LOST (block lock
+lost on a lane in use), 3 BIP (BIP errors over the threshold), 4 ALIGN_LOST, 5 WATCHDOG
+(alignment watchdog), 6 FAR_TS1 (the far end sent TS1: it restarted), 7 SW (software retrain),
+8 FORCE_FAIL (software failed a lane in use), 9 FAR_REQ (the far end asked to fail a lane in
+use), 10 LINK_DISABLE, 11 CLEAR_FAILED, 12 RETURN (a failed lane came back: return to full
+width), 13 FAR_FEC (the far end changed its FEC offer: link reset here, FEC page); 14 and 15
+are not used.
+
 IRQ block
 ---------
 

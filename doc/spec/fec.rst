@@ -406,10 +406,11 @@ Negotiation (gys_train and gys_mlane):
   well: when a training that is not the first after a link reset latches its receive map and
   the far end's offer on the lanes of the map differs from the one this end's mode was decided
   with, this end takes a link reset of its own (gys_train, one cycle after that latch, before
-  data mode; ``o_retrain_cause`` FAR_TS1). Its next training then decides the mode again, and
-  so does the far end's, which is still its first after the far end's link reset: both ends
-  decide with the same offers. A retrain with the far end's offer unchanged keeps the mode and
-  the link layer's state.
+  data mode; ``o_retrain_cause`` FAR_FEC, the far end changed its FEC offer). Its next
+  training then decides the mode again, and so does the far end's, which is still its first
+  after the far end's link reset: both ends decide with the same offers. A retrain with the
+  far end's offer unchanged keeps the mode and the link layer's state, and its cause is that of
+  any retrain (FAR_TS1 when the far end's TS1 starts it).
 * ``FEC_STATUS``: ``ACTIVE`` (the mode), ``OFFER`` (this end's latched offer) and
   ``FAR_OFFER`` (the far end's offer seen on the lanes in use; 0 before the first link up).
 

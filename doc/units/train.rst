@@ -178,13 +178,16 @@ registers.
   transmit ready drop, the link disable): ``o_link_rst_n`` low, the failed set and the retrain
   count cleared, the mode cleared, the offer latched again. It is neither a retrain nor a link
   down (no ``o_evt_retrain``, no ``o_evt_link_down``, no sticky flag); ``o_retrain_cause``
-  becomes FAR_TS1 (the far end restarted; the package has no cause of its own for this).
+  becomes FAR_FEC (the far end changed its FEC offer), which nothing else loads: a far end that
+  restarts with its offer unchanged is a retrain of its own cause (FAR_TS1 for its TS1 on a
+  lane in use), so software tells the two apart.
 * Assertions: the offer changes only after an S_RESET cycle; the mode needs the offer, changes
   only at S_RESET or at a latch before the first lanes up, and never while the lanes are up;
   a latch happens with the lanes down and at least one lane in the map; ``o_fec_reset`` is a
   single-cycle pulse exactly one cycle after a retrain's latch with a changed far-end offer,
   with the lanes down, and the state machine takes it in S_TS2_DONE to S_RESET without a
-  retrain event; a set mode has a set deciding offer; the cause is FAR_TS1 after it.
+  retrain event; a set mode has a set deciding offer; the cause is FAR_FEC after it, and
+  becomes FAR_FEC only after it.
 
 A far end's link reset reaches this end as a retrain (the far end's lanes go LIDLE, this end
 loses alignment), and as ``i_far_reset`` once the link-init flit of the far end arrives, which
@@ -528,7 +531,7 @@ lock lost on a lane in use (LOCK_LOST), BIP (BIP), a software-failed lane in use
 (ALIGN_LOST). A restart in training loads CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1
 (TS1 after TS2), WATCHDOG (S_ALIGN watchdog) or LOCK_LOST, in that order; timeout restarts
 (attempt timer, numbering wait, no usable map) keep the cause. The link reset for a changed
-far-end FEC offer loads FAR_TS1 (section FEC negotiation). While ``i_link_disable`` is high it
+far-end FEC offer loads FAR_FEC (section FEC negotiation). While ``i_link_disable`` is high it
 is LINK_DISABLE. It is RC_NONE after the block reset.
 
 Retrain causes in S_UP (any of them moves to S_DRAIN and sets ``o_retrain``):
@@ -715,8 +718,6 @@ Known limitations
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until
   the far end changes. The lane bench tests the unstable case only (``num_timeout``).
-* The link reset for a changed far-end FEC offer reports retrain cause FAR_TS1: the package
-  has no cause of its own for it, so software cannot tell it from a far end's restart.
 
 Lint: ``verilator --lint-only -Wall`` and slang are clean on these files for both
 configurations; the remaining Verilator warnings are in the shared packages (unused package

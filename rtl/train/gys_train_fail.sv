@@ -6,7 +6,7 @@
 //           failures split by cause (lock, TS exchange, lock lost, BIP, numbering, alignment,
 //           software, far end) and their OR; keeps the cause of the last retrain: the first
 //           cause of a retrain from the up state, the condition of a restart in training (a
-//           timeout restart keeps the cause it belongs to), FAR_TS1 at the link reset for a
+//           timeout restart keeps the cause it belongs to), FAR_FEC at the link reset for a
 //           changed far-end FEC offer, LINK_DISABLE while disabled.
 // Latency:  restart, cause and failure terms are combinational (next-state terms of
 //           gys_train_fsm); o_retrain_cause is registered with the retrain it names.
@@ -260,10 +260,13 @@ module gys_train_fail #(
     end else if (restart && (rs_code != RC_NONE)) begin
       cause_nxt = rs_code;
     end
-    // The link reset for a changed far-end FEC offer names the far end's restart: the far end
-    // passed a link reset, and the package has no cause of its own for it.
+    // The link reset for a changed far-end FEC offer has a cause of its own: a far end that
+    // restarts with its offer unchanged is a retrain with FAR_TS1 (or another cause), never a
+    // link reset here, so software can tell the two apart. The request comes in S_TS2_DONE,
+    // where no retrain starts; the link reset it takes overrides a restart of the same cycle,
+    // and so does its cause.
     if (i_fec_reset) begin
-      cause_nxt = RC_FAR_TS1;
+      cause_nxt = RC_FAR_FEC;
     end
     if (i_link_disable) begin
       cause_nxt = RC_LINK_DISABLE;
@@ -313,10 +316,14 @@ module gys_train_fail #(
   a_cause_disable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_link_disable |=> (cause_r == RC_LINK_DISABLE));
-  // The link reset for a changed far-end FEC offer names FAR_TS1 (unless the link is disabled).
+  // The link reset for a changed far-end FEC offer names FAR_FEC (unless the link is disabled),
+  // and FAR_FEC names nothing else.
   a_cause_fec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fec_reset && !i_link_disable |=> (cause_r == RC_FAR_TS1));
+      i_fec_reset && !i_link_disable |=> (cause_r == RC_FAR_FEC));
+  a_cause_fec_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cause_nxt == RC_FAR_FEC) && (cause_r != RC_FAR_FEC) |-> i_fec_reset);
 `endif
 
 endmodule

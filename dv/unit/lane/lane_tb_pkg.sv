@@ -97,6 +97,7 @@ package lane_tb_pkg;
   localparam bit [3:0] RC_LINK_DISABLE = 4'd10;
   localparam bit [3:0] RC_CLEAR_FAILED = 4'd11;
   localparam bit [3:0] RC_RETURN = 4'd12;
+  localparam bit [3:0] RC_FAR_FEC = 4'd13;
 
   // Errored BIP-8 bits one line bit error at payload bit k adds to an AM interval: the
   // descrambler turns it into errors at stream positions k, k+39 and k+58 (Lane format,

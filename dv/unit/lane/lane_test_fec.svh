@@ -10,7 +10,9 @@
 //   requesting end only are the FEC kind; null idle flits in the framer form.
 // * F_HOLD: both request, link up in FEC mode. A's request is cleared without a link reset and
 //   a lane A uses is failed by software: both ends retrain (the spare or a narrower width) and
-//   come up again in FEC mode, A still offering (its TS stay TS1F/TS2F). A link reset of both
+//   come up again in FEC mode, A still offering (its TS stay TS1F/TS2F); B, whose far end
+//   restarted with its offer kept, names the retrain FAR_TS1 (A's TS1 on its lanes in use,
+//   interfaces page) and takes no link reset. A link reset of both
 //   ends then takes A's cleared request: both modes off, A's offer off, B's far-end offer off.
 //   A's request set again and another link reset: both modes on again.
 // * F_ONE_RESET: both request, link up in FEC mode; then one end alone takes a link reset (its
@@ -18,15 +20,16 @@
 //   kept, B with it cleared, B with it set again, A with it cleared. After each, both ends up
 //   in the same mode, the AND of the offers, with traffic. The FEC page: a far end that changed
 //   its offer went through a link reset, which resets this end's link as well; so the other
-//   end takes a link reset of its own after each change (retrain cause FAR_TS1, interfaces
-//   page), and none when the offer was kept.
+//   end takes a link reset of its own after each change (retrain cause FAR_FEC, FEC page), and
+//   none when the offer was kept (its cause is then anything but FAR_FEC).
 // A monitor checks at every cycle of A, for both ends: the offer is the request seen in the
 // last link reset; the mode never changes while the lanes are up, nor after a lanes up until
 // the next link reset; at every lanes up the mode is the AND of both ends' offers and, from
 // one cycle later, the far-end offer is the other end's offer (zero before the first lanes up
 // after the block reset); two ends that are both up have the same mode. It counts the link
 // resets the bench did not ask for (state 0 entered without the link disabled): none in
-// F_BOTH, F_ONE and F_HOLD (a retrain keeps the link layer's state).
+// F_BOTH, F_ONE and F_HOLD (a retrain keeps the link layer's state). Each shows the cause
+// FAR_FEC from its first cycle, and the cause becomes FAR_FEC at no other time.
 class lane_test_fec extends lane_test;
 
   typedef enum int {
@@ -53,6 +56,7 @@ class lane_test_fec extends lane_test;
   int unsigned since_lr[2];  // cycles since the end left the link reset
   longint unsigned n_mode_up[2];  // lanes-up events with the mode checked
   bit prev_lr[2];  // the end was in link reset in the last cycle
+  bit [3:0] prev_cause[2];  // retrain cause in the last cycle
   int unsigned n_lr_own[2];  // link resets entered with the link not disabled by the bench
   longint unsigned ts0[2][4];  // transmit TS counts at the phase start
   int unsigned rx0[2][2];  // received TS counts (FEC kind, plain) at that time
@@ -72,6 +76,7 @@ class lane_test_fec extends lane_test;
       since_lr[k] = 0;
       n_mode_up[k] = 0;
       prev_lr[k] = 0;
+      prev_cause[k] = RC_NONE;
       n_lr_own[k] = 0;
     end
   endfunction
@@ -105,22 +110,27 @@ class lane_test_fec extends lane_test;
         prev_up[e] = o.lanes_up;
         prev_mode[e] = o.fec_mode;
         prev_lr[e] = (o.state == 4'd0);
+        prev_cause[e] = o.retrain_cause;
         continue;
       end
       // A link reset the bench did not ask for: the FEC page's rule for a far end that changed
-      // its offer, named FAR_TS1 (the far end restarted) from its first cycle.
+      // its offer, named FAR_FEC from its first cycle; FAR_FEC names nothing else.
       if (o.state == 4'd0 && !prev_lr[e] && !env.inp[e].link_disable) begin
         n_lr_own[e]++;
         lane_log::note($sformatf("end %0d: link reset of its own", e));
-        if (o.retrain_cause != RC_FAR_TS1) begin
+        if (o.retrain_cause != RC_FAR_FEC) begin
           lane_log::fail($sformatf(
-                         "end %0d: link reset of its own with retrain cause %0d, expected FAR_TS1",
+                         "end %0d: link reset of its own with retrain cause %0d, expected FAR_FEC",
                          e,
                          o.retrain_cause
                          ));
         end
+      end else if (o.retrain_cause == RC_FAR_FEC && prev_cause[e] != RC_FAR_FEC) begin
+        lane_log::fail($sformatf("end %0d: retrain cause FAR_FEC without a link reset of its own", e
+                       ));
       end
       prev_lr[e] = (o.state == 4'd0);
+      prev_cause[e] = o.retrain_cause;
       if (o.state == 4'd0) begin
         lr_req[e] = env.inp[e].cfg.fec_req;
         up_since_lr[e] = 0;
@@ -403,6 +413,12 @@ class lane_test_fec extends lane_test;
       lane_log::fail($sformatf(
                      "%s: end %0d took a link reset with the far end's offer kept", what, 1 - r));
     end
+    lane_log::note($sformatf(
+                   "%s: end %0d retrain cause %0d", what, 1 - r, env.out[1-r].retrain_cause));
+    if (!changed && env.out[1-r].retrain_cause == RC_FAR_FEC) begin
+      lane_log::fail($sformatf(
+                     "%s: end %0d names FAR_FEC with the far end's offer kept", what, 1 - r));
+    end
     if (n_lr_own[r] != lr_r) begin
       lane_log::fail($sformatf("%s: end %0d took a link reset of its own", what, r));
     end
@@ -481,6 +497,13 @@ class lane_test_fec extends lane_test;
         retrain_force();
         cycles(4);
         check_outputs(1, 1, "after the retrain");
+        // A restarted with its offer kept: B names A's TS1, not an offer change.
+        if (env.out[1].retrain_cause != RC_FAR_TS1) begin
+          lane_log::fail(
+              $sformatf(
+              "after the retrain: B retrain cause %0d, expected FAR_TS1", env.out[1].retrain_cause
+              ));
+        end
         check_ts_kind(0, 1, "retrain");
         check_ts_kind(1, 1, "retrain");
         check_ts_rx(0, 1, "retrain");

@@ -340,9 +340,7 @@ Missed targets, open items and features not built:
   injection and counters at the top level are not measured). Not done either: synthesis, timing
   and layout of `gys_fec` (it is in the layout's unit list but has not been laid out; its
   mode-off path is a combinational pass from gys_replay to gys_mlane, which the unit SDC gives no
-  feedthrough budget yet), the FEC counters in the top-level counter check, a dedicated retrain
-  cause for a far end that changed its FEC offer
-  (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this end).
+  feedthrough budget yet), the FEC counters in the top-level counter check.
 - Not built, next release: the low-power link state with its quiesce handshake, cut-through
   receive with late poison, bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
