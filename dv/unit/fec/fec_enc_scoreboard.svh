@@ -4,11 +4,11 @@
 // output side it collects the rows gys_mlane takes and compares each flit with the prediction,
 // in order. Handshake rules: an offered row stays offered with its data and flags until taken;
 // once a flit's first row is offered its rows are offered back to back; flags by row number.
-// Injection: o_inj_pend while a request waits, one o_inj_done per accepted request when the
-// injected flit's last row is taken.
+// Injection (FEC page, Encoder): o_inj_done exactly in the cycle gys_mlane takes the injected
+// flit's last row (o_tx_valid and i_tx_ready on it), and in no other cycle; o_inj_pend high from
+// the cycle after an accepted request up to that cycle, included, and low otherwise; a request
+// in any of those cycles is ignored.
 class fec_enc_scoreboard;
-
-  localparam int unsigned DONE_SLACK = 2;  // cycles allowed after the last row's take
 
   geom_t g;
   flit_t exp_q[$];
@@ -30,7 +30,7 @@ class fec_enc_scoreboard;
   bit inj_armed = 1'b0;  // the target flit is being taken
   longint unsigned inj_req_t;
   longint unsigned inj_last_t = NEVER;  // cycle the encoder took the target's last row
-  longint unsigned inj_out_t = NEVER;  // cycle gys_mlane took it
+  longint unsigned inj_out_t = NEVER;  // cycle gys_mlane took it (only within the sample)
   bit [2:0] inj_lane;
   bit [7:0] inj_pos;
   bit [4:0] inj_count;
@@ -85,9 +85,12 @@ class fec_enc_scoreboard;
 
   function void sample (fec_in_t c, fec_out_t o, longint unsigned t);
     flit_t line;
+    bit    busy;
     if (!c.rst_n || !c.mode) return;
-    // injection request (taken when none is pending)
-    if (c.inj_req && !inj_pend && !inj_armed) begin
+    // injection request: taken when none is pending, that is, from the cycle after the last
+    // injection's o_inj_done on
+    busy = inj_pend || inj_armed || (inj_last_t != NEVER);
+    if (c.inj_req && !busy) begin
       inj_pend  = 1'b1;
       inj_req_t = t;
       inj_lane  = c.inj_lane;
@@ -97,8 +100,16 @@ class fec_enc_scoreboard;
       inj_lanes = 1 << c.tx_width;
       n_inj_req++;
     end
-    if (t > inj_req_t + 1 && (inj_pend || inj_armed) && !o.inj_pend && inj_last_t == NEVER)
-      fec_log::fail("encoder: o_inj_pend low while an injection request is pending");
+    // o_inj_pend: high from the cycle after the request; up to the o_inj_done cycle (below)
+    busy = inj_pend || inj_armed || (inj_last_t != NEVER);
+    if (o.inj_pend != (busy && t > inj_req_t))
+      fec_log::fail($sformatf(
+                    "encoder: o_inj_pend %0d at cycle %0d, request taken at %0d, pending %0d",
+                    o.inj_pend,
+                    t,
+                    inj_req_t,
+                    busy
+                    ));
     // input side: a row taken
     if (c.tx_valid && o.tx_ready) begin
       if (c.tx_first != (in_row == 0) || c.tx_last != (in_row == g.rows - 1))
@@ -161,23 +172,20 @@ class fec_enc_scoreboard;
         out_row++;
       end
     end
-    // o_inj_done: when the injected flit's last row is taken, which the specification leaves
-    // open between the encoder taking it (within DONE_SLACK cycles) and gys_mlane taking it
-    // (that cycle): either is accepted, nothing else.
-    if (o.inj_done) begin
-      n_inj_done++;
-      if (inj_last_t == NEVER || (t > inj_last_t + DONE_SLACK && t != inj_out_t))
-        fec_log::fail($sformatf(
-                      "encoder: o_inj_done at cycle %0d, injected flit's last row taken %0d/%0d",
-                      t,
-                      inj_last_t,
-                      inj_out_t
-                      ));
+    // o_inj_done: exactly in the cycle gys_mlane takes the injected flit's last row (check_flit
+    // above marks that cycle in inj_out_t), on the output side; not when the encoder takes it.
+    if (o.inj_done) n_inj_done++;
+    if (o.inj_done != (inj_out_t == t))
+      fec_log::fail($sformatf(
+                    "encoder: o_inj_done %0d at cycle %0d, injected last row taken in at %0d, %0s",
+                    o.inj_done,
+                    t,
+                    inj_last_t,
+                    (inj_out_t == t) ? "out in this cycle" : "not out in this cycle"
+                    ));
+    if (inj_out_t == t) begin
       inj_last_t = NEVER;
       inj_out_t  = NEVER;
-    end else if (inj_last_t != NEVER && t > inj_last_t + DONE_SLACK && inj_out_t != NEVER &&
-                 t > inj_out_t) begin
-      fec_log::fail("encoder: no o_inj_done after the injected flit's last row");
     end
   endfunction
 
@@ -187,7 +195,10 @@ class fec_enc_scoreboard;
     if (exp_q.size() == 0) fec_log::fail("encoder: flit out with none expected");
     exp = exp_q.pop_front();
     void'(exp_t.pop_front());
-    if (exp_inj.pop_front()) inj_out_t = t;
+    if (exp_inj.pop_front()) begin
+      if (inj_last_t == NEVER) fec_log::fail("bench: injected flit out with no injection open");
+      inj_out_t = t;
+    end
     d = first_diff(got, exp);
     if (d >= 0)
       fec_log::fail($sformatf(
