@@ -221,6 +221,10 @@ Order and bounds:
   verdict of a copy whose last row has already left still comes out one lane cycle after that
   row, whatever ``i_rx_lanes_up`` does in that cycle; a copy whose last row has not left gets
   no verdict.
+* A reset (``i_rst_n`` low) in the lane cycle in which a copy's last row is at the output
+  clears that copy's verdict with the rest of the unit's state: no verdict comes out in the
+  next lane cycle (gys_rx_check, reset by the same link reset in that cycle, does not take the
+  copy either).
 
 Decoder pipeline
 ----------------

@@ -108,7 +108,9 @@ t+13+R+1        verdict register (corrected or uncorrectable), one cycle after t
   the solver and the read stages, and return to the pass mode. The verdict register is not
   flushed: its two sources (the pass-mode syndromes and the Chien unit's verdict) belong to a
   last row that is at the output in that cycle, so a copy whose last row left gets its verdict
-  even when ``i_lanes_up`` falls in that cycle; only the mode clears it.
+  even when ``i_lanes_up`` falls in that cycle; only the mode and the reset clear it. A reset
+  in the cycle of a last row at the output thus drops that copy's verdict, as the FEC page
+  fixes: gys_rx_check, in the same link reset, takes neither the row nor a verdict.
 * Output framer form: the CRC row's bytes 236..239 zeroed, the last row's bytes 240..251
   zeroed and the CRC written at 252..255 (from the same row at ROW_W = 512 and 1024, from a
   register of the CRC row at 128; the pass path and the read-out path each have theirs).

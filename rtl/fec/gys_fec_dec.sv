@@ -15,7 +15,8 @@
 //             (t+14), verdict one cycle after the last row. FEC off: none.
 // Handshakes: none: a row is taken whenever i_valid is high (rows outside a flit are dropped);
 //             the ring cannot overflow (asserted). i_lanes_up low or FEC off flushes what is
-//             not sent; the verdict of a copy whose last row left still follows it.
+//             not sent; the verdict of a copy whose last row left still follows it, unless a
+//             reset came in that row's cycle (it clears the verdict register).
 module gys_fec_dec #(
     parameter int unsigned ROW_W = 512
 ) (

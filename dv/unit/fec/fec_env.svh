@@ -18,6 +18,12 @@ class fec_env;
   bit                rst_prev                         = 1'b0;  // reset applied at the last edge
   longint unsigned   n_tx_rows                        = 0;  // rows gys_mlane took
   longint unsigned   n_rx_rows_in                     = 0;
+  longint unsigned   n_rst_last                       = 0;  // resets begun at a last row out
+  // One-cycle reset in the cycle a copy's last row is at the output: armed by a test, applied
+  // here, where the next cycle's inputs are set (the rows of a copy leave back to back, so the
+  // row before the last one at the output announces the last row in the next cycle).
+  bit                rst_at_last                      = 1'b0;
+  bit                rst_pulse                        = 1'b0;  // that reset is applied now
 
   function new(geom_t g_i);
     g = g_i;
@@ -48,6 +54,9 @@ class fec_env;
     bit ok;
     t++;
     if (!c.rst_n) begin
+      // A reset whose first cycle has a copy's last row at the output: its verdict is cleared
+      // (no verdict in the next cycle; the monitor, flushed here, expects none).
+      if (!rst_prev && c.mode && o.rx_valid && o.rx_last) n_rst_last++;
       if (rst_prev && (o.tx_valid || o.rx_valid || o.vrd_valid || o.inj_done || o.irq_unc ||
                        o.evt_corr || o.evt_uncorr))
         fec_log::fail("outputs valid during the reset");
@@ -77,6 +86,15 @@ class fec_env;
         end
         dec_sb.tick(t);
       end
+    end
+    if (rst_pulse) begin
+      in.rst_n  = 1'b1;
+      rst_pulse = 1'b0;
+    end else if (rst_at_last && c.rst_n && c.mode && dec_mon.open &&
+                 dec_mon.cur.nrows == g.rows - 1) begin
+      in.rst_n    = 1'b0;
+      rst_at_last = 1'b0;
+      rst_pulse   = 1'b1;
     end
     enc_drv.drive(c, o, in);
     dec_drv.drive(in);

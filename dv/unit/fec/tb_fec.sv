@@ -258,10 +258,11 @@ module tb_fec #(
       tx_last_o
   ))
   else $fatal(1, "FAIL o_tx_valid or o_tx_row changed before i_tx_ready");
-  // A verdict one cycle after a copy's last row, and only then.
+  // A verdict one cycle after a copy's last row, and only then; a reset in the cycle of the
+  // last row clears the verdict due in the next cycle (FEC page, Order and bounds).
   a_vrd_after_last :
   assert property (@(posedge clk) disable iff (!in_r.rst_n || !in_r.mode) vrd_valid == $past(
-      rx_valid_o && rx_last_o
+      rx_valid_o && rx_last_o && in_r.rst_n
   ))
   else $fatal(1, "FAIL o_vrd_valid not exactly one cycle after a copy's last row");
   // At most one verdict kind; the counts only with a corrected copy.

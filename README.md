@@ -410,9 +410,6 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there): `fec 2 2 reset`, a regression
-  run of the `fec` bench whose own check expects a verdict across a one-cycle reset (the FEC page
-  does not say whether a link reset drops the verdict of a row that left in its first cycle).
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
