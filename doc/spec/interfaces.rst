@@ -623,7 +623,7 @@ gys_train (lane)
     takes a link reset itself (state 6 to 0 one cycle after the latch, ``o_link_rst_n`` low,
     the failed set cleared), so both ends decide the mode again with the same offers. It is not
     a retrain and not a link down (no ``o_evt_retrain``, no ``o_evt_link_down``, no sticky
-    flag); ``o_retrain_cause`` becomes FAR_TS1. A retrain with an unchanged far-end offer keeps
+    flag); ``o_retrain_cause`` becomes FAR_FEC. A retrain with an unchanged far-end offer keeps
     the mode and ``o_link_rst_n``.
 * ``i_phy_sig_det`` is the PHY signal detect per physical lane, asynchronous (synchronized
   inside with ``gys_sync``); it only selects the failure reason.
@@ -714,7 +714,7 @@ gys_train (lane)
   cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
   CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training
   that has one (CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1, WATCHDOG, LOCK_LOST; a timeout
-  restart keeps the cause it belongs to), or FAR_TS1 after the link reset for a changed far-end
+  restart keeps the cause it belongs to), or FAR_FEC after the link reset for a changed far-end
   FEC offer, or LINK_DISABLE while and after the link is disabled. RC_NONE until the first one
   after the block reset.
 

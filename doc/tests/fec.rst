@@ -86,7 +86,8 @@ off      mode off: random rows both ways, flits cut short, random pull: outputs
          equal inputs in the same cycle, no verdict, no event; then the mode on
 reset    reset in the middle of traffic both ways (decoder in the held mode), lanes
          down in the held mode and the pass mode after it, flits cut short in the
-         pass and the held mode
+         pass and the held mode; phase reset_at_last: six one-cycle resets in the
+         cycle a copy's last row is at the output, each with no verdict after it
 perf     the measured figures (below)
 =======  ==========================================================================
 
@@ -115,10 +116,11 @@ Encoder:
 * Output handshake: a row offered and not taken stays offered with the same data and flags;
   once a flit's first row is offered every cycle until its last row has a row offered;
   ``o_tx_first`` and ``o_tx_last`` on the first and last row only.
-* Injection: ``o_inj_pend`` while an accepted request waits; one ``o_inj_done`` per accepted
-  request, when the injected flit's last row is taken. The FEC page now says by which side (when
-  gys_mlane takes it); the check still accepts either that cycle or at most 2 cycles after the
-  encoder took the row, a tightening not made yet.
+* Injection: ``o_inj_pend`` high from the cycle after an accepted request up to and including
+  its done cycle, low otherwise (requests in those cycles are ignored); ``o_inj_done`` high
+  exactly in the cycle gys_mlane takes the injected flit's last row (``o_tx_valid`` and
+  ``i_tx_ready``), low in every other cycle (FEC page, Encoder). A new request in exactly the
+  done cycle is not tested.
 
 Decoder (the scoreboard matches each copy to the oldest flit not yet delivered):
 

@@ -91,9 +91,11 @@ after a lanes up until the next link reset; at every lanes up the mode is the AN
 ends' offers and, from the next cycle, the far-end offer is the other end's offer (zero before
 the first lanes up after the block reset); two ends that are both up are in the same mode. It
 counts each end's link resets of its own (state 0 entered while the bench does not hold that
-end's link disabled), each of which must show retrain cause FAR_TS1 from its first cycle:
-``fec_both``, ``fec_one`` and ``fec_hold`` must end with none at either end (a retrain, with
-the far end's offer unchanged, keeps the link layer's state).
+end's link disabled), each of which must show retrain cause FAR_FEC from its first cycle, and
+FAR_FEC at no other time: ``fec_both``, ``fec_one`` and ``fec_hold`` must end with none at
+either end (a retrain, with the far end's offer unchanged, keeps the link layer's state). In
+``fec_hold`` the far end of A's forced retrain, its offer kept, must show FAR_TS1; in
+``fec_one_reset`` an end whose far end kept its offer must not show FAR_FEC.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +233,7 @@ the far end's offer unchanged, keeps the link layer's state).
        each end's TS of its own kind, null flits of the mode's form on the wire and received
        bit-exact, data both ways. The FEC page: a far end that changed its offer went through a
        link reset, which resets this end's link as well; so the other end takes at least one
-       link reset of its own after each change (retrain cause FAR_TS1) and none when the
+       link reset of its own after each change (retrain cause FAR_FEC) and none when the
        request was kept, and the end that was reset by the bench takes none of its own.
    * - ``reset``
      - All lanes; the block reset of both ends from power-up (random initial state), then

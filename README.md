@@ -346,10 +346,8 @@ Missed targets, open items and features not built:
   block reset, not through an APB write and a link reset; the FEC counters are checked by those
   tests' own counter plans against the lane model's reference decoder, not by the bench's
   general counter check (which is off in them). Not done: layout of `gys_fec` (in the layout's
-  unit list; its mode-off path is a combinational pass from gys_replay to gys_mlane, which the
-  unit SDC gives no feedthrough budget yet); a dedicated retrain cause for a far end that changed
-  its FEC offer (it is reported as FAR_TS1, the far end's restart, and takes a link reset at this
-  end).
+  unit list; the unit SDC now gives its mode-off pass from gys_replay to gys_mlane and from
+  gys_mlane to gys_rx_check a feedthrough share, `syn/pnr_unit.sdc`).
 - Cut-through receive with late poison (next release): in progress. Built: its specification
   page, the receive check's cut-through slot stream (tentative entries as rows arrive, the verdict
   entry, the flit toggle; `link` ct at both configurations) and the interfaces (entry control,
@@ -428,9 +426,6 @@ Design weaknesses:
 
 Verification gaps:
 
-- Runs listed in `dv/known_failures` (each with its reason there): `fec 2 2 reset`, a regression
-  run of the `fec` bench whose own check expects a verdict across a one-cycle reset (the FEC page
-  does not say whether a link reset drops the verdict of a row that left in its first cycle).
 - `fec` bench: the uncorrectable-rate interrupt (`o_irq_unc`) is only checked to stay low during
   reset; the bytes of an uncorrectable copy beyond 236 to 251 are not checked (the FEC page leaves
   them open); the pattern classes are sampled (24 cases per class and width per seed), not
