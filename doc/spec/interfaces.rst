@@ -741,8 +741,8 @@ gys_credit (core)
      input  logic [NUM_VCS-1:0][gys_pkg::MSG_SLOTS_W-1:0] i_consume_slots,
      output gys_pkg::credit_t [NUM_VCS-1:0]            o_avail,
      // Receiver side: slots written and freed in the receive buffer
-     input  logic [NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0] i_rcvd_slots,
-     input  logic [NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0] i_freed_slots,
+     input  logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0]   i_rcvd_slots,
+     input  logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0]   i_freed_slots,
      // This end's grants to the framer (snapshot) and credit-flit request
      output gys_pkg::credit_t [NUM_VCS-1:0]            o_grant_cum,
      output logic                                      o_credit_flit_req,
@@ -788,6 +788,9 @@ gys_rx_buf (core)
      output logic                                            o_slot_ready,
      input  gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0]  i_slot_tag,
      input  logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] i_slot_data,
+     input  gys_pkg::entry_ctl_t                             i_slot_ctl,
+     // Receive mode: cut-through egress rules (stable while the link is up)
+     input  logic                                            i_cut_thru,
      // Fabric egress: AXI4-Stream master per VC
      output logic [NUM_VCS-1:0]                              o_m_tvalid,
      input  logic [NUM_VCS-1:0]                              i_m_tready,
@@ -796,13 +799,20 @@ gys_rx_buf (core)
      output logic [NUM_VCS-1:0]                              o_m_tlast,
      output logic [NUM_VCS-1:0]                              o_m_tuser,
      // Credit accounting to gys_credit
-     output logic [NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0]     o_rcvd_slots,
-     output logic [NUM_VCS-1:0][$clog2(ROW_W/128+1)-1:0]     o_freed_slots,
+     output logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0]       o_rcvd_slots,
+     output logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0]       o_freed_slots,
      // Events
      output logic [NUM_VCS-1:0]                              o_evt_msg_out,
      output logic [NUM_VCS-1:0]                              o_evt_overrun,
-     output logic [NUM_VCS-1:0]                              o_evt_len_err
+     output logic [NUM_VCS-1:0]                              o_evt_len_err,
+     output logic [NUM_VCS-1:0]                              o_evt_abort
    );
+
+* Cut-through (``i_cut_thru``, ``i_slot_ctl``, ``o_evt_abort``; cut-through page, "Receive
+  buffer in cut-through") is not built in this unit yet: every entry is taken as committed
+  (``i_slot_ctl`` and ``i_cut_thru`` are ignored) and ``o_evt_abort`` is zero. The slot counts
+  are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report; in store-and-forward
+  they carry at most ``SLOTS_PER_ROW`` per cycle, as before.
 
 * Pages of one row (``SLOTS_PER_ROW`` slots) on single-port RAM banks; a free list of pages,
   per-VC page lists, per-VC tail-page staging. Each VC's slots are packed contiguously, so a VC
