@@ -329,7 +329,9 @@ ct_back         both ends back in store-and-forward, clean traffic
 Before the mode landed, the sequences were checked against a stand-in of the mode built around
 the store-and-forward unit outside the repository (tentative entries from the rows, the verdict
 from the store-and-forward unit's first entry): they passed at SOCKET seeds 1 to 6 and TESTCHIP
-seeds 1 to 4, with 1 to 6 verdicts of cut flits per end and sequence.
+seeds 1 to 4, with 1 to 6 verdicts of cut flits per end and sequence. Three faults put into
+that stand-in each failed (SOCKET seed 1) in the check meant for it: every verdict good, the
+tentative entries one cycle late, no verdict entry for a cut flit.
 
 Measured (``MEASURED link <name> <value>``)
 -------------------------------------------

@@ -395,6 +395,10 @@ cut-through outside the repository (unbounded per-VC slot queues, the grant chec
 flit's slots, commit and rollback, the abort beat after a presented beat, freed slots at TLAST),
 with gys_credit: all passed at both configurations, seeds 1 to 3, with 326 to 724 abort beats
 per random test at SOCKET seed 1, ``ct_latency_verdict_to_tlast`` 1 cycle and the rates above.
+Four faults put into that stand-in each failed ``ct_random`` (SOCKET seed 1) in the check meant
+for it: an abort of every begun message at any rollback (the abort check), a TLAST beat before
+the commit (none expected), no abort beat (a message longer than five slots), received slots
+reported for a bad flit (received above taken).
 
 Open points of the page that the tests leave open: whether a first beat presented but not yet
 transferred at a rollback takes the abort beat after it or goes on as the redelivery's first
