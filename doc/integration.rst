@@ -350,6 +350,7 @@ gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
 gys_credit    4,260   571.6       43.0%  -48.2 / 106.5   89.4 / 17.6     0    0
 gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
+gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
@@ -383,5 +384,11 @@ global routing, ``gys_flit_pack`` and ``gys_tx_qos`` in placement, to free the m
 checks; ``gys_sb`` was not run again. In a second attempt on the RTL before the FEC mode
 (``PNR_CORES=3``, two layouts at a time, the machine shared with other builds) ``gys_tx_qos``
 reached detailed routing and ``gys_flit_pack`` the clock tree in about 4 h 20 min and 1 h 15 min
-when the run was stopped; ``gys_fec`` (new in the list) has not been laid out.
+when the run was stopped; ``gys_fec`` (new in the list) has not been laid out. A third run,
+on the RTL with the FEC mode (before the cut-through ports), two layouts at a time with two
+cores each on the shared machine (load average 11 to 25): ``gys_sb`` passes (2 h 23 min, hold
+margin 10 ps; its 10 ps repair margin leaves +4.6 ps at the fast corner), ``gys_regs`` was in
+detailed routing and ``gys_fec`` (with the feedthrough shares of ``syn/pnr_unit.sdc``) in
+placement when these figures were written; ``gys_rx_check``, ``gys_rx_buf``, ``gys_replay``
+and ``gys_dbg`` were queued behind them.
 

@@ -212,10 +212,10 @@ names; targets are those of the requirements.
 | size (the same RTL) | 1,206,351 cells (1,319,502 with fanout buffers), 172,903 flops, 50 RAM macros | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL before the FEC mode) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
-| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL before the FEC mode) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL with the FEC mode, 447,720 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL with the FEC mode, FEC off) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane` and `gys_pcs` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin); `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane`, `gys_pcs` and `gys_sb` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin; `gys_sb` WC setup +142.3 ps, BC hold +4.6 ps); `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -317,9 +317,11 @@ Missed targets, open items and features not built:
   `gys_replay`, `gys_rx_check`, `gys_regs`, `gys_dbg`, `gys_rx_buf` and `gys_sb` were not run
   again, `gys_fec` not at all (layouts take 1 to 3 hours each on three cores of the shared
   machine). State per unit: `doc/integration.rst`, Layout.
-- `make gl` passed on the TESTCHIP netlist of the RTL before the FEC mode (`linkup` on the
-  netlist in Verilator, 40 and 40 messages checked by the model; `gl_reset` in Icarus from X);
-  the netlist with the FEC mode has not been synthesized or simulated.
+- `make gl` passed on the TESTCHIP netlist of the RTL with the FEC mode (before the cut-through
+  ports and the FEC fixes of the last landing: `linkup` on the netlist in Verilator, FEC off, 40
+  and 40 messages checked by the model; `gl_reset` in Icarus from X; the netlist's Verilator
+  build took 966 s to verilate and 4,788 s of C++ on the shared machine). No gate-level run with
+  FEC on.
 - CI time: `make ci` on two cores took 45.6 minutes in its last measurement, against the half
   hour aimed at; within CI's limit of 120 minutes. Not measured on two cores since; the last
   run's CPU total on the loaded machine (11,683 s, Checks of make ci) would put two cores well
