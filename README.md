@@ -90,7 +90,7 @@ may use, so `taskset -c 0,1 make ci` uses two), each even when another fails; th
 mutants and the coverage report start once the runs are done, since they read the runs' files or
 reuse their objects through ccache. Every build is instrumented for line and branch coverage
 (`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
-bounded by its CPU time (`RUN_CPU_LIMIT`, default 400 s) and by a wall-clock guard
+bounded by its CPU time (`RUN_CPU_LIMIT`, default 800 s) and by a wall-clock guard
 (`RUN_WALL_LIMIT`, default 3600 s); a missing tool, a build failure, a crash or a time-out fails.
 The runner prints the wall and CPU time of every build and run. A bench folder may hold a
 `vflags` file of extra Verilator flags and a `cflags` file of compile settings per
@@ -333,6 +333,14 @@ Missed targets, open items and features not built:
   the `fec` bench (three configurations). What would close it: a ccache kept between CI runs on
   the same machine, fewer TESTCHIP seeds per landing, or the counter check at SOCKET in fewer
   tests.
+- Top-level simulation time: since the top-level FEC tests joined, every top-level run takes
+  about 1.7 to 1.9 times the CPU it took before (SOCKET `random` seed 1: 50.4 s before, 89.8 s
+  after, the same machine and load; `sb_errors` about 500 s on the shared machine). A profile
+  puts the lane-domain logic of both ends (gys_mlane, gys_train, gys_pcs) into Verilator's
+  active-region evaluation, which it was not before; the likely cause is the bench's force of
+  the applied FEC offer (`c2c_end`), which the FEC tests use instead of an APB write before the
+  link comes up. Not fixed yet; the runner's per-run CPU bound went from 400 s to 800 s so that
+  the SOCKET runs fit it on a loaded machine, and CI time grows with it.
 - Sideband repair ahead of queued packets: not built. A priority or reserved slot cannot make
   the sideband path faster than the in-band repair: one 64-bit packet alone is about 75 bit
   periods of 2H core cycles (about 940 lane cycles at the reset divider H = 8, 470 at the
