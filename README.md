@@ -208,8 +208,8 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (RTL before the FEC mode) | core 201.3 ps (debug trace capture), lane 577.7 ps, receive 926.3 ps, APB 1080.8 ps; TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size (the same RTL) | 1,206,351 cells (1,319,502 with fanout buffers), 172,903 flops, 50 RAM macros | -- | `make synth` |
+| worst setup slack, slow corner, before placement (RTL with the FEC mode, before the cut-through ports) | core -43.7 ps, TNS -6,626.1 ps (the packer's placement, fill to prefix slot data: not met); lane 444.9 ps, receive 926.3 ps, APB 1085.9 ps; before the FEC mode core 201.3 ps, TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size (the same RTL) | 1,379,631 cells (1,506,895 with fanout buffers), 183,836 flops, 62 RAM macros; before the FEC mode 1,206,351 cells, 172,903 flops, 50 macros | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL with the FEC mode, 447,720 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
@@ -298,10 +298,14 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET passed on the RTL before the FEC mode (TNS 0 at the slow corner before
-  placement; the flow's synthesis step 1 h 48 min on the shared machine); the FEC mode
-  (`gys_fec` on the 512-bit row and the selects it adds) has not been synthesized at SOCKET or
-  TESTCHIP.
+- `make synth` at SOCKET misses on the RTL with the FEC mode (first attempt): core WNS -43.7 ps,
+  TNS -6,626.1 ps at the slow corner before placement, all on the packer's placement path from
+  the fill register through the slot arithmetic, the slot sources and the fanout of the 512-bit
+  slot selects into the prefix slots (`gys_flit_pack_place` to `pre_r`); the 14-slot mode put
+  a select of two constants in front of each position's compares with the fill. The RTL before
+  the FEC mode met it with TNS 0 (core +201.3 ps). Not fixed yet; the flow's synthesis step took
+  2 h 0 min on the shared machine. TESTCHIP was synthesized with the FEC mode for `make gl`; its
+  timing was not reported.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
   and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
   registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
