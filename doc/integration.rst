@@ -132,6 +132,16 @@ gys_dbg 21,517 / 21,410, gys_pcs (9 instances) 18,252 / 18,252, the row and fail
 lane-event FIFO of gys_dbg grows to 3,664 bits and its capture FIFO shrinks to 4,020, as the
 debug unit page says).
 
+SOCKET with the FEC mode (``make synth``, the RTL before the cut-through ports; the core clock
+misses, README known issues): 184,163 flop bits in the hierarchical pass, 183,774 netlist flops
+found by instance name, 183,836 in the flow's count, 62 RAM macros. The units that changed:
+gys_dbg 22,475 / 22,368, gys_regs 7,346 / 7,318, gys_rx_check 5,474 / 5,219, gys_train 1,518 /
+1,518, gys_sb 1,559 / 1,554, gys_flit_pack 7,661 / 7,661, and the top level 10,448 / 10,579:
+``gys_fec`` sits inside the lane-domain link layer, which the pass flattens into the top
+level (its decoder buffer and syndrome pipeline on the 512-bit row are most of the 9,720 bits
+added there, and its buffer's RAM is the twelve new macros). The table below is of the run
+before the FEC mode.
+
 ==================  =========  ===========  ========  ==============================================
 Unit                Instances  Cells        Flops     Where the flops are (bits)
 ==================  =========  ===========  ========  ==============================================
