@@ -39,6 +39,7 @@ class c2c_env;
   bit fec_link;
   bit fec_checked;
   localparam int unsigned FEC_SELF_TEST_FLITS = 4;  // flits of the reference codec's self-test
+  localparam logic [31:0] FEC_CTRL_REQ = 32'h0000_1401;  // REQ, UNC_WIN at its reset value 20
   // ---- end FEC mode ----
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
@@ -101,9 +102,8 @@ class c2c_env;
     lane[1].tx_ready = 1'b0;
     lane_cycles(RST_REACH_CYCLES);
     for (int d = 0; d < 2; d++) drv[d].abort();
-    // The offers are forced while the block reset holds the design, whose link reset latches
-    // them; the lane models' FEC, TS and packing counts start here, after what the flops'
-    // power-up values sent before the reset reached them.
+    // The lane models' FEC, TS and packing counts start here, after what the flops' power-up
+    // values sent before the reset reached them.
     fec_setup();
     lane_cycles(cycles);
     model.clear();
@@ -116,6 +116,7 @@ class c2c_env;
     for (int d = 0; d < 2; d++) mon[d].resume();
     lane_cycles(16);
     cnt_start();  // counters programmed and cleared before the first flit
+    fec_write();  // the FEC offers, latched at the link reset the transmit ready holds
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
   endtask
@@ -274,15 +275,14 @@ class c2c_env;
     fec_link = fec_req[0] && fec_req[1];
   endfunction
 
-  // Before a block reset: the offers forced on the ends that make one (the others keep their
-  // FEC_CTRL register), and the link's mode given to the lane models and the model.
+  // Before a block reset: the link's mode given to the lane models and the model (the offers
+  // themselves are written after the reset, fec_write).
   function void fec_setup();
     if (fec_checked) begin
       string err;
       err = fec_ref_pkg::self_test(FEC_SELF_TEST_FLITS, $urandom());
       if (err != "") $fatal(1, "the reference FEC codec fails its self-test:%s", err);
     end
-    if (tune != null) tune.fec_force = {fec_req[1], fec_req[0]};
     fec_expect(fec_req[0] && fec_req[1]);
     $display("FEC offers: A %0d, B %0d: link in %s mode", fec_req[0], fec_req[1],
              fec_link ? "FEC" : "plain");
@@ -299,6 +299,23 @@ class c2c_env;
       lane[d].fec_clear();
     end
   endfunction
+
+  // FEC_CTRL.REQ of the ends that offer FEC (UNC_WIN at its reset value, UNC_THRESH 0),
+  // written and applied while the PHYs' transmit ready holds the link reset, which latches the
+  // offer (a link-reset field); both ends at once.
+  task automatic fec_write();
+    fork
+      fec_write_end(0);
+      fec_write_end(1);
+    join
+  endtask
+
+  task automatic fec_write_end(int e);
+    int unsigned busy;
+    if (!fec_req[e] || (regs[e] == null)) return;
+    regs[e].check_wr(gys_reg_pkg::R_FEC_CTRL, FEC_CTRL_REQ);
+    regs[e].apply(busy);
+  endtask
 
   // FEC_STATUS of both ends (Forward error correction, registers): ACTIVE the link's mode,
   // OFFER the end's own offer, FAR_OFFER the far end's (seen on the lanes in use, so once the

@@ -8,14 +8,9 @@ interface c2c_tune_if;
   logic [15:0] skip_interval;
   logic [15:0] join_hold;
   logic [19:0] watchdog;
-  // FEC_CTRL.REQ, a link-reset field: while bit e is set the bench forces end e's applied
-  // value to 1 (end 0 is A), so that it is latched at the block reset's link reset. Ends not
-  // forced take the value of their FEC_CTRL register.
-  logic [ 1:0] fec_force;
 
   initial begin
     en = 1'b0;
-    fec_force = 2'b00;
     am_interval = 16'd1024;
     skip_interval = 16'd1024;
     join_hold = 16'd4096;

@@ -78,7 +78,7 @@ class c2c_test_fec_neg extends c2c_test_fec_base;
     env.check_fec_status();
     for (int e = 0; e < 2; e++) begin
       logic [31:0] v;
-      rd(e, R_FEC_CTRL, v);  // the register as written (the forced end keeps its reset value)
+      rd(e, R_FEC_CTRL, v);  // the register as written at both ends
     end
     load("fec");
   endtask

@@ -4,7 +4,6 @@
 `timescale 1ps / 1fs
 module c2c_end #(
     parameter int unsigned CONFIG = gys_cfg_pkg::CFG_SOCKET,
-    parameter int unsigned END_IDX = 0,  // 0 end A, 1 end B (the tuning forces of each end)
     parameter int unsigned NUM_LANES = gys_cfg_pkg::NUM_LANES_TAB[CONFIG],
     parameter int unsigned NUM_PHY = NUM_LANES + 1
 ) (
@@ -199,15 +198,6 @@ module c2c_end #(
     force u_dut.u_mgmt.lane_cfg.watchdog = tune.watchdog;
   end
 
-  // FEC offer of this end (FEC_CTRL.REQ, link reset): forced on the applied lane set from the
-  // time the test sets it, before the block reset. The wait starts after time 0: with random
-  // initial values the flag may read 1 before the interface has set it to 0, and the force
-  // would then hold for the whole run.
-  initial begin
-    #1;
-    wait (tune.fec_force[END_IDX] === 1'b1);
-    force u_dut.u_mgmt.lane_cfg.fec_req = 1'b1;
-  end
 `else
   // Gate level (make gl): u_dut is the synthesized netlist, whose internal names are those of
   // its flops; the probes read the flops that hold the probed registers (dv/gl/run_gl writes

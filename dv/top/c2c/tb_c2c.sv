@@ -120,8 +120,7 @@ module tb_c2c #(
   );
 
   c2c_end #(
-      .CONFIG (CONFIG),
-      .END_IDX(0)
+      .CONFIG(CONFIG)
   ) u_a (
       .i_clk_core(clk_core_a),
       .i_clk_lane(clk_lane_a),
@@ -147,8 +146,7 @@ module tb_c2c #(
   );
 
   c2c_end #(
-      .CONFIG (CONFIG),
-      .END_IDX(1)
+      .CONFIG(CONFIG)
   ) u_b (
       .i_clk_core(clk_core_b),
       .i_clk_lane(clk_lane_b),
