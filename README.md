@@ -90,7 +90,7 @@ may use, so `taskset -c 0,1 make ci` uses two), each even when another fails; th
 mutants and the coverage report start once the runs are done, since they read the runs' files or
 reuse their objects through ccache. Every build is instrumented for line and branch coverage
 (`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
-bounded by its CPU time (`RUN_CPU_LIMIT`, default 800 s) and by a wall-clock guard
+bounded by its CPU time (`RUN_CPU_LIMIT`, default 400 s) and by a wall-clock guard
 (`RUN_WALL_LIMIT`, default 3600 s); a missing tool, a build failure, a crash or a time-out fails.
 The runner prints the wall and CPU time of every build and run. A bench folder may hold a
 `vflags` file of extra Verilator flags and a `cflags` file of compile settings per
@@ -224,8 +224,8 @@ names; targets are those of the requirements.
 | FEC unit alone: held decoder under back-to-back null idle flits (ROW_W 512 / 128) | null flits removed before pass mode again: 4 / 2; later flits passed | at most 1 + ceil(12/R): 4 / 2 | `fec` perf |
 | packer in FEC mode, two VCs or more | 3.50 slots/core cycle (14-slot flits) | >= 2.93 | `tx_path` fec |
 | FEC on: both directions, all VCs, 80-byte messages | 0.699 / 0.699 msg/lane cycle (14-slot flits: 0.700 at most) | >= 0.68 | `c2c` fec_tput |
-| FEC on: one message, idle link, worst of the arrival-phase sweep, A to B (173 messages) | 59.0 core cycles (minimum 52.6, mean 55.7) | <= 60 | `c2c` fec_latency |
-| FEC on: 40 single wire bit errors each way under full load | 51 / 49 flits corrected, counted as the reference decoder predicts; 0 CRC errors, 0 NACK, 0 replay, nothing lost | corrected with no replay | `c2c` fec_ber |
+| FEC on: one message, idle link, worst of the arrival-phase sweep, A to B (181 messages) | 58.9 core cycles (minimum 52.5, mean 55.7) | <= 60 | `c2c` fec_latency |
+| FEC on: 40 single wire bit errors each way under full load | 50 / 48 flits corrected, counted as the reference decoder predicts; 0 CRC errors, 0 NACK, 0 replay, nothing lost | corrected with no replay | `c2c` fec_ber |
 | FEC on: 5 bursts beyond the code each way | 5 uncorrectable flits, 5 CRC errors, 5 NACKs and 5 replays each way, as predicted; nothing lost | replay, no loss | `c2c` fec_burst |
 | FEC offered at one end only, then at both after a link reset | plain 15-slot flits, then 14-slot flits (relink 282 lane cycles) | mode off unless both offer | `c2c` fec_neg |
 
@@ -337,14 +337,6 @@ Missed targets, open items and features not built:
   the `fec` bench (three configurations). What would close it: a ccache kept between CI runs on
   the same machine, fewer TESTCHIP seeds per landing, or the counter check at SOCKET in fewer
   tests.
-- Top-level simulation time: since the top-level FEC tests joined, every top-level run takes
-  about 1.7 to 1.9 times the CPU it took before (SOCKET `random` seed 1: 50.4 s before, 89.8 s
-  after, the same machine and load; `sb_errors` about 500 s on the shared machine). A profile
-  puts the lane-domain logic of both ends (gys_mlane, gys_train, gys_pcs) into Verilator's
-  active-region evaluation, which it was not before; the likely cause is the bench's force of
-  the applied FEC offer (`c2c_end`), which the FEC tests use instead of an APB write before the
-  link comes up. Not fixed yet; the runner's per-run CPU bound went from 400 s to 800 s so that
-  the SOCKET runs fit it on a loaded machine, and CI time grows with it.
 - Sideband repair ahead of queued packets: not built. A priority or reserved slot cannot make
   the sideband path faster than the in-band repair: one 64-bit packet alone is about 75 bit
   periods of 2H core cycles (about 940 lane cycles at the reset divider H = 8, 470 at the
@@ -356,8 +348,8 @@ Missed targets, open items and features not built:
   by the unit benches (`fec`, `tx_path` fec, `link` fec, `lane` fec_*, `regs`, `dbg` fec) and by
   six top-level tests at both configurations (`c2c` fec_tput, fec_latency, fec_ber, fec_burst,
   fec_neg, fec_inj; seed 1 per landing, seeds 2 and 3 in the regression, not run yet). The
-  top-level tests turn the offer on by forcing the applied FEC_CTRL.REQ of each end before the
-  block reset, not through an APB write and a link reset; the FEC counters are checked by those
+  top-level tests write FEC_CTRL.REQ and apply it while the PHYs' transmit ready holds the link
+  reset, which latches the offer; the FEC counters are checked by those
   tests' own counter plans against the lane model's reference decoder, not by the bench's
   general counter check (which is off in them). Not done: layout of `gys_fec` (in the layout's
   unit list; the unit SDC now gives its mode-off pass from gys_replay to gys_mlane and from
