@@ -219,10 +219,14 @@ Environment:
 
 * Mode selection: ``+fec=<0|1>`` sets both ends' offer (``FEC_CTRL.REQ``), ``+fec_a`` and
   ``+fec_b`` one end each; without them FEC stays off, the reset value, and every other test
-  runs as before. ``REQ`` is a link-reset field: like the other link-reset values the tests set
-  before the link comes up, the offer is forced on the end's applied lane set (``c2c_tune_if``,
-  ``fec_force``) before the block reset, whose link reset latches it. An end that is not forced
-  takes its ``FEC_CTRL`` register, which ``fec_neg`` writes through the register agent.
+  runs as before. ``REQ`` is a link-reset field: after the block reset, while the PHYs' transmit
+  ready still holds the link reset, the environment writes ``FEC_CTRL`` (``REQ``, ``UNC_WIN`` at
+  its reset value) at each end that offers and applies it, and the link reset latches the offer
+  (``c2c_env::fec_write``); ``fec_neg`` changes an offer the same way and takes a link reset with
+  ``LINK_DISABLE``. An earlier version forced the applied value instead; the force made Verilator
+  evaluate the lane-domain logic of both ends in its active region and nearly doubled the CPU of
+  every top-level run (SOCKET ``random`` seed 1: 50.4 s without it, 89.8 s with it, 42.9 s with
+  the register write).
 * Reference model: the packing limit, 15 slots a data flit, 14 in FEC mode; every test's final
   checks fail on a data flit above the limit seen on the wire, and ``peak_msg_rate`` gives the
   most messages a direction can carry (0.70 of 80 bytes per lane cycle at SOCKET's x8 in FEC
