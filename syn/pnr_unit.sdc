@@ -314,7 +314,8 @@ switch $unit {
     gys_io clk_apb $io_block $apb
     set lane {o_replay_cfg* o_lane_cfg* i_lane_status*
               o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
-              o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*}
+              o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*
+              o_inj_fec*}
     gys_io clk_lane $io_unit $lane
     set irq {o_irq_err o_irq_link o_irq_dbg}
     gys_io clk_core $io_block $irq
@@ -374,6 +375,10 @@ switch $unit {
     # compare of the top level (io_fec_tx_in, 35 %), and go on to gys_mlane's striper
     # (io_unit), 15 % left for the select; the ready goes back from gys_mlane's row ready to
     # gys_replay's FIFO pop through the same select: 40 % at each side (io_fec_rdy), 20 % left.
+    # The mode, the widths and the lanes-up level are gys_train's registers (o_fec_mode,
+    # o_tx_width, o_rx_width, o_lanes_up), which select the pass in the same cycle.
+    gys_io clk_lane $io_reg_in {i_mode i_tx_width* i_rx_width* i_rx_lanes_up}
+    lappend other_ports {*}[get_ports {i_mode i_tx_width* i_rx_width* i_rx_lanes_up}]
     gys_io clk_lane $io_reg_in {i_rx_valid i_rx_row* i_rx_first i_rx_last}
     gys_io clk_lane $io_fec_tx_in {i_tx_valid i_tx_row* i_tx_first i_tx_last}
     gys_io clk_lane $io_fec_rdy {i_tx_ready o_tx_ready}
