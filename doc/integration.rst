@@ -396,9 +396,16 @@ checks; ``gys_sb`` was not run again. In a second attempt on the RTL before the 
 reached detailed routing and ``gys_flit_pack`` the clock tree in about 4 h 20 min and 1 h 15 min
 when the run was stopped; ``gys_fec`` (new in the list) has not been laid out. A third run,
 on the RTL with the FEC mode (before the cut-through ports), two layouts at a time with two
-cores each on the shared machine (load average 11 to 25): ``gys_sb`` passes (2 h 23 min, hold
-margin 10 ps; its 10 ps repair margin leaves +4.6 ps at the fast corner), ``gys_regs`` was in
-detailed routing and ``gys_fec`` (with the feedthrough shares of ``syn/pnr_unit.sdc``) in
-placement when these figures were written; ``gys_rx_check``, ``gys_rx_buf``, ``gys_replay``
-and ``gys_dbg`` were queued behind them.
+cores each on the shared machine (load average 9 to 25): ``gys_sb`` passes (2 h 23 min; its
+10 ps repair margin leaves +4.6 ps at the fast corner). ``gys_regs`` (17,471 cells, 3 h 19 min)
+routes with 0 DRC and holds at both corners (BC hold +7.7 ps) but misses setup by 1,257.8 ps at
+WC (TNS -31,385.4 ps) and 1,117.2 ps at BC, every failing path ending at the FEC injection
+outputs ``o_inj_fec*``: the unit SDC left these new lane-domain outputs in the core clock's
+default group, so the launch in the APB domain was timed as a one-cycle path to a core-clock
+capture. The SDC now puts them with the other lane-domain injection outputs; not laid out again.
+``gys_fec`` (with the first feedthrough shares of ``syn/pnr_unit.sdc``) showed -360 ps in the
+clock-tree step's repair on its row outputs: its mode and width inputs still had the default
+half period, so the mode's select of the pass had no share; they are now registered inputs
+(gys_train's registers) in the SDC, not laid out again. ``gys_rx_check`` started, ``gys_rx_buf``,
+``gys_replay`` and ``gys_dbg`` were queued behind it when these figures were written.
 
