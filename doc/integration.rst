@@ -401,8 +401,8 @@ cores each on the shared machine (load average 9 to 25): ``gys_sb`` passes (2 h 
 routes with 0 DRC and holds at both corners (BC hold +7.7 ps) but misses setup by 1,257.8 ps at
 WC (TNS -31,385.4 ps) and 1,117.2 ps at BC, every failing path ending at the FEC injection
 outputs ``o_inj_fec*``: the unit SDC left these new lane-domain outputs in the core clock's
-default group, so the launch in the APB domain was timed as a one-cycle path to a core-clock
-capture. The SDC now puts them with the other lane-domain injection outputs; not laid out again.
+default group, so each was timed as a path to a core-clock capture from a launch in another
+clock. The SDC now puts them with the other lane-domain injection outputs; not laid out again.
 ``gys_fec`` (with the first feedthrough shares of ``syn/pnr_unit.sdc``) showed -360 ps in the
 clock-tree step's repair on its row outputs: its mode and width inputs still had the default
 half period, so the mode's select of the pass had no share; they are now registered inputs
