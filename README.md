@@ -351,9 +351,10 @@ Missed targets, open items and features not built:
   top-level tests write FEC_CTRL.REQ and apply it while the PHYs' transmit ready holds the link
   reset, which latches the offer; the FEC counters are checked by those
   tests' own counter plans against the lane model's reference decoder, not by the bench's
-  general counter check (which is off in them). Not done: layout of `gys_fec` (in the layout's
-  unit list; the unit SDC now gives its mode-off pass from gys_replay to gys_mlane and from
-  gys_mlane to gys_rx_check a feedthrough share, `syn/pnr_unit.sdc`).
+  general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
+  attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
+  width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout), and
+  the packer's timing with the 14-slot mode (`make synth`, above).
 - Cut-through receive with late poison (next release): in progress. Built: its specification
   page, the receive check's cut-through slot stream (tentative entries as rows arrive, the verdict
   entry, the flit toggle; `link` ct at both configurations) and the interfaces (entry control,
