@@ -241,20 +241,26 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, on the RTL of this README: `.ci/run` from a clean clone with an empty HOME
-(`env -i HOME= PATH=$PATH`) on the 8-core machine with `JOBS=4`, not pinned (two layouts, a
-synthesis and other builds on the machine, load average 8 to 22), with an empty ccache: lint and
-elab passed (with `gys_fec` at three widths); formal 30 tasks passed (471 s wall, 282 s of CPU);
-428 runs of the per-landing set, 427 passed and 1 failed: `sb` events seed 13 at SOCKET, whose
-bench picked the far-end error cause by position (the top bit) while the FEC cause now sits
-above it; the bench picks the causes by name now and the `sb` bench's 28 runs (both sets) pass.
-The planted double-replay bug was caught; every top-level covergroup bin was hit; coverage 6,534
-of 6,594 lines (99.1 %) and 2,844 of 2,895 branches (98.2 %), `rtl/fec` 90.6 / 90.4 %. Mutants:
-30 rows, 27 killed, 2 waived (M04, M27, as before), M05 reported surviving because its expected
-message named the first STATUS read, which is FEC_STATUS now; the row's message covers the
-STATUS block now and the mutant, run again by hand on the `regs` status test, fails with it. The
-runner's CPU total was 11,683 s (builds 5,030 s, of which C++ 4,347 s; runs 6,654 s) on the
-loaded machine; `make ci` on two cores was not measured.
+Last run: `.ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`) on the
+8-core machine with `JOBS=4`, not pinned (a synthesis, a gate-level build, layouts and other
+builds beside it, load average 4 to 20), with an empty ccache, on the commit before the last
+changes of this README. Those changes are the bench's FEC offers through FEC_CTRL in place of a
+`force`, documents, and the layout SDC. Results:
+- lint, elab (with `gys_fec` at three widths) and formal (30 tasks) passed;
+- 442 per-landing runs, 440 passed and 2 failed: SOCKET `sb_errors` and `latency` reached the
+  runner's CPU bound of 400 s (395.9 s and 398.5 s of CPU, not finished). That commit's bench
+  forced the applied FEC offer, which made every top-level run take about 1.8 times its CPU. The
+  register write that replaced the force brings SOCKET `sb_errors` to 245 s (SOCKET `random` 89.8
+  to 42.9 s). With that change the 12 FEC runs and SOCKET `random` and `sb_errors` were run again
+  and passed; the rest of the suite was not;
+- the planted double-replay bug was caught; mutants: 27 killed, 2 waived (M04, M27), and M23
+  (its test a top-level TESTCHIP run) still building when this was written;
+- the coverage report failed because the two timed-out runs left no coverage file;
+- the runner's CPU total was 16,642 s (builds 5,413 s; runs 11,229 s), 5,618 s wall.
+
+The run before it, on the RTL before the FEC top-level tests (the same machine, `JOBS=4`): 428
+runs, 427 passed (one sideband bench seed, since fixed), coverage 6,534 of 6,594 lines (99.1 %)
+and 2,844 of 2,895 branches (98.2 %), `rtl/fec` 90.6 / 90.4 %, mutants 27 killed and 2 waived.
 
 `taskset -c 0,1 bash .ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
 so `JOBS=2` and an empty `build/ccache`, cores 0 and 1 to itself, the other six cores of the
