@@ -74,7 +74,7 @@ Groups
 ------
 
 Per VC: code = 0x040 + 8 * group + VC. Per lane: code = 0x100 + 16 * group + lane (physical
-lane, except BIP and deskew, which are per logical lane).
+lane, except BIP, deskew and AM_BAD, which are per logical lane).
 
 =====  =====  ==================  ==========  ================================================
 base   group  name                source      meaning
@@ -105,6 +105,8 @@ base   group  name                source      meaning
 0x1C0  12     FEC_SYM             fec         corrected symbols the physical lane carried in a
                                               corrected flit (logical lane counts through the
                                               receive lane map): counts 0 to 8 per flit
+0x1D0  13     AM_BAD              mlane       failed AM check on a logical lane (damaged AM
+                                              taken, or an AM naming another lane or width)
 =====  =====  ==================  ==========  ================================================
 
 SLOTS_IN and FEC_SYM are weighted: a counter on one of their codes adds the count of the cycle
@@ -117,7 +119,7 @@ Trace groups
 sideband singletons, 2 lane singletons 0x020-0x02B (transmit), 3 lane singletons 0x02C-0x034
 (receive), 4 lane singletons 0x035-0x038 (training), 5 VC groups 0-5 (transmit side), 6 VC
 groups 6-8 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
-BIP_ERR, DESKEW_OVF, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
+BIP_ERR, DESKEW_OVF, AM_BAD, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
 SKIP_DEL, 10 lane singletons 0x039-0x03C (FEC). The FEC groups FEC_HIST and FEC_SYM are in no
 trace group: they are counted and can trigger the trace (code compare) but are never captured
 (the flit's corrected-symbol details follow from the counters; an entry's count field holds

@@ -55,8 +55,14 @@ notes the offer. Every TS code is at least four bits from every other control bl
 from each one's complement, so neither a bit error in the type nor an inverted lane turns one
 TS kind into the other or into another block.
 
-Width codes: 0 x1, 1 x2, 2 x4, 3 x8 (``width_e``). A control block with an unknown type, or an
-AM or TS whose pattern field is wrong, is counted as a bad control block and dropped.
+Width codes: 0 x1, 1 x2, 2 x4, 3 x8 (``width_e``). A control block with an unknown type, or a
+TS whose pattern field is wrong, is counted as a bad control block and dropped. An AM is *good*
+when its header is the control header and its type (bits 7:0) and pattern (bits 63:32) are
+exact. A block is a *damaged AM* when it is not a good AM, its header is not the data header
+(a control header, or an invalid 00 or 11), and its type and pattern together differ from
+``BT_AM`` and ``AM_PATTERN`` in at most ``AM_TOL_BITS`` = 6 of those 40 bits. Good and damaged AMs
+go on to the deskew FIFOs, marked as such; a damaged AM is not a bad control block. Any other
+block with a control header whose type reads as ``BT_AM`` is a bad control block.
 
 Striping and the flit grid
 --------------------------
@@ -111,11 +117,28 @@ Deskew
 ------
 
 Each active logical lane has a deskew FIFO (16 blocks at SOCKET, 4 at TESTCHIP) written with its
-data blocks and AMs. A FIFO stops popping with an AM at its head until every active lane shows an
-AM at its head; then all pop together, and the grid is set. At each later AM all heads must be
-AMs in the same pop, with the right logical lane numbers and width; otherwise alignment is lost,
-counted, and re-acquired at the next AMs. A FIFO that fills before alignment marks the skew too
-large for that lane.
+data blocks and AMs (good and damaged). While hunting, a FIFO stops popping with an AM (good or
+damaged) at its head until every active lane shows an AM at its head; then all pop together, and
+the lanes are aligned when every one of those AMs is good and carries its own logical lane number
+and the width (otherwise hunting goes on at the next AMs). A FIFO that fills before alignment
+marks the skew too large for that lane.
+
+Aligned, the AM positions are known: every lane shows an AM at its head in the same pop. At that
+pop each active lane's AM is *checked*: the check passes for a good AM that carries the lane's own
+logical lane number and the width; it fails for a damaged AM, and for a good AM that names
+another lane or width. Either way the block is taken as that lane's AM: its BIP-8 field is
+compared with the lane's BIP as for any AM (a bit error in the field itself counts as a BIP
+error), the flit grid restarts, and a failed check fires the lane's ``AM_BAD`` event (per
+logical lane). Each lane counts its failed checks in a row; a passed check clears the count.
+When a lane's count reaches ``AM_LOSS_CHECKS`` = 4 the alignment is lost at that check (counted,
+that lane named), and it is re-acquired at the next AMs; as multi-lane Ethernet PCS keeps its
+marker lock until the fourth bad marker in a row, a single bit error in an AM never costs the
+alignment. Any other mix at an AM position (some heads AMs, others data blocks: a lane's AM lost
+beyond the tolerance, or a block slipped) loses the alignment at once, as does an AM at a head
+while another lane's head is data. A single wire bit error in an AM's payload becomes at most
+three payload bit errors after the descrambler (positions *i*, *i* + 39, *i* + 58), and one in
+its header turns the header invalid: both leave a damaged AM well inside the tolerance, and the
+descrambled errors that fall in the neighbouring data blocks reach the flit CRC as usual.
 
 An aligned receiver also loses alignment when the far end goes silent on every lane it uses: no
 block popped for 128 lane cycles (nothing but SKIP, LIDLE or TS arrives, or receive valid is
