@@ -261,8 +261,15 @@ switch $unit {
   }
   gys_credit {
     # Credit loop with gys_tx_qos (above): the available credit straight from its register,
-    # the consumption into the carry-select subtract.
-    gys_io clk_core $io_reg_out {o_avail*}
+    # the consumption into the carry-select subtract. The register's launch sees this unit's
+    # clock insertion delay after its clock tree (154 ps in its layout's timing), while the
+    # port's external capture would be ideal; the capturing flags of gys_tx_qos sit on the same
+    # core clock tree, which the top level balances, so their capture edge comes as late. The
+    # output delay of o_avail is taken down by that insertion delay, the figure of the unit's
+    # own layout, so that the path keeps the share of the period given to it and no more.
+    set credit_ins_ps 154.0
+    set d [expr {$io_reg_out * [gys_period clk_core] - $credit_ins_ps}]
+    set_output_delay $d -clock clk_core [gys_ports o_avail*]
     gys_io clk_core 0.725 {i_consume*}
     lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
   }
