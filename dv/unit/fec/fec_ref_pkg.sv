@@ -10,6 +10,9 @@
 //           self_test() checks the codec against the page's constants and worked examples and
 //           returns an empty string when every check holds.
 // Latency:  none (functions only). Handshakes: none.
+// Build size: every function with a loop is kept out of line (no_inline_task): Verilator would
+// otherwise inline and unroll them into each caller, which made the top-level bench's C++
+// twice its size (238 MB against 118 MB at SOCKET).
 // Used by the gys_fec unit bench and meant for the top-level reference model; it depends on no
 // design file.
 package fec_ref_pkg;
@@ -70,6 +73,7 @@ package fec_ref_pkg;
   // GF(2^8)
   // ---------------------------------------------------------------------------------------
   function automatic bit [7:0] gf_mul(bit [7:0] a, bit [7:0] b);
+    /*verilator no_inline_task*/
     bit [8:0] aa;
     bit [7:0] p;
     aa = {1'b0, a};
@@ -83,6 +87,7 @@ package fec_ref_pkg;
   endfunction
 
   function automatic bit [7:0] gf_pow(bit [7:0] a, int unsigned e);
+    /*verilator no_inline_task*/
     bit [7:0] r;
     bit [7:0] s;
     r = 8'h01;
@@ -110,6 +115,7 @@ package fec_ref_pkg;
 
   // Value of the polynomial p (coefficient of x^k at index k) at x.
   function automatic bit [7:0] poly_eval(poly_t p, bit [7:0] x);
+    /*verilator no_inline_task*/
     bit [7:0] acc;
     acc = '0;
     for (int k = 2 * NPAR; k >= 0; k--) acc = gf_mul(acc, x) ^ p[k];
@@ -118,6 +124,7 @@ package fec_ref_pkg;
 
   // g(x) = (x - 1)(x - alpha)...(x - alpha^(NPAR-1)), from its roots.
   function automatic gpoly_t gen_poly();
+    /*verilator no_inline_task*/
     gpoly_t g;
     bit [7:0] root;
     g = '0;
@@ -145,12 +152,14 @@ package fec_ref_pkg;
 
   // Codeword w of a line-form flit: symbol i is byte 2i + w.
   function automatic cw_t get_cw(flit_t line, int unsigned w);
+    /*verilator no_inline_task*/
     cw_t c;
     for (int unsigned i = 0; i < CW_N; i++) c[i] = get_byte(line, 2 * i + w);
     return c;
   endfunction
 
   function automatic flit_t put_cw(flit_t line, int unsigned w, cw_t c);
+    /*verilator no_inline_task*/
     for (int unsigned i = 0; i < CW_N; i++) line = set_byte(line, 2 * i + w, c[i]);
     return line;
   endfunction
@@ -173,6 +182,7 @@ package fec_ref_pkg;
   // Bit-serial CRC-32 of the flit format page over bytes 0 to 251 (reflected 0xEDB88320,
   // preset all ones, result complemented), flit bit 0 first.
   function automatic bit [31:0] crc32(flit_t f);
+    /*verilator no_inline_task*/
     bit [31:0] c;
     c = '1;
     for (int unsigned i = 0; i < 8 * FRAMER_CRC; i++) begin
@@ -191,6 +201,7 @@ package fec_ref_pkg;
   // Remainder of x^NPAR d(x) mod g(x) for the data symbols c[0..CW_K-1] (c[0] the highest
   // degree), by long division one symbol at a time.
   function automatic par_t parity(cw_t c);
+    /*verilator no_inline_task*/
     gpoly_t g;
     par_t r;
     bit [7:0] fb;
@@ -206,6 +217,7 @@ package fec_ref_pkg;
 
   // Framer form to line form: the CRC moves to bytes 236 to 239, parity at 240 to 255.
   function automatic flit_t encode(flit_t framer);
+    /*verilator no_inline_task*/
     flit_t line;
     cw_t   c;
     par_t  r;
@@ -224,6 +236,7 @@ package fec_ref_pkg;
 
   // Line form to framer form: bytes 0 to 235 kept, 236 to 251 zero, CRC back at 252 to 255.
   function automatic flit_t to_framer(flit_t line);
+    /*verilator no_inline_task*/
     flit_t f;
     f = line;
     for (int unsigned n = SLOT_END; n < FRAMER_CRC; n++) f = set_byte(f, n, 0);
@@ -234,6 +247,7 @@ package fec_ref_pkg;
 
   // The framer form's bytes 236 to 251 are zero (a flit the encoder may take).
   function automatic bit framer_ok(flit_t f);
+    /*verilator no_inline_task*/
     for (int unsigned n = SLOT_END; n < FRAMER_CRC; n++) if (get_byte(f, n) != 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -250,6 +264,7 @@ package fec_ref_pkg;
   // Decoder
   // ---------------------------------------------------------------------------------------
   function automatic synd_t syndromes(cw_t v);
+    /*verilator no_inline_task*/
     synd_t s;
     bit [7:0] aj;
     for (int j = 0; j < NPAR; j++) begin
@@ -265,6 +280,7 @@ package fec_ref_pkg;
   // a located correction fails to give zero syndromes (a fault of this function).
   function automatic void decode_cw(input cw_t v, output cw_t c, output int unsigned nerr,
                                     output bit unc, output bit internal);
+    /*verilator no_inline_task*/
     synd_t s;
     poly_t lam;
     poly_t bb;
@@ -350,6 +366,7 @@ package fec_ref_pkg;
 
   // A received line-form flit, decoded at receive width lanes (for the per-lane counts).
   function automatic dec_res_t decode(flit_t line, int unsigned lanes);
+    /*verilator no_inline_task*/
     dec_res_t    res;
     cw_t         v;
     cw_t         c;
@@ -388,6 +405,7 @@ package fec_ref_pkg;
 
   // Number of symbols in which two codewords differ.
   function automatic int unsigned cw_dist(cw_t a, cw_t b);
+    /*verilator no_inline_task*/
     int unsigned n;
     n = 0;
     for (int unsigned i = 0; i < CW_N; i++) if (a[i] != b[i]) n++;
@@ -410,6 +428,7 @@ package fec_ref_pkg;
   // checks the exact correction and the counts; injects T_CORR+1 to NPAR errors and checks that
   // the result is either uncorrectable or a codeword within T_CORR symbols of the received word.
   function automatic string self_test(int unsigned n, int unsigned seed);
+    /*verilator no_inline_task*/
     string                      err;
     gpoly_t                     g;
     flit_t                      f;
