@@ -1,23 +1,23 @@
 // gys_rx_buf: shared receive buffer, message reassembly and per-VC AXI4-Stream egress.
 //
-// Function:   RXBUF_BYTES of pages of one row (SPR slots), on NUM_BANKS single-port RAM banks.
-//             Ingress pipeline: input register, router (VC, rank, per-VC grant check against
-//             i_grant_cum, page commit against the free pages, overrun drop), per-VC tail-page
-//             staging (slots packed contiguously; a full page goes to a two-page pending queue),
-//             bank writer (one page per cycle to a bank nobody reads), per-VC page lists (link
-//             RAM). Egress per VC: fetcher (pages from the RAM, the partial tail page from
-//             staging), slot queue, realigner, beat register. A VC holding n slots uses at most
-//             ceil(n/SPR) pages (the tail page is in flops, pages are freed when read).
-// Latency:    from the edge that accepts an entry to o_m_tvalid: 5 cycles for a message whose
-//             end is in the partial tail page (staging copy), 8 to 9 for one read from the RAM.
+// Function:   RXBUF_BYTES of pages of one row (SPR slots) on NUM_BANKS single-port RAM banks.
+//             Ingress: input register, router (VC, rank, grant check, page commit, overrun),
+//             per-VC tail-page staging (two-page pending queue), bank writer, per-VC page lists.
+//             Egress per VC: fetcher, slot queue, realigner, beat register. A VC holding n slots
+//             uses at most ceil(n/SPR) pages. Cut-through (i_cut_thru): entries are tentative
+//             until their flit's verdict entry; beats without an end slot leave at once, a TLAST
+//             beat once its end is committed; a bad or lost verdict or a link reset with the flit
+//             open rolls every VC back (sequencer and page log, at most NUM_PAGES_FLIT + 2
+//             cycles), with the abort beat where a message had begun; slots freed at TLAST.
+// Latency:    accepting edge to o_m_tvalid: 5 cycles (end in the tail page, staging copy), 8 to
+//             9 (one page read). Cut-through: good verdict entry accepted to the TVALID of a
+//             TLAST beat waiting for it: 2 cycles.
 // Handshakes: i_slot_valid/o_slot_ready (AXI rules; the link reset may withdraw an offered
-//             entry, it clears the lane-to-core FIFO). o_slot_ready falls only while a VC whose
-//             pending queue is full fills another page; it is driven from flops through a few
-//             gates. AXI4-Stream masters per VC, independent. o_rcvd_slots (at the router's
-//             decision), o_freed_slots and the events are single-cycle registered outputs. The
-//             link reset clears the grant check's counts; the buffer keeps and delivers what it
-//             holds, but for entries offered during the link reset and an entry that a stall
-//             keeps in the router through all of it (both dropped, never reported).
+//             entry). o_slot_ready falls while a full pending queue would take a page, or while
+//             a rollback is due or runs; it comes from flops through a few gates. AXI4-Stream
+//             masters per VC, independent. o_rcvd_slots, o_freed_slots and the events are
+//             registered pulses. The link reset clears the grant counts; the buffer keeps what
+//             it holds but entries offered in it and one held in the router through all of it.
 module gys_rx_buf #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
@@ -63,12 +63,24 @@ module gys_rx_buf #(
   localparam int unsigned NUM_PAGES = RXBUF_BYTES / ROW_BYTES;
   localparam int unsigned PAGE_W = $clog2(NUM_PAGES);
   localparam int unsigned NUM_BANKS = 4;
-  localparam int unsigned FREE_W = $clog2(NUM_BANKS + NUM_VCS + 1);  // reads and bypasses
+  // Most pages one flit can fill (cut-through page): the page log depth and rollback bound.
+  localparam int unsigned NUM_PAGES_FLIT = (gys_pkg::SLOTS_PER_FLIT + NUM_VCS * (SPR - 1) +
+      SPR - 1) / SPR;
+  // Pages returned in a cycle: reads and bypasses, or a rollback's tentative pages.
+  localparam int unsigned FREE_MAX = (NUM_BANKS + NUM_VCS > NUM_PAGES_FLIT) ?
+      NUM_BANKS + NUM_VCS : NUM_PAGES_FLIT;
+  localparam int unsigned FREE_W = $clog2(FREE_MAX + 1);
+  localparam int unsigned DROP_W = $clog2(NUM_PAGES_FLIT + 1);
+  localparam int unsigned TOT_W = $clog2(NUM_PAGES + 1);
+  localparam int unsigned SEQ_W = $clog2(NUM_PAGES * SPR) + 2;  // per-VC slot counts
   localparam int unsigned FILL_W = (SPR > 1) ? $clog2(SPR) : 1;
   localparam int unsigned CNT_W = $clog2(SPR + 1);
   localparam int unsigned SREC_W = SLOT_W + 2;
   localparam int unsigned PREC_W = SPR * SREC_W;
   localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1;
+  localparam int unsigned FR_W = $clog2(
+      ((SPR > gys_pkg::MSG_MAX_SLOTS) ? SPR : gys_pkg::MSG_MAX_SLOTS) + 1
+  );
 
   typedef logic [NUM_VCS-1:0] vvec_t;
 
@@ -89,60 +101,91 @@ module gys_rx_buf #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                                                       adv;  // the ingress pipeline advances
-  logic                                                       stall;
-  logic                                                       in_valid_r;
-  gys_pkg::slot_tag_t [      SPR-1:0]                         in_tag_r;
-  logic               [      SPR-1:0][SLOT_W-1:0]             in_data_r;
-  logic               [      SPR-1:0][SLOT_W-1:0]             s2_data_r;
-  logic                                                       s2_valid;
-  logic               [  NUM_VCS-1:0][   SPR-1:0]             s2_mask;
-  logic               [      SPR-1:0][FILL_W-1:0]             s2_rank;
-  logic               [  NUM_VCS-1:0][FILL_W-1:0]             s2_fill;
-  logic               [  NUM_VCS-1:0][FILL_W-1:0]             s2_fill_nxt;
-  vvec_t                                                      s2_cmp;
-  logic               [      SPR-1:0]                         s2_eom;
-  logic               [      SPR-1:0]                         s2_poison;
-  vvec_t                                                      s2_overrun;
-  logic                                                       s2_fire;
-  logic                                                       in_drop;
-  logic               [  NUM_VCS-1:0][ CNT_W-1:0]             rcvd_row;
-  logic               [  NUM_VCS-1:0][ CNT_W-1:0]             freed_beat;
-  vvec_t                                                      overrun_r;
-  vvec_t                                                      overrun_nxt;
-  logic               [   FREE_W-1:0]                         freed_pages;
-  logic               [  NUM_VCS-1:0][   SPR-1:0][SREC_W-1:0] stg;
-  logic               [  NUM_VCS-1:0][FILL_W-1:0]             fill;
-  vvec_t                                                      pend_valid;
-  vvec_t                                                      pend_full;
-  vvec_t                                                      pend_empty;
-  vvec_t                                                      pend_pop;
-  vvec_t                                                      pend_wr_pop;  // bank writer
-  vvec_t                                                      pend_take;  // egress copy
-  logic               [   FREE_W-1:0]                         bank_freed;
-  logic               [   FREE_W-1:0]                         take_cnt;
-  logic               [  NUM_VCS-1:0][PREC_W-1:0]             pend_data;
-  logic               [  NUM_VCS-1:0][ CNT_W-1:0]             ends;
-  logic                                                       app_valid;
-  logic               [    VCI_W-1:0]                         app_vc;
-  logic               [   PAGE_W-1:0]                         app_page;
-  vvec_t                                                      hq_valid;
-  logic               [  NUM_VCS-1:0][PAGE_W-1:0]             hq_page;
-  vvec_t                                                      hq_pop;
-  vvec_t                                                      list_empty;
-  vvec_t                                                      rd_req;
-  logic               [  NUM_VCS-1:0][PAGE_W-1:0]             rd_page;
-  vvec_t                                                      rd_gnt;
-  logic               [NUM_BANKS-1:0][PREC_W-1:0]             rdata;
+  logic adv;  // stage 1 advances
+  logic stall;
+  logic hold;  // a rollback is due or runs
+  logic rb_req;
+  logic rb_start;
+  logic rb_busy;
+  logic rb_trunc;
+  logic rb_free;
+  logic [PAGE_W-1:0] rb_free_page;
+  logic [DROP_W-1:0] rb_ret;
+  logic [NUM_VCS-1:0][DROP_W-1:0] rb_drop;
+  logic [NUM_VCS-1:0][TOT_W-1:0] pl_total;
+  vvec_t tent_any;
+  gys_pkg::entry_ctl_t in_ctl_r;
+  logic s2_tent;  // tentative, not a verdict
+  logic s2_verdict;  // good verdict entry
+  logic s2_commit;
+  logic open2_r;  // flit open in stage 2
+  logic app_tent;
+  vvec_t pend_tent;
+  logic [NUM_VCS-1:0][1:0] pend_tcnt;
+  logic [NUM_VCS-1:0][SEQ_W-1:0] st_seq;
+  logic [NUM_VCS-1:0][SEQ_W-1:0] cp_seq;
+  logic [NUM_VCS-1:0][FILL_W-1:0] cp_fill;
+  vvec_t vt;
+  vvec_t ends_tent;
+  logic [FREE_W-1:0] rb_ret_all;
+  logic in_valid_r;
+  gys_pkg::slot_tag_t [SPR-1:0] in_tag_r;
+  logic [SPR-1:0][SLOT_W-1:0] in_data_r;
+  logic [SPR-1:0][SLOT_W-1:0] s2_data_r;
+  logic s2_valid;
+  logic [NUM_VCS-1:0][SPR-1:0] s2_mask;
+  logic [SPR-1:0][FILL_W-1:0] s2_rank;
+  logic [NUM_VCS-1:0][FILL_W-1:0] s2_fill;
+  logic [NUM_VCS-1:0][FILL_W-1:0] s2_fill_nxt;
+  vvec_t s2_cmp;
+  logic [SPR-1:0] s2_eom;
+  logic [SPR-1:0] s2_poison;
+  vvec_t s2_overrun;
+  logic s2_fire;
+  logic s2_tent_r;
+  logic in_drop;
+  logic [NUM_VCS-1:0][gys_pkg::RX_CNT_W-1:0] rcvd_row;
+  logic [NUM_VCS-1:0][FR_W-1:0] freed_beat;
+  vvec_t overrun_r;
+  vvec_t overrun_nxt;
+  logic [FREE_W-1:0] freed_pages;
+  logic [NUM_VCS-1:0][SPR-1:0][SREC_W-1:0] stg;
+  logic [NUM_VCS-1:0][FILL_W-1:0] fill;
+  vvec_t pend_valid;
+  vvec_t pend_full;
+  vvec_t pend_empty;
+  vvec_t pend_pop;
+  vvec_t pend_wr_pop;  // bank writer
+  vvec_t pend_take;  // egress copy
+  logic [FREE_W-1:0] bank_freed;
+  logic [FREE_W-1:0] take_cnt;
+  logic [NUM_VCS-1:0][PREC_W-1:0] pend_data;
+  logic [NUM_VCS-1:0][CNT_W-1:0] ends;
+  logic app_valid;
+  logic [VCI_W-1:0] app_vc;
+  logic [PAGE_W-1:0] app_page;
+  vvec_t hq_valid;
+  logic [NUM_VCS-1:0][PAGE_W-1:0] hq_page;
+  vvec_t hq_pop;
+  vvec_t list_empty;
+  vvec_t rd_req;
+  logic [NUM_VCS-1:0][PAGE_W-1:0] rd_page;
+  vvec_t rd_gnt;
+  logic [NUM_BANKS-1:0][PREC_W-1:0] rdata;
 
   // ---------------------------------------------------------------------------------------
   // Ingress pipeline control: the whole pipeline holds while a VC that fills a page in stage
-  // 2 has a full pending queue (the page has nowhere to go)
+  // 2 has a full pending queue (the page has nowhere to go). In cut-through stage 1 and the
+  // input also hold while a rollback is due or runs; stage 2 then empties, and the rollback
+  // starts in the cycle it does (so every entry of the open flit is staged).
   // ---------------------------------------------------------------------------------------
   assign stall        = s2_valid && ((s2_cmp & pend_full) != '0);
-  assign adv          = !stall;
+  assign adv          = !stall && !hold;
   assign o_slot_ready = adv;
-  assign s2_fire      = s2_valid && adv;
+  assign s2_fire      = s2_valid && !stall && !rb_busy;
+  assign rb_start     = rb_req && !stall;
+  assign s2_tent      = s2_tent_r && !s2_verdict;
+  assign s2_commit    = s2_fire && s2_verdict;
 
   // An entry offered while the link reset is applied is taken and dropped (it would meet a
   // zero grant); one the router drops at the end of a link reset leaves the input register.
@@ -156,12 +199,27 @@ module gys_rx_buf #(
     end
   end
 
-  // Entry tags: reset (control for the router); slot data: datapath, qualified by in_valid_r.
+  // Entry tags and control: reset (control for the router); slot data: datapath, qualified by
+  // in_valid_r. The entry control is taken only in cut-through.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_tag_r <= '0;
+      in_ctl_r <= '0;
     end else if (adv && i_slot_valid) begin
       in_tag_r <= i_slot_tag;
+      in_ctl_r <= i_cut_thru ? i_slot_ctl : '0;
+    end
+  end
+
+  // The flit is open in stage 2 from its first tentative entry staged to its commit or its
+  // rollback; while it is not, the stages' checkpoints follow their state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open2_r <= 1'b0;
+    end else if (s2_commit || rb_trunc) begin
+      open2_r <= 1'b0;
+    end else if (s2_fire && s2_tent) begin
+      open2_r <= 1'b1;
     end
   end
 
@@ -190,9 +248,16 @@ module gys_rx_buf #(
       .i_rst_n      (i_rst_n),
       .i_link_rst_n (i_link_rst_n),
       .i_grant_cum  (i_grant_cum),
+      .i_cut_thru   (i_cut_thru),
       .i_adv        (adv),
       .i_valid      (in_valid_r),
       .i_tag        (in_tag_r),
+      .i_ctl        (in_ctl_r),
+      .i_s2_fire    (s2_fire),
+      .o_rb_req     (rb_req),
+      .o_hold       (hold),
+      .i_rb_busy    (rb_busy),
+      .i_rb_trunc   (rb_trunc),
       .i_freed_pages(freed_pages),
       .o_drop       (in_drop),
       .o_valid      (s2_valid),
@@ -204,6 +269,8 @@ module gys_rx_buf #(
       .o_eom        (s2_eom),
       .o_poison     (s2_poison),
       .o_overrun    (s2_overrun),
+      .o_tent       (s2_tent_r),
+      .o_verdict    (s2_verdict),
       .o_rcvd       (rcvd_row)
   );
 
@@ -222,7 +289,8 @@ module gys_rx_buf #(
   // ---------------------------------------------------------------------------------------
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_stage
     gys_rx_buf_stage #(
-        .ROW_W(ROW_W)
+        .ROW_W(ROW_W),
+        .SEQ_W(SEQ_W)
     ) u_stage (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -235,6 +303,10 @@ module gys_rx_buf #(
         .i_eom        (s2_eom),
         .i_poison     (s2_poison),
         .i_data       (s2_data_r),
+        .i_tent       (s2_tent),
+        .i_ck_en      (i_cut_thru && !open2_r),
+        .i_commit     (s2_commit),
+        .i_trunc      (rb_trunc),
         .o_stg        (stg[v]),
         .o_fill       (fill[v]),
         .o_pend_valid (pend_valid[v]),
@@ -242,7 +314,14 @@ module gys_rx_buf #(
         .o_pend_data  (pend_data[v]),
         .o_pend_full  (pend_full[v]),
         .o_pend_empty (pend_empty[v]),
+        .o_pend_tent  (pend_tent[v]),
+        .o_pend_tcnt  (pend_tcnt[v]),
+        .o_seq        (st_seq[v]),
+        .o_cp_seq     (cp_seq[v]),
+        .o_cp_fill    (cp_fill[v]),
+        .o_vt         (vt[v]),
         .o_ends       (ends[v]),
+        .o_ends_tent  (ends_tent[v]),
         .o_evt_len_err(o_evt_len_err[v])
     );
   end
@@ -254,23 +333,29 @@ module gys_rx_buf #(
       .NUM_VCS    (NUM_VCS),
       .ROW_W      (ROW_W),
       .RXBUF_BYTES(RXBUF_BYTES),
-      .NUM_BANKS  (NUM_BANKS)
+      .NUM_BANKS  (NUM_BANKS),
+      .FREE_W     (FREE_W)
   ) u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_pend_valid (pend_valid),
-      .i_pend_full  (pend_full),
-      .i_pend_data  (pend_data),
-      .i_pend_take  (pend_take),
-      .o_pend_pop   (pend_wr_pop),
-      .o_app_valid  (app_valid),
-      .o_app_vc     (app_vc),
-      .o_app_page   (app_page),
-      .i_rd_req     (rd_req),
-      .i_rd_page    (rd_page),
-      .o_rd_gnt     (rd_gnt),
-      .o_rdata      (rdata),
-      .o_freed_pages(bank_freed)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pend_valid  (pend_valid),
+      .i_pend_full   (pend_full),
+      .i_pend_data   (pend_data),
+      .i_pend_take   (pend_take),
+      .i_pend_tent   (pend_tent),
+      .o_pend_pop    (pend_wr_pop),
+      .o_app_valid   (app_valid),
+      .o_app_vc      (app_vc),
+      .o_app_page    (app_page),
+      .o_app_tent    (app_tent),
+      .i_rd_req      (rd_req),
+      .i_rd_page     (rd_page),
+      .o_rd_gnt      (rd_gnt),
+      .o_rdata       (rdata),
+      .o_freed_pages (bank_freed),
+      .i_freeze      (rb_busy),
+      .i_rb_free     (rb_free),
+      .i_rb_free_page(rb_free_page)
   );
 
   // A pending page copied by its egress is popped without a write; its committed page is
@@ -284,14 +369,50 @@ module gys_rx_buf #(
     end
   end
 
-  assign freed_pages = bank_freed + take_cnt;
+  // A rollback returns its tentative pages (pending ones and those its page walk frees) to the
+  // free count at its truncation, when no page is read or copied.
+  always_comb begin : c_rb_ret
+    rb_ret_all = FREE_W'(rb_ret);
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      rb_ret_all = rb_ret_all + FREE_W'(pend_tcnt[v]);
+    end
+  end
+
+  assign freed_pages = rb_trunc ? rb_ret_all : (bank_freed + take_cnt);
+
+  // ---------------------------------------------------------------------------------------
+  // Rollback sequencer and page log
+  // ---------------------------------------------------------------------------------------
+  gys_rx_buf_rb #(
+      .NUM_VCS  (NUM_VCS),
+      .NUM_PAGES(NUM_PAGES),
+      .LOG_DEPTH(NUM_PAGES_FLIT)
+  ) u_rb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_commit    (s2_commit),
+      .i_start     (rb_start),
+      .i_app_valid (app_valid),
+      .i_app_vc    (app_vc),
+      .i_app_page  (app_page),
+      .i_app_tent  (app_tent),
+      .o_tent_any  (tent_any),
+      .i_total     (pl_total),
+      .o_drop      (rb_drop),
+      .o_ret       (rb_ret),
+      .o_busy      (rb_busy),
+      .o_trunc     (rb_trunc),
+      .o_free_valid(rb_free),
+      .o_free_page (rb_free_page)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Page lists
   // ---------------------------------------------------------------------------------------
   gys_rx_buf_plist #(
       .NUM_VCS  (NUM_VCS),
-      .NUM_PAGES(NUM_PAGES)
+      .NUM_PAGES(NUM_PAGES),
+      .DROP_W   (DROP_W)
   ) u_plist (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -301,7 +422,12 @@ module gys_rx_buf #(
       .o_hq_valid (hq_valid),
       .o_hq_page  (hq_page),
       .i_hq_pop   (hq_pop),
-      .o_empty    (list_empty)
+      .o_empty    (list_empty),
+      .i_freeze   (rb_busy),
+      .i_trunc    (rb_trunc),
+      .i_drop     (rb_drop),
+      .i_tent_any (tent_any),
+      .o_total    (pl_total)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -311,7 +437,8 @@ module gys_rx_buf #(
     gys_rx_buf_egress #(
         .ROW_W    (ROW_W),
         .NUM_BANKS(NUM_BANKS),
-        .PAGE_W   (PAGE_W)
+        .PAGE_W   (PAGE_W),
+        .SEQ_W    (SEQ_W)
     ) u_egress (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -329,6 +456,15 @@ module gys_rx_buf #(
         .i_pend_data  (pend_data[v]),
         .o_pend_take  (pend_take[v]),
         .i_ends       (ends[v]),
+        .i_ends_tent  (ends_tent[v]),
+        .i_cut_thru   (i_cut_thru),
+        .i_commit     (s2_commit),
+        .i_freeze     (rb_busy),
+        .i_trunc      (rb_trunc),
+        .i_cp_seq     (cp_seq[v]),
+        .i_cp_fill    (cp_fill[v]),
+        .i_vt         (vt[v]),
+        .i_seq        (st_seq[v]),
         .o_tvalid     (o_m_tvalid[v]),
         .i_tready     (i_m_tready[v]),
         .o_tdata      (o_m_tdata[v]),
@@ -336,7 +472,8 @@ module gys_rx_buf #(
         .o_tlast      (o_m_tlast[v]),
         .o_tuser      (o_m_tuser[v]),
         .o_freed      (freed_beat[v]),
-        .o_evt_msg_out(o_evt_msg_out[v])
+        .o_evt_msg_out(o_evt_msg_out[v]),
+        .o_evt_abort  (o_evt_abort[v])
     );
   end
 
@@ -345,16 +482,10 @@ module gys_rx_buf #(
   // Slot counts to gys_credit at the width of the cut-through commit report.
   always_comb begin : c_slot_counts
     for (int v = 0; v < NUM_VCS; v++) begin
-      o_rcvd_slots[v]  = gys_pkg::RX_CNT_W'(rcvd_row[v]);
+      o_rcvd_slots[v]  = rcvd_row[v];
       o_freed_slots[v] = gys_pkg::RX_CNT_W'(freed_beat[v]);
     end
   end
-
-  // Cut-through is not built yet: entries are taken as committed, no abort beat.
-  logic unused_ct;
-
-  assign unused_ct   = ^{i_slot_ctl, i_cut_thru};
-  assign o_evt_abort = '0;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -377,6 +508,96 @@ module gys_rx_buf #(
   a_pop_excl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_wr_pop & pend_take) == '0)
   else $error("gys_rx_buf: a pending page both written and copied");
+
+  a_sf_no_rb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_thru |-> !rb_busy && !open2_r)
+  else $error("gys_rx_buf: rollback state in store-and-forward");
+
+  // Free count of a rollback. fc_r: pages not committed to a VC (pushes into the pending
+  // queues less pages read, copied or returned); fc0_r: its value at the open flit's first
+  // entry; eg_r: pages egress freed since that were committed before that entry (per VC the
+  // first p0_r ones it frees, since each VC frees its pages in order). Once the rollback is
+  // over, the free count is fc0_r + eg_r (the open flit's own pages that egress freed are not
+  // returned again), and the router's count of uncommitted pages agrees with it.
+  localparam int MAX_CMT = (SPR < NUM_VCS) ? SPR : NUM_VCS;
+  int fc_r;
+  int fc0_r;
+  int eg_r;
+  int out_r[NUM_VCS];
+  int p0_r[NUM_VCS];
+  logic rb_busy_q;
+  vvec_t vfree;
+  assign vfree = hq_pop | pend_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_r      <= int'(NUM_PAGES);
+      fc0_r     <= 0;
+      eg_r      <= 0;
+      rb_busy_q <= 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        out_r[v] <= 0;
+        p0_r[v]  <= 0;
+      end
+    end else begin
+      int f;
+      int e;
+      f = fc_r;
+      e = eg_r;
+      rb_busy_q <= rb_busy;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        int o;
+        o = out_r[v];
+        if (s2_fire && s2_cmp[v]) begin
+          o = o + 1;
+          f = f - 1;
+        end
+        if (vfree[v]) begin
+          o = o - 1;
+          f = f + 1;
+        end
+        if (rb_trunc) begin
+          o = o - int'(rb_drop[v]) - int'(pend_tcnt[v]);
+          f = f + int'(rb_drop[v]) + int'(pend_tcnt[v]);
+        end
+        out_r[v] <= o;
+        if (s2_fire && s2_tent && !open2_r) begin
+          p0_r[v] <= out_r[v] - int'(vfree[v]);
+        end else if (vfree[v] && (p0_r[v] > 0)) begin
+          p0_r[v] <= p0_r[v] - 1;
+          e = e + 1;
+        end
+      end
+      fc_r <= f;
+      if (s2_fire && s2_tent && !open2_r) begin
+        fc0_r <= fc_r + int'($countones(vfree));
+        eg_r  <= 0;
+      end else begin
+        eg_r <= e;
+      end
+    end
+  end
+
+  a_rb_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rb_busy_q && !rb_busy |-> (fc_r == fc0_r + eg_r))
+  else
+    $error(
+        "gys_rx_buf: free count %0d after a rollback, %0d at the flit's first entry and %0d freed since",
+        fc_r,
+        fc0_r,
+        eg_r
+    );
+
+  a_rb_um :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rb_busy_q && !rb_busy |-> (int'(u_route.um_r) + MAX_CMT == fc_r))
+  else
+    $error(
+        "gys_rx_buf: router's free page count %0d after a rollback, %0d expected",
+        int'(u_route.um_r) + MAX_CMT,
+        fc_r
+    );
 `endif
 
 endmodule

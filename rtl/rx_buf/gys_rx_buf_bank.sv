@@ -11,6 +11,9 @@
 //             (its data leaves on o_rdata the next cycle, before the page can be rewritten). If
 //             every bank with a free page is being read, the write waits; the cycle after a
 //             write waited, it takes its bank regardless of readers, whose reads wait one cycle.
+//             Cut-through: i_freeze stops the writer during a rollback, whose page walk returns
+//             the open flit's unread pages through i_rb_free (no read is made meanwhile);
+//             o_app_tent marks a written page that holds tentative slots.
 // Latency:    read data on o_rdata[bank] the cycle after the grant (held until the next read of
 //             that bank); a written page is appended to its list at the write edge.
 // Handshakes: i_rd_req/o_rd_gnt per VC (request held until granted); o_pend_pop pops a VC's
@@ -24,7 +27,7 @@ module gys_rx_buf_bank #(
     localparam int unsigned PREC_W = SPR * (gys_pkg::SLOT_W + 2),
     localparam int unsigned NUM_PAGES = RXBUF_BYTES / (ROW_W / 8),
     localparam int unsigned PAGE_W = $clog2(NUM_PAGES),
-    localparam int unsigned FREE_W = $clog2(NUM_BANKS + NUM_VCS + 1),
+    parameter int unsigned FREE_W = $clog2(NUM_BANKS + NUM_VCS + 1),
     localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1
 ) (
     // Clock and reset
@@ -35,18 +38,24 @@ module gys_rx_buf_bank #(
     input  logic [  NUM_VCS-1:0]             i_pend_full,
     input  logic [  NUM_VCS-1:0][PREC_W-1:0] i_pend_data,
     input  logic [  NUM_VCS-1:0]             i_pend_take,
+    input  logic [  NUM_VCS-1:0]             i_pend_tent,
     output logic [  NUM_VCS-1:0]             o_pend_pop,
     // Append of the written page to its VC's page list
     output logic                             o_app_valid,
     output logic [    VCI_W-1:0]             o_app_vc,
     output logic [   PAGE_W-1:0]             o_app_page,
+    output logic                             o_app_tent,
     // Page reads of the egress fetchers
     input  logic [  NUM_VCS-1:0]             i_rd_req,
     input  logic [  NUM_VCS-1:0][PAGE_W-1:0] i_rd_page,
     output logic [  NUM_VCS-1:0]             o_rd_gnt,
     output logic [NUM_BANKS-1:0][PREC_W-1:0] o_rdata,
-    // Pages returned to the free list this cycle
-    output logic [   FREE_W-1:0]             o_freed_pages
+    // Pages returned to the free list by reads this cycle
+    output logic [   FREE_W-1:0]             o_freed_pages,
+    // Rollback (cut-through): writer stopped, page returned by the page walk
+    input  logic                             i_freeze,
+    input  logic                             i_rb_free,
+    input  logic [   PAGE_W-1:0]             i_rb_free_page
 );
 
   // ---------------------------------------------------------------------------------------
@@ -96,6 +105,9 @@ module gys_rx_buf_bank #(
   logic  [NUM_BANKS-1:0]            rb_valid;
   vvec_t [NUM_BANKS-1:0]            rb_req;
   logic  [NUM_BANKS-1:0][VCI_W-1:0] rb_idx;
+  bvec_t                            fl_free;  // frees into the free list: reads, page walk
+  idx_t  [NUM_BANKS-1:0]            fl_idx;
+  bvec_t                            walk_free;
 
   // ---------------------------------------------------------------------------------------
   // Free list
@@ -109,9 +121,18 @@ module gys_rx_buf_bank #(
       .o_has_free(has_free),
       .o_page_idx(free_idx),
       .i_alloc   (wr_fire ? wb_gnt : '0),
-      .i_free    (rd_fire),
-      .i_free_idx(rd_idx)
+      .i_free    (fl_free),
+      .i_free_idx(fl_idx)
   );
+
+  // The page walk of a rollback runs while no read is made, so each bank takes one free.
+  always_comb begin : c_fl_free
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      walk_free[b] = i_rb_free && (i_rb_free_page[BANK_W-1:0] == bank_t'(b));
+      fl_free[b]   = rd_fire[b] || walk_free[b];
+      fl_idx[b]    = walk_free[b] ? i_rb_free_page[PAGE_W-1:BANK_W] : rd_idx[b];
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Read requests per bank
@@ -131,7 +152,7 @@ module gys_rx_buf_bank #(
   always_comb begin : c_wv_req
     vvec_t full;
     vvec_t avail;
-    avail  = i_pend_valid & ~i_pend_take;
+    avail  = i_freeze ? '0 : (i_pend_valid & ~i_pend_take);
     full   = avail & i_pend_full;
     wv_req = (full != '0) ? full : avail;
   end
@@ -185,6 +206,7 @@ module gys_rx_buf_bank #(
   assign o_app_valid = wr_fire;
   assign o_app_vc    = wv_idx;
   assign o_app_page  = {free_idx[wb_idx], wb_idx};
+  assign o_app_tent  = |(wv_gnt & i_pend_tent);
 
   // ---------------------------------------------------------------------------------------
   // Banks: read arbiter and RAM
@@ -260,6 +282,14 @@ module gys_rx_buf_bank #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rd_fire & (wr_fire ? wb_gnt : '0)) == '0)
   else $error("gys_rx_buf_bank: bank read and written in one cycle");
+
+  a_walk_excl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_fire & walk_free) == '0)
+  else $error("gys_rx_buf_bank: page walk free and read of one bank in a cycle");
+
+  a_freeze_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |-> !wr_fire && (rd_fire == '0))
+  else $error("gys_rx_buf_bank: write or read during a rollback");
 
   // The writer waits at most one cycle in a row for a bank while a page is free somewhere.
   a_wr_progress :

@@ -8,13 +8,20 @@
 //             longer chain needs the next link, one link read per cycle, round robin over the
 //             VCs. The link read data is the VC's new head in the next cycle and can move at
 //             once, so one VC alone moves one page per cycle.
+//             Cut-through: i_freeze stops the moves during a rollback; its truncation edge
+//             (i_trunc) removes the i_drop youngest pages of each VC (the open flit's pages
+//             not yet read), first from the chain, whose tail goes back to the last page
+//             appended before the flit's first tentative page, then from the head queue.
 // Latency:    a page appended in cycle t can be in the queue at t+1 and popped from t+2.
 // Handshakes: one append per cycle (i_app_valid); o_hq_valid/i_hq_pop is a first-word
 //             fall-through queue per VC. o_empty: the VC has no written page not yet popped.
+//             o_total: pages of the VC in the chain and the head queue.
 module gys_rx_buf_plist #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned NUM_PAGES = 512,
+    parameter int unsigned DROP_W = 4,
     localparam int unsigned PAGE_W = $clog2(NUM_PAGES),
+    localparam int unsigned TOT_W = $clog2(NUM_PAGES + 1),
     localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1
 ) (
     // Clock and reset
@@ -28,20 +35,32 @@ module gys_rx_buf_plist #(
     output logic [NUM_VCS-1:0]             o_hq_valid,
     output logic [NUM_VCS-1:0][PAGE_W-1:0] o_hq_page,
     input  logic [NUM_VCS-1:0]             i_hq_pop,
-    output logic [NUM_VCS-1:0]             o_empty
+    output logic [NUM_VCS-1:0]             o_empty,
+    // Rollback (cut-through): moves stopped, truncation edge, pages to remove, the VC has
+    // tentative pages appended (tail checkpoint held), pages held per VC
+    input  logic                           i_freeze,
+    input  logic                           i_trunc,
+    input  logic [NUM_VCS-1:0][DROP_W-1:0] i_drop,
+    input  logic [NUM_VCS-1:0]             i_tent_any,
+    output logic [NUM_VCS-1:0][ TOT_W-1:0] o_total
 );
 
   // ---------------------------------------------------------------------------------------
   // Types and constants
   // ---------------------------------------------------------------------------------------
   localparam int unsigned HQ_DEPTH = 4;
+  localparam int unsigned HQ_PTR_W = $clog2(HQ_DEPTH);
+  localparam int unsigned HQ_LVL_W = $clog2(HQ_DEPTH + 1);
   localparam int unsigned CNT_W = $clog2(NUM_PAGES + 1);
 
   typedef logic [PAGE_W-1:0] page_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [NUM_VCS-1:0] vvec_t;
+  typedef logic [HQ_PTR_W-1:0] hptr_t;
+  typedef logic [HQ_LVL_W-1:0] hlvl_t;
 
   localparam cnt_t CNT_ONE = cnt_t'(1);
+  localparam hlvl_t HQ_FULL = hlvl_t'(HQ_DEPTH);
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
@@ -78,7 +97,10 @@ module gys_rx_buf_plist #(
   vvec_t move;
   logic lwr_en;
   page_t lwr_addr;
-  logic [NUM_VCS-1:0][$clog2(HQ_DEPTH+1)-1:0] hq_level;
+  hlvl_t [NUM_VCS-1:0] hq_level;
+  page_t [NUM_VCS-1:0] tail_ck_r;  // last page appended before the open flit's first tentative
+  cnt_t [NUM_VCS-1:0] drop_ch;  // pages removed from the chain at the truncation
+  hlvl_t [NUM_VCS-1:0] drop_hq;  // ... and from the head queue
 
   // ---------------------------------------------------------------------------------------
   // Moves from the chain to the head queue
@@ -87,7 +109,7 @@ module gys_rx_buf_plist #(
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       head_avail[v] = head_ok_r[v] || (lrd_r && (lrd_vc_r == VCI_W'(v)));
       head_eff[v]   = head_ok_r[v] ? head_r[v] : link_rdata;
-      can_move[v]   = (cnt_r[v] != '0) && head_avail[v] && hq_ready[v];
+      can_move[v]   = (cnt_r[v] != '0) && head_avail[v] && hq_ready[v] && !i_freeze;
       need_link[v]  = (cnt_r[v] > CNT_ONE);
       mv_free[v]    = can_move[v] && !need_link[v];
     end
@@ -139,6 +161,31 @@ module gys_rx_buf_plist #(
           lwr_en = 1'b1;
         end
       end
+      // Truncation: no move or append comes with it. The head stays (it is older than every
+      // page removed); the tail goes back to the checkpoint.
+      if (i_trunc && (drop_ch[v] != '0)) begin
+        cnt_nxt[v]  = cnt_r[v] - drop_ch[v];
+        tail_nxt[v] = tail_ck_r[v];
+        tail_we[v]  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin : c_drop
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      cnt_t d;
+      d = cnt_t'(i_drop[v]);
+      drop_ch[v] = (d > cnt_r[v]) ? cnt_r[v] : d;
+      drop_hq[v] = hlvl_t'(d - drop_ch[v]);
+      o_total[v] = TOT_W'(cnt_r[v]) + TOT_W'(hq_level[v]);
+    end
+  end
+
+  // Tail checkpoint: follows the tail while the VC has no tentative page appended, so at the
+  // first one it holds the tail before it.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (!i_tent_any[v]) tail_ck_r[v] <= tail_r[v];
     end
   end
 
@@ -183,24 +230,52 @@ module gys_rx_buf_plist #(
   // ---------------------------------------------------------------------------------------
   // Head queues
   // ---------------------------------------------------------------------------------------
+  // Per VC a first-word fall-through queue of HQ_DEPTH page numbers (flops); the truncation
+  // removes its youngest entries. Full means not ready, whatever the pop (as gys_fifo).
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_hq
-    gys_fifo #(
-        .WIDTH(PAGE_W),
-        .DEPTH(HQ_DEPTH)
-    ) u_hq (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_flush   (1'b0),
-        .i_wr_valid(move[v]),
-        .o_wr_ready(hq_ready[v]),
-        .i_wr_data (head_eff[v]),
-        .o_rd_valid(o_hq_valid[v]),
-        .i_rd_ready(i_hq_pop[v]),
-        .o_rd_data (o_hq_page[v]),
-        .o_level   (hq_level[v])
-    );
+    page_t hq_mem_r[HQ_DEPTH];
+    hptr_t hq_rp_r;
+    hlvl_t hq_lvl_r;
+    hlvl_t hq_lvl_nxt;
+    logic hq_push;
+    logic hq_pop;
+    hptr_t hq_wp;
 
-    assign o_empty[v] = (cnt_r[v] == '0) && !o_hq_valid[v];
+    assign hq_ready[v] = (hq_lvl_r != HQ_FULL);
+    assign o_hq_valid[v] = (hq_lvl_r != '0);
+    assign hq_push = move[v] && hq_ready[v];
+    assign hq_pop = i_hq_pop[v] && o_hq_valid[v];
+    assign hq_wp = hq_rp_r + hptr_t'(hq_lvl_r);
+
+    always_comb begin : c_hq_lvl
+      hq_lvl_nxt = hq_lvl_r + hlvl_t'(hq_push) - hlvl_t'(hq_pop);
+      if (i_trunc) begin
+        hq_lvl_nxt = hq_lvl_r - drop_hq[v];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hq_rp_r  <= '0;
+        hq_lvl_r <= '0;
+      end else begin
+        hq_lvl_r <= hq_lvl_nxt;
+        if (hq_pop) begin
+          hq_rp_r <= hq_rp_r + hptr_t'(1);
+        end
+      end
+    end
+
+    // Page numbers: datapath, read only below the level.
+    always_ff @(posedge i_clk) begin
+      if (hq_push) begin
+        hq_mem_r[hq_wp] <= head_eff[v];
+      end
+    end
+
+    assign o_hq_page[v] = hq_mem_r[hq_rp_r];
+    assign hq_level[v]  = hq_lvl_r;
+    assign o_empty[v]   = (cnt_r[v] == '0) && !o_hq_valid[v];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -224,11 +299,21 @@ module gys_rx_buf_plist #(
       i_app_valid |-> (cnt_r[i_app_vc] < cnt_t'(NUM_PAGES)))
   else $error("gys_rx_buf_plist: chain longer than the buffer");
 
+  a_trunc_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_trunc |-> !i_app_valid && (move == '0) && (i_hq_pop == '0))
+  else $error("gys_rx_buf_plist: truncation with an append, a move or a pop");
+
   // A head that is not held in the register is always coming back from the link RAM.
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk
     a_hq_level :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(hq_level[v]) <= HQ_DEPTH)
     else $error("gys_rx_buf_plist: head queue level out of range");
+
+    a_drop_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_trunc |-> int'(i_drop[v]) <= int'(o_total[v]))
+    else $error("gys_rx_buf_plist: VC %0d truncated by more pages than it holds", v);
 
     a_head_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,12 +11,22 @@
 //             has all its slots of the entry dropped (overrun). The free count lags the commits
 //             by one cycle (registered counts keep the adders off the decision path); a margin
 //             covers the lag. An entry still waiting here when a link reset ends is dropped.
+//             Cut-through (i_cut_thru): tentative slots are admitted like committed ones and
+//             counted in a per-VC tentative count until the flit's verdict; a good verdict entry
+//             reports them in o_rcvd. A bad verdict, a tentative entry of the other flit_tgl
+//             while the flit is open (lost verdict) or a link reset with the flit open asks for
+//             a rollback (o_rb_req) and holds the entry here (o_hold); the rollback's truncation
+//             edge (i_rb_trunc) restores the fills and the remaining grants of the open flit's
+//             first entry. A bad verdict entry, and a tentative one during a link reset, leave
+//             without advancing (their slots are never admitted).
 // Latency:    one cycle: outputs are registered at the edge where the entry advances, o_rcvd
-//             counts the slots stored at that edge. The check of an entry uses the grant of the
-//             cycle the entry was taken in, and every slot stored before it.
-// Handshakes: i_adv is the pipeline advance; the entry moves when i_adv is high. Stage-2
-//             outputs hold while i_adv is low; o_rcvd is a pulse. o_drop: the entry leaves
-//             without advancing (the caller clears its valid).
+//             counts the slots stored at that edge (cut-through: the flit's slots at its good
+//             verdict entry). The check of an entry uses the grant of the cycle the entry was
+//             taken in, and every slot stored before it.
+// Handshakes: i_adv is the stage-1 advance; the entry moves when i_adv is high. Stage-2
+//             outputs hold while i_adv is low (stage 2 empties when i_s2_fire without i_adv);
+//             o_rcvd is a pulse. o_drop: the entry leaves without advancing (the caller clears
+//             its valid). o_hold: the entry must not advance (a rollback is due or running).
 module gys_rx_buf_route #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
@@ -24,34 +34,47 @@ module gys_rx_buf_route #(
     parameter int unsigned FREE_W = 3,
     localparam int unsigned SPR = ROW_W / gys_pkg::SLOT_W,
     localparam int unsigned FILL_W = (SPR > 1) ? $clog2(SPR) : 1,
-    localparam int unsigned CNT_W = $clog2(SPR + 1)
+    localparam int unsigned CNT_W = $clog2(SPR + 1),
+    localparam int unsigned RCNT_W = gys_pkg::RX_CNT_W
 ) (
     // Clock, block reset and link reset (both synchronous, active low)
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_link_rst_n,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_link_rst_n,
     // This end's cumulative grants per VC (gys_credit), cleared by the link reset
-    input  gys_pkg::credit_t   [NUM_VCS-1:0]             i_grant_cum,
+    input  gys_pkg::credit_t    [NUM_VCS-1:0]             i_grant_cum,
+    // Receive mode: cut-through (stable while the link is up)
+    input  logic                                          i_cut_thru,
     // Entry of stage 1
-    input  logic                                         i_adv,
-    input  logic                                         i_valid,
-    input  gys_pkg::slot_tag_t [    SPR-1:0]             i_tag,
+    input  logic                                          i_adv,
+    input  logic                                          i_valid,
+    input  gys_pkg::slot_tag_t  [    SPR-1:0]             i_tag,
+    input  gys_pkg::entry_ctl_t                           i_ctl,
+    // Stage 2 fires this cycle (it empties when stage 1 does not advance)
+    input  logic                                          i_s2_fire,
+    // Rollback: requested, running, truncation edge (cut-through)
+    output logic                                          o_rb_req,
+    output logic                                          o_hold,
+    input  logic                                          i_rb_busy,
+    input  logic                                          i_rb_trunc,
     // Pages returned to the free list this cycle
-    input  logic               [ FREE_W-1:0]             i_freed_pages,
+    input  logic                [ FREE_W-1:0]             i_freed_pages,
     // The stage-1 entry is dropped at the end of a link reset (the caller clears its valid)
-    output logic                                         o_drop,
+    output logic                                          o_drop,
     // Entry of stage 2 (registered)
-    output logic                                         o_valid,
-    output logic               [NUM_VCS-1:0][   SPR-1:0] o_mask,
-    output logic               [    SPR-1:0][FILL_W-1:0] o_rank,
-    output logic               [NUM_VCS-1:0][FILL_W-1:0] o_fill,
-    output logic               [NUM_VCS-1:0][FILL_W-1:0] o_fill_nxt,
-    output logic               [NUM_VCS-1:0]             o_cmp,
-    output logic               [    SPR-1:0]             o_eom,
-    output logic               [    SPR-1:0]             o_poison,
-    output logic               [NUM_VCS-1:0]             o_overrun,
-    // Slots of each VC stored at the last edge (registered pulse, to gys_credit)
-    output logic               [NUM_VCS-1:0][ CNT_W-1:0] o_rcvd
+    output logic                                          o_valid,
+    output logic                [NUM_VCS-1:0][   SPR-1:0] o_mask,
+    output logic                [    SPR-1:0][FILL_W-1:0] o_rank,
+    output logic                [NUM_VCS-1:0][FILL_W-1:0] o_fill,
+    output logic                [NUM_VCS-1:0][FILL_W-1:0] o_fill_nxt,
+    output logic                [NUM_VCS-1:0]             o_cmp,
+    output logic                [    SPR-1:0]             o_eom,
+    output logic                [    SPR-1:0]             o_poison,
+    output logic                [NUM_VCS-1:0]             o_overrun,
+    output logic                                          o_tent,
+    output logic                                          o_verdict,
+    // Slots of each VC received at the last edge (registered pulse, to gys_credit)
+    output logic                [NUM_VCS-1:0][RCNT_W-1:0] o_rcvd
 );
 
   // ---------------------------------------------------------------------------------------
@@ -69,6 +92,7 @@ module gys_rx_buf_route #(
   typedef logic signed [UM_W-1:0] um_t;
   typedef logic [PFX_W-1:0] pfx_t;
   typedef gys_pkg::credit_t credit_t;
+  typedef logic [RCNT_W-1:0] rcnt_t;
 
   localparam um_t UM_INIT = um_t'(NUM_PAGES - MAX_CMT);
   localparam pfx_t PFX_MAX = pfx_t'(NUM_VCS);
@@ -78,8 +102,8 @@ module gys_rx_buf_route #(
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!((SPR >= 1) && (SPR <= 4) && (SPR * gys_pkg::SLOT_W == ROW_W))) begin : g_bad_param
-    $error("gys_rx_buf_route: ROW_W must be 128, 256 or 512");
+  if (!((SPR >= 1) && (SPR <= 8) && (SPR * gys_pkg::SLOT_W == ROW_W))) begin : g_bad_param
+    $error("gys_rx_buf_route: ROW_W must be a multiple of 128 up to 1024");
   end
   if (!((NUM_VCS >= 1) && (NUM_VCS <= gys_cfg_pkg::MAX_VCS))) begin : g_bad_vcs
     $error("gys_rx_buf_route: NUM_VCS out of range");
@@ -91,51 +115,89 @@ module gys_rx_buf_route #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic    [NUM_VCS-1:0][SPR-1:0] match;  // position p holds a slot of VC v
-  logic    [NUM_VCS-1:0][SPR-1:0] gmatch;  // ... and the grant admits it
-  fill_t   [    SPR-1:0]          rank;
-  cnt_t    [NUM_VCS-1:0]          allow;  // slots of VC v the grant admits in this entry
-  logic    [NUM_VCS-1:0]          gdrop;  // a slot of the VC is beyond its grant
-  cnt_t    [NUM_VCS-1:0]          cnt;  // admitted slots of the VC
-  cnt_t    [NUM_VCS-1:0]          kept;  // slots of the VC stored at this edge
-  cnt_t    [NUM_VCS-1:0]          kept_r;
-  cnt_t    [NUM_VCS-1:0]          stored;  // ... counted against the grants since the link reset
-  logic    [NUM_VCS-1:0]          need;  // the VC's tail page fills with this entry
-  logic    [NUM_VCS-1:0]          drop;  // no free page for the VC's filling page
-  logic    [NUM_VCS-1:0]          cmp;
-  credit_t [NUM_VCS-1:0]          rcvd_r;  // slots stored since the link reset, modulo 2048
-  credit_t [NUM_VCS-1:0]          rcvd_nxt;
-  credit_t [NUM_VCS-1:0]          room_r;  // grant of the last cycle less rcvd_r
-  credit_t [NUM_VCS-1:0]          room_nxt;
-  logic                           old_r;  // the stage-1 entry waited through a link reset cycle
-  logic                           old_nxt;
-  logic                           drop_old;  // ... and is still here when the link reset ends
-  fill_t   [NUM_VCS-1:0]          fill_r;
-  fill_t   [NUM_VCS-1:0]          fill_sum;  // (fill + count) mod SPR
-  fill_t   [NUM_VCS-1:0]          fill_nxt;
-  pfx_t                           um_sat_r;  // uncommitted pages less the margin, 0..NUM_VCS
-  um_t                            um_r;
-  um_t                            um_nxt;
-  pfx_t                           cmt_cnt;
-  pfx_t                           cmt_cnt_r;
-  logic    [ FREE_W-1:0]          freed_r;
-  logic                           fire;
-  pfx_t                           um_sat_nxt;
-  logic                           s2_valid_r;
-  logic    [NUM_VCS-1:0][SPR-1:0] s2_mask_r;
-  logic    [NUM_VCS-1:0][SPR-1:0] s2_mask_nxt;
-  fill_t   [    SPR-1:0]          s2_rank_r;
-  fill_t   [NUM_VCS-1:0]          s2_fill_r;
-  fill_t   [NUM_VCS-1:0]          s2_fill_nxt_r;
-  logic    [NUM_VCS-1:0]          s2_cmp_r;
-  logic    [NUM_VCS-1:0]          s2_overrun_r;
-  logic    [    SPR-1:0]          s2_eom_r;
-  logic    [    SPR-1:0]          s2_eom_nxt;
-  logic    [    SPR-1:0]          s2_poison_r;
-  logic    [    SPR-1:0]          s2_poison_nxt;
+  logic [NUM_VCS-1:0][SPR-1:0] match;  // position p holds a slot of VC v
+  logic [NUM_VCS-1:0][SPR-1:0] gmatch;  // ... and the grant admits it
+  fill_t [SPR-1:0] rank;
+  cnt_t [NUM_VCS-1:0] allow;  // slots of VC v the grant admits in this entry
+  logic [NUM_VCS-1:0] gdrop;  // a slot of the VC is beyond its grant
+  cnt_t [NUM_VCS-1:0] cnt;  // admitted slots of the VC
+  cnt_t [NUM_VCS-1:0] kept;  // slots of the VC stored at this edge
+  cnt_t [NUM_VCS-1:0] stored;  // ... counted against the grants since the link reset
+  logic [NUM_VCS-1:0] need;  // the VC's tail page fills with this entry
+  logic [NUM_VCS-1:0] drop;  // no free page for the VC's filling page
+  logic [NUM_VCS-1:0] cmp;
+  credit_t [NUM_VCS-1:0] rcvd_r;  // slots stored since the link reset, modulo 2048
+  credit_t [NUM_VCS-1:0] rcvd_nxt;
+  credit_t [NUM_VCS-1:0] room_r;  // grant of the last cycle less rcvd_r
+  credit_t [NUM_VCS-1:0] room_nxt;
+  logic old_r;  // the stage-1 entry waited through a link reset cycle
+  logic old_nxt;
+  logic drop_old;  // ... and is still here when the link reset ends
+  fill_t [NUM_VCS-1:0] fill_r;
+  fill_t [NUM_VCS-1:0] fill_sum;  // (fill + count) mod SPR
+  fill_t [NUM_VCS-1:0] fill_nxt;
+  pfx_t um_sat_r;  // uncommitted pages less the margin, 0..NUM_VCS
+  um_t um_r;
+  um_t um_nxt;
+  pfx_t cmt_cnt;
+  pfx_t cmt_cnt_r;
+  logic [FREE_W-1:0] freed_r;
+  logic fire;
+  pfx_t um_sat_nxt;
+  logic s2_valid_r;
+  logic [NUM_VCS-1:0][SPR-1:0] s2_mask_r;
+  logic [NUM_VCS-1:0][SPR-1:0] s2_mask_nxt;
+  fill_t [SPR-1:0] s2_rank_r;
+  fill_t [NUM_VCS-1:0] s2_fill_r;
+  fill_t [NUM_VCS-1:0] s2_fill_nxt_r;
+  logic [NUM_VCS-1:0] s2_cmp_r;
+  logic [NUM_VCS-1:0] s2_overrun_r;
+  logic [SPR-1:0] s2_eom_r;
+  logic [SPR-1:0] s2_eom_nxt;
+  logic [SPR-1:0] s2_poison_r;
+  logic [SPR-1:0] s2_poison_nxt;
+  logic s2_tent_r;
+  logic s2_verdict_r;
+  gys_pkg::entry_ctl_t ctl;  // the entry's control, zero in store-and-forward
+  logic open_r;  // a tentative entry of the open flit has passed
+  logic open_nxt;
+  logic tgl_r;  // flit_tgl of the open flit
+  logic rst_seen_r;  // a link reset cleared the counts in the flit
+  logic rst_seen_nxt;
+  logic bad;  // bad verdict entry
+  logic lost;  // entry of the other flit_tgl while the flit is open
+  logic good_own;  // good verdict of the open flit (or of a new one)
+  logic rb_need;
+  logic drop_ct;  // entry leaves without its slots being admitted
+  logic verdict_fire;
+  rcnt_t [NUM_VCS-1:0] tcnt_r;  // tentative slots admitted in the open flit
+  rcnt_t [NUM_VCS-1:0] tcnt_nxt;
+  rcnt_t [NUM_VCS-1:0] rep;  // slots received at this edge
+  rcnt_t [NUM_VCS-1:0] rep_r;
+  credit_t [NUM_VCS-1:0] undo;  // tentative slots given back at the truncation
+  fill_t [NUM_VCS-1:0] fill_ck_r;  // fills at the open flit's first entry
+
+  // ---------------------------------------------------------------------------------------
+  // Cut-through flit state and rollback requests. The entry's control is read only in
+  // cut-through. A bad verdict or a lost one (a tentative entry of the other flit_tgl) with
+  // the flit open, or a link reset with the flit open but for its own good verdict entry
+  // here, needs a rollback: the entry holds here until the rollback has run. A bad verdict
+  // entry then leaves with nothing admitted, as does a tentative entry during a link reset
+  // (its flit can no longer get a verdict).
+  // ---------------------------------------------------------------------------------------
+  assign ctl = i_cut_thru ? i_ctl : '0;
+  assign bad = i_valid && ctl.tentative && ctl.verdict && !ctl.good;
+  assign lost = i_valid && ctl.tentative && open_r && (ctl.flit_tgl != tgl_r);
+  assign good_own = i_valid && ctl.tentative && ctl.verdict && ctl.good && !lost;
+  assign rb_need = open_r && (bad || lost || (!i_link_rst_n && !good_own));
+  assign drop_ct = !rb_need && !i_rb_busy &&
+      (bad || (!i_link_rst_n && i_valid && ctl.tentative && !ctl.verdict));
+  assign o_rb_req = rb_need && !i_rb_busy;
+  assign o_hold = rb_need || i_rb_busy;
 
   assign drop_old = old_r && i_link_rst_n;
-  assign fire     = i_adv && i_valid && !drop_old;
+  assign fire = i_adv && i_valid && !drop_old && !drop_ct;
+  assign verdict_fire = fire && ctl.tentative && ctl.verdict;
 
   // ---------------------------------------------------------------------------------------
   // Classification
@@ -264,6 +326,15 @@ module gys_rx_buf_route #(
     end
   end
 
+  // rcvd_r counts the admitted slots, tentative ones included, so that a flit never exceeds
+  // the grants; the truncation of a rollback gives the open flit's slots back (unless a link
+  // reset has cleared the counts since the flit opened).
+  always_comb begin : c_undo
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      undo[v] = (i_rb_trunc && !rst_seen_r) ? credit_t'(tcnt_r[v]) : '0;
+    end
+  end
+
   always_comb begin : c_grant
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       credit_t gap;
@@ -272,8 +343,60 @@ module gys_rx_buf_route #(
         rcvd_nxt[v] = '0;
         room_nxt[v] = '0;
       end else begin
-        rcvd_nxt[v] = rcvd_r[v] + credit_t'(stored[v]);
-        room_nxt[v] = gap - credit_t'(stored[v]);
+        rcvd_nxt[v] = rcvd_r[v] + credit_t'(stored[v]) - undo[v];
+        room_nxt[v] = gap - credit_t'(stored[v]) + undo[v];
+      end
+    end
+  end
+
+  // Tentative count and the report to gys_credit: a committed entry reports its slots at its
+  // edge, a tentative one adds them to the count, a good verdict entry reports the count and
+  // its own slots (at most SLOTS_PER_FLIT per VC).
+  always_comb begin : c_tent
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      tcnt_nxt[v] = tcnt_r[v];
+      rep[v]      = rcnt_t'(kept[v]);
+      if (i_rb_trunc) begin
+        tcnt_nxt[v] = '0;
+      end else if (fire && ctl.tentative) begin
+        if (ctl.verdict) begin
+          tcnt_nxt[v] = '0;
+          rep[v]      = tcnt_r[v] + rcnt_t'(kept[v]);
+        end else begin
+          tcnt_nxt[v] = tcnt_r[v] + rcnt_t'(kept[v]);
+          rep[v]      = '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin : c_open
+    open_nxt = open_r;
+    if (i_rb_trunc) begin
+      open_nxt = 1'b0;
+    end else if (fire && ctl.tentative) begin
+      open_nxt = !ctl.verdict;
+    end
+    rst_seen_nxt = rst_seen_r || (open_r && !i_link_rst_n);
+    if (i_rb_trunc || verdict_fire) begin
+      rst_seen_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r     <= 1'b0;
+      tgl_r      <= 1'b0;
+      rst_seen_r <= 1'b0;
+      tcnt_r     <= '0;
+      rep_r      <= '0;
+    end else begin
+      open_r     <= open_nxt;
+      rst_seen_r <= rst_seen_nxt;
+      tcnt_r     <= tcnt_nxt;
+      rep_r      <= rep;
+      if (fire && ctl.tentative) begin
+        tgl_r <= ctl.flit_tgl;
       end
     end
   end
@@ -286,20 +409,18 @@ module gys_rx_buf_route #(
   // (drop_old): its report could come at any later cycle, while the new grants count every
   // slot in the buffer. Dropped here, it has committed no page and moved no fill. The entry
   // here in a link reset cycle that does not advance is an old one.
-  assign old_nxt = i_valid && !fire && !i_link_rst_n;
-  assign o_drop  = drop_old;
+  assign old_nxt = i_valid && !fire && !drop_ct && !i_link_rst_n;
+  assign o_drop  = drop_old || drop_ct;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rcvd_r <= '0;
       room_r <= '0;
       old_r  <= 1'b0;
-      kept_r <= '0;
     end else begin
       rcvd_r <= rcvd_nxt;
       room_r <= room_nxt;
       old_r  <= old_nxt;
-      kept_r <= kept;
     end
   end
 
@@ -309,8 +430,19 @@ module gys_rx_buf_route #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r <= '0;
+    end else if (i_rb_trunc) begin
+      fill_r <= fill_ck_r;
     end else if (fire) begin
       fill_r <= fill_nxt;
+    end
+  end
+
+  // Fills at the open flit's first entry: follow the fills while no flit is open.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_ck_r <= '0;
+    end else if (i_cut_thru && !open_r) begin
+      fill_ck_r <= fill_r;
     end
   end
 
@@ -318,7 +450,9 @@ module gys_rx_buf_route #(
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else if (i_adv) begin
-      s2_valid_r <= i_valid && !drop_old;
+      s2_valid_r <= fire;
+    end else if (i_s2_fire) begin
+      s2_valid_r <= 1'b0;
     end
   end
 
@@ -343,6 +477,8 @@ module gys_rx_buf_route #(
       s2_rank_r     <= '0;
       s2_eom_r      <= '0;
       s2_poison_r   <= '0;
+      s2_tent_r     <= 1'b0;
+      s2_verdict_r  <= 1'b0;
     end else if (i_adv) begin
       s2_mask_r     <= s2_mask_nxt;
       s2_fill_r     <= fill_r;
@@ -352,6 +488,8 @@ module gys_rx_buf_route #(
       s2_rank_r     <= rank;
       s2_eom_r      <= s2_eom_nxt;
       s2_poison_r   <= s2_poison_nxt;
+      s2_tent_r     <= ctl.tentative;
+      s2_verdict_r  <= ctl.tentative && ctl.verdict;
     end
   end
 
@@ -364,7 +502,9 @@ module gys_rx_buf_route #(
   assign o_eom      = s2_eom_r;
   assign o_poison   = s2_poison_r;
   assign o_overrun  = s2_overrun_r;
-  assign o_rcvd     = kept_r;
+  assign o_tent     = s2_tent_r;
+  assign o_verdict  = s2_verdict_r;
+  assign o_rcvd     = rep_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -400,7 +540,30 @@ module gys_rx_buf_route #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && old_r) |-> !i_link_rst_n)
   else $error("gys_rx_buf_route: entry of before the link reset stored after it");
 
+  // Only good verdicts pass; a rollback is asked for only with the flit open and none running.
+  a_verdict_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_fire |-> ctl.good)
+  else $error("gys_rx_buf_route: bad verdict entry passed");
+
+  a_rb_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_req |-> open_r && !i_rb_busy)
+  else $error("gys_rx_buf_route: rollback asked for with no open flit");
+
+  a_hold_no_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> !fire)
+  else $error("gys_rx_buf_route: entry advanced while a rollback is due");
+
+  a_sf_no_tent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_thru |-> (tcnt_r == '0) && !open_r)
+  else $error("gys_rx_buf_route: tentative state in store-and-forward");
+
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk
+    // The tentative count never exceeds one flit's slots.
+    a_tcnt_flit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(tcnt_r[v]) <= gys_pkg::SLOTS_PER_FLIT)
+    else $error("gys_rx_buf_route: VC %0d holds more tentative slots than a flit", v);
+
     // Slots stored since the link reset never exceed the grant: the remaining grant, and the
     // current grant less the stored count, stay within the forward window.
     a_room_window :

@@ -8,18 +8,24 @@
 //             remaining slots start the next tail page. Message framing: a slot ends its message
 //             on EOM or when it is the fifth slot (length rule: poisoned, o_evt_len_err).
 //             Each stored slot keeps its end and poison bits beside its data.
+//             Cut-through: while no flit is open (i_ck_en) a checkpoint follows the staging row,
+//             fill, open-message length and slot count; the tentative pages pushed in the open
+//             flit are counted in the pending queue (they are its youngest). i_commit (the good
+//             verdict entry fires) makes every slot committed; i_trunc (rollback) restores the
+//             checkpoint and removes the tentative pending pages.
 // Latency:    staging and pending queue update at the edge of i_fire; o_ends and o_evt_len_err
-//             are registered and pulse the cycle after.
+//             are registered and pulse the cycle after (o_ends_tent: the ends were tentative).
 // Handshakes: i_fire must not push a page while the pending queue is full (the caller stalls
 //             the entry, see o_pend_full); o_pend_valid/i_pend_pop is a first-word fall-through
-//             queue read by the bank writer.
+//             queue read by the bank writer. i_trunc never comes with i_fire or i_pend_pop.
 module gys_rx_buf_stage #(
     parameter int unsigned ROW_W = 512,
     localparam int unsigned SPR = ROW_W / gys_pkg::SLOT_W,
     localparam int unsigned FILL_W = (SPR > 1) ? $clog2(SPR) : 1,
     localparam int unsigned CNT_W = $clog2(SPR + 1),
     localparam int unsigned SREC_W = gys_pkg::SLOT_W + 2,
-    localparam int unsigned PREC_W = SPR * SREC_W
+    localparam int unsigned PREC_W = SPR * SREC_W,
+    parameter int unsigned SEQ_W = 13
 ) (
     // Clock and reset
     input  logic                                   i_clk,
@@ -34,6 +40,12 @@ module gys_rx_buf_stage #(
     input  logic [   SPR-1:0]                      i_eom,
     input  logic [   SPR-1:0]                      i_poison,
     input  logic [   SPR-1:0][gys_pkg::SLOT_W-1:0] i_data,
+    // Cut-through: the entry is tentative (not a verdict entry), checkpoint follows, commit,
+    // rollback truncation
+    input  logic                                   i_tent,
+    input  logic                                   i_ck_en,
+    input  logic                                   i_commit,
+    input  logic                                   i_trunc,
     // Partial tail page, read by the egress fetcher
     output logic [   SPR-1:0][         SREC_W-1:0] o_stg,
     output logic [FILL_W-1:0]                      o_fill,
@@ -43,8 +55,16 @@ module gys_rx_buf_stage #(
     output logic [PREC_W-1:0]                      o_pend_data,
     output logic                                   o_pend_full,
     output logic                                   o_pend_empty,
+    output logic                                   o_pend_tent,
+    output logic [       1:0]                      o_pend_tcnt,
+    // Commit point: slots staged since reset, and at the open flit's first entry with its fill
+    output logic [ SEQ_W-1:0]                      o_seq,
+    output logic [ SEQ_W-1:0]                      o_cp_seq,
+    output logic [FILL_W-1:0]                      o_cp_fill,
+    output logic                                   o_vt,
     // Counts and events (registered pulses)
     output logic [ CNT_W-1:0]                      o_ends,
+    output logic                                   o_ends_tent,
     output logic                                   o_evt_len_err
 );
 
@@ -64,35 +84,52 @@ module gys_rx_buf_stage #(
   typedef logic [FILL_W-1:0] fill_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [1:0] lvl_t;
 
   localparam len_t LEN_LAST = len_t'(LAST_POS);
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!((SPR >= 1) && (SPR <= 4) && (SPR * gys_pkg::SLOT_W == ROW_W))) begin : g_bad_param
-    $error("gys_rx_buf_stage: ROW_W must be 128, 256 or 512");
+  if (!((SPR >= 1) && (SPR <= 8) && (SPR * gys_pkg::SLOT_W == ROW_W))) begin : g_bad_param
+    $error("gys_rx_buf_stage: ROW_W must be a multiple of 128 up to 1024");
   end
 
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  srec_t [                 SPR-1:0] stg_r;
-  srec_t [                 SPR-1:0] stg_nxt;
-  srec_t [                 SPR-1:0] page;  // full page pushed when the tail page fills
-  srec_t [                 SPR-1:0] pos_rec;  // each position's slot with its framing bits
-  fill_t                            fill_r;
-  len_t                             len_r;  // slots of this VC's open message
-  len_t                             len_nxt;
-  cnt_t                             ends;
-  logic                             len_err;
-  cnt_t                             ends_r;
-  logic                             len_err_r;
-  cnt_t                             ends_nxt;
-  logic                             len_err_nxt;
-  logic                             pend_wr_ready;
-  logic                             pend_rd_valid;
-  logic  [$clog2(PEND_DEPTH+1)-1:0] pend_level;
+  srec_t [       SPR-1:0]          stg_r;
+  srec_t [       SPR-1:0]          stg_nxt;
+  srec_t [       SPR-1:0]          page;  // full page pushed when the tail page fills
+  srec_t [       SPR-1:0]          pos_rec;  // each position's slot with its framing bits
+  fill_t                           fill_r;
+  len_t                            len_r;  // slots of this VC's open message
+  len_t                            len_nxt;
+  cnt_t                            ends;
+  logic                            len_err;
+  cnt_t                            ends_r;
+  logic                            len_err_r;
+  cnt_t                            ends_nxt;
+  logic                            len_err_nxt;
+  logic                            pend_wr_ready;
+  logic                            pend_rd_valid;
+  lvl_t                            pend_level;
+  lvl_t                            pend_level_nxt;
+  lvl_t                            pend_tcnt_r;  // tentative pages, the youngest ones
+  lvl_t                            pend_tcnt_nxt;
+  logic                            pend_hd_r;  // index of the head entry
+  logic                            pend_push;
+  logic                            pend_pop;
+  srec_t [PEND_DEPTH-1:0][SPR-1:0] pend_mem_r;
+  srec_t [       SPR-1:0]          stg_ck_r;  // checkpoint of the open flit's first entry
+  fill_t                           fill_ck_r;
+  len_t                            len_ck_r;
+  seq_t                            seq_r;  // slots staged since reset
+  seq_t                            seq_ck_r;
+  logic                            vt_r;  // tentative slots staged in the open flit
+  logic                            ends_tent_r;
+  logic  [     CNT_W-1:0]          mask_cnt_c;
 
   // Staging position of a slot of rank k behind fill f: (f + k) mod SPR.
   function automatic fill_t stg_pos(fill_t f, fill_t k);
@@ -155,20 +192,65 @@ module gys_rx_buf_stage #(
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
+  always_comb begin : c_mask_cnt
+    mask_cnt_c = '0;
+    for (int unsigned p = 0; p < SPR; p++) begin
+      mask_cnt_c = mask_cnt_c + cnt_t'(i_mask[p]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r <= '0;
       len_r  <= '0;
+      seq_r  <= '0;
+    end else if (i_trunc) begin
+      fill_r <= fill_ck_r;
+      len_r  <= len_ck_r;
+      seq_r  <= seq_ck_r;
     end else if (i_fire) begin
       fill_r <= i_fill_nxt;
       len_r  <= len_nxt;
+      seq_r  <= seq_r + seq_t'(mask_cnt_c);
     end
   end
 
   // Staged slot data: datapath, no reset (positions at or above the fill are unused).
   always_ff @(posedge i_clk) begin
-    if (i_fire) begin
+    if (i_trunc) begin
+      stg_r <= stg_ck_r;
+    end else if (i_fire) begin
       stg_r <= stg_nxt;
+    end
+  end
+
+  // Checkpoint (cut-through): follows the staging state while no flit is open, so at the open
+  // flit's first entry it holds the state before that entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_ck_r <= '0;
+      len_ck_r  <= '0;
+      seq_ck_r  <= '0;
+    end else if (i_ck_en) begin
+      fill_ck_r <= fill_r;
+      len_ck_r  <= len_r;
+      seq_ck_r  <= seq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ck_en) begin
+      stg_ck_r <= stg_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vt_r <= 1'b0;
+    end else if (i_trunc || i_commit) begin
+      vt_r <= 1'b0;
+    end else if (i_fire && i_tent && (i_mask != '0)) begin
+      vt_r <= 1'b1;
     end
   end
 
@@ -178,33 +260,72 @@ module gys_rx_buf_stage #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ends_r    <= '0;
-      len_err_r <= 1'b0;
+      ends_r      <= '0;
+      ends_tent_r <= 1'b0;
+      len_err_r   <= 1'b0;
     end else begin
-      ends_r    <= ends_nxt;
-      len_err_r <= len_err_nxt;
+      ends_r      <= ends_nxt;
+      ends_tent_r <= i_fire && i_tent;
+      len_err_r   <= len_err_nxt;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Pending full pages
+  // Pending full pages: a two-entry first-word fall-through queue (flops) whose youngest
+  // pend_tcnt_r entries are tentative; the truncation removes them. Full means not ready,
+  // whatever the pop (as gys_fifo).
   // ---------------------------------------------------------------------------------------
-  gys_fifo #(
-      .WIDTH(PREC_W),
-      .DEPTH(PEND_DEPTH)
-  ) u_pend (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_flush   (1'b0),
-      .i_wr_valid(i_fire && i_cmp),
-      .o_wr_ready(pend_wr_ready),
-      .i_wr_data (page),
-      .o_rd_valid(pend_rd_valid),
-      .i_rd_ready(i_pend_pop),
-      .o_rd_data (o_pend_data),
-      .o_level   (pend_level)
-  );
+  assign pend_wr_ready = (pend_level != lvl_t'(PEND_DEPTH));
+  assign pend_rd_valid = (pend_level != '0);
+  assign pend_push     = i_fire && i_cmp && pend_wr_ready;
+  assign pend_pop      = i_pend_pop && pend_rd_valid;
 
+  always_comb begin : c_pend
+    pend_level_nxt = pend_level + lvl_t'(pend_push) - lvl_t'(pend_pop);
+    pend_tcnt_nxt  = pend_tcnt_r;
+    if (pend_pop && (pend_tcnt_r == pend_level)) begin
+      pend_tcnt_nxt = pend_tcnt_nxt - lvl_t'(1);
+    end
+    if (i_commit) begin
+      pend_tcnt_nxt = '0;
+    end else if (pend_push && i_tent) begin
+      pend_tcnt_nxt = pend_tcnt_nxt + lvl_t'(1);
+    end
+    if (i_trunc) begin
+      pend_level_nxt = pend_level - pend_tcnt_r;
+      pend_tcnt_nxt  = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_level  <= '0;
+      pend_tcnt_r <= '0;
+      pend_hd_r   <= 1'b0;
+    end else begin
+      pend_level  <= pend_level_nxt;
+      pend_tcnt_r <= pend_tcnt_nxt;
+      if (pend_pop) begin
+        pend_hd_r <= !pend_hd_r;
+      end
+    end
+  end
+
+  // Page data: datapath, read only below the level.
+  always_ff @(posedge i_clk) begin
+    if (pend_push) begin
+      pend_mem_r[pend_hd_r^(pend_level!=lvl_t'(0))] <= page;
+    end
+  end
+
+  assign o_pend_data   = pend_mem_r[pend_hd_r];
+  assign o_pend_tent   = pend_rd_valid && (pend_tcnt_r == pend_level);
+  assign o_pend_tcnt   = pend_tcnt_r;
+  assign o_seq         = seq_r;
+  assign o_cp_seq      = seq_ck_r;
+  assign o_cp_fill     = fill_ck_r;
+  assign o_vt          = vt_r;
+  assign o_ends_tent   = ends_tent_r;
   assign o_pend_valid  = pend_rd_valid;
   assign o_pend_full   = !pend_wr_ready;
   assign o_pend_empty  = !pend_rd_valid;
@@ -244,6 +365,19 @@ module gys_rx_buf_stage #(
   a_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pend_level) <= PEND_DEPTH)
   else $error("gys_rx_buf_stage: pending level out of range");
+
+  a_tcnt_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_tcnt_r <= pend_level)
+  else $error("gys_rx_buf_stage: more tentative pending pages than pending pages");
+
+  a_trunc_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trunc |-> !i_fire && !i_pend_pop)
+  else $error("gys_rx_buf_stage: truncation with an entry or a pop");
+
+  // Tentative pages exist only while tentative slots are staged in the open flit.
+  a_tent_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_tcnt_r != '0) |-> vt_r)
+  else $error("gys_rx_buf_stage: tentative pending page with no tentative slot");
 `endif
 
 endmodule
