@@ -83,8 +83,12 @@ commit point are *tentative*. Tentative slots always are the youngest slots of e
   tentative grant count is cleared. Rollback takes a bounded number of cycles (at most
   ``NUM_PAGES_FLIT + 2``, where ``NUM_PAGES_FLIT = ceil((SLOTS_PER_FLIT + NUM_VCS * (SPR - 1))
   / SPR)`` is the most pages one flit can fill: 10 at SOCKET, 15 at TESTCHIP), with no loop or
-  search over the buffer's pages (the unit keeps the pages the open flit took); ``o_slot_ready`` is low while it lasts. The free count after the rollback
-  equals the free count at the flit's first entry plus the pages egress freed since.
+  search over the buffer's pages (the unit keeps the pages the open flit took); ``o_slot_ready``
+  is low while it lasts. The free count after the rollback equals the free count at the flit's
+  first entry plus the pages egress freed since, less those of them that the open flit had
+  taken: a page of the open flit that egress read (or copied from the pending queue) before the
+  rollback is free already, and the rollback returns only the open flit's pages egress has not
+  freed.
 * **Egress.** A beat of a message's slots that does not hold the message's end slot leaves as
   soon as its slots are in the slot queue, tentative or not; the beat that holds the end slot
   (TLAST) is formed only when that slot is committed. So no TLAST beat leaves while a flit

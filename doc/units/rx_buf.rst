@@ -24,6 +24,7 @@ Module                       Function
 ``gys_rx_buf_bank``          page RAM banks, bank writer, per-bank read arbiters
 ``gys_rx_buf_free``          free list of pages, one queue per bank
 ``gys_rx_buf_plist``         per-VC page lists: head/tail registers, link RAM, head queues
+``gys_rx_buf_rb``            cut-through: rollback sequencer and the open flit's page log
 ``gys_rx_buf_egress``        one per VC: fetcher, slot queue, realigner, AXI4-Stream master
 ===========================  ==================================================================
 
@@ -42,8 +43,13 @@ Structures
 * **Per-VC page lists**: head and tail page registers, a chain count, and a next-page link RAM
   (``gys_ram_1r1w``, NUM_PAGES x page-number bits: 512 x 9 at SOCKET). The chain feeds a
   four-entry head queue of page numbers per VC (flops) that the fetcher reads.
-* **Per-VC egress**: a slot queue of ``4 x SPR`` slot records (16 at SOCKET, 4 at TESTCHIP,
-  flops: 2,080 bits per VC at SOCKET), the beat register, a count of whole messages stored.
+* **Per-VC egress**: a slot queue of ``max(4 x SPR, 8)`` slot records (16 at SOCKET, 8 at
+  TESTCHIP, flops: 2,080 bits per VC at SOCKET; store-and-forward uses ``4 x SPR`` of them, so
+  4 at TESTCHIP as before), the beat register, a count of whole messages stored.
+* **Cut-through state** (section "Cut-through"): per VC a checkpoint of the staging row, fill,
+  open-message length and slot count (SPR x 130 + 18 flops: 538 per VC at SOCKET), the tail
+  checkpoint of the page list, counts of tentative slots, pages and ends; the page log of
+  ``NUM_PAGES_FLIT`` entries (VC, page, rank: 10 x 16 flops at SOCKET, 15 x 12 at TESTCHIP).
 
 A VC holding *n* slots uses at most ``ceil(n / SPR)`` pages, which is within the required
 ``ceil(n / SPR) + 1``: the partial tail page lives in the staging flops and uses no page, and a
@@ -151,6 +157,110 @@ Per VC (``gys_rx_buf_egress``):
   under TREADY, independent of every other VC. ``o_freed_slots[v]`` counts the slots of a beat
   one cycle after its transfer (the space is released when the slot leaves the unit).
 
+Cut-through
+-----------
+
+Receive rules of the *Cut-through receive with late poison* page, section "Receive buffer in
+cut-through"; the mode is ``i_cut_thru`` (stable while the link is up). In store-and-forward
+every entry control is forced to zero at the input register and all of the state below stays
+idle, so the unit behaves as described above.
+
+*Terms.* The *open flit* is the flit whose tentative entries have passed and whose verdict entry
+has not. Tentative slots are always the youngest of each VC, so every structure holds a VC's
+tentative slots at its young end, and a rollback only cuts each one back to the VC's *commit
+point*, the VC's slot count at the open flit's first entry (per VC the stages count the slots
+staged, the egress the slots pushed into its slot queue, both modulo ``2^SEQ_W``,
+``SEQ_W = log2(NUM_PAGES x SPR) + 2``).
+
+**Tentative state.**
+
+* Router: the open-flit flag and its ``flit_tgl``; per VC the tentative count (slots of the open
+  flit admitted, at most ``SLOTS_PER_FLIT``) and a checkpoint of the fill. ``received`` counts
+  the admitted slots, tentative ones included, so the grant check counts the open flit's slots
+  against the room (a flit never exceeds the grants); ``o_rcvd_slots[v]`` reports nothing for a
+  tentative entry and, at the good verdict entry's decision, the tentative count plus the
+  verdict entry's own slots (one cycle, ``RX_CNT_W`` bits).
+* Stage 2, per VC: the checkpoint (staging row, fill, open-message length, slot count), which
+  follows the live state in every cycle in which no flit is open in stage 2, so that at the open
+  flit's first entry it holds the state before it; a flag "tentative slots staged"; the count of
+  tentative pages in the two-page pending queue (its youngest entries: the queue is a small flop
+  queue of the stage, no longer ``gys_fifo``).
+* Page lists, per VC: a tail checkpoint, following the tail while the VC has no tentative page
+  written, so it holds the last page written before the open flit's first tentative one. The
+  head queues are flop queues of the module that can drop their youngest entries.
+* Egress, per VC: the counts of committed and of tentative message ends, the slot count of the
+  queue, the *kept* slots (slots of the message being delivered below the read pointer), a flag
+  "a beat of the message being delivered is loaded" and the abort flag.
+
+**The open flit's page log** (``gys_rx_buf_rb``): every page the bank writer writes from a
+pending page marked tentative is logged with its VC and its rank among the VC's tentative pages,
+and counted per VC. One flit fills at most ``NUM_PAGES_FLIT = ceil((SLOTS_PER_FLIT + NUM_VCS x
+(SPR - 1)) / SPR)`` pages (10 at SOCKET, 15 at TESTCHIP), the log depth. A page the egress copies
+from the pending queue is never written and never logged.
+
+**Commit.** The good verdict entry passes the router (report to gys_credit, counts cleared) and,
+when it leaves stage 2, commits everything: the stages' flags and tentative page counts clear,
+the log clears, the egress counts its tentative ends as committed in that same cycle (a TLAST
+beat waiting for them is loaded at that edge), and the checkpoints follow again from the next
+cycle. The verdict entry's own slots are staged as committed.
+
+**Rollback sequence.** The router asks for a rollback when its entry is a bad verdict entry, a
+tentative entry of the other ``flit_tgl`` (the verdict was lost) or when a link reset is applied,
+each with the flit open (a good verdict entry of the open flit in the router during a link reset
+passes and commits instead). The entry holds in the router and ``o_slot_ready`` is low from that
+cycle on. In the cycle stage 2 can empty (it holds at most the open flit's last entry) the
+rollback starts (cycle *A*); then:
+
+1. *A + 1*, truncation. The fetchers, the bank writer and the page-list moves are stopped from
+   this cycle to the end, so the pages a VC holds in its list and head queue (``o_total``) are
+   stable. At its edge every unit cuts back at once: the router restores the fills and gives
+   the tentative count back to the remaining grant (not after a link reset in the flit, which
+   cleared the counts); each stage restores its checkpoint and drops its tentative pending
+   pages; each VC drops ``min(logged pages, pages held)`` youngest pages from its list (from the
+   chain, whose tail goes back to the tail checkpoint, then from the head queue: a logged page
+   the list no longer holds was read, and freed, by egress); each egress cuts its queue at the
+   commit point (the read returning in this cycle included) and sets its fetch offset to the
+   slots of the restored tail page that its queue holds. The pages returned (pending ones and
+   dropped ones) go to the router's free count in this cycle.
+2. *A + 2* on, the log walk: one log entry per cycle, and the entries each VC dropped (rank at
+   or above ``logged - dropped``) go back to their bank's free list (no read is made meanwhile,
+   so each bank takes the free). The walk takes ``max(n, 1)`` cycles for ``n`` logged pages.
+3. The cycle after the walk the router decides again: a bad verdict entry leaves with nothing
+   admitted, a lost verdict's entry opens the next flit; a tentative entry in the router during
+   a link reset is dropped.
+
+``o_slot_ready`` is low from *A* to the walk's last cycle, ``2 + max(n, 1)`` cycles: at most
+``NUM_PAGES_FLIT + 2`` (12 at SOCKET, 17 at TESTCHIP), plus the cycles stage 2 waits for its
+pending queue before *A* (none unless the writer is behind). No loop or search over the pages:
+the walk reads the log only. The walk's minimum of one cycle lets the returned pages reach the
+router's free count (registered, two cycles) before the next decision.
+
+*Free count.* The rollback returns exactly the open flit's pages that egress has not freed, so
+the free count after it is the free count at the flit's first entry plus the pages egress freed
+since less those of them that the flit had taken (the page of the open flit that egress read
+before the rollback is not returned twice); assertion ``a_rb_free_count``, which counts the
+frees per VC in order, and ``a_rb_um`` on the router's count.
+
+**Egress hold.** A beat without an end slot is formed as soon as its slots are in the slot queue,
+tentative or not; the beat with the end slot only while a committed end waits (committed ends are
+older than tentative ones, so the oldest end in the queue is then committed). The slots of the
+message being delivered stay in the queue (kept) until its TLAST beat is loaded; the slot queue
+(``max(4 x SPR, 8)``) holds them and at least one page beside them. Its slots are reported in
+``o_freed_slots`` the cycle after the good TLAST beat transfers (at most five). Pages are still
+freed when read.
+
+**Abort and redelivery.** At the truncation, a VC whose message being delivered has a beat
+loaded, whose end is not committed and which has tentative slots staged (so the rollback removes
+slots of that message) rewinds its read pointer to the message's first kept slot and sets the
+abort flag. A beat in the beat register is not withdrawn: when it transfers (or at once if the
+register is empty), the abort beat is loaded: TLAST 1, TUSER 1, TKEEP and TDATA zero; it frees
+nothing, is not a message out, and pulses ``o_evt_abort[v]`` the cycle after its transfer. The
+message then leaves again from its first slot: its committed part is in the queue, the rest comes
+with the replay. A message whose first beat is presented but has not transferred at the rollback
+takes the abort beat after that beat too. A VC with nothing removed, or whose message had not
+begun, sees no abort.
+
+
 Page lists
 ----------
 
@@ -176,6 +286,11 @@ From the edge that accepts an entry to TVALID (idle buffer, measured): 5 cycles 
 whose end stays in the partial tail page (staging copy), 9 cycles at SOCKET and 8 at TESTCHIP
 for one read from a page. A page read granted in cycle *t* is in the slot queue at *t+2* and on
 the port at *t+3*.
+
+Cut-through: a TLAST beat whose slots are in the slot queue and whose end waits for the good
+verdict entry is loaded at the edge where that entry leaves stage 2: TVALID 2 cycles after the
+edge that accepts the verdict entry, the transfer (TREADY high) 3 cycles after the cycle in which
+it is accepted (rx_path ``ct_latency``, both configurations: 3 core cycles).
 
 Rates (smoke bench, SOCKET unless noted)
 ----------------------------------------
@@ -238,6 +353,23 @@ Choices where the specification is silent
   same cycle.
 * **Freed-slot timing.** ``o_freed_slots`` counts slots when their beat transfers; pages are
   returned earlier (when read), so the buffer always has at least the space gys_credit counts.
+* **Cut-through, a bad verdict with no flit open** (the flit's only entry is its verdict entry):
+  the entry's slots are dropped in the router without a rollback sequence (nothing is
+  tentative).
+* **Cut-through, link reset.** A tentative entry in the router while the link reset is applied
+  is dropped (its flit can no longer get a verdict); a good verdict entry of the open flit there
+  passes and commits (it was taken before the reset); with the flit open otherwise, the rollback
+  runs while the reset is applied. If a link reset cleared ``received`` since the open flit's
+  first entry, the truncation gives nothing back to it.
+* **Cut-through, a first beat presented but not transferred at its message's rollback** is not
+  withdrawn and takes the abort beat after its transfer (the page leaves open whether it may go
+  on as the redelivery's first beat instead; this unit does not do that).
+* **Cut-through events.** ``o_evt_msg_out`` counts good TLAST beats only (not abort beats);
+  ``o_evt_len_err`` pulses when a fifth slot without EOM is staged, tentative or not, so a
+  length error of slots rolled back later is also counted.
+* **Cut-through, fetches during a rollback.** Every fetcher, the bank writer and the page-list
+  moves stop for the rollback (at most ``NUM_PAGES_FLIT + 1`` cycles); beats already in the slot
+  queues keep leaving, but for the truncation cycle.
 * **Slot tags of VC at or above NUM_VCS** are not expected (gys_rx_check drops such flits); such
   a slot matches no VC and is ignored (assertion ``a_vc_range``).
 
@@ -245,29 +377,49 @@ Assertions
 ----------
 
 * ``gys_rx_buf``: input entry held until taken (but in a link reset, which clears the
-  lane-to-core FIFO); a stall only with a page waiting; one pending
-  page popped per cycle.
+  lane-to-core FIFO); a stall only with a page waiting; one pending page popped per cycle; no
+  rollback state in store-and-forward; after a rollback the free count equals the free count at
+  the open flit's first entry plus the pages egress freed since that the flit had not taken
+  (``a_rb_free_count``, from a shadow count of pages per VC), and the router's count of
+  uncommitted pages agrees with it (``a_rb_um``).
 * ``gys_rx_buf_route``: slot VC in range; uncommitted pages never above the reset value; at most
   ``min(SPR, NUM_VCS)`` pages fill per entry; an old entry stays until it advances or is
   dropped, and is stored only while the link reset is applied; per VC the
   room within 0..1023, the current grant less ``received`` within 0..1023 outside the link
-  reset (no slot stored beyond the grant), and the slots stored in an entry within the room.
+  reset (no slot stored beyond the grant), and the slots stored in an entry within the room;
+  cut-through: only good verdict entries pass, a rollback is asked for only with the flit open,
+  no entry passes while one is due, the tentative count within one flit's slots, no tentative
+  state in store-and-forward.
 * ``gys_rx_buf_stage``: no push into a full pending queue; router fill equals the staging fill;
   page completion matches the slot count; open message below five slots; pending pop only when
-  valid; level in range.
+  valid; level in range; tentative pending pages within the level and only with tentative slots
+  staged; no entry or pop at a truncation.
 * ``gys_rx_buf_bank``: one write per cycle; pop only of a valid pending page; read grants only to
   requests; never a read and a write of one bank in a cycle; the writer waits at most one cycle
-  in a row while a page is free.
+  in a row while a page is free; no write or read while a rollback runs; a page-walk free never
+  with a read of its bank.
 * ``gys_rx_buf_free``: allocation only from a bank with a free page; no free into a full queue;
   free pages never above the bank size; a shadow map of pages in use: no double allocation, no
-  double free.
+  double free (which also covers the page walk's frees).
 * ``gys_rx_buf_plist``: moves only into a head queue with room; pops only when valid; one link
   read per cycle; chain never longer than the buffer; a head not held in its register is coming
-  back from the link RAM; head-queue level in range.
-* ``gys_rx_buf_egress``: AXI payload held until the transfer; slot queue never over- or
-  under-flows; read grant only on a request and the request held until granted; staging copy
-  never with a read; message end only with a stored message; full TKEEP on beats before the last;
-  TUSER only with TLAST.
+  back from the link RAM; head-queue level in range; no append, move or pop at a truncation, and
+  no VC truncated by more pages than it holds.
+* ``gys_rx_buf_rb``: the log never holds more than ``NUM_PAGES_FLIT`` pages; a rollback starts
+  only when none runs; no page written while one runs; the rollback, its start cycle included,
+  lasts at most ``NUM_PAGES_FLIT + 2`` cycles (``a_rb_len``); the walk frees exactly the pages
+  the truncation dropped.
+* ``gys_rx_buf_egress``: AXI payload held until the transfer; slot queue (kept slots included)
+  never over- or under-flows; read grant only on a request and the request held until granted
+  (but for a rollback); staging copy never with a read; message end only with a stored
+  (committed) message; full TKEEP on beats before the last; TUSER only with TLAST; cut-through:
+  no TLAST beat but the abort beat transfers while its end slot is at or above the commit point
+  of an open flit holding tentative slots of the VC (``a_ct_tlast_committed``); the abort beat
+  only after a beat of its message has transferred (``a_ct_abort_sent``) and in its fixed form;
+  nothing freed but at a good TLAST transfer (``a_ct_freed_tlast``: the slots of an incomplete
+  message are never released); a truncation removes popped slots only of a begun message and
+  never sets the fetch offset beyond the restored fill; no fetch during a rollback; the queue
+  never ahead of the slots staged.
 
 Reset
 -----
@@ -277,10 +429,14 @@ tags, ``received`` and the room of the grant check (both also cleared by the lin
 old-entry flag, the received-slot report, the stage-2 registers, fills, open-message lengths, counts
 and events, the pending queues, free-list counters and queues, page-list counts and head flags, the
 fetcher's offset and read-return state, the slot-queue pointers and occupancy, the stored-message
-count, TVALID, TKEEP, TLAST, TUSER and the beat length. ``o_m_tvalid`` is also masked by ``i_rst_n``
-itself, so it is low in every cycle the reset is asserted, including those before the first reset
-edge. Left without reset (datapath, read only where a reset counter marks it valid): slot data and
-the framing bits stored beside it (staging rows, pending pages, slot queues, RAM banks), page
-numbers in the head and tail registers, head queues and the link RAM, the input data register and
-TDATA. All assertions are disabled while ``i_rst_n`` is low and read no datapath state that a reset
-counter does not qualify, so none fires from the random state before the first reset.
+count, TVALID, TKEEP, TLAST, TUSER and the beat length; in cut-through also the input entry control,
+the open-flit flags, the tentative counts, the fill, length and slot-count checkpoints, the
+tentative pending and page counts, the log count, the rollback state, the egress slot count, kept
+slots, tentative ends, begun and abort flags and the abort-beat flag. ``o_m_tvalid`` is also masked
+by ``i_rst_n`` itself, so it is low in every cycle the reset is asserted, including those before the
+first reset edge. Left without reset (datapath, read only where a reset counter marks it valid):
+slot data and the framing bits stored beside it (staging rows, pending pages, slot queues, RAM
+banks), page numbers in the head and tail registers, head queues, the tail checkpoints, the page log
+and the link RAM, the staging-row checkpoints, the input data register and TDATA. All assertions are
+disabled while ``i_rst_n`` is low and read no datapath state that a reset counter does not qualify,
+so none fires from the random state before the first reset.

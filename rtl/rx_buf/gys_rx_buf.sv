@@ -372,10 +372,12 @@ module gys_rx_buf #(
   // A rollback returns its tentative pages (pending ones and those its page walk frees) to the
   // free count at its truncation, when no page is read or copied.
   always_comb begin : c_rb_ret
-    rb_ret_all = FREE_W'(rb_ret);
+    int unsigned t;
+    t = int'(rb_ret);
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      rb_ret_all = rb_ret_all + FREE_W'(pend_tcnt[v]);
+      t = t + int'(pend_tcnt[v]);
     end
+    rb_ret_all = FREE_W'(t);
   end
 
   assign freed_pages = rb_trunc ? rb_ret_all : (bank_freed + take_cnt);
@@ -570,7 +572,7 @@ module gys_rx_buf #(
       end
       fc_r <= f;
       if (s2_fire && s2_tent && !open2_r) begin
-        fc0_r <= fc_r + int'($countones(vfree));
+        fc0_r <= fc_r + $countones(vfree);
         eg_r  <= 0;
       end else begin
         eg_r <= e;
@@ -583,7 +585,7 @@ module gys_rx_buf #(
       rb_busy_q && !rb_busy |-> (fc_r == fc0_r + eg_r))
   else
     $error(
-        "gys_rx_buf: free count %0d after a rollback, %0d at the flit's first entry and %0d freed since",
+        "gys_rx_buf: free count %0d after a rollback, %0d at the first entry, %0d freed since",
         fc_r,
         fc0_r,
         eg_r

@@ -554,7 +554,8 @@ module gys_rx_buf_route #(
   else $error("gys_rx_buf_route: entry advanced while a rollback is due");
 
   a_sf_no_tent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_thru |-> (tcnt_r == '0) && !open_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_cut_thru |-> (tcnt_r == '0) && !open_r)
   else $error("gys_rx_buf_route: tentative state in store-and-forward");
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk
