@@ -317,6 +317,33 @@ per cycle out, 5 cycles. With the grant check all its runs pass in both configur
 ``overrun`` test included (at TESTCHIP the rule-breaking VC sent 455 slots on 29 granted: 29
 stored, 426 overrun events; the other VC was never dropped).
 
+Cut-through figures (rx_path bench, the ``ct_*`` runs of ``RUN_SET=regress dv/bin/run_tests
+rx_path``, seeds 1 to 3, this version; SOCKET / TESTCHIP):
+
+==================================================  ==================  ==================
+Figure                                              SOCKET              TESTCHIP
+==================================================  ==================  ==================
+verdict entry accepted to TLAST transfer            3 core cycles       3 core cycles
+first beat out before the verdict (24 cycles lag)   18 cycles at least  19 cycles at least
+input, every verdict good                           1.000 entry, 3.750  1.000 entry, 0.938
+                                                    slots per cycle     slot per cycle
+``o_slot_ready`` high, offered cycles               100 %               100 %
+egress, 80-byte messages on all VCs                 1.500 beats/cycle   0.938 beats/cycle
+egress, one VC                                      1.000 beat/cycle    0.923 beat/cycle
+``o_slot_ready`` low in a row (``ct_abort``)        3 cycles            12 cycles
+longest rollback, start cycle included (bound)      5 cycles (12)       17 cycles (17)
+most pages in the page log at a rollback            3                   15
+rollbacks in the runs                               11,763              2,959
+==================================================  ==================  ==================
+
+At TESTCHIP the input carries at most 15 slots in 16 entries in cut-through (the verdict entry of
+each flit), which bounds the egress there. The last three rows were counted with a temporary
+count in ``gys_rx_buf_rb`` over those runs (not kept in the source); ``a_rb_len`` checks the
+bound in every run. No run at SOCKET filled more than 3 pages in one flit, so the 12-cycle bound
+was not approached there. All 92 lines of the rx_path runs pass but ``reset_entry`` seed 2 at
+SOCKET (a ``regress`` line, store-and-forward), which fails with the same message at the same
+cycle on the version before cut-through (a stimulus case the seed does not reach).
+
 Choices where the specification is silent
 -----------------------------------------
 
