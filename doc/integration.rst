@@ -357,7 +357,7 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
                                          WC / BC         WC / BC
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
-gys_credit    4,260   571.6       43.0%  -48.2 / 106.5   89.4 / 17.6     0    0
+gys_credit    4,206   572.2       42.2%  82.0 / 251.0    71.3 / 9.2      0    0
 gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0
@@ -370,18 +370,19 @@ repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a
 its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
 shared machine's cores (load average 10 to 22).
 
-``gys_credit`` is the second attempt, after the credit loop was registered (hold margin
-20 ps): WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
+``gys_credit`` passes in its third attempt (the RTL and unit SDC of commit b45edb0, hold
+margin 10 ps, 1 h 26 min on the shared machine): the unit SDC now takes the output delay of
+``o_avail`` down by the unit's clock insertion delay (154 ps, the figure of its second layout),
+which the capturing flops of ``gys_tx_qos`` share on the one core clock tree; every other port
+keeps its share. The second attempt, after the credit loop was registered (hold margin
+20 ps), had WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
 unit's clock insertion delay (154 ps, propagated clock at the launch, none at the port's
 external capture) and the flop's clock-to-output (114 ps) against the 15 % that the SDC gives a
 registered driver (300 ps less the 50 ps uncertainty). The first attempt missed by -219.5 ps on
 the credit loop itself (an 11-bit subtract, the arbitration and an 11-bit add in one cycle);
 that loop now meets before placement: ``gys_credit`` +33.3 ps and ``gys_tx_qos`` +19.2 ps
 (OpenROAD, WC, fanout buffered, no wires), and ``gys_flit_pack``'s registered message ready
-+143.4 ps on that port (+107.2 ps its worst path, 68,052 cells; -243.2 ps before). What would
-close the miss: a registered-driver share that counts the clock insertion delay the far unit
-sees as well (both units sit on one core clock tree), or a port budget set from the insertion
-delay of the laid-out units; not done.
++143.4 ps on that port (+107.2 ps its worst path, 68,052 cells; -243.2 ps before).
 
 Units not laid out to the end (``make pnr``, the hold margins of ``syn/pnr.mk``): with a 20 ps
 margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stopped at the
