@@ -75,6 +75,9 @@ module gys_regs #(
     input  logic                                    i_ts_wrap,
     output gys_pkg::replay_cfg_t                    o_replay_cfg,
     output gys_pkg::lane_cfg_t                      o_lane_cfg,
+    // Receive mode (RX_CTRL.CUT_THROUGH, link reset): lane domain, then core domain
+    output gys_pkg::rx_mode_e                       o_rx_mode,
+    output logic                                    o_cut_thru,
     // Status: lane domain, then core domain
     input  gys_reg_pkg::lane_status_t               i_lane_status,
     input  gys_reg_pkg::core_status_t               i_core_status,
@@ -187,6 +190,7 @@ module gys_regs #(
   reg_data_t                        irq_wmask;
   irq_vec_t                         irq_raw;
   irq_vec_t                         irq_en;
+  logic                             cut_thru;
 
   // ---------------------------------------------------------------------------------------
   // APB domain: slave, register file, injection generator, link controls
@@ -329,12 +333,16 @@ module gys_regs #(
       .o_qos_cfg        (o_qos_cfg),
       .o_pack_cfg       (o_pack_cfg),
       .o_credit_cfg     (o_credit_cfg),
+      .o_cut_thru       (cut_thru),
       .i_clk_lane       (i_clk_lane),
       .i_rst_lane_n     (i_rst_lane_n),
       .i_link_rst_lane_n(i_link_rst_lane_n),
       .o_replay_cfg     (o_replay_cfg),
-      .o_lane_cfg       (o_lane_cfg)
+      .o_lane_cfg       (o_lane_cfg),
+      .o_rx_mode        (o_rx_mode)
   );
+
+  assign o_cut_thru = cut_thru;
 
   // ---------------------------------------------------------------------------------------
   // Core domain: request path, STATUS and IRQ registers
@@ -390,6 +398,7 @@ module gys_regs #(
       .i_lane_status  (lane_status_core),
       .i_prbs_cnt     (prbs_cnt),
       .i_core_status  (i_core_status),
+      .i_cut_thru     (cut_thru),
       .o_frame_err_clr(o_frame_err_clr),
       .o_prbs_clr     (prbs_clr),
       .i_prbs_clr_busy(prbs_clr_busy),

@@ -7,13 +7,16 @@
 //             returned its acknowledge (the destination has the set when it does); a GO while
 //             BUSY is ignored and sets IGNORED. Per-field effect: the *apply* fields go to the
 //             units from the applied register; the *link reset* fields (credit reserves and
-//             caps in the core domain, lane enable, AM interval and the FEC offer in the lane
-//             domain) are copied from it only while that domain's link reset is asserted; the
-//             time-slot table is double-buffered: the active table takes the applied one at the
-//             table wrap (i_ts_wrap, given through in the wrap cycle itself) or at once when the
-//             old or the new set has the table disabled.
+//             caps in the core domain, lane enable, AM interval, the FEC offer and the receive
+//             mode in the lane domain) are copied from it only while that domain's link reset is
+//             asserted. The core domain's receive mode is the lane domain's latched one, crossed
+//             by a gys_sync and taken during the core link reset and the MODE_HOLD cycles after
+//             it, so both domains run the same mode. The time-slot table is double-buffered: the
+//             active table takes the applied one at the table wrap (i_ts_wrap, given through in
+//             the wrap cycle itself) or at once when the old or the new set has it disabled.
 // Latency:    a domain switches STAGES+2 of its cycles after GO, plus sampling uncertainty;
-//             BUSY falls STAGES APB cycles after the slower acknowledge.
+//             BUSY falls STAGES APB cycles after the slower acknowledge. o_cut_thru settles at
+//             most MODE_HOLD core cycles after the release of the core link reset.
 // Handshakes: i_go single-cycle pulse; i_ts_wrap single-cycle pulse (core domain).
 module gys_regs_apply #(
     parameter int unsigned NUM_LANES = 8,
@@ -37,12 +40,14 @@ module gys_regs_apply #(
     output gys_pkg::qos_cfg_t         o_qos_cfg,
     output gys_pkg::pack_cfg_t        o_pack_cfg,
     output gys_pkg::credit_cfg_t      o_credit_cfg,
+    output logic                      o_cut_thru,
     // Lane domain: clock, block reset, link reset and the applied values
     input  logic                      i_clk_lane,
     input  logic                      i_rst_lane_n,
     input  logic                      i_link_rst_lane_n,
     output gys_pkg::replay_cfg_t      o_replay_cfg,
-    output gys_pkg::lane_cfg_t        o_lane_cfg
+    output gys_pkg::lane_cfg_t        o_lane_cfg,
+    output gys_pkg::rx_mode_e         o_rx_mode
 );
 
   import gys_regs_pkg::*;
@@ -62,6 +67,16 @@ module gys_regs_apply #(
   localparam ts_table_t TS_RST = ts_table_reset(NUM_VCS);
   localparam int unsigned CORE_W = $bits(core_set_t) + $bits(ts_table_t);
   localparam int unsigned LANE_W = $bits(lane_set_t);
+  // Core cycles after the core link reset in which the crossed receive mode is still taken
+  // (lr_core_dly_r holds that many delayed copies of the link reset). The lane copy changes at
+  // the latest in the edge that releases the lane link reset; that edge and the new mode reach
+  // the core through two synchronizers of the same depth, each with one cycle of sampling
+  // uncertainty, so the mode may arrive one cycle after the release and is taken one cycle
+  // later still. No slot entry reaches the receive buffer that early: after the link reset the
+  // lanes still train.
+  localparam int unsigned MODE_HOLD = 2;
+
+  typedef logic [MODE_HOLD-1:0] hold_t;
 
   // Link-reset fields of each domain.
   typedef struct packed {
@@ -73,6 +88,7 @@ module gys_regs_apply #(
     logic [15:0]                 am_interval;
     logic [gys_pkg::MAX_PHY-1:0] lane_enable;
     logic                        fec_req;
+    gys_pkg::rx_mode_e           rx_mode;
   } lane_lr_t;
 
   // ---------------------------------------------------------------------------------------
@@ -95,6 +111,10 @@ module gys_regs_apply #(
   logic            ts_swap_now;  // at the switch: the old or the new set has the table disabled
   logic            ts_swap_wrap;
   core_lr_t        core_lr_r;
+  logic            cut_thru_sync;  // the lane domain's latched mode, crossed
+  hold_t           lr_core_dly_r;  // the core link reset, 1 to MODE_HOLD cycles late
+  logic            mode_take;  // the core copy of the mode loads
+  logic            cut_thru_r;
 
   logic            lane_valid;
   lane_set_t       lane_data;
@@ -227,10 +247,12 @@ module gys_regs_apply #(
       lane_lr_r.am_interval <= LANE_RST.lane.am_interval;
       lane_lr_r.lane_enable <= LANE_RST.lane.lane_enable;
       lane_lr_r.fec_req     <= LANE_RST.lane.fec_req;
+      lane_lr_r.rx_mode     <= LANE_RST.rx_mode;
     end else if (!i_link_rst_lane_n) begin
       lane_lr_r.am_interval <= lane_set_r.lane.am_interval;
       lane_lr_r.lane_enable <= lane_set_r.lane.lane_enable;
       lane_lr_r.fec_req     <= lane_set_r.lane.fec_req;
+      lane_lr_r.rx_mode     <= lane_set_r.rx_mode;
     end
   end
 
@@ -241,6 +263,40 @@ module gys_regs_apply #(
     o_lane_cfg.lane_enable = lane_lr_r.lane_enable;
     o_lane_cfg.fec_req     = lane_lr_r.fec_req;
   end
+
+  assign o_rx_mode = lane_lr_r.rx_mode;
+
+  // ---------------------------------------------------------------------------------------
+  // Receive mode into the core domain. Taking the lane domain's latched copy, not a core copy
+  // of the applied set, keeps gys_rx_check and gys_rx_buf in one mode even when an apply lands
+  // near the end of a link reset (the two sets cross at different times).
+  // ---------------------------------------------------------------------------------------
+  gys_sync u_mode_sync (
+      .i_clk  (i_clk_core),
+      .i_rst_n(i_rst_core_n),
+      .i_d    (lane_lr_r.rx_mode == gys_pkg::RXM_CUT_THRU),
+      .o_q    (cut_thru_sync)
+  );
+
+  always_ff @(posedge i_clk_core) begin
+    if (!i_rst_core_n) begin
+      lr_core_dly_r <= '0;
+    end else begin
+      lr_core_dly_r <= {lr_core_dly_r[0], i_link_rst_core_n};
+    end
+  end
+
+  assign mode_take = !i_link_rst_core_n || (lr_core_dly_r != '1);
+
+  always_ff @(posedge i_clk_core) begin
+    if (!i_rst_core_n) begin
+      cut_thru_r <= (LANE_RST.rx_mode == gys_pkg::RXM_CUT_THRU);
+    end else if (mode_take) begin
+      cut_thru_r <= cut_thru_sync;
+    end
+  end
+
+  assign o_cut_thru = cut_thru_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -264,6 +320,15 @@ module gys_regs_apply #(
       i_link_rst_lane_n
   ) |-> $stable(
       lane_lr_r
+  ));
+
+  // The core copy of the receive mode changes only during the core link reset and the
+  // MODE_HOLD cycles after it.
+  a_core_mode_hold :
+  assert property (@(posedge i_clk_core) disable iff (!i_rst_core_n) $past(
+      !mode_take
+  ) |-> $stable(
+      cut_thru_r
   ));
 
   // The active table changes only at a wrap or at a switch with the table disabled.

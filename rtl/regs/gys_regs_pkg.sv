@@ -12,7 +12,7 @@ package gys_regs_pkg;
   import gys_reg_pkg::*;
 
   localparam int unsigned WORD_W = 6;  // word index inside a 256-byte block
-  localparam int unsigned TUNE_WORDS = 49;  // TUNE words 0x100..0x1C0
+  localparam int unsigned TUNE_WORDS = 50;  // TUNE words 0x100..0x1C4
   localparam int unsigned TS_ENTRIES = gys_pkg::TS_ENTRIES;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -51,6 +51,7 @@ package gys_regs_pkg;
   localparam int unsigned TW_CREDIT_RESERVE0 = 32;  // + vc
   localparam int unsigned TW_CREDIT_CAP0 = 40;  // + vc
   localparam int unsigned TW_FEC_CTRL = 48;
+  localparam int unsigned TW_RX_CTRL = 49;
 
   // FEC_CTRL fields
   localparam int unsigned FEC_REQ_BIT = 0;
@@ -58,6 +59,9 @@ package gys_regs_pkg;
   localparam int unsigned FEC_WIN_W = 5;
   localparam int unsigned FEC_THR_LSB = 16;
   localparam int unsigned FEC_THR_W = 16;
+
+  // RX_CTRL fields
+  localparam int unsigned RX_CUT_BIT = 0;  // CUT_THROUGH: receive mode, gys_pkg::rx_mode_e
 
   // Word indexes, INJ block
   localparam word_t IW_CTRL = 6'd0;
@@ -155,6 +159,7 @@ package gys_regs_pkg;
         m = (ones(FEC_THR_W) << FEC_THR_LSB) | (ones(FEC_WIN_W) << FEC_WIN_LSB) |
             (32'h1 << FEC_REQ_BIT);
       end
+      TW_RX_CTRL:       m = 32'h1 << RX_CUT_BIT;
       default: begin
         m = '0;
         if ((w >= TW_QOS_RATE0) && (w < TW_QOS_RATE0 + num_vcs)) m = 32'h0FFF_FFFF;
@@ -204,6 +209,7 @@ package gys_regs_pkg;
         v[FEC_WIN_LSB+:FEC_WIN_W] = l.fec_unc_win;
         v[FEC_THR_LSB+:FEC_THR_W] = l.fec_unc_thresh;
       end
+      TW_RX_CTRL:       v[RX_CUT_BIT] = 1'(gys_pkg::RXM_STORE_FWD);
       default: begin
         for (int unsigned k = 0; k < gys_cfg_pkg::MAX_VCS; k++) begin
           if (w == TW_QOS_RATE0 + k) v = {4'd0, q.tb_depth[k], q.tb_rate[k]};
@@ -237,9 +243,12 @@ package gys_regs_pkg;
     gys_pkg::credit_cfg_t                  credit;
   } core_set_t;
 
+  // Lane domain; the receive mode is a link-reset field, latched here and taken by the core
+  // domain from this domain's latched copy (gys_regs_apply).
   typedef struct packed {
     gys_pkg::replay_cfg_t replay;
     gys_pkg::lane_cfg_t   lane;
+    gys_pkg::rx_mode_e    rx_mode;
   } lane_set_t;
 
   typedef reg_data_t [TUNE_WORDS-1:0] tune_words_t;
@@ -303,6 +312,7 @@ package gys_regs_pkg;
     l.lane.fec_req = t[TW_FEC_CTRL][FEC_REQ_BIT];
     l.lane.fec_unc_win = t[TW_FEC_CTRL][FEC_WIN_LSB+:FEC_WIN_W];
     l.lane.fec_unc_thresh = t[TW_FEC_CTRL][FEC_THR_LSB+:FEC_THR_W];
+    l.rx_mode = gys_pkg::rx_mode_e'(t[TW_RX_CTRL][RX_CUT_BIT]);
     return l;
   endfunction
 

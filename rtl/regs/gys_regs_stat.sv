@@ -1,14 +1,14 @@
 // gys_regs_stat: core-domain registers of gys_regs: the STATUS and IRQ blocks.
 //
-// Function:   serves one request at a time from the core-domain request path. The address
-//             is decoded and registered in the request cycle; the next cycle reads the word
-//             (lane-status snapshot, PRBS error counters, core status, interrupt registers)
-//             and performs the write: FRAME_ERR W1C gives gys_tx_qos clear pulses, a write
-//             to PRBS_ERR_CNT[p] with any byte enabled clears that counter, IRQ RAW is W1C,
-//             EN is RW, SET is W1S. Unmapped words and writes to RO words answer with an
-//             error; a write with no byte enabled does nothing and is no error. The answer to
-//             a clearing PRBS_ERR_CNT write waits until the lane domain has cleared the
-//             counter (i_prbs_clr_busy low), so the write is done when it completes.
+// Function:   serves one request at a time from the core-domain request path. The address is
+//             decoded and registered in the request cycle; the next cycle reads the word
+//             (lane-status snapshot, the core domain's receive mode, PRBS error counters, core
+//             status, interrupt registers) and performs the write: FRAME_ERR W1C gives gys_tx_qos
+//             clear pulses, a write to PRBS_ERR_CNT[p] with any byte enabled clears that counter,
+//             IRQ RAW is W1C, EN is RW, SET is W1S. Unmapped words and writes to RO words answer
+//             with an error; a write with no byte enabled does nothing and is no error. The answer
+//             to a clearing PRBS_ERR_CNT write waits until the lane domain has cleared the counter
+//             (i_prbs_clr_busy low), so the write is done when it completes.
 // Latency:    o_rsp_valid two cycles after i_req_valid; a clearing PRBS_ERR_CNT write until
 //             its clear has crossed and been acknowledged (about 8 more cycles).
 // Handshakes: register bus: i_req_valid strobe with no request outstanding; one o_rsp_valid
@@ -31,6 +31,7 @@ module gys_regs_stat #(
     input  gys_reg_pkg::lane_status_t                                  i_lane_status,
     input  logic                      [gys_reg_pkg::MAX_PHY-1:0][15:0] i_prbs_cnt,
     input  gys_reg_pkg::core_status_t                                  i_core_status,
+    input  logic                                                       i_cut_thru,
     // Clear pulses
     output logic                      [             NUM_VCS-1:0]       o_frame_err_clr,
     output logic                      [             NUM_PHY-1:0]       o_prbs_clr,
@@ -65,6 +66,8 @@ module gys_regs_stat #(
   localparam word_t SW_REPLAY_STATUS = 6'd8;
   localparam word_t SW_FRAME_ERR = 6'd9;
   localparam word_t SW_FEC_STATUS = 6'd10;
+  // LINK_STATUS fields beyond the lane status snapshot
+  localparam int unsigned LS_CUT_THROUGH = 16;
   // FEC_STATUS fields
   localparam int unsigned FS_ACTIVE = 0;
   localparam int unsigned FS_OFFER = 1;
@@ -145,12 +148,14 @@ module gys_regs_stat #(
     rd_status = '0;
     case (s1_word_r)
       SW_LINK_STATUS: begin
-        rd_status[3:0]   = i_lane_status.train_state;
-        rd_status[4]     = i_lane_status.lanes_up;
-        rd_status[5]     = i_lane_status.init_done;
-        rd_status[7:6]   = i_lane_status.tx_width;
-        rd_status[9:8]   = i_lane_status.rx_width;
-        rd_status[15:12] = i_lane_status.retrain_cause;
+        rd_status[3:0]            = i_lane_status.train_state;
+        rd_status[4]              = i_lane_status.lanes_up;
+        rd_status[5]              = i_lane_status.init_done;
+        rd_status[7:6]            = i_lane_status.tx_width;
+        rd_status[9:8]            = i_lane_status.rx_width;
+        rd_status[15:12]          = i_lane_status.retrain_cause;
+        // The receive mode the core domain took at the last link reset (gys_rx_buf's).
+        rd_status[LS_CUT_THROUGH] = i_cut_thru;
       end
       SW_LANE_STATUS: begin
         rd_status[MAX_PHY-1:0] = i_lane_status.rx_locked & PHY_MASK;

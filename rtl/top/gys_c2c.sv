@@ -157,7 +157,8 @@ module gys_c2c #(
   // Lane-to-core FIFO: the core drains one entry per core cycle, faster than the lane clock
   // fills it; the depth covers the pointer crossing latency with margin.
   localparam int unsigned L2C_DEPTH = 16;
-  localparam int unsigned L2C_W = SLOTS_PER_ROW * (gys_pkg::SLOT_TAG_W + gys_pkg::SLOT_W);
+  localparam int unsigned L2C_W = SLOTS_PER_ROW * (gys_pkg::SLOT_TAG_W + gys_pkg::SLOT_W) +
+      gys_pkg::ENTRY_CTL_W;
 
   // ---------------------------------------------------------------------------------------
   // Link reset: from gys_train in the lane domain, crossed into the core domain
@@ -188,6 +189,8 @@ module gys_c2c #(
   gys_pkg::credit_cfg_t credit_cfg;
   gys_pkg::replay_cfg_t replay_cfg;
   gys_pkg::lane_cfg_t lane_cfg;
+  gys_pkg::rx_mode_e rx_mode;  // lane domain
+  logic cut_thru;  // core domain
   logic [NUM_VCS-1:0] frame_err_clr;
   logic [NUM_VCS-1:0] inj_poison;
   logic ts_wrap;
@@ -272,6 +275,7 @@ module gys_c2c #(
   logic slot_ready_core;
   gys_pkg::slot_tag_t [SLOTS_PER_ROW-1:0] slot_tag_core;
   logic [SLOTS_PER_ROW-1:0][gys_pkg::SLOT_W-1:0] slot_data_core;
+  gys_pkg::entry_ctl_t slot_ctl_core;
 
   gys_c2c_fabric #(
       .NUM_VCS    (NUM_VCS),
@@ -299,6 +303,7 @@ module gys_c2c #(
       .i_qos_cfg              (qos_cfg),
       .i_pack_cfg             (pack_cfg),
       .i_credit_cfg           (credit_cfg),
+      .i_cut_thru             (cut_thru),
       .i_frame_err_clr        (frame_err_clr),
       .i_inj_poison           (inj_poison),
       .o_row_valid            (pack_row_valid),
@@ -309,6 +314,7 @@ module gys_c2c #(
       .o_slot_ready           (slot_ready_core),
       .i_slot_tag             (slot_tag_core),
       .i_slot_data            (slot_data_core),
+      .i_slot_ctl             (slot_ctl_core),
       .o_grant_cum_lane       (grant_cum_lane),
       .i_fe_credit_lane       (fe_credit_lane),
       .o_credit_flit_req_lane (credit_flit_req_lane),
@@ -353,14 +359,16 @@ module gys_c2c #(
   assign body_last = c2l_rd_data[ROW_W];
 
   // ---------------------------------------------------------------------------------------
-  // Lane-to-core FIFO: accepted slot entries
+  // Lane-to-core FIFO: slot entries with their entry control (all zero in store-and-forward;
+  // tentative entries and the flit's verdict in cut-through)
   // ---------------------------------------------------------------------------------------
-  logic                                                          slot_valid_lane;
-  logic                                                          slot_ready_lane;
-  gys_pkg::slot_tag_t [  SLOTS_PER_ROW-1:0]                      slot_tag_lane;
-  logic               [  SLOTS_PER_ROW-1:0][gys_pkg::SLOT_W-1:0] slot_data_lane;
-  logic               [$clog2(L2C_DEPTH):0]                      l2c_wr_level;
-  logic               [$clog2(L2C_DEPTH):0]                      l2c_rd_level;
+  logic                                                           slot_valid_lane;
+  logic                                                           slot_ready_lane;
+  gys_pkg::slot_tag_t  [  SLOTS_PER_ROW-1:0]                      slot_tag_lane;
+  logic                [  SLOTS_PER_ROW-1:0][gys_pkg::SLOT_W-1:0] slot_data_lane;
+  gys_pkg::entry_ctl_t                                            slot_ctl_lane;
+  logic                [$clog2(L2C_DEPTH):0]                      l2c_wr_level;
+  logic                [$clog2(L2C_DEPTH):0]                      l2c_rd_level;
 
   gys_async_fifo #(
       .WIDTH(L2C_W),
@@ -370,13 +378,13 @@ module gys_c2c #(
       .i_wr_rst_n(link_rst_lane_n),
       .i_wr_valid(slot_valid_lane),
       .o_wr_ready(slot_ready_lane),
-      .i_wr_data ({slot_tag_lane, slot_data_lane}),
+      .i_wr_data ({slot_ctl_lane, slot_tag_lane, slot_data_lane}),
       .o_wr_level(l2c_wr_level),
       .i_rd_clk  (i_clk_core),
       .i_rd_rst_n(link_rst_core_n),
       .o_rd_valid(slot_valid_core),
       .i_rd_ready(slot_ready_core),
-      .o_rd_data ({slot_tag_core, slot_data_core}),
+      .o_rd_data ({slot_ctl_core, slot_tag_core, slot_data_core}),
       .o_rd_level(l2c_rd_level)
   );
 
@@ -392,6 +400,7 @@ module gys_c2c #(
       .i_clk             (i_clk_lane),
       .i_rst_n           (link_rst_lane_n),
       .i_replay_cfg      (replay_cfg),
+      .i_rx_mode         (rx_mode),
       .i_fec_unc_thresh  (lane_cfg.fec_unc_thresh),
       .i_fec_unc_win     (lane_cfg.fec_unc_win),
       .i_body_valid      (body_valid),
@@ -402,6 +411,7 @@ module gys_c2c #(
       .i_slot_ready      (slot_ready_lane),
       .o_slot_tag        (slot_tag_lane),
       .o_slot_data       (slot_data_lane),
+      .o_slot_ctl        (slot_ctl_lane),
       .i_grant_cum       (grant_cum_lane),
       .i_credit_flit_req (credit_flit_req_lane),
       .o_credit_flit_sent(credit_flit_sent_lane),
@@ -569,6 +579,8 @@ module gys_c2c #(
       .o_credit_cfg          (credit_cfg),
       .o_replay_cfg          (replay_cfg),
       .o_lane_cfg            (lane_cfg),
+      .o_rx_mode             (rx_mode),
+      .o_cut_thru            (cut_thru),
       .o_frame_err_clr       (frame_err_clr),
       .o_inj_poison          (inj_poison),
       .i_ts_wrap             (ts_wrap),
@@ -653,6 +665,18 @@ module gys_c2c #(
   a_l2c_never_full :
   assert property (@(posedge i_clk_lane) disable iff (!link_rst_lane_n)
       slot_valid_lane |-> slot_ready_lane);
+
+  // The receive check and the receive buffer run the same receive mode whenever an entry
+  // reaches the buffer (both levels are stable while the link is up, so the compare across
+  // the domains is exact in simulation).
+  a_rx_mode_agree :
+  assert property (@(posedge i_clk_core) disable iff (!link_rst_core_n)
+      slot_valid_core |-> (cut_thru == (rx_mode == gys_pkg::RXM_CUT_THRU)));
+
+  // Store-and-forward entries carry no entry control.
+  a_l2c_sf_ctl :
+  assert property (@(posedge i_clk_lane) disable iff (!link_rst_lane_n)
+      slot_valid_lane && (rx_mode == gys_pkg::RXM_STORE_FWD) |-> (slot_ctl_lane == '0));
 
 `endif
 

@@ -41,10 +41,12 @@ module gys_c2c_fabric #(
     output logic [NUM_VCS-1:0][ROW_W/8-1:0] o_m_axis_tkeep,
     output logic [NUM_VCS-1:0] o_m_axis_tlast,
     output logic [NUM_VCS-1:0] o_m_axis_tuser,
-    // Tuning values (applied set of gys_regs, core domain)
+    // Tuning values (applied set of gys_regs, core domain) and the receive mode (cut-through
+    // when set; latched at the link reset, stable while the link is up)
     input gys_pkg::qos_cfg_t i_qos_cfg,
     input gys_pkg::pack_cfg_t i_pack_cfg,
     input gys_pkg::credit_cfg_t i_credit_cfg,
+    input logic i_cut_thru,
     // Register controls and poison injection (core domain)
     input logic [NUM_VCS-1:0] i_frame_err_clr,
     input logic [NUM_VCS-1:0] i_inj_poison,
@@ -58,6 +60,7 @@ module gys_c2c_fabric #(
     output logic o_slot_ready,
     input gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0] i_slot_tag,
     input logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] i_slot_data,
+    input gys_pkg::entry_ctl_t i_slot_ctl,
     // Credit crossings, lane side (i_clk_lane): with the framer and the receive check
     output gys_pkg::credit_t [NUM_VCS-1:0] o_grant_cum_lane,
     input gys_pkg::credit_t [NUM_VCS-1:0] i_fe_credit_lane,
@@ -297,7 +300,6 @@ module gys_c2c_fabric #(
   logic [NUM_VCS-1:0] evt_rxb_len_err;
   logic [NUM_VCS-1:0] evt_rxb_abort;
 
-  // Store-and-forward only so far: the receive buffer takes every entry as committed.
   gys_rx_buf #(
       .NUM_VCS    (NUM_VCS),
       .ROW_W      (ROW_W),
@@ -311,8 +313,8 @@ module gys_c2c_fabric #(
       .o_slot_ready (o_slot_ready),
       .i_slot_tag   (i_slot_tag),
       .i_slot_data  (i_slot_data),
-      .i_slot_ctl   ('0),
-      .i_cut_thru   (1'b0),
+      .i_slot_ctl   (i_slot_ctl),
+      .i_cut_thru   (i_cut_thru),
       .o_m_tvalid   (o_m_axis_tvalid),
       .i_m_tready   (i_m_axis_tready),
       .o_m_tdata    (o_m_axis_tdata),

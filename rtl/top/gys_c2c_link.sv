@@ -19,8 +19,10 @@ module gys_c2c_link #(
     // Clock and reset (lane clock, link reset)
     input logic i_clk,
     input logic i_rst_n,
-    // Tuning values (applied set of gys_regs, lane domain)
+    // Tuning values (applied set of gys_regs, lane domain) and the receive mode (latched at the
+    // link reset)
     input gys_pkg::replay_cfg_t i_replay_cfg,
+    input gys_pkg::rx_mode_e i_rx_mode,
     input logic [15:0] i_fec_unc_thresh,
     input logic [4:0] i_fec_unc_win,
     // Flit-body rows from the core-to-lane FIFO
@@ -33,6 +35,7 @@ module gys_c2c_link #(
     input logic i_slot_ready,
     output gys_pkg::slot_tag_t [ROW_W/gys_pkg::SLOT_W-1:0] o_slot_tag,
     output logic [ROW_W/gys_pkg::SLOT_W-1:0][gys_pkg::SLOT_W-1:0] o_slot_data,
+    output gys_pkg::entry_ctl_t o_slot_ctl,
     // Credit crossings, lane side: this end's grants and the credit-flit request in, the
     // credit-flit report and the far end's grants out
     input gys_pkg::credit_t [NUM_VCS-1:0] i_grant_cum,
@@ -203,7 +206,6 @@ module gys_c2c_link #(
   logic [gys_evt_pkg::FEC_HIST_BINS-1:0] evt_fec_hist;
   logic [gys_cfg_pkg::MAX_LANES-1:0][3:0] evt_fec_lane_sym;
   logic unused_fec;
-  gys_pkg::entry_ctl_t slot_ctl;  // store-and-forward only so far: always zero
 
   assign frm_row_last = frm_row_first ? (ROWS_PER_FLIT == 1) : (tx_idx_r == LAST_ROW);
   assign rx_row_last  = i_rx_row_first ? (ROWS_PER_FLIT == 1) : (rx_idx_r == LAST_ROW);
@@ -284,8 +286,7 @@ module gys_c2c_link #(
 
   // The verdict's counts reach the events through o_evt_*; the pending flag and the last-row
   // marks (gys_mlane and the receive check count rows from the first row) have no user here.
-  assign unused_fec = ^{vrd_corr, vrd_nsym, vrd_lane_sym, inj_fec_pend, chk_row_last, enc_row_last,
-                       slot_ctl};
+  assign unused_fec = ^{vrd_corr, vrd_nsym, vrd_lane_sym, inj_fec_pend, chk_row_last, enc_row_last};
 
   // Corrected symbols per logical lane, moved to the physical lane that carried them: the
   // receive map gives the physical lane of each logical lane in use; lanes beyond the width
@@ -323,14 +324,14 @@ module gys_c2c_link #(
       .i_vrd_valid        (vrd_valid),
       .i_vrd_drop         (vrd_drop),
       .i_vrd_uncorr       (vrd_uncorr),
-      .i_rx_mode          (gys_pkg::RXM_STORE_FWD),
+      .i_rx_mode          (i_rx_mode),
       .i_lanes_up         (i_lanes_up),
       .i_init_done        (o_init_done),
       .o_slot_valid       (o_slot_valid),
       .i_slot_ready       (i_slot_ready),
       .o_slot_tag         (o_slot_tag),
       .o_slot_data        (o_slot_data),
-      .o_slot_ctl         (slot_ctl),
+      .o_slot_ctl         (o_slot_ctl),
       .o_rx_ack_valid     (rx_ack_valid),
       .o_rx_ack           (rx_ack),
       .o_rx_nack          (rx_nack),

@@ -83,6 +83,9 @@ module gys_c2c_mgmt #(
     output gys_pkg::credit_cfg_t o_credit_cfg,
     output gys_pkg::replay_cfg_t o_replay_cfg,
     output gys_pkg::lane_cfg_t o_lane_cfg,
+    // Receive mode, latched at the link reset: lane domain (link layer), core domain (fabric)
+    output gys_pkg::rx_mode_e o_rx_mode,
+    output logic o_cut_thru,
     // Controls and injection, core domain (fabric side)
     output logic [NUM_VCS-1:0] o_frame_err_clr,
     output logic [NUM_VCS-1:0] o_inj_poison,
@@ -321,6 +324,8 @@ module gys_c2c_mgmt #(
       .i_ts_wrap        (i_ts_wrap),
       .o_replay_cfg     (o_replay_cfg),
       .o_lane_cfg       (lane_cfg),
+      .o_rx_mode        (o_rx_mode),
+      .o_cut_thru       (o_cut_thru),
       .i_lane_status    (lane_status),
       .i_core_status    (i_core_status),
       .o_frame_err_clr  (o_frame_err_clr),

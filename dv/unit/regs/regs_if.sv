@@ -50,6 +50,9 @@ interface regs_if;
   logic ts_wrap;
   gys_pkg::replay_cfg_t replay_cfg;
   gys_pkg::lane_cfg_t lane_cfg;
+  // Receive mode: lane domain, core domain
+  gys_pkg::rx_mode_e rx_mode;
+  logic cut_thru;
   // Status
   gys_reg_pkg::lane_status_t lane_status;
   gys_reg_pkg::core_status_t core_status;

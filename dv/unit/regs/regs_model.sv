@@ -118,11 +118,14 @@ class regs_model;
     end
     // FEC page, registers: [0] REQ reset 0, [12:8] UNC_WIN reset 20, [31:16] UNC_THRESH reset 0.
     add("FEC_CTRL", 'h1C0, AT_RW, 20 << 8, 32'hFFFF_1F01);
+    // Cut-through page, registers: [0] CUT_THROUGH, reset 0 (store-and-forward), link reset.
+    add("RX_CTRL", 'h1C4, AT_RW, 0, 32'h1);
     for (int t = 0; t < 64; t++) begin
       add($sformatf("TS_TABLE[%0d]", t), 'h200 + 4 * t, AT_RW, 32'hFF, vcm);
     end
     // STATUS (the bench drives the status inputs to zero for the reset check)
-    add("LINK_STATUS", 'h400, AT_RO, 0, 32'h0000_F3FF);
+    // [16] CUT_THROUGH: the receive mode in effect since the last link reset.
+    add("LINK_STATUS", 'h400, AT_RO, 0, 32'h0001_F3FF);
     add("LANE_STATUS", 'h404, AT_RO, 0, (phy << 16) | phy);
     add("LANE_FAILED", 'h408, AT_RO, 0, phy);
     add("LINK_STICKY", 'h40C, AT_RO, 0, 32'h3);

@@ -1,6 +1,7 @@
 // regs_test_map: every register of the model: reset value, access type, wait states (none in
 // the APB-domain blocks), PSTRB byte enables, PSLVERR on unmapped addresses and on writes to
-// RO registers, forwarding to the DBG, SB and window targets, LAST_ACCESS.
+// RO registers, forwarding to the DBG, SB and window targets, LAST_ACCESS; the field bits of
+// FEC_CTRL, INJ_FEC and RX_CTRL.
 class regs_test_map extends regs_test_base;
   function new(regs_env env_);
     super.new(env_);
@@ -99,7 +100,7 @@ class regs_test_map extends regs_test_base;
         'h0FC,
         'h144,
         'h15C,
-        'h1C4,
+        'h1C8,
         'h1FC,
         'h300,
         'h3FC,
@@ -177,21 +178,23 @@ class regs_test_map extends regs_test_base;
     m.write('h00C, 32'h5A5A_0000, 4'hF);
   endtask
 
-  // The FEC registers' fields (FEC page, registers): all ones and all zeros read back as the
-  // field bits only.
+  // The FEC registers' fields (FEC page, registers) and RX_CTRL (cut-through page, registers):
+  // all ones and all zeros read back as the field bits only.
   task check_fec_fields();
-    int unsigned addrs[2] = '{'h1C0, 'h610};
-    bit [31:0] fields[2] = '{32'hFFFF_1F01, 32'hFF1F_FF07};
+    int unsigned addrs[3] = '{'h1C0, 'h610, 'h1C4};
+    bit [31:0] fields[3] = '{32'hFFFF_1F01, 32'hFF1F_FF07, 32'h0000_0001};
     foreach (addrs[k]) begin
       env.wr_ok(16'(addrs[k]), '1);
       m.write(addrs[k], '1, 4'hF);
-      regs_log::check(m.v(addrs[k]) == fields[k], "bench model of the FEC fields");
-      env.rd_expect(16'(addrs[k]), fields[k], "FEC register written with all ones");
+      regs_log::check(m.v(addrs[k]) == fields[k], "bench model of the FEC and RX_CTRL fields");
+      env.rd_expect(16'(addrs[k]), fields[k], "FEC or RX_CTRL register written with all ones");
       env.wr_ok(16'(addrs[k]), '0);
       m.write(addrs[k], '0, 4'hF);
-      env.rd_expect(16'(addrs[k]), '0, "FEC register written with zeros");
+      env.rd_expect(16'(addrs[k]), '0, "FEC or RX_CTRL register written with zeros");
     end
     env.rd_expect(gys_reg_pkg::R_FEC_STATUS, 0, "FEC_STATUS with the status inputs at zero");
+    // The shadow alone changes nothing: the mode in effect stays store-and-forward.
+    env.rd_expect(gys_reg_pkg::R_LINK_STATUS, 0, "LINK_STATUS after RX_CTRL writes, no apply");
   endtask
 
   virtual task run();

@@ -86,6 +86,8 @@ module tb_regs #(
       .i_ts_wrap        (vif.ts_wrap),
       .o_replay_cfg     (vif.replay_cfg),
       .o_lane_cfg       (vif.lane_cfg),
+      .o_rx_mode        (vif.rx_mode),
+      .o_cut_thru       (vif.cut_thru),
       .i_lane_status    (vif.lane_status),
       .i_core_status    (vif.core_status),
       .o_frame_err_clr  (frame_err_clr),
