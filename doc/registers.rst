@@ -69,7 +69,7 @@ Each field says when the unit acts on a change:
   wrap of the table (entry 63 to entry 0), or at once while ``TS_CTRL.EN`` is 0;
 * *link reset*: the value is latched by its unit at the next link reset (a retrain does not
   latch it). Used where a change under traffic would break an invariant (credit reserves and
-  caps, lane enable, AM interval, the FEC offer).
+  caps, lane enable, AM interval, the FEC offer, the receive mode).
 
 GEN block
 ---------
@@ -149,6 +149,12 @@ offset  name               effect      reset         fields
                                                      UNC_THRESH: uncorrectable flits per window
                                                      that set the error cause FEC_UNC, 0 off
                                                      (apply). FEC page, registers
+0x1C4   RX_CTRL            link reset  0             [0] CUT_THROUGH: receive mode of this end,
+                                                     0 store-and-forward, 1 cut-through (a
+                                                     message may leave before its flit's CRC;
+                                                     late poison). The two ends may differ.
+                                                     LINK_STATUS[16] reports the mode in
+                                                     effect. Cut-through page, registers
 ======  =================  ==========  ============  ============================================
 
 TSTAB block: ``TS_TABLE[t]`` at 0x200 + 4t, t = 0..63, effect *wrap*, reset 0xFF:
@@ -165,7 +171,9 @@ offset  name              access  fields
 0x400   LINK_STATUS       RO      [3:0] training state, [4] lanes up, [5] link-init done,
                                   [7:6] transmit width, [9:8] receive width
                                   (``width_e``), [15:12] cause of the last retrain
-                                  (``retrain_cause_e``)
+                                  (``retrain_cause_e``), [16] CUT_THROUGH: the receive
+                                  mode in effect since the last link reset (RX_CTRL
+                                  as latched then; 0 after the block reset)
 0x404   LANE_STATUS       RO      [8:0] block lock per physical lane, [24:16] PRBS lock
 0x408   LANE_FAILED       RO      [8:0] failed-lane set
 0x40C   LINK_STICKY       RO      [0] transmit ready dropped after link up, [1] link taken

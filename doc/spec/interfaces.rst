@@ -1036,6 +1036,9 @@ gys_regs (APB, core and lane)
      input  logic                         i_ts_wrap,
      output gys_pkg::replay_cfg_t         o_replay_cfg,
      output gys_pkg::lane_cfg_t           o_lane_cfg,
+     // Receive mode (RX_CTRL.CUT_THROUGH, link reset): lane domain, then core domain
+     output gys_pkg::rx_mode_e            o_rx_mode,
+     output logic                         o_cut_thru,
      // Status: lane domain, then core domain
      input  gys_reg_pkg::lane_status_t    i_lane_status,
      input  gys_reg_pkg::core_status_t    i_core_status,
@@ -1088,6 +1091,11 @@ gys_regs (APB, core and lane)
   lane fields above the configuration's count are zero). *Link reset* fields change only while
   that domain's link reset is low; ``ts_table`` changes at ``i_ts_wrap`` or while the table is
   disabled.
+* Receive mode: ``o_rx_mode`` (to gys_rx_check's ``i_rx_mode``) is RX_CTRL.CUT_THROUGH latched
+  during the lane link reset; ``o_cut_thru`` (to gys_rx_buf's ``i_cut_thru``) is that latched
+  value crossed into the core domain and taken during the core link reset and the two core
+  cycles after it, so both units run the mode of the link reset that ended last
+  (``LINK_STATUS[16]`` reads ``o_cut_thru``).
 * ``i_lane_status``, ``i_evt_lane``: lane clock; ``i_core_status``, ``i_evt_core``,
   ``i_dbg_irq``, ``i_sb_irq``: core clock, single-cycle pulses for causes.
 * Link controls and injection hooks are single-cycle pulses in their domain (``o_link_disable``

@@ -19,21 +19,40 @@ target can hold its answer.
    * - ``map``
      - Every register read after reset, written with random and complemented data, all-ones
        commands; random byte enables; writes with no byte enabled; holes in every block;
-       DBG, SB and window accesses; accesses with PPROT values; FEC_CTRL and INJ_FEC written
-       with all ones and zeros.
-     - Reset values (FEC_CTRL 0x1400: UNC_WIN 20); RW read-back within the field bits (FEC_CTRL
-       0xFFFF1F01, INJ_FEC 0xFF1F_FF07, FEC_STATUS [2:0]); RO writes answer PSLVERR and change
+       DBG, SB and window accesses; accesses with PPROT values; FEC_CTRL, INJ_FEC and RX_CTRL
+       written with all ones and zeros.
+     - Reset values (FEC_CTRL 0x1400: UNC_WIN 20; RX_CTRL 0, LINK_STATUS 0 with the status
+       inputs at zero); RW read-back within the field bits (FEC_CTRL 0xFFFF1F01, INJ_FEC
+       0xFF1F_FF07, RX_CTRL 0x1, FEC_STATUS [2:0]); LINK_STATUS
+       stays 0 after RX_CTRL writes with no apply; RO writes answer PSLVERR and change
        nothing; WO, W1C, W1S, WC read zero; no wait state in GEN, TUNE, TSTAB, INJ, wait states
        in STATUS and IRQ; PSTRB merge; PSLVERR and zero data on holes; forwarded address, data,
        strobes and errors; LAST_ACCESS.
    * - ``apply``
-     - Random shadows, GO twice back to back, link resets of each domain, tables with the
-       table disabled and enabled, a table wrap pulse.
+     - Random shadows, GO twice back to back, link resets of each domain (the core's alone, then
+       the lane's, then the core's), tables with the table disabled and enabled, a table wrap
+       pulse. Then 38 rounds of a changed RX_CTRL applied during a link reset whose end is
+       driven as the block drives it (the core link reset released 2 or 3 core cycles after the
+       lane's): the end swept from 0 to 15 lane cycles after GO completes (32 rounds), and at
+       the 1st, 2nd and 3rd lane edge after the lane domain took the set (6 rounds, seen from
+       an apply field changed with it); each round followed by one more link reset.
      - Nothing moves before GO; second GO IGNORED; apply count; each domain's apply fields change
        in one cycle; every unit field equals its register field; link-reset fields only after the
-       link reset of their domain (the FEC offer among them, changed by every random write; the
-       FEC window and threshold are apply fields); the table at once while disabled, at the wrap
-       otherwise.
+       link reset of their domain (the FEC offer and the receive mode among them, changed by
+       every random write; the FEC window and threshold are apply fields); the core domain's
+       receive mode (``o_cut_thru`` and LINK_STATUS.CUT_THROUGH) is the lane domain's latched
+       mode at the end of the core link reset: unchanged by a core link reset before the lane's,
+       taken by the next one (register unit page, receive mode); the lane mode changes only
+       after a lane cycle of link reset and the core mode only within the core link reset and
+       the two cycles after it, each exactly once in the first part (monitors over the whole
+       test); in every race round both domains and LINK_STATUS run one mode, the sweep has
+       rounds that took the new mode at once and rounds that took it at the next link reset
+       (seed 1, both configurations: 14 and 18), a
+       set taken before the last latching lane edge is latched, and the next link reset takes
+       it in both domains; the table at once while disabled, at the wrap otherwise. With the
+       core copy taken during the core link reset only (no hold), the sweep fails at both
+       configurations (seed 1: end 9 lane cycles after GO, core 2 cycles later: lane mode 1,
+       core mode 0); run once by hand on a copy, not a kept mutant.
    * - ``irq``
      - Random lane causes in every lane cycle with lanes-up toggling; each lane cause as a single
        pulse (FEC_UNC from ``fec_unc_irq`` included); one cause every lane cycle across a W1C;

@@ -18,7 +18,7 @@ Module                 Function
 ``gys_regs_pkg``       decoded address, word indexes, TUNE masks and reset values, applied sets
 ``gys_regs_apb``       APB4 slave; arbiter of the register file between local and remote
 ``gys_regs_store``     GEN, TUNE, TSTAB, INJ storage (APB domain)
-``gys_regs_apply``     APPLY: the applied set into the core and lane domains
+``gys_regs_apply``     APPLY: the applied set into the core and lane domains, the receive mode
 ``gys_regs_core``      core-domain request path: local path, remote path, executor
 ``gys_regs_stat``      STATUS and IRQ registers (core domain)
 ``gys_regs_irq``       interrupt block, lane causes crossing without loss
@@ -96,15 +96,38 @@ FEC_CTRL.REQ         link reset  gys_train's FEC offer: the TS type it sends and
                                  would let the two ends disagree on the mode
 FEC_CTRL.UNC_WIN,    apply       gys_fec's uncorrectable-flit window and threshold, compared
 UNC_THRESH                       every lane cycle
+RX_CTRL.CUT_THROUGH  link reset  gys_rx_check's ``i_rx_mode`` (lane) and gys_rx_buf's
+                                 ``i_cut_thru`` (core): the form of the slot stream and the
+                                 buffer's commit and egress rules; a change with a flit open in
+                                 either unit would split it between the two modes, and the two
+                                 units must run the same mode (below)
 TS_TABLE             wrap        double-buffered here, see below
 ===================  ==========  ===========================================================
 
 *Link reset* fields: the domain's copy (``core_lr_r``: reserves and caps; ``lane_lr_r``: AM
-interval, lane enable and the FEC offer) loads from the applied register in every cycle in which that domain's
-link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is low, and holds otherwise
-(assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset holds the link reset low,
-so the reset values load. An apply that arrives in the last cycle of a link reset waits for the
-next one.
+interval, lane enable, the FEC offer and the receive mode) loads from the applied register in
+every cycle in which that domain's link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is
+low, and holds otherwise (assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset
+holds the link reset low, so the reset values load. An apply that arrives in the last cycle of a
+link reset waits for the next one.
+
+Receive mode. RX_CTRL.CUT_THROUGH goes with the lane set and is latched in ``lane_lr_r`` as
+above; ``o_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain) is that copy. The core domain does
+not latch its own applied copy: the two sets cross at different times, so an apply landing at
+the end of a link reset could be taken by one domain's link reset and not by the other's, and
+gys_rx_check would send tentative entries to a buffer that commits them, or the reverse.
+Instead the lane copy crosses through a ``gys_sync`` (``u_mode_sync``) and ``cut_thru_r``
+(``o_cut_thru``, core domain) loads it in every core cycle of the core link reset and of the
+``MODE_HOLD`` = 2 cycles after it (``lr_core_dly_r``, the core link reset delayed by one and two
+cycles). The hold covers the crossing: the lane copy changes at the latest in the lane edge that
+releases the lane link reset; in the block the core link reset is that release crossed by a
+``gys_rst_sync`` of the same depth as the ``gys_sync``, and either may take one cycle more to
+sample, so the mode arrives at most one core cycle after the core release and is taken in the
+next. No entry reaches gys_rx_buf in those two cycles: after the link reset the lanes still
+train (assertion ``a_core_mode_hold``: the core copy changes only in those cycles; top level
+``a_rx_mode_agree``: both units run one mode whenever an entry reaches the buffer). So the core
+domain runs the mode the lane domain latched at the link reset that ended last, and
+``LINK_STATUS[16]`` reads the core copy.
 
 Time-slot table: the active table ``ts_act_r`` is the one gys_tx_qos reads. The applied table
 stays in the core crossing's destination register (held until the next apply). When the set
@@ -253,7 +276,8 @@ gys_regs_apb: APB4 hold rules of the master, one-cycle store access, one core re
 remote access at a time, a remote access waits at most one cycle for the port.
 gys_regs_store: one block per decoded address, no write to an unmapped word, TUNE words keep
 only their field bits. gys_regs_apply: both crossings loaded together, link-reset fields stable
-outside the link reset, the active table changes only at a swap.
+outside the link reset, the core copy of the receive mode stable outside the core link reset and
+its hold, the active table changes only at a swap.
 gys_regs_store: INJ_FEC keeps only its field bits. gys_regs_core: one grant at a
 time, answers only from targets with a request outstanding, one local request at a time, the
 remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending
@@ -270,11 +294,16 @@ model written from the *Registers* page (address, access type, reset value, fiel
 
 * ``map``: every register's reset value and access type, wait states (none in the APB-domain
   blocks, some in the core-domain blocks), PSTRB merging, PSTRB zero, PSLVERR on holes and RO
-  writes, forwarding of DBG, SB and window accesses to bench targets, LAST_ACCESS; FEC_CTRL and
-  INJ_FEC written with all ones and zeros (their field bits).
+  writes, forwarding of DBG, SB and window accesses to bench targets, LAST_ACCESS; FEC_CTRL,
+  INJ_FEC and RX_CTRL written with all ones and zeros (their field bits).
 * ``apply``: shadows do not reach the units before GO; GO twice (second IGNORED); each domain's
   apply fields change in exactly one cycle (FEC_CTRL's window and threshold among them);
-  link-reset fields only at the link reset of their domain (the FEC offer among them); table at once while disabled, otherwise at the wrap; the apply count.
+  link-reset fields only at the link reset of their domain (the FEC offer and the receive mode
+  among them); the core domain's receive mode and LINK_STATUS.CUT_THROUGH from the lane's
+  latched mode at the core link reset; with link resets driven as the block makes them and an
+  apply landing at every point of the reset's end (swept, and at the lane edges right after the
+  lane domain takes the set), both domains run the same mode; table at once while disabled,
+  otherwise at the wrap; the apply count.
 * ``irq``: random lane causes in every lane cycle, each lane cause as a single pulse (FEC_UNC
   included), one cause continuously across a W1C, every core cause, SET, EN with byte enables,
   STATUS, the outputs, FEC_UNC alone on ``o_irq_err`` and the 32-bit raw causes output.
@@ -289,7 +318,8 @@ model written from the *Registers* page (address, access type, reset value, fiel
   15 inject nothing; REPEAT at two spacings (one below the minimum); STOP; clearing REPEAT;
   INJ_COUNT.
 * ``status``: every STATUS field from random lane and core status (FEC_STATUS's three bits
-  also one at a time), PRBS counts and clear,
+  also one at a time; LINK_STATUS.CUT_THROUGH, the unit's own core copy, is read in ``map`` and
+  ``apply``), PRBS counts and clear,
   FRAME_ERR clear pulses, CMD, FORCE_FAIL and LINK_DISABLE in the lane domain.
 * ``wr_rd``: read after write of every PRBS_ERR_CNT word, on the APB and the remote port:
   counted errors, a clearing write and a read in the next transfer; then with an error in every
