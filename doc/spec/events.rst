@@ -88,6 +88,9 @@ base   group  name                source      meaning
 0x070  6      MSG_OUT             rx_buf      message delivered at the VC's master
 0x078  7      RXB_OVERRUN         rx_buf      slots beyond the VC's grants dropped
 0x080  8      RXB_LEN_ERR         rx_buf      received message longer than five slots
+0x088  9      RXB_ABORT           rx_buf      cut-through: message ended by the abort beat (a
+                                              flit holding part of it was bad after its egress
+                                              began; ``o_evt_abort``, cut-through page)
 0x100  0      HDR_ERR             pcs         sync-header error
 0x110  1      LOCK_GAINED         pcs         block lock gained
 0x120  2      LOCK_LOST           pcs         block lock lost
@@ -118,7 +121,7 @@ Trace groups
 ``TRACE_MASK`` bit g enables capture of group g: 0 core singletons but the sideband's, 1 the
 sideband singletons, 2 lane singletons 0x020-0x02B (transmit), 3 lane singletons 0x02C-0x034
 (receive), 4 lane singletons 0x035-0x038 (training), 5 VC groups 0-5 (transmit side), 6 VC
-groups 6-8 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
+groups 6-9 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
 BIP_ERR, DESKEW_OVF, AM_BAD, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
 SKIP_DEL, 10 lane singletons 0x039-0x03C (FEC). The FEC groups FEC_HIST and FEC_SYM are in no
 trace group: they are counted and can trigger the trace (code compare) but are never captured
