@@ -164,6 +164,11 @@ int gys_fec_status(gys_dev_t *dev, unsigned *active, unsigned *offer, unsigned *
   return GYS_OK;
 }
 
+int gys_rx_mode_set(gys_dev_t *dev, int cut_through) {
+  return gys_write(dev, GYS_RX_CTRL,
+                   (uint32_t)GYS_SET(GYS_RX_CTRL_CUT_THROUGH, cut_through ? 1u : 0u));
+}
+
 int gys_link_disable(gys_dev_t *dev, int disable) {
   return gys_update(dev, GYS_CONTROL, GYS_CONTROL_LINK_DISABLE_MASK,
                     disable ? GYS_CONTROL_LINK_DISABLE_MASK : 0u);
@@ -204,6 +209,7 @@ int gys_status_read(gys_dev_t *dev, gys_status_t *st) {
   st->tx_width = (unsigned)GYS_GET(v, GYS_LINK_STATUS_TX_WIDTH);
   st->rx_width = (unsigned)GYS_GET(v, GYS_LINK_STATUS_RX_WIDTH);
   st->retrain_cause = (unsigned)GYS_GET(v, GYS_LINK_STATUS_RETRAIN_CAUSE);
+  st->cut_through = (unsigned)GYS_GET(v, GYS_LINK_STATUS_CUT_THROUGH);
   rc = gys_read(dev, GYS_LANE_STATUS, &v);
   if (rc != GYS_OK) {
     return rc;

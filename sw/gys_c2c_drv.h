@@ -40,6 +40,7 @@ typedef struct gys_status {
   unsigned tx_width;      /* log2 of the active lanes */
   unsigned rx_width;
   unsigned retrain_cause;
+  unsigned cut_through;   /* receive mode in effect: 0 store-and-forward, 1 cut-through */
   uint32_t block_lock;    /* bit per physical lane */
   uint32_t failed;        /* failed-lane set */
   uint32_t sticky;        /* LINK_STICKY */
@@ -81,6 +82,12 @@ int gys_apply(gys_dev_t *dev, unsigned max_polls);
  * makes them take effect. The mode of the current link and both offers from FEC_STATUS. */
 int gys_fec_set(gys_dev_t *dev, int request, unsigned unc_win, unsigned unc_thresh);
 int gys_fec_status(gys_dev_t *dev, unsigned *active, unsigned *offer, unsigned *far_offer);
+
+/* Receive mode: cut-through (nonzero) or store-and-forward, written to RX_CTRL's shadow;
+ * gys_apply and then the next link reset make it take effect (a retrain is no link reset;
+ * gys_link_disable(dev, 1) then gys_link_up gives one). The mode in effect is
+ * gys_status_t.cut_through. */
+int gys_rx_mode_set(gys_dev_t *dev, int cut_through);
 
 /* Link control. */
 int gys_link_up(gys_dev_t *dev, unsigned max_polls, unsigned poll_us);

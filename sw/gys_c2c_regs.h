@@ -199,6 +199,10 @@
 #define GYS_FEC_CTRL_UNC_THRESH_MASK GYS_FIELD(16, 16)
 #define GYS_FEC_CTRL_UNC_WIN_RESET 20u
 
+#define GYS_RX_CTRL 0x01C4u /* link reset */
+#define GYS_RX_CTRL_CUT_THROUGH_SHIFT 0 /* receive mode: 0 store-and-forward, 1 cut-through */
+#define GYS_RX_CTRL_CUT_THROUGH_MASK GYS_FIELD(0, 1)
+
 /* TSTAB block: TS_TABLE[t], t = 0..63, bit v allows VC v in time slot t (wrap) */
 #define GYS_TS_ENTRIES 64u
 #define GYS_TS_TABLE(t) (0x0200u + 4u * (t))
@@ -221,6 +225,8 @@
 #define GYS_LINK_STATUS_RX_WIDTH_MASK GYS_FIELD(8, 2)
 #define GYS_LINK_STATUS_RETRAIN_CAUSE_SHIFT 12
 #define GYS_LINK_STATUS_RETRAIN_CAUSE_MASK GYS_FIELD(12, 4)
+#define GYS_LINK_STATUS_CUT_THROUGH_SHIFT 16 /* receive mode in effect since the last link reset */
+#define GYS_LINK_STATUS_CUT_THROUGH_MASK GYS_FIELD(16, 1)
 
 #define GYS_LANE_STATUS 0x0404u /* RO */
 #define GYS_LANE_STATUS_BLOCK_LOCK_SHIFT 0
