@@ -75,7 +75,9 @@ platform's fake RAMs (one-port RAMs for ``gys_ram_sp``, 1R1W register files for
 between reads, which the macros do not. The macros' simulation models are in
 ``rtl/common/tech`` and the ``cmn_ram_macro`` bench runs the wrappers in that form. The two
 clock-crossing FIFOs keep flop storage (their read is combinational across the crossing), so the
-flow's flop-array limit is raised to their size (8,576 bits).
+flow's flop-array limit is raised to their size (8,640 bits: the lane-to-core FIFO, 16 words of
+540 bits since its words carry the 4-bit entry control of the cut-through slot stream; 8,576
+bits in the synthesis runs below, which predate it).
 
 ``syn/sta.tcl`` then times the netlist with OpenROAD at the slow corner (WC) against
 ``syn/gys_c2c.sdc``: the four clock kinds at their frequencies, every domain asynchronous to the
@@ -191,7 +193,9 @@ over 4,096 bits, and both stay in flops by design:
   it). The platform's 1R1W register files have separate read and write clocks, but their read is
   synchronous: a RAM form needs a prefetch register and adds a read cycle on both directions of
   the message path, whose idle latency is 56 of at most 60 core cycles (README, Measured
-  results). ``SYNTH_MEMORY_MAX_BITS`` in ``syn/config.mk`` is raised to 8,576 for these two.
+  results). ``SYNTH_MEMORY_MAX_BITS`` (``syn/asap7.mk``) is raised to 8,640 for these two (the
+  lane-to-core FIFO's words now carry the 4-bit entry control: 16 x 540 bits; 8,576 in the
+  measured run).
 
 Every other array is at most 4,096 bits, which the RAM wrappers keep in flops as well (their
 macro threshold); moving any of them to a macro would also change its access pattern:

@@ -18,9 +18,10 @@ export ADDER_MAP_FILE :=
 # Flop arrays: the flow refuses an inferred memory over SYNTH_MEMORY_MAX_BITS (4,096 by
 # default). The RAM wrappers map everything over 4,096 bits to macros; the two clock-crossing
 # FIFOs (gys_async_fifo) keep flop storage by design, because their first-word fall-through read
-# is combinational across the crossing: lane-to-core 16 x 536 = 8,576 bits, core-to-lane
-# 8 x 513 = 4,104 bits. The limit is raised to the larger of the two, for those only.
-export SYNTH_MEMORY_MAX_BITS = 8576
+# is combinational across the crossing: lane-to-core 16 x 540 = 8,640 bits (slots, tags and
+# the 4-bit entry control), core-to-lane 8 x 513 = 4,104 bits. The limit is raised to the
+# larger of the two, for those only.
+export SYNTH_MEMORY_MAX_BITS = 8640
 
 # RAM macros used by the wrappers (one-port fake RAMs and 1R1W fake register files).
 GYS_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram_256x128 \

@@ -308,11 +308,11 @@ switch $unit {
     }
   }
   gys_regs {
-    # APB slave (a port of the block); the lane-domain tuning values,
+    # APB slave (a port of the block); the lane-domain tuning values and receive mode,
     # controls, status, events and injection hooks; the interrupts are ports of the block.
     set apb {i_apb_* o_apb_*}
     gys_io clk_apb $io_block $apb
-    set lane {o_replay_cfg* o_lane_cfg* i_lane_status*
+    set lane {o_replay_cfg* o_lane_cfg* o_rx_mode i_lane_status*
               o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
               o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*
               o_inj_fec*}

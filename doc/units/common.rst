@@ -243,7 +243,7 @@ Storage
    Flops at every size, also past the 4,096 bits above which the RAM wrappers use macros: the
    read is first-word fall-through across the crossing, and a RAM's synchronous read would add
    a prefetch cycle to every crossing. The two row FIFOs of the top level are the only arrays
-   of the block over 4,096 bits at SOCKET (lane to core 16 x 536 = 8,576 bits, core to lane
+   of the block over 4,096 bits at SOCKET (lane to core 16 x 540 = 8,640 bits, core to lane
    8 x 513 = 4,104 bits); the chip build raises the flow's flop-array limit for them
    (``syn/config.mk``; the integration page lists where the flops are).
 

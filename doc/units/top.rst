@@ -89,7 +89,10 @@ Interfaces between the sub-blocks
 ---------------------------------
 
 * Fabric side to the core-to-lane FIFO: flit-body rows with the last-row mark, valid/ready.
-  Lane-to-core FIFO to the fabric side: slot entries, valid/ready.
+  Link layer to the lane-to-core FIFO and on to the fabric side: slot entries, valid/ready,
+  each word the entry's slot data, its slot tags and its entry control (``gys_pkg::entry_ctl_t``
+  from gys_rx_check's ``o_slot_ctl`` to gys_rx_buf's ``i_slot_ctl``: all zero in
+  store-and-forward; tentative entries and the flit's verdict in cut-through, cut-through page).
 * Fabric side and link layer, lane side of the credit crossings: this end's cumulative grants
   to the framer, the credit-flit request (a level) to the framer, the credit-flit report and
   the counts it carried from the framer, the far end's grants from the receive check.
@@ -106,7 +109,13 @@ Interfaces between the sub-blocks
   pass through gys_fec with no register.
 * Management side to the others: the applied tuning values (QoS, packer and credit in the core
   domain; replay and lanes in the lane domain), the link controls and the error injections
-  (the FEC symbol-error injection, a pulse with its fields, to gys_fec in the link layer).
+  (the FEC symbol-error injection, a pulse with its fields, to gys_fec in the link layer). The
+  receive mode (RX_CTRL.CUT_THROUGH, a link-reset field) leaves gys_regs twice: ``rx_mode``
+  (``gys_pkg::rx_mode_e``, lane domain) to gys_rx_check's ``i_rx_mode`` in the link layer and
+  ``cut_thru`` (core domain) to gys_rx_buf's ``i_cut_thru`` in the fabric side. The core value
+  is the lane value as latched at the link reset, crossed inside gys_regs (register unit page,
+  receive mode), so the two units always run one mode; each changes only during its domain's
+  link reset (the core value also in the two core cycles after it, when no entry can arrive).
 * Others to the management side: the core status, core trace context and core events from the
   fabric side; outstanding flits, ACK round trip, both ACKs and the link layer's lane events
   from the link layer; training state, widths, maps, failed lanes, lock states, the FEC mode
@@ -142,6 +151,10 @@ Assertion                 Module                  Checks
 ========================  ======================  ================================================
 ``a_c2l_flit_rows``       ``gys_c2c``             a last row every flit into the row FIFO
 ``a_l2c_never_full``      ``gys_c2c``             the slot FIFO never refuses an entry
+``a_rx_mode_agree``       ``gys_c2c``             an entry reaches gys_rx_buf only with the core
+                                                  receive mode equal to the lane one
+``a_l2c_sf_ctl``          ``gys_c2c``             store-and-forward entries carry no entry
+                                                  control
 ``a_credit_sent_wait``    ``gys_c2c_fabric``      a control-flit report waits 8 lane cycles at most
 ``a_tx_flit_rows``        ``gys_c2c_link``        a flit's rows go to the lanes back to back
 ``a_fail_report_kept``    ``gys_c2c_mgmt``        no failed-lane report lost at its FIFO
@@ -153,7 +166,7 @@ Size
 ----
 
 Lines of each file, all and without comment and blank lines (``wc -l`` and
-``grep -v '^\s*//' FILE | grep -vc '^\s*$'``): ``gys_c2c.sv`` 622 and 521 (of them about 120
-port lines and 80 declarations of the nets between the sub-blocks), ``gys_c2c_fabric.sv`` 352
-and 275, ``gys_c2c_link.sv`` 263 and 204, ``gys_c2c_phy.sv`` 298 and 246, ``gys_c2c_mgmt.sv``
-552 and 465. The top level before the split was one file of 1,315 and 1,134 lines.
+``grep -v '^\s*//' FILE | grep -vc '^\s*$'``): ``gys_c2c.sv`` 683 and 575 (of them about 120
+port lines and 80 declarations of the nets between the sub-blocks), ``gys_c2c_fabric.sv`` 392
+and 304, ``gys_c2c_link.sv`` 432 and 349, ``gys_c2c_phy.sv`` 317 and 264, ``gys_c2c_mgmt.sv``
+579 and 491. The top level before the split was one file of 1,315 and 1,134 lines.
