@@ -282,7 +282,7 @@ module gys_regs_apply #(
     if (!i_rst_core_n) begin
       lr_core_dly_r <= '0;
     end else begin
-      lr_core_dly_r <= {lr_core_dly_r[0], i_link_rst_core_n};
+      lr_core_dly_r <= {lr_core_dly_r[MODE_HOLD-2:0], i_link_rst_core_n};
     end
   end
 
