@@ -425,6 +425,7 @@ class c2c_env;
       cnt.setup(regs[0], 0);
       cnt.setup(regs[1], 1);
     join
+    cnt.xp.sb_connect(sbmon_tx, sbmon_rx);
     cnt.take_base(lane);
   endtask
 
@@ -437,6 +438,13 @@ class c2c_env;
   task automatic cnt_end_check(string name);
     if (cnt == null) return;
     cnt.check(regs, model, lane, name);
+  endtask
+
+  // The tests' own counter events only (c2c_cnt_expect), at the end of a part of a test that a
+  // block reset ends (its counters are cleared again after it).
+  task automatic cnt_own_check(string name);
+    if (cnt == null) return;
+    cnt.check(regs, model, lane, name, 1);
   endtask
 
   function void regs_reset();

@@ -5,7 +5,8 @@
 // flit CRC error at the sender an episode whose NACK is suppressed and answered by one
 // replay-timer expiry; a poison one message of the VC delivered poisoned although sent clean.
 // INJ_COUNT counts the requests; the receivers' IRQ_ERR_RAW shows CRC error and sequence gap,
-// the senders' the timer expiry.
+// the senders' the timer expiry. Counters: INJ_POISON of VC 0 and INJ_BIT_FLIP of each lane,
+// the injections this test made at each end.
 class c2c_test_reg_inject extends c2c_test_reg_base;
   // Lane cycles between injections: the longest episode, a suppressed NACK, closes after the
   // replay timer (1024 core cycles, 800 lane cycles) and the replay.
@@ -16,6 +17,7 @@ class c2c_test_reg_inject extends c2c_test_reg_base;
   endfunction
 
   virtual task body();
+    int unsigned flip_lane[2];
     bring_up(1);
     // After the bring-up: the block reset clears the model.
     env.model.inj_predicted = 1;
@@ -44,7 +46,8 @@ class c2c_test_reg_inject extends c2c_test_reg_base;
       env.model.pred_timer[d]++;
       env.lane_cycles(SPACING);
       // Bit 40 of the 66-bit word: payload, in a data block under this load.
-      inject(d, gys_reg_pkg::INJ_BIT_FLIP, env.pick(env.num_phy - 1), 40);
+      flip_lane[d] = env.pick(env.num_phy - 1);
+      inject(d, gys_reg_pkg::INJ_BIT_FLIP, flip_lane[d], 40);
       env.model.episodes[d]++;
       env.lane_cycles(SPACING);
       inject(d, gys_reg_pkg::INJ_POISON, 0, 0, 0);
@@ -60,5 +63,14 @@ class c2c_test_reg_inject extends c2c_test_reg_base;
       expect_irq(d, 16'h0500, 32'h8003, "CRC error, sequence gap and replay timer expiry");
     end
     report_regs();
+    // One poison injection on VC 0 and one bit flip on flip_lane at each end, each applied
+    // once (under full load the poisoned VC has messages, the lane words flow).
+    if (env.cnt != null) begin
+      for (int d = 0; d < 2; d++) begin
+        env.cnt.xp.exact(d, P_INJ_POISON, 0, 1, "one poison injected on VC 0");
+        env.cnt.xp.range_all(d, P_INJ_BIT_FLIP, 0, 0, "no bit flip injected on the lane");
+        env.cnt.xp.exact(d, P_INJ_BIT_FLIP, flip_lane[d], 1, "one bit flip injected on the lane");
+      end
+    end
   endtask
 endclass

@@ -5,7 +5,8 @@
 // slots per core cycle (the others none, depth 0) must get at least nine tenths of it, and more
 // than twice the mean of the others; then another VC likewise. In the test-chip configuration
 // each VC is limited by its own credit and the path is not congested: the shares must stay
-// equal (within a tenth) whatever the reservations.
+// equal (within a tenth) whatever the reservations. Counters: TOKEN_EMPTY and CREDIT_STALL
+// of every VC at both ends (per-cycle waits, bounded below), RXB_LEN_ERR zero.
 class c2c_test_reg_qos extends c2c_test_reg_base;
   localparam int unsigned RATE_HI = 256;
   // Lane cycles measured: over 2000 messages of the reserved VC at SOCKET and over 600 of each
@@ -75,5 +76,24 @@ class c2c_test_reg_qos extends c2c_test_reg_base;
     end
     tune(16'h0160, {4'd0, 12'd64, 16'd96}, 0);
     report_regs();
+    expect_counters();
   endtask
+
+  // Per-cycle waits, one count per core cycle at most since the clear. End B sends nothing:
+  // no queued message, no wait. End A keeps every VC's queue full: in each measurement the
+  // VCs without a reservation have a depth of 0, so a bucket of zero tokens with a queued
+  // message (TOKEN_EMPTY at least once per VC, each VC unreserved in one of the two). At
+  // TESTCHIP every VC is limited by its own credit (above), so its head waits for credit
+  // (CREDIT_STALL at least once); at SOCKET the lanes limit, and credit may never run out.
+  function void expect_counters();
+    int unsigned stall_min;
+    if (env.cnt == null) return;
+    stall_min = (env.cfg == gys_cfg_pkg::CFG_SOCKET) ? 0 : 1;
+    for (int v = 0; v < int'(env.num_vcs); v++) begin
+      env.cnt.xp.per_cycle(0, P_TOKEN_EMPTY, v, 1, "queued, no tokens while unreserved");
+      env.cnt.xp.per_cycle(0, P_CREDIT_STALL, v, stall_min, "queued, credit-bound at TESTCHIP");
+      env.cnt.xp.exact(1, P_TOKEN_EMPTY, v, 0, "end B queues nothing");
+      env.cnt.xp.exact(1, P_CREDIT_STALL, v, 0, "end B queues nothing");
+    end
+  endfunction
 endclass

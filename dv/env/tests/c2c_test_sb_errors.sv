@@ -5,7 +5,8 @@
 // PSLVERR, the far end's INJ_COUNT equals the GOs sent exactly, and each SCRATCH read returns
 // the last value written. Every packet dropped on a CRC error is resent (there are retries; a
 // lost bare ACK needs none); once the errors stop and no packet is outstanding, the packet
-// counts match what the monitors decoded on the wires.
+// counts match what the monitors decoded on the wires. Counters: the sideband events of both
+// ends (c2c_cnt_expect: packets sent, received and failed against the monitors; below).
 class c2c_test_sb_errors extends c2c_test_reg_base;
   // Rounds of GO, SCRATCH write and SCRATCH read: with INJ_CTRL before and INJ_COUNT after,
   // 11 remote accesses of each end, each a request and an answer; at 3,000 bit errors per
@@ -66,5 +67,23 @@ class c2c_test_sb_errors extends c2c_test_reg_base;
     end
     check_sb_counts();
     report_regs();
+    expect_counters();
   endtask
+
+  // Each end served exactly the far end's remote accesses (every one completed once, none
+  // lost or done twice: 2 + 3N of them); no end went down (a packet lost nine times in a row
+  // at these error rates, and every access completed). The errors do not say which packets
+  // they hit, so resends and timer expiries are bounded: each resend follows an expiry, and an
+  // expiry comes at least SB_TIMEOUT core cycles (2048 here, 4096 before the write) after the
+  // last progress or sending; sb_crc_inject predicts them exactly. Duplicates: at most the
+  // good frames received (c2c_cnt_expect).
+  function void expect_counters();
+    if (env.cnt == null) return;
+    for (int e = 0; e < 2; e++) begin
+      env.cnt.xp.exact(e, P_SB_RMT_REQ, 0, 2 + 3 * N, "the far end's remote accesses");
+      env.cnt.xp.exact(e, P_SB_DOWN, 0, 0, "no retry limit reached");
+      env.cnt.xp.per_cycle(e, P_SB_TIMEOUT, 0, 0, "at most one per timer period", 2048);
+      env.cnt.xp.per_cycle(e, P_SB_RETRY, 0, 0, "one per expiry at most", 2048);
+    end
+  endfunction
 endclass

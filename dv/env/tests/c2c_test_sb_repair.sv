@@ -5,7 +5,8 @@
 // duplicated. Then the same with the sideband stuck both ways: the repair falls back to the
 // in-band path. Each resume time, from the death to the link up again, is printed and held to
 // the 8192-lane-cycle target. A block reset between the two gives the second death a fresh
-// link and spare.
+// link and spare. Counters: SB_REPAIR_TX and SB_REPAIR_RX of both ends, for the first part
+// before the block reset (own events only) and for the second at the end.
 class c2c_test_sb_repair extends c2c_test_reg_base;
   localparam int unsigned TARGET = 8192;
   localparam int unsigned REPAIR_WAIT = 8192;  // lane cycles for the request's delivery
@@ -71,6 +72,15 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     // Everything of the first part delivered, then a fresh link for the second death.
     env.wait_drained(200_000);
     env.model.check_counts();
+    // One lane of direction A to B died: end B's receiver failed it and sent one repair
+    // request, delivered at A (polled above); A failed no lane and sent none.
+    if (env.cnt != null) begin
+      env.cnt.xp.exact(1, P_SB_REPAIR_TX, 0, 1, "one lane failed at B's receiver");
+      env.cnt.xp.exact(0, P_SB_REPAIR_RX, 0, 1, "B's request");
+      env.cnt.xp.exact(0, P_SB_REPAIR_TX, 0, 0, "no lane failed at A's receiver");
+      env.cnt.xp.exact(1, P_SB_REPAIR_RX, 0, 0, "A sent none");
+      env.cnt_own_check({name, " (sideband up)"});
+    end
     env.lane[0].dead = '0;
     bring_up(0);
     wait_sb_up();
@@ -90,5 +100,13 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     env.sb[0].stuck = 0;
     env.sb[1].stuck = 0;
     report_regs();
+    // Both lines stuck: nothing is received. End B may send its request (its sideband is not
+    // yet down: that takes nine of its timer periods, longer than this part), at most once.
+    if (env.cnt != null) begin
+      env.cnt.xp.range(1, P_SB_REPAIR_TX, 0, 0, 1, "the request of the lane failed at B");
+      env.cnt.xp.exact(0, P_SB_REPAIR_TX, 0, 0, "no lane failed at A's receiver");
+      env.cnt.xp.exact(0, P_SB_REPAIR_RX, 0, 0, "lines stuck");
+      env.cnt.xp.exact(1, P_SB_REPAIR_RX, 0, 0, "lines stuck");
+    end
   endtask
 endclass

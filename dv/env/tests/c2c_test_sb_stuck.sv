@@ -5,6 +5,7 @@
 // comes up again and remote reads work. The forwarded clock runs at its shortest half period
 // and end A's retransmit timer is shortened, so that the retry limit is reached sooner; the
 // remote timeout stays below the time to reach it, so that the access fails by its timeout.
+// Counters: the sideband events of both ends (below and c2c_cnt_expect).
 class c2c_test_sb_stuck extends c2c_test_reg_base;
   localparam int unsigned RMT_TIMEOUT = 8_000;  // core cycles
   // End A's retransmit timer, core cycles (reset 4096): above a remote read's round trip at the
@@ -52,5 +53,29 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
     env.regs[0].check_rd(16'h8000, v);
     env.regs[1].check_rd(16'h8000, v);
     report_regs();
+    expect_counters();
   endtask
+
+  // End A's read over the stuck line: its RD_REQ crosses the good line and is served at B
+  // (an access that failed may still have been done at the far end), its answer never
+  // arrives; A resends the oldest outstanding packet at each expiry of its timer, SB_CTRL's
+  // limit of 8 times, and the next expiry takes it down (once: the line is released before
+  // the resync can succeed, and nothing fails after). Each of A's resends reaches B as a
+  // duplicate of a packet B already holds. B's own packets to A are lost too, but its timer
+  // runs at the reset value (4096): its limit would take 9 x 4096 core cycles without
+  // progress from its first unanswered packet, twice A's 9 x 2048, and the line is released as
+  // soon as A is down. Remote accesses served: at B A's failed read and A's read after the
+  // release, at A B's read. Expiries: at most one per timer period of the end.
+  function void expect_counters();
+    if (env.cnt == null) return;
+    env.cnt.xp.exact(0, P_SB_DOWN, 0, 1, "retry limit reached once");
+    env.cnt.xp.exact(1, P_SB_DOWN, 0, 0, "retry limit not reached before the release");
+    env.cnt.xp.exact(0, P_SB_RMT_REQ, 0, 1, "end B's read");
+    env.cnt.xp.exact(1, P_SB_RMT_REQ, 0, 2, "end A's failed read and its read after");
+    env.cnt.xp.per_cycle(0, P_SB_TIMEOUT, 0, 9, "8 resends and the down", SB_TIMEOUT);
+    env.cnt.xp.per_cycle(0, P_SB_RETRY, 0, 8, "the retry limit", SB_TIMEOUT);
+    env.cnt.xp.per_cycle(1, P_SB_TIMEOUT, 0, 0, "its answers lost", 4096);
+    env.cnt.xp.per_cycle(1, P_SB_RETRY, 0, 0, "its answers lost", 4096);
+    env.cnt.xp.per_cycle(1, P_SB_DUP, 0, 8, "end A's resends", SB_TIMEOUT);
+  endfunction
 endclass
