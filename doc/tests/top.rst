@@ -197,8 +197,15 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   turns it off): after each block reset of both ends, with the PHYs' transmit ready still low
   (no flit sent yet), every counter of both ends is programmed (CNT_SEL) and cleared; at the
   end of the test a snapshot (DBG_CMD) is compared with the bench's predictions, taken from the
-  reference model, the register agents and the lane models' link-layer view (below). Both ends
-  are programmed and read at once, with back-to-back APB transfers.
+  reference model, the register agents and the lane models' link-layer view (below), and for
+  the test's own events from its stimulus and the sideband monitors. Both ends are programmed
+  and read at once, with back-to-back APB transfers. Its parts, one class per file in
+  ``dv/env/dbg``: ``c2c_cnt_plan`` (the events of each test and their codes),
+  ``c2c_cnt_wire`` (the lane models' view and the flits in flight), ``c2c_cnt_predict`` (the
+  link-layer predictions), ``c2c_cnt_expect`` (the tests' own events), ``c2c_cnt_check``
+  (programming, readout and compare); ``c2c_cnt_types`` holds their shared types. A test that
+  a block reset divides compares its own events before the reset as well
+  (``cnt_own_check``).
 * Link-layer view of each lane model (``c2c_lane_if``): from the flit headers it sees entering
   the channel it counts, per direction, the control flits by kind, the data flits, those with
   the next new SEQ (the others are resends), the replay runs (a data flit whose SEQ does not
@@ -252,6 +259,12 @@ map (``doc/registers.rst``), the event list (``doc/spec/events.rst``) and the un
   PACK_TIMEOUT and CREDIT_REQ (timing of the packer's flush and of the credit unit's requests,
   which the bench does not model), CREDIT_STALL and TOKEN_EMPTY (per-cycle waiting), and
   ALIGN_LOST in a capture with a retrain or lane fault.
+* ``c2c_trace_grp_check``: the entries of the sideband group (trace group 1) and the per-lane
+  groups (7, 8, 9) against the bench's record of a capture: per code the number of entries
+  (exact where the stimulus fixes it, a range with its reason where it does not), the entry
+  format (lane flag, count 1, the lane as index), and the timestamp of a timed cause (an
+  injection, a lane's death) within a window of the end's core-cycle count at the cause; a
+  code of these groups the record does not name must be absent (``dbg_trace``).
 * ``c2c_ref_model`` predicts, for the INJ block's injections, suppressed NACKs (each answered by
   one replay-timer expiry), the timer expiries, and the messages an injected poison may reach.
 
@@ -307,9 +320,14 @@ dbg_trace          groups 2 to 4 captured at both ends, PRE the depth less     e
                    one, POST 0, software trigger on a quiet link: one          latency, codes set
                    capture per corrupted data flit (two per direction), one    aside per capture
                    for a software retrain, one for a lane death (lane
-                   failure, retrain onto the spare); no wrap, nothing
-                   dropped; drain, format, the marker last, then the entries
-                   one by one
+                   failure, retrain onto the spare; group 8 too: lock lost
+                   on the dead lane at B); no wrap, nothing dropped; drain,
+                   format, the marker last, then the entries one by one.
+                   Groups 1, 7, 8, 9 alone: one injected sync-header bit
+                   flip at A on a quiet link (INJ_BIT_FLIP at A, one
+                   HDR_ERR at B, each within its window of the cause),
+                   keepalives against the wire monitors, SKIP corrections
+                   within the clock offset, no other code of those groups
 sb_remote          remote accesses of each register class from both ends at    --
                    once (forwarded clock at its shortest half period); the
                    far end's link-down in SB_FAR_IRQ_LINK
@@ -538,12 +556,116 @@ reg_loopback, reg_credit_thresh,
 sb_crc_inject
 ===================================  ==========================================================
 
-Never programmed: PACK_TIMEOUT and CREDIT_REQ (the flush timer's and the
-credit unit's timing, which the bench does not model; ``reg_credit_thresh`` bounds
-CREDIT_REQ), the sideband events (the sideband tests compare SB_TX_PKTS, SB_RX_PKTS and
-SB_CRC_ERRS with the packet monitors), CREDIT_STALL and TOKEN_EMPTY (per-cycle waits),
-INJ_POISON, RXB_LEN_ERR, the per-lane groups (lock, SKIP insertion and deletion follow the
-200 ppm and the skew), and RXB_OVERRUN of VCs 6 and 7 (no counter left at SOCKET).
+Own events. The tests below select, ahead of their plan, events that only they can predict,
+and give each one's prediction per end from their stimulus and the specification
+(``c2c_cnt_expect``; never from the design): an exact count, or a range with its reason; a
+per-cycle wait at most one count per core cycle since the clear. An own event of the plan
+without a prediction fails the check. They take the first counters: at TESTCHIP (8 counters)
+the plan's events after them are left out (listed), at SOCKET the zero-predicted FRAME_ERR and
+RXB_OVERRUN counters at the end of the plan, and in ``linkup`` every link-layer event after
+the first ten of the control plan. ``reg_prbs`` and ``sb_repair`` compare their own events
+before their second block reset too (own events only: the link-layer view of a PRBS phase or
+of a part a reset ends is not predicted), and again at the end.
+
+==================  ====================================  =====================================
+test                events (TESTCHIP: what is left out)   prediction
+==================  ====================================  =====================================
+reg_flush           PACK_TIMEOUT; BAD_BLK and EB_ERR of   PACK_TIMEOUT exact, from the bench's
+                    every lane (the control plan but      packer model: each message is alone
+                    TX_CTRL)                              on an idle path (drained, 500 lane
+                                                          cycles apart), one slot, not
+                                                          poisoned, so its flit closes by the
+                                                          flush timeout alone, at 0 as at 400:
+                                                          16 at A, 0 at B (sends nothing);
+                                                          BAD_BLK and EB_ERR zero (no lane
+                                                          fault; an inverted lane before its
+                                                          polarity is found shows control
+                                                          blocks as data blocks, not bad ones)
+reg_inject          INJ_POISON of VC 0, INJ_BIT_FLIP of   exact: one poison per end, one bit
+                    the lanes the test picks from         flip per end on the lane it picked,
+                    (TIMER_EXPIRY, NACK_SENT, NACK_RCVD;  none on the others
+                    the model checks them by probe)
+reg_qos             TOKEN_EMPTY, CREDIT_STALL and         B queues nothing: both waits 0. A,
+                    RXB_LEN_ERR of every VC (the traffic  bounded (per-cycle waits): at most
+                    plan but MSG_IN)                      one per core cycle since the clear;
+                                                          TOKEN_EMPTY at least 1 per VC (every
+                                                          VC is unreserved, depth 0, with its
+                                                          queue kept full in one of the two
+                                                          windows), CREDIT_STALL at least 1 at
+                                                          TESTCHIP (credit-bound), 0 at SOCKET
+                                                          (lane-bound, credit may never run
+                                                          out); RXB_LEN_ERR zero
+sb_errors           SB_TX_PKT, SB_RX_PKT, SB_CRC_ERR,     TX_PKT, RX_PKT, CRC_ERR: the frames
+                    SB_RMT_REQ, SB_DOWN, SB_RETRY,        the packet monitors decoded on the
+                    SB_TIMEOUT, SB_DUP (the whole         end's sending wires, and good and
+                    traffic plan)                         failed ones on its receiving wires,
+                                                          since the clear, one frame either
+                                                          side of each view (a frame being
+                                                          sent or taken at the view);
+                                                          RMT_REQ exact, the far end's remote
+                                                          accesses (11: every one completed
+                                                          once); DOWN 0; RETRY and TIMEOUT
+                                                          bounded, at most one per 2048 core
+                                                          cycles since the clear (the errors
+                                                          do not say which packets they hit;
+                                                          ``sb_crc_inject`` predicts resends
+                                                          exactly); DUP at most the good
+                                                          frames received
+sb_stuck            the same                              frames as above; A: DOWN exactly 1,
+                                                          RETRY at least 8 and TIMEOUT at least
+                                                          9 (the retry limit, then the down),
+                                                          at most one per 2048 core cycles;
+                                                          B: DOWN 0 (its limit takes 9 x 4096
+                                                          core cycles without progress, twice
+                                                          A's, and the line is released once A
+                                                          is down), DUP at least 8 (A's
+                                                          resends of a packet B holds);
+                                                          RMT_REQ exact: 2 at B (A's failed
+                                                          read was served there, and A's read
+                                                          after the release), 1 at A
+sb_repair           SB_REPAIR_TX, SB_REPAIR_RX (the       before the second block reset,
+                    lanes plan's last two)                exact: B sent 1 (its receiver
+                                                          failed one lane), A received 1, the
+                                                          others 0; at the end (both lines
+                                                          stuck) RX 0 at both ends, TX 0 at
+                                                          A, 0 to 1 at B (it may send its
+                                                          request into the stuck line)
+reg_prbs            PRBS_ERR and LOCK_LOST of every       PRBS part: PRBS_ERR exactly 1 at B on
+                    lane, SKIP_INS and SKIP_DEL of lane   the injected lane, 0 elsewhere (a
+                    0 (the whole traffic plan)            locked checker counts wrong bits
+                                                          only); LOCK_LOST exactly 1 on every
+                                                          lane in use at both ends (raw PRBS
+                                                          words give bad headers, lock is not
+                                                          regained), 0 to 1 on the spare;
+                                                          traffic part: PRBS_ERR and LOCK_LOST
+                                                          zero
+lane_death          LOCK_LOST and LOCK_GAINED of every    LOCK_LOST exactly 1 on the dead lane
+                    lane (the lanes plan after TX_DATA)   at B (its signal detect drops and
+                                                          holds it unlocked), 0 elsewhere;
+                                                          LOCK_GAINED 0 to 1 on every lane
+                                                          (the far end sends LIDLE from its
+                                                          block reset, so a lane may lock
+                                                          while the counters are programmed or
+                                                          after the clear)
+linkup              LOCK_GAINED, LOCK_LOST, HDR_ERR,      LOCK_GAINED 0 to 1 as above;
+                    EB_ERR, SKIP_INS, SKIP_DEL of every   LOCK_LOST, HDR_ERR, EB_ERR zero (no
+                    lane (TESTCHIP: HDR_ERR of lane 2,    lane fault; an inverted pair keeps
+                    EB_ERR and SKIP left out, and the     valid headers); SKIP_INS and
+                    whole control plan)                   SKIP_DEL bounded by the clocks'
+                                                          offset: 200 ppm of the lane cycles
+                                                          since the clear, rounded up, and 8
+                                                          for the buffer settling from its
+                                                          start level
+==================  ====================================  =====================================
+
+Every other test, every configuration: RXB_LEN_ERR is zero wherever programmed (the sender's
+framing check drops a message longer than five slots at ingress, so none is packed, and a flit
+damaged on the way fails its CRC-32: no top-level stimulus can deliver one, and the receive
+buffer's bench covers the event). Selected by a test's own counters rather than this check:
+CREDIT_REQ (``reg_credit_thresh``, bounded by the credit-flit rule), SB_INJ_CRC, SB_CRC_ERR,
+SB_RETRY and SB_DUP (``sb_crc_inject``, exact). Never programmed: RXB_OVERRUN of VCs 6 and 7
+(no counter left at SOCKET; zero at VCs 0 to 5), and at TESTCHIP (eight counters) HDR_ERR of
+lane 2 and SKIP_INS and SKIP_DEL of lanes 1 and 2.
 
 Cost: an access to the DBG block waits for the core domain (8 to 12 APB cycles), so the
 programming, which holds the PHYs' transmit ready low after each block reset, takes about
@@ -559,10 +681,12 @@ after (5.6 s with ``+nocounters``), ``random`` 52.3 s before, 39.6 s after.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
 Not covered here: the far end's near-end loopback, trace entries of the sideband group (1) and
-the per-lane groups (7 to 9), the trace's PACK_TIMEOUT, CREDIT_REQ, CREDIT_STALL and
-TOKEN_EMPTY entries (counted only), a second lane death, and line or branch coverage. Tuning
-values beyond the forced ones above are covered by the register tests; near-end loopback and
-PRBS modes at the top level are covered there too, and by the lane bench.
+the per-lane groups (7 to 9) beyond ``dbg_trace``'s capture of them (keepalives, one header
+error and its injection, SKIP corrections, one lock loss), the trace's PACK_TIMEOUT,
+CREDIT_REQ, CREDIT_STALL and TOKEN_EMPTY entries (counted only), a second lane death, and
+line or branch coverage. Tuning values beyond the forced ones above are covered by the
+register tests; near-end loopback and PRBS modes at the top level are covered there too, and
+by the lane bench.
 
 ``reg_loopback``: the specification keeps the ingress queues across a link reset and loses (and
 counts) what the packer, the row FIFOs and the replay buffer hold; it says nothing of messages
