@@ -94,8 +94,9 @@ class c2c_cnt_check;
   // below 2^32, its high word zero, and the low word is the whole value. That relies on the
   // bound above and on the debug unit's own bench, which reads all 48 bits of every counter
   // (snapshots, clear from a random initial state, wrap): a top-level run checks which events
-  // each counter counts, and a DBG access costs 8 to 12 APB cycles.
-  task automatic snapshot(c2c_reg_agent ag, int e, output longint unsigned v[]);
+  // each counter counts, and a DBG access costs 8 to 12 APB cycles. own_only: the counters of
+  // the test's own events only (the others read as zero, not compared).
+  task automatic snapshot(c2c_reg_agent ag, int e, bit own_only, output longint unsigned v[]);
     int unsigned saved;
     fast(ag, 1, saved);
     ag.check_wr(16'h1004, 32'h2);
@@ -104,6 +105,8 @@ class c2c_cnt_check;
     foreach (plan.what[c]) begin
       logic [31:0] lo, hi;
       logic err;
+      v[c] = 0;
+      if (own_only && !plan.own(c)) continue;
       ag.rd(16'(16'h1200 + 8 * c), lo, err);
       if (err) $fatal(1, "%s: CNT_VAL[%0d] read gave PSLVERR", ag.name, c);
       hi = '0;
@@ -147,8 +150,8 @@ class c2c_cnt_check;
     for (int d = 0; d < 2; d++) g0[d] = c2c_cnt_wire::grid_now(lane[d]);
     // Both ends read at once: the reads are the cost of the check
     fork
-      snapshot(ag[0], 0, v[0]);
-      snapshot(ag[1], 1, v[1]);
+      snapshot(ag[0], 0, own_only, v[0]);
+      snapshot(ag[1], 1, own_only, v[1]);
     join
     wire_since_clear(lane, w);
     xp.sb_since(sb1);
