@@ -73,12 +73,16 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     env.wait_drained(200_000);
     env.model.check_counts();
     // One lane of direction A to B died: end B's receiver failed it and sent one repair
-    // request, delivered at A (polled above); A failed no lane and sent none.
+    // request, delivered at A (polled above). A fails the same wire in-band when B takes it
+    // out (a silent lane: B sends LIDLE on it, no TS), and reports it unless B's request came
+    // first (a far-end request gives no report; train page, fail reports): the in-band
+    // retrain is faster than a sideband packet, so A may send one request too, delivered at B
+    // or still on its way.
     if (env.cnt != null) begin
       env.cnt.xp.exact(1, P_SB_REPAIR_TX, 0, 1, "one lane failed at B's receiver");
       env.cnt.xp.exact(0, P_SB_REPAIR_RX, 0, 1, "B's request");
-      env.cnt.xp.exact(0, P_SB_REPAIR_TX, 0, 0, "no lane failed at A's receiver");
-      env.cnt.xp.exact(1, P_SB_REPAIR_RX, 0, 0, "A sent none");
+      env.cnt.xp.range(0, P_SB_REPAIR_TX, 0, 0, 1, "the wire failed at A in-band, or by request");
+      env.cnt.xp.range(1, P_SB_REPAIR_RX, 0, 0, 1, "A's request, if any");
       env.cnt_own_check({name, " (sideband up)"});
     end
     env.lane[0].dead = '0;
@@ -100,11 +104,11 @@ class c2c_test_sb_repair extends c2c_test_reg_base;
     env.sb[0].stuck = 0;
     env.sb[1].stuck = 0;
     report_regs();
-    // Both lines stuck: nothing is received. End B may send its request (its sideband is not
-    // yet down: that takes nine of its timer periods, longer than this part), at most once.
+    // Both lines stuck: nothing is received. Each end may send its request (its sideband is
+    // not yet down: that takes nine of its timer periods, longer than this part), at most once.
     if (env.cnt != null) begin
       env.cnt.xp.range(1, P_SB_REPAIR_TX, 0, 0, 1, "the request of the lane failed at B");
-      env.cnt.xp.exact(0, P_SB_REPAIR_TX, 0, 0, "no lane failed at A's receiver");
+      env.cnt.xp.range(0, P_SB_REPAIR_TX, 0, 0, 1, "the wire failed at A in-band");
       env.cnt.xp.exact(0, P_SB_REPAIR_RX, 0, 0, "lines stuck");
       env.cnt.xp.exact(1, P_SB_REPAIR_RX, 0, 0, "lines stuck");
     end
