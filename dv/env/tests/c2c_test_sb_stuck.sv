@@ -64,14 +64,17 @@ class c2c_test_sb_stuck extends c2c_test_reg_base;
   // duplicate of a packet B already holds. B's own packets to A are lost too, but its timer
   // runs at the reset value (4096): its limit would take 9 x 4096 core cycles without
   // progress from its first unanswered packet, twice A's 9 x 2048, and the line is released as
-  // soon as A is down. Remote accesses served: at B A's failed read and A's read after the
-  // release, at A B's read. Expiries: at most one per timer period of the end.
+  // soon as A is down. Remote accesses served: at A B's read; at B A's read after the release,
+  // and A's failed read if its request entered A's window (B's acknowledges are lost, so up to
+  // four packets sent before it, keepalives and interrupt events, may fill the window until A
+  // goes down, and the request is never sent). Expiries: at most one per timer period of the
+  // end.
   function void expect_counters();
     if (env.cnt == null) return;
     env.cnt.xp.exact(0, P_SB_DOWN, 0, 1, "retry limit reached once");
     env.cnt.xp.exact(1, P_SB_DOWN, 0, 0, "retry limit not reached before the release");
     env.cnt.xp.exact(0, P_SB_RMT_REQ, 0, 1, "end B's read");
-    env.cnt.xp.exact(1, P_SB_RMT_REQ, 0, 2, "end A's failed read and its read after");
+    env.cnt.xp.range(1, P_SB_RMT_REQ, 0, 1, 2, "end A's read after, its failed one if sent");
     env.cnt.xp.per_cycle(0, P_SB_TIMEOUT, 0, 9, "8 resends and the down", SB_TIMEOUT);
     env.cnt.xp.per_cycle(0, P_SB_RETRY, 0, 8, "the retry limit", SB_TIMEOUT);
     env.cnt.xp.per_cycle(1, P_SB_TIMEOUT, 0, 0, "its answers lost", 4096);
