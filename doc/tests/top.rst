@@ -620,16 +620,25 @@ sb_stuck            the same                              frames as above; A: DO
                                                           A's, and the line is released once A
                                                           is down), DUP at least 8 (A's
                                                           resends of a packet B holds);
-                                                          RMT_REQ exact: 2 at B (A's failed
-                                                          read was served there, and A's read
-                                                          after the release), 1 at A
-sb_repair           SB_REPAIR_TX, SB_REPAIR_RX (the       before the second block reset,
-                    lanes plan's last two)                exact: B sent 1 (its receiver
-                                                          failed one lane), A received 1, the
-                                                          others 0; at the end (both lines
-                                                          stuck) RX 0 at both ends, TX 0 at
-                                                          A, 0 to 1 at B (it may send its
-                                                          request into the stuck line)
+                                                          RMT_REQ: 1 at A, 1 to 2 at B (A's
+                                                          read after the release, and its
+                                                          failed read if the request entered
+                                                          A's window: B's acknowledges are
+                                                          lost, so earlier keepalives and
+                                                          events may fill it; a failed access
+                                                          may or may not have been done at
+                                                          the far end)
+sb_repair           SB_REPAIR_TX, SB_REPAIR_RX (the       before the second block reset: B
+                    lanes plan's last two)                sent exactly 1 (its receiver failed
+                                                          one lane), A received exactly 1; A
+                                                          sent 0 to 1 and B received 0 to 1
+                                                          (A fails the same wire in-band when
+                                                          B takes it out, a silent lane, and
+                                                          reports it unless B's request came
+                                                          first); at the end (both lines
+                                                          stuck) RX 0 at both ends, TX 0 to 1
+                                                          at each (a request into the stuck
+                                                          line)
 reg_prbs            PRBS_ERR and LOCK_LOST of every       PRBS part: PRBS_ERR exactly 1 at B on
                     lane, SKIP_INS and SKIP_DEL of lane   the injected lane, 0 elsewhere (a
                     0 (the whole traffic plan)            locked checker counts wrong bits
