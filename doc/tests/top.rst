@@ -707,9 +707,10 @@ models and the sideband monitors are read twice per check, and nothing runs per 
 CPU after it (seed 1, this bench's ``c2c`` runs on the machine at load average 25 to 30):
 SOCKET ``random`` 33.9 s, ``crc_error`` 40.5 s, ``reg_inject`` 122.4 s, ``sb_errors`` 273.0 s,
 ``reg_qos`` 77.9 s, ``reg_flush`` 41.9 s, ``lane_death`` 28.1 s; TESTCHIP ``random`` 12.2 s,
-``crc_error`` 12.5 s, ``reg_inject`` 27.2 s, ``sb_errors`` 73.0 s. The commit before was not
-run again on that machine (its SOCKET build did not finish in the time), so no figure of
-before is given beside these.
+``crc_error`` 12.5 s, ``reg_inject`` 27.2 s, ``sb_errors`` 73.0 s; SOCKET ``random`` with
+``+nocounters`` on the same build, by hand, 26.9 s (the check about 7 s). The commit before
+was not run again on that machine (its SOCKET build did not finish in the time), so no figure
+of before is given beside these.
 Tests that find a design fault are listed in ``dv/known_failures`` with the reason.
 
 Not covered here: the far end's near-end loopback, trace entries of the sideband group (1) and
