@@ -94,6 +94,7 @@ module gys_flit_pack_place #(
   pos_t               left_a;  // region A slots left after message 0
   pos_t               n0;  // slots of message 0 placed this cycle
   pos_t               n1;
+  pos_t               fend0;  // fill after message 0's slots of this cycle
   logic               end0;  // message 0 places its EOM slot this cycle
   logic               end1;
   logic               pend0;  // message 0 ends poisoned this cycle
@@ -141,7 +142,8 @@ module gys_flit_pack_place #(
     n1     = blk1 ? '0 : min_pos(pos_t'(rem_r[1]), lim1);
     end1   = (rem_r[1] != '0) && (n1 == pos_t'(rem_r[1]));
     pend1  = end1 && pois_r[1];
-    fnew   = f_r + n0 + n1;
+    fend0  = f_r + n0;
+    fnew   = fend0 + n1;
     done   = (n0 == pos_t'(rem_r[0])) && (n1 == pos_t'(rem_r[1]));
   end
 
@@ -163,31 +165,56 @@ module gys_flit_pack_place #(
   assign o_fill          = f_r;
 
   // ---------------------------------------------------------------------------------------
-  // Per-slot write enable, source and slot code. Physical position k holds logical position
-  // lk: the same in normal mode; in FEC mode the positions from 15 on hold logical k-1 and
-  // position 14 none, so the prefix stays at physical 15.. in both modes and the buffer's
-  // slot 14 is never written. lk is a select between two constants per position.
+  // Per-slot write enable, source and slot code, first per logical position p: the same
+  // function of the fill and the counts for every p, with p a constant, so each position's
+  // compares with the fill and the slot index arithmetic have one variable operand.
   // ---------------------------------------------------------------------------------------
-  always_comb begin : c_slots
-    for (int k = 0; k < NPOS; k++) begin
-      pos_t lk;
-      logic hole;
+  logic [NPOS-1:0] l_wen;
+  logic [NPOS-1:0] l_src1;
+  logic [NPOS-1:0][2:0] l_srcj;
+  slot_code_t [NPOS-1:0] l_code;
+
+  always_comb begin : c_lslots
+    for (int p = 0; p < NPOS; p++) begin
       pos_t j0;
       pos_t j1;
       logic in0;
       logic in1;
-      hole = i_fec_mode && (k == HOLE);
-      lk = (i_fec_mode && (k > HOLE)) ? pos_t'(k - 1) : pos_t'(k);
-      in0 = !hole && (lk >= f_r) && (lk < f_r + n0);
-      in1 = !hole && (lk >= f_r + n0) && (lk < fnew);
-      j0 = lk - f_r + pos_t'(off_r[0]);
-      j1 = lk - f_r - n0 + pos_t'(off_r[1]);
-      o_wen[k] = in0 || in1;
-      o_src1[k] = in1;
-      o_srcj[k] = in1 ? j1[2:0] : j0[2:0];
-      o_code[k].vc = in1 ? vc_r[1] : vc_r[0];
-      o_code[k].eom = in1 ? (j1 == pos_t'(slots_r[1]) - pos_t'(1))
+      in0 = (pos_t'(p) >= f_r) && (pos_t'(p) < fend0);
+      in1 = (pos_t'(p) >= fend0) && (pos_t'(p) < fnew);
+      j0 = pos_t'(p) - f_r + pos_t'(off_r[0]);
+      j1 = pos_t'(p) - fend0 + pos_t'(off_r[1]);
+      l_wen[p] = in0 || in1;
+      l_src1[p] = in1;
+      l_srcj[p] = in1 ? j1[2:0] : j0[2:0];
+      l_code[p].vc = in1 ? vc_r[1] : vc_r[0];
+      l_code[p].eom = in1 ? (j1 == pos_t'(slots_r[1]) - pos_t'(1))
                           : (j0 == pos_t'(slots_r[0]) - pos_t'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Physical position k holds logical position k in normal mode. In FEC mode the positions
+  // from 15 on hold logical k-1 and position 14 none, so the prefix stays at physical 15.. in
+  // both modes and the buffer's slot 14 is never written. The mode selects after the compares:
+  // one 2:1 multiplexer per output of positions 15.., an AND on the write enable of 14.
+  // ---------------------------------------------------------------------------------------
+  for (genvar k = 0; k < NPOS; k++) begin : g_map
+    if (k < HOLE) begin : g_same
+      assign o_wen[k]  = l_wen[k];
+      assign o_src1[k] = l_src1[k];
+      assign o_srcj[k] = l_srcj[k];
+      assign o_code[k] = l_code[k];
+    end else if (k == HOLE) begin : g_hole
+      assign o_wen[k]  = l_wen[k] && !i_fec_mode;
+      assign o_src1[k] = l_src1[k];
+      assign o_srcj[k] = l_srcj[k];
+      assign o_code[k] = l_code[k];
+    end else begin : g_shift
+      assign o_wen[k]  = i_fec_mode ? l_wen[k-1] : l_wen[k];
+      assign o_src1[k] = i_fec_mode ? l_src1[k-1] : l_src1[k];
+      assign o_srcj[k] = i_fec_mode ? l_srcj[k-1] : l_srcj[k];
+      assign o_code[k] = i_fec_mode ? l_code[k-1] : l_code[k];
     end
   end
 
