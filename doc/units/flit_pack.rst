@@ -125,6 +125,31 @@ message are contiguous; a message left open at the end of a flit continues at sl
 flit. Each slot's write enable, source (message and slot index) and slot code are computed per
 position from the fill and the counts; the data is a 10:1 multiplexer per position.
 
+Per-position writes
+-------------------
+
+The numbers placed in a cycle (``n0``, ``n1``: each the smaller of the message's remaining slots
+and the free space of its region) and the fill after the cycle (``fnew``) set the close
+decision, the TYPE and the next fill, pair and offset registers. The per-position write
+enables, sources and slot codes, which drive the selects of the 512-bit slot multiplexers (the
+longest paths of the unit), do not wait for them: they are formed from registers alone. With
+*f* the fill, *r0*, *r1* the slots still to place, *s0* = *f* + *r0* and *s1* = *s0* + *r1*
+(two adds of registers), logical position *p* is written
+
+* by message 0 when *f* <= *p* < *s0* and *p* lies in message 0's region;
+* by message 1 when *s0* <= *p* < *s1*, *p* lies in message 1's region, and message 1 is not
+  held (message 0 has slots left and is poisoned, or ends past its region: *s0* beyond the
+  region's end).
+
+A region ends at a constant: 15 + ``PRE_SLOTS`` (14 + ``PRE_SLOTS`` in FEC mode) with the
+building buffer writable, 15 (14) for a poisoned message there (it stays in the flit), 8 (the
+prefix) while the buffer is being sent, and nothing for a poisoned message then. So "the
+smaller of the count and the free space" becomes "below the region's end", a compare of the
+constant *p* with a constant selected by the buffer state and the poison flag, and the slot
+index is *p* - *f* + offset (message 0) or *p* - *s0* + offset (message 1). This is the same
+placement as ``n0``, ``n1`` and ``fnew`` (positions *f* to *f* + ``n0`` - 1 and *f* + ``n0`` to
+``fnew`` - 1); the assertion ``a_place_sums`` checks it in every cycle of every bench run.
+
 FEC mode
 --------
 
@@ -147,8 +172,15 @@ and its slot code stay zero. The mode is a static select of the flit size in sta
   written (its write enable is forced low). So the prefix stays at physical positions 15 to 22
   in both modes, the prefix register, the buffers and the slot multiplexers are unchanged, and
   the buffer's slot 14 keeps whatever it held: the row output masks every slot and slot code at
-  or above TYPE, so slot 14 leaves as zero. The logical index of each position is a select
-  between two constants (one compare of the fill per constant, selected by the mode).
+  or above TYPE, so slot 14 leaves as zero.
+* the per-position logic is built once per logical position *p* (0 to 22), with *p* a
+  constant (section Per-position writes); the mode selects after it: physical positions 15 to
+  22 take the write enable, source and slot code of logical *k* or *k* - 1 through one 2:1
+  multiplexer per signal, position 14's write enable is ANDed with the inverted mode, positions
+  0 to 13 are wired straight. In the region ends the mode selects between two constant compares
+  of *p* (below 15 or 14, below 23 or 22). So the mode enters the placement path only after the
+  compares, one gate level in front of the slot multiplexers' selects, and never as an operand
+  of a compare with the fill (section Timing and size).
 
 Poison close, flush timeout, two messages per cycle, the prefix and the registered ready work as
 in normal mode. Rate in FEC mode: 14 slots per flit of 16 slot positions, 3.5 slots per core
@@ -206,7 +238,8 @@ Assertions
   message; placed plus pending slots equal the message length; a poisoned message ends its
   flit; writes contiguous from the fill (in FEC mode around position 14); only a full flit runs
   into the prefix; no empty flit closed; in FEC mode position 14 never written, and the mode
-  changes only with no pair and an empty fill.
+  changes only with no pair and an empty fill; the per-position writes and sources formed from
+  the register sums equal the placement of ``n0`` and ``n1`` (``a_place_sums``).
 
 Measured
 --------
@@ -290,6 +323,36 @@ multiplexers of unchanged RTL came out 4,057 cells larger in the new synthesis. 
 thirds of the unit's cells (44,443 of 68,052) are the per-position slot multiplexing (ten
 sources for each of 23 positions of 128 bits); no saving of area falls out of the ready change.
 
+SOCKET (``ROW_W`` 512, ``NUM_VCS`` 8), synthesized and timed the same way (the flow's synthesis
+step with ``GYS_UNIT=gys_flit_pack VERILOG_TOP_PARAMS="ROW_W 512 NUM_VCS 8"``, the netlist timed
+with the commands of ``syn/sta.tcl`` against ``syn/pnr_unit.sdc``), the RTL with the FEC mode
+before and after the per-position writes from the register sums (section Per-position writes):
+
+==========================================  ========================  ========================
+Figure                                      placed counts, then the   register sums, FEC map
+                                            mode's position select    after the compares
+==========================================  ========================  ========================
+worst setup slack, TNS                      +120.1 ps, 0              +143.4 ps, 0
+worst path                                  ``i_cfg`` (flush          ``o_msg_ready``, the
+                                            timeout) to ``type_r``,   register into its 15 %
+                                            21 cells                  share, 2 cells
+worst register to register                  +317.2 ps, fill to        +657.2 ps, fill to
+                                            ``pre_r``, 41 cells       ``pre_r``, 32 cells
+fill to the flit buffers                    +322.9 ps                 +692.6 ps
+cells, after fanout buffering               71,495, 80,596            88,598, 99,173
+area of the synthesized cells               8,728.0 um2               10,266.1 um2
+==========================================  ========================  ========================
+
+The cell counts include 7,661 flops in both; the cells of a path count its buffers and the
+launching flop. Of the path from the fill to a prefix slot, about
+1,100 ps were the placement arithmetic before (the free space, the two minima and the adds of
+the placed counts, the compares with the fill), about 500 ps the buffer tree of a slot select
+and the 10:1 multiplexer; the register sums leave about 800 ps in front of the same buffer
+tree. The unit synthesized alone met before the change as well: the miss of ``make synth``
+(the whole block, README section Known issues) was on this path, whose slack in the unit
+alone was 317.2 ps; the whole block was not synthesized again with the new RTL. The cost is
+area: 17.6 % more cell area in this synthesis, not traced to its cells.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -315,8 +378,12 @@ Known limitations
 * The row multiplexer selects one row of the whole flit image from two buffers (a 2:1 and a
   4:1, at TESTCHIP 16:1, multiplexer on each output bit) in front of the core-to-lane FIFO; it
   is the unit's worst path before placement (+107.2 ps at TESTCHIP).
-* FEC mode has not been synthesized; by construction it adds a select between two constants in
-  front of the placement arithmetic and the per-position compares, and one flop.
+* FEC mode: the mode flop selects the full-flit size (15 or 14) in the placement arithmetic of
+  the counts and the close, and the physical position map after the per-position compares;
+  it is not an operand of any compare with the fill. Synthesized alone at SOCKET (section
+  Timing and size); the whole block's ``make synth`` has not been run again with this RTL.
+* The SOCKET unit came out 17.6 % larger in area (88,598 cells, was 71,495) with the
+  per-position writes from the register sums; the growth was not traced to its cells.
 * Size: 68,052 cells at TESTCHIP, past what routes in an hour. The slot multiplexers (a 10:1
   per bit at each of 23 positions) are most of it; compacting the pair's ten slots once and
   rotating them by the fill would need far fewer multiplexer inputs, but is not built.

@@ -94,7 +94,6 @@ module gys_flit_pack_place #(
   pos_t               left_a;  // region A slots left after message 0
   pos_t               n0;  // slots of message 0 placed this cycle
   pos_t               n1;
-  pos_t               fend0;  // fill after message 0's slots of this cycle
   logic               end0;  // message 0 places its EOM slot this cycle
   logic               end1;
   logic               pend0;  // message 0 ends poisoned this cycle
@@ -142,8 +141,7 @@ module gys_flit_pack_place #(
     n1     = blk1 ? '0 : min_pos(pos_t'(rem_r[1]), lim1);
     end1   = (rem_r[1] != '0) && (n1 == pos_t'(rem_r[1]));
     pend1  = end1 && pois_r[1];
-    fend0  = f_r + n0;
-    fnew   = fend0 + n1;
+    fnew   = f_r + n0 + n1;
     done   = (n0 == pos_t'(rem_r[0])) && (n1 == pos_t'(rem_r[1]));
   end
 
@@ -165,25 +163,58 @@ module gys_flit_pack_place #(
   assign o_fill          = f_r;
 
   // ---------------------------------------------------------------------------------------
-  // Per-slot write enable, source and slot code, first per logical position p: the same
-  // function of the fill and the counts for every p, with p a constant, so each position's
-  // compares with the fill and the slot index arithmetic have one variable operand.
+  // Per-slot write enable, source and slot code, first per logical position p, with p a
+  // constant. They are formed from registers alone, not from the placed counts n0 and n1:
+  // message 0 covers the positions from the fill f up to f + rem0 that lie in its region,
+  // message 1 (when not blocked) those from f + rem0 up to f + rem0 + rem1 in its region. A
+  // region ends at a constant: 15 + PRE (14 + PRE in FEC mode) with the buffer writable, 15
+  // (14) for a poisoned message there, PRE for a busy buffer, none for a poisoned message
+  // there; so the min of the count and the free space, and the sum of the fill and the count
+  // placed, become per-position compares with constants and with the two register sums. This
+  // is the same placement as n0, n1 and fnew above (asserted below).
   // ---------------------------------------------------------------------------------------
-  logic [NPOS-1:0] l_wen;
-  logic [NPOS-1:0] l_src1;
-  logic [NPOS-1:0][2:0] l_srcj;
-  slot_code_t [NPOS-1:0] l_code;
+  pos_t                       s0;  // f + rem0: end of message 0, start of message 1
+  pos_t                       s1;  // f + rem0 + rem1: end of message 1
+  logic                       hold1;  // message 1 blocked: blk1, formed from registers
+  logic       [NPOS-1:0]      l_wen;
+  logic       [NPOS-1:0]      l_src1;
+  logic       [NPOS-1:0][2:0] l_srcj;
+  slot_code_t [NPOS-1:0]      l_code;
+
+  assign s0 = f_r + pos_t'(rem_r[0]);
+  assign s1 = s0 + pos_t'(rem_r[1]);
+
+  // Message 0 does not complete (its end lies past its region) or ends poisoned.
+  always_comb begin : c_blk1
+    logic over0;
+    if (i_can_write) begin
+      over0 = s0 > (pois_r[0] ? flit_slots : flit_slots + PRE);
+    end else begin
+      over0 = pois_r[0] || (s0 > PRE);
+    end
+    hold1 = (rem_r[0] != '0) && (pois_r[0] || over0);
+  end
 
   always_comb begin : c_lslots
     for (int p = 0; p < NPOS; p++) begin
+      pos_t pp;
+      logic lt_fs;  // p below the end of the flit
+      logic lt_fsp;  // p below the end of the prefix after the flit
+      logic rg0;  // p in message 0's region
+      logic rg1;
       pos_t j0;
       pos_t j1;
       logic in0;
       logic in1;
-      in0 = (pos_t'(p) >= f_r) && (pos_t'(p) < fend0);
-      in1 = (pos_t'(p) >= fend0) && (pos_t'(p) < fnew);
-      j0 = pos_t'(p) - f_r + pos_t'(off_r[0]);
-      j1 = pos_t'(p) - fend0 + pos_t'(off_r[1]);
+      pp = pos_t'(p);
+      lt_fs = i_fec_mode ? (pp < FLIT_SLOTS_FEC) : (pp < FLIT_SLOTS);
+      lt_fsp = i_fec_mode ? (pp < FLIT_SLOTS_FEC + PRE) : (pp < FLIT_SLOTS + PRE);
+      rg0 = i_can_write ? (pois_r[0] ? lt_fs : lt_fsp) : (!pois_r[0] && (pp < PRE));
+      rg1 = i_can_write ? (pois_r[1] ? lt_fs : lt_fsp) : (!pois_r[1] && (pp < PRE));
+      in0 = rg0 && (pp >= f_r) && (pp < s0);
+      in1 = rg1 && !hold1 && (pp >= s0) && (pp < s1);
+      j0 = pp - f_r + pos_t'(off_r[0]);
+      j1 = pp - s0 + pos_t'(off_r[1]);
       l_wen[p] = in0 || in1;
       l_src1[p] = in1;
       l_srcj[p] = in1 ? j1[2:0] : j0[2:0];
@@ -325,6 +356,18 @@ module gys_flit_pack_place #(
   a_contig :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wen == wen_exp)
   else $error("gys_flit_pack_place: slot writes not contiguous");
+
+  // The per-position writes from the register sums are the placement of n0 and n1: message
+  // 0 at f..f+n0-1, message 1 at f+n0..fnew-1 (logical positions).
+  logic [NPOS-1:0] lwen_exp;
+  logic [NPOS-1:0] lsrc1_exp;
+  assign lwen_exp  = ((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << f_r) - NPOS'(1));
+  assign lsrc1_exp = ((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << (f_r + n0)) - NPOS'(1));
+
+  a_place_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (l_wen == lwen_exp) && (l_src1 == lsrc1_exp) && (hold1 == blk1))
+  else $error("gys_flit_pack_place: per-position writes disagree with the placed counts");
 
   // Only a full flit runs into the next one's prefix.
   a_overflow :
