@@ -163,31 +163,89 @@ module gys_flit_pack_place #(
   assign o_fill          = f_r;
 
   // ---------------------------------------------------------------------------------------
-  // Per-slot write enable, source and slot code. Physical position k holds logical position
-  // lk: the same in normal mode; in FEC mode the positions from 15 on hold logical k-1 and
-  // position 14 none, so the prefix stays at physical 15.. in both modes and the buffer's
-  // slot 14 is never written. lk is a select between two constants per position.
+  // Per-slot write enable, source and slot code, first per logical position p, with p a
+  // constant. They are formed from registers alone, not from the placed counts n0 and n1:
+  // message 0 covers the positions from the fill f up to f + rem0 that lie in its region,
+  // message 1 (when not blocked) those from f + rem0 up to f + rem0 + rem1 in its region. A
+  // region ends at a constant: 15 + PRE (14 + PRE in FEC mode) with the buffer writable, 15
+  // (14) for a poisoned message there, PRE for a busy buffer, none for a poisoned message
+  // there; so the min of the count and the free space, and the sum of the fill and the count
+  // placed, become per-position compares with constants and with the two register sums. This
+  // is the same placement as n0, n1 and fnew above (asserted below).
   // ---------------------------------------------------------------------------------------
-  always_comb begin : c_slots
-    for (int k = 0; k < NPOS; k++) begin
-      pos_t lk;
-      logic hole;
+  pos_t                       s0;  // f + rem0: end of message 0, start of message 1
+  pos_t                       s1;  // f + rem0 + rem1: end of message 1
+  logic                       hold1;  // message 1 blocked: blk1, formed from registers
+  logic       [NPOS-1:0]      l_wen;
+  logic       [NPOS-1:0]      l_src1;
+  logic       [NPOS-1:0][2:0] l_srcj;
+  slot_code_t [NPOS-1:0]      l_code;
+
+  assign s0 = f_r + pos_t'(rem_r[0]);
+  assign s1 = s0 + pos_t'(rem_r[1]);
+
+  // Message 0 does not complete (its end lies past its region) or ends poisoned.
+  always_comb begin : c_blk1
+    logic over0;
+    if (i_can_write) begin
+      over0 = s0 > (pois_r[0] ? flit_slots : flit_slots + PRE);
+    end else begin
+      over0 = pois_r[0] || (s0 > PRE);
+    end
+    hold1 = (rem_r[0] != '0) && (pois_r[0] || over0);
+  end
+
+  always_comb begin : c_lslots
+    for (int p = 0; p < NPOS; p++) begin
+      pos_t pp;
+      logic lt_fs;  // p below the end of the flit
+      logic lt_fsp;  // p below the end of the prefix after the flit
+      logic rg0;  // p in message 0's region
+      logic rg1;
       pos_t j0;
       pos_t j1;
       logic in0;
       logic in1;
-      hole = i_fec_mode && (k == HOLE);
-      lk = (i_fec_mode && (k > HOLE)) ? pos_t'(k - 1) : pos_t'(k);
-      in0 = !hole && (lk >= f_r) && (lk < f_r + n0);
-      in1 = !hole && (lk >= f_r + n0) && (lk < fnew);
-      j0 = lk - f_r + pos_t'(off_r[0]);
-      j1 = lk - f_r - n0 + pos_t'(off_r[1]);
-      o_wen[k] = in0 || in1;
-      o_src1[k] = in1;
-      o_srcj[k] = in1 ? j1[2:0] : j0[2:0];
-      o_code[k].vc = in1 ? vc_r[1] : vc_r[0];
-      o_code[k].eom = in1 ? (j1 == pos_t'(slots_r[1]) - pos_t'(1))
+      pp = pos_t'(p);
+      lt_fs = i_fec_mode ? (pp < FLIT_SLOTS_FEC) : (pp < FLIT_SLOTS);
+      lt_fsp = i_fec_mode ? (pp < FLIT_SLOTS_FEC + PRE) : (pp < FLIT_SLOTS + PRE);
+      rg0 = i_can_write ? (pois_r[0] ? lt_fs : lt_fsp) : (!pois_r[0] && (pp < PRE));
+      rg1 = i_can_write ? (pois_r[1] ? lt_fs : lt_fsp) : (!pois_r[1] && (pp < PRE));
+      in0 = rg0 && (pp >= f_r) && (pp < s0);
+      in1 = rg1 && !hold1 && (pp >= s0) && (pp < s1);
+      j0 = pp - f_r + pos_t'(off_r[0]);
+      j1 = pp - s0 + pos_t'(off_r[1]);
+      l_wen[p] = in0 || in1;
+      l_src1[p] = in1;
+      l_srcj[p] = in1 ? j1[2:0] : j0[2:0];
+      l_code[p].vc = in1 ? vc_r[1] : vc_r[0];
+      l_code[p].eom = in1 ? (j1 == pos_t'(slots_r[1]) - pos_t'(1))
                           : (j0 == pos_t'(slots_r[0]) - pos_t'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Physical position k holds logical position k in normal mode. In FEC mode the positions
+  // from 15 on hold logical k-1 and position 14 none, so the prefix stays at physical 15.. in
+  // both modes and the buffer's slot 14 is never written. The mode selects after the compares:
+  // one 2:1 multiplexer per output of positions 15.., an AND on the write enable of 14.
+  // ---------------------------------------------------------------------------------------
+  for (genvar k = 0; k < NPOS; k++) begin : g_map
+    if (k < HOLE) begin : g_same
+      assign o_wen[k]  = l_wen[k];
+      assign o_src1[k] = l_src1[k];
+      assign o_srcj[k] = l_srcj[k];
+      assign o_code[k] = l_code[k];
+    end else if (k == HOLE) begin : g_hole
+      assign o_wen[k]  = l_wen[k] && !i_fec_mode;
+      assign o_src1[k] = l_src1[k];
+      assign o_srcj[k] = l_srcj[k];
+      assign o_code[k] = l_code[k];
+    end else begin : g_shift
+      assign o_wen[k]  = i_fec_mode ? l_wen[k-1] : l_wen[k];
+      assign o_src1[k] = i_fec_mode ? l_src1[k-1] : l_src1[k];
+      assign o_srcj[k] = i_fec_mode ? l_srcj[k-1] : l_srcj[k];
+      assign o_code[k] = i_fec_mode ? l_code[k-1] : l_code[k];
     end
   end
 
@@ -298,6 +356,18 @@ module gys_flit_pack_place #(
   a_contig :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wen == wen_exp)
   else $error("gys_flit_pack_place: slot writes not contiguous");
+
+  // The per-position writes from the register sums are the placement of n0 and n1: message
+  // 0 at f..f+n0-1, message 1 at f+n0..fnew-1 (logical positions).
+  logic [NPOS-1:0] lwen_exp;
+  logic [NPOS-1:0] lsrc1_exp;
+  assign lwen_exp  = ((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << f_r) - NPOS'(1));
+  assign lsrc1_exp = ((NPOS'(1) << fnew) - NPOS'(1)) & ~((NPOS'(1) << (f_r + n0)) - NPOS'(1));
+
+  a_place_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (l_wen == lwen_exp) && (l_src1 == lsrc1_exp) && (hold1 == blk1))
+  else $error("gys_flit_pack_place: per-position writes disagree with the placed counts");
 
   // Only a full flit runs into the next one's prefix.
   a_overflow :
