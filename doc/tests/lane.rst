@@ -132,9 +132,10 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        k+7 and k+2 (mod 8) (the descrambler's k, k+39, k+58), so the errored bits of an interval
        are the weight of the XOR of its masks; flips on one lane are at least two blocks apart.
        Phase 1: in 12 AM intervals one to five flips on random lanes with a predicted count of 1
-       to ``bip_thresh`` (the first exactly ``bip_thresh``). Phase 2: one bit of the AM pattern
-       field flipped on one lane. Phase 3: in one interval a count of ``bip_thresh`` + 1 on one
-       lane and at most ``bip_thresh`` on another.
+       to ``bip_thresh`` (the first exactly ``bip_thresh``). Phase 2: three line bits among
+       scrambled payload bits 0 to 5 of one AM on one lane (nine wrong type and pattern bits,
+       none past the block: beyond the damaged-AM tolerance of six). Phase 3: in one interval a
+       count of ``bip_thresh`` + 1 on one lane and at most ``bip_thresh`` on another.
      - Phase 1: one BIP event per errored lane and interval, each with exactly the predicted
        errored-bit count; three wrong flit bits per flip, none lost; no alignment loss, retrain
        or lane failure, every reason zero. Phase 2: exactly one bad control block on that lane
@@ -321,6 +322,41 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        fails; the second time B fails that lane with reason ALIGN (it showed its AM before the
        AM position both times), A fails it with NO_TRAIN, and the link comes up without it. At
        TESTCHIP (x2) as at SOCKET.
+   * - ``am_one``, ``am_row``, ``am_lanes``, ``am_hdr``, ``am_over``, ``am_loss``
+     - Line bit errors in chosen AMs from A to B (lane format: control blocks, deskew). All
+       lanes, random inverted pairs, skew as ``bip``, AM every 256 data blocks, no SKIP in the
+       test time (checked), full-rate traffic both ways. The lane model inverts the chosen wire
+       bits of chosen AM words (one mask per AM word and lane, the masks of all lanes given
+       between two AMs, so entry *i* is the same AM block time on every lane). ``am_one``: one
+       bit in one AM of one lane, each followed by two clean AMs: a pattern bit (both
+       descrambled copies in the first block of the next flit), a BIP-8 bit (a BIP error at that
+       AM, one copy in the pattern, one in the next flit), a bit whose copies stay in the AM
+       (payload bit 0 to 5), three random bits (a bit among 25 to 31 makes a good AM with a
+       BIP-8 complement error). ``am_row``: one, two and three failed checks in a row on one
+       lane, then three, one clean AM and three. ``am_lanes``: every lane in one check; two
+       random sets of two lanes or more; two and three in a row on random sets. ``am_hdr``:
+       header bit 0 (header 11), header bit 1 (00), a header bit with a payload bit, three header
+       errors in a row on one lane, a header error on every lane in one check. ``am_over``: two
+       payload bits among 0 to 5 (exactly six wrong type and pattern bits) in one AM, then three
+       (nine) in another. ``am_loss``: three failed checks in a row, two clean AMs, then four in
+       a row with errors that stay in the AM (payload bit 0 to 5 or a header bit).
+     - The bench's model, from the specification alone: the wrong bits of the error stream
+       through the bench's x^58 + x^39 + 1 descrambler give the AM's wrong bits and those of the
+       next block; an AM whose header is not the data header and has at most ``AM_TOL_BITS`` = 6
+       of its 40 type and pattern bits wrong is a damaged AM, a failed check (as a good AM naming
+       another lane or width), one AM_BAD on its logical lane; its BIP-8 fields are compared
+       (errored positions where either field disagrees with the BIP-8 of the wrong bits in the
+       interval's data blocks); more than six lose the AM (a bad control block on that lane)
+       and the alignment at once; the fourth failed check in a row on a lane loses it; a header
+       error is one header error on the physical lane. 100 cycles after each AM at A's tap, B's
+       failed AM checks and BIP events per logical lane (each event's errored-bit count in
+       order), header errors and bad control blocks per lane and alignment losses equal the
+       model's; nothing at A. Without a loss: no retrain, lane failure or lock, buffer or deskew
+       error at either end; B's lossy scoreboard finds exactly the predicted flits corrupted
+       with exactly the predicted wrong bits, none lost; A's scoreboard strict. With a loss
+       (``am_over``, ``am_loss``): exactly one, at the predicted AM (none after the third in a
+       row); no failed AM check at the lost AM of ``am_over``; one retrain at each end, B's
+       cause ALIGN_LOST; full width again, no lane failed, data both ways within 2,000 cycles.
    * - ``link_disable``
      - A's spare failed by software, then A's link disabled for 20,000 cycles, then released.
      - A in link reset with every lane off throughout; B, receiving no block, loses alignment

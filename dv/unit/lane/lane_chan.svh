@@ -5,9 +5,10 @@
 // optionally complemented (inverted pair), with bit errors at a chosen position or at a rate,
 // or replaced by random bits (a dead lane); a burst of bad sync headers (header bit 0 of the
 // next words inverted); one word lost (a slip); every alignment marker made unrecognizable
-// (am_drop: the sender marks the words that carry an AM block); a silent far end: nothing
-// delivered, receive valid low and the words of that time lost (mute), or every word a
-// constant data block (stuck).
+// beyond the damaged-AM tolerance (am_drop: the sender marks the words that carry an AM
+// block); wire bit errors in chosen AM words (am_q: one mask per AM word sent, in order); a
+// silent far end: nothing delivered, receive valid low and the words of that time lost (mute),
+// or every word a constant data block (stuck).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -23,8 +24,13 @@ class lane_chan;
   int unsigned flip_time_wait;  // sender words to wait before the one-shot applies
   int unsigned hdr_burst;  // words left whose sync header is made bad
   bit slip;  // one-shot: the next word is lost (the lane's blocks move one block earlier)
-  bit am_drop;  // every AM word gets payload bit 0 inverted: the receiver never sees an AM
+  bit am_drop;  // every AM word gets payload bits 0 to 2 inverted: the receiver sees no AM
   longint unsigned am_dropped;  // AM words spoiled so far
+  // Wire bit errors for the next AM words: each AM word sent takes the next mask (bit 0 the
+  // first header bit sent, bits 2 to 65 the scrambled payload) and has those bits inverted; a
+  // zero mask leaves that AM alone. am_hit counts the words changed.
+  bit [65:0] am_q[$];
+  longint unsigned am_hit;
   bit mute;  // the receiver gets no word (receive valid low); the words in flight are lost
   bit stuck;  // every word sent is the same data block (valid header, constant payload)
   lane_ts2_edit ts2_edit;  // when set, re-encodes the sender's words (TS2 payload altered)
@@ -43,6 +49,8 @@ class lane_chan;
     slip = 0;
     am_drop = 0;
     am_dropped = 0;
+    am_q.delete();
+    am_hit = 0;
     mute = 0;
     stuck = 0;
     ts2_edit = null;
@@ -69,12 +77,21 @@ class lane_chan;
     if (ts2_edit != null) w = ts2_edit.apply(w);
     if (dead) w = rnd66();
     if (stuck) w = {64'h0123_4567_89AB_CDEF, H_DATA};
-    // One scrambled payload bit inverted descrambles to three bit errors inside the block
-    // (stream positions 0, 39 and 58): the block type and the AM pattern no longer match, so
-    // the receiver takes the block as a bad control block.
+    // Scrambled payload bits 0 to 2 inverted descramble to nine bit errors inside the block
+    // (stream positions 0 to 2, 39 to 41 and 58 to 60), beyond the six of the damaged-AM
+    // tolerance: the receiver takes the block as a bad control block, not as an AM.
     if (am_drop && is_am) begin
-      w[2] = ~w[2];
+      w[4:2] = ~w[4:2];
       am_dropped++;
+    end
+    if (is_am && am_q.size() != 0) begin
+      bit [65:0] m;
+      m = am_q.pop_front();
+      if (m != '0) begin
+        w ^= m;
+        am_hit++;
+        for (int i = 0; i < int'(WORD_BITS); i++) flips += longint'(m[i]);
+      end
     end
     if (flip_bit >= 0 && flip_time_wait == 0) begin
       // Headers are sent unscrambled, so the block class is visible on the wire.

@@ -137,6 +137,7 @@ class lane_env;
                        ));
       end
       cnt[e].deskew_ovf[l] += int'(s.evt_deskew_ovf[l]);
+      cnt[e].am_bad[l] += int'(s.evt_am_bad[l]);
     end
     if (lane_log::verbose != 0 && (s.evt_align_lost || s.evt_deskew_ovf != '0 || s.evt_bip_err != '0
                                    || s.evt_eb_err != '0 || s.evt_lock_lost != '0)) begin

@@ -146,6 +146,7 @@ package lane_tb_pkg;
     bit [MAXL-1:0]       evt_bip_err;
     bit [MAXL-1:0][3:0]  bip_err_bits;
     bit [MAXL-1:0]       evt_deskew_ovf;
+    bit [MAXL-1:0]       evt_am_bad;
     bit [MAXP-1:0]       evt_bad_ctrl;
     // gys_pcs status and events
     bit [MAXP-1:0]       rx_locked;
@@ -220,6 +221,7 @@ package lane_tb_pkg;
     int unsigned bip_err[MAXL];
     int unsigned bip_bits[MAXL];  // errored BIP-8 bits reported with the BIP events
     int unsigned deskew_ovf[MAXL];
+    int unsigned am_bad[MAXL];  // failed AM checks
     int unsigned align_lost;
     int unsigned retrain;
     int unsigned lane_fail;
@@ -294,5 +296,6 @@ package lane_tb_pkg;
   `include "lane_test_gen.svh"
   `include "lane_test_reset.svh"
   `include "lane_test_fec.svh"
+  `include "lane_test_am.svh"
 
 endpackage

@@ -248,14 +248,18 @@ class lane_test;
         end
       end
       for (int l = 0; l < int'(env.nlanes); l++) begin
-        if (env.cnt[e].bip_err[l] != 0 || env.cnt[e].deskew_ovf[l] != 0) begin
+        if (env.cnt[e].bip_err[l] != 0 || env.cnt[e].deskew_ovf[l] != 0 ||
+            env.cnt[e].am_bad[l] != 0) begin
           lane_log::fail($sformatf(
-                         "%s: end %0d logical lane %0d: BIP errors %0d, deskew overflow %0d",
+                         "%s: end %0d logical lane %0d: BIP errors %0d, deskew overflow %0d, %s",
                          what,
                          e,
                          l,
                          env.cnt[e].bip_err[l],
-                         env.cnt[e].deskew_ovf[l]
+                         env.cnt[e].deskew_ovf[l],
+                         $sformatf(
+                             "failed AM checks %0d", env.cnt[e].am_bad[l]
+                         )
                          ));
         end
       end

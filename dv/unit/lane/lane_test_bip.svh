@@ -8,13 +8,14 @@
 // Phase 1: in twelve AM intervals some lanes get one to five flips with a predicted count of
 // 1..bip_thresh (the first one exactly bip_thresh): B must report one BIP event with exactly
 // the predicted count per lane and errored interval, the flits carry three wrong bits per flip,
-// nothing is lost, and no lane fails. Phase 2: one bit of the pattern field of an AM is flipped
-// on one lane; B must count one bad control block on that lane and lose alignment at that AM,
-// and the lanes come back up with no lane failed. Phase 3: in one interval one lane gets a
-// count of bip_thresh + 1 and another lane one of at most bip_thresh: B must fail exactly the
-// first lane's physical lane with the BIP reason (Errors: BIP error), A must fail that lane as
-// not trained (it carries only LIDLE from B), and the link must come back up without it, the
-// spare or the next lanes taking its place, and carry traffic.
+// nothing is lost, and no lane fails. Phase 2: three line bits among scrambled payload bits 0 to
+// 5 of an AM on one lane (nine errors in its type and pattern, none past the block: beyond the
+// damaged-AM tolerance of six); B must count one bad control block on that lane and lose
+// alignment at that AM, and the lanes come back up with no lane failed. Phase 3: in one
+// interval one lane gets a count of bip_thresh + 1 and another lane one of at most bip_thresh:
+// B must fail exactly the first lane's physical lane with the BIP reason (Errors: BIP error), A
+// must fail that lane as not trained (it carries only LIDLE from B), and the link must come
+// back up without it, the spare or the next lanes taking its place, and carry traffic.
 class lane_test_bip extends lane_test;
 
   int unsigned fq[MAXL][$];  // payload bit positions still to flip, per logical lane
@@ -179,8 +180,17 @@ class lane_test_bip extends lane_test;
     lane_log::phase = "AM error";
     p = env.tap[0].em[env.tap[0].width-1];
     wait_mid(100, 140);
-    env.chan[0][p].flip_kind = 1;
-    env.chan[0][p].flip_bit = 2 + 40;  // AM pattern field
+    begin
+      bit [65:0] m;
+      int unsigned b;
+      m = '0;
+      // Three distinct bits among payload bits 0 to 5
+      for (int n = 0; n < 3; n++) begin
+        do b = lane_log::rnd(6); while (m[2+b]);
+        m[2+b] = 1'b1;
+      end
+      env.chan[0][p].am_q.push_back(m);
+    end
     am0 = env.tap[0].n_am;
     while (env.tap[0].n_am == am0) cycles(1);
     cycles(200);

@@ -138,6 +138,7 @@ module tb_lane #(
     logic                    [       NUM_LANES-1:0]       evt_bip_err;
     logic                    [       NUM_LANES-1:0][ 3:0] bip_err_bits;
     logic                    [       NUM_LANES-1:0]       evt_deskew_ovf;
+    logic                    [       NUM_LANES-1:0]       evt_am_bad;
     logic                    [         NUM_PHY-1:0]       evt_bad_ctrl;
     logic                    [         NUM_PHY-1:0]       align_bad;
     logic                    [         NUM_PHY-1:0]       align_no_am;
@@ -156,6 +157,10 @@ module tb_lane #(
     logic                    [         NUM_PHY-1:0]       evt_skip_del;
     logic                    [         NUM_PHY-1:0]       evt_eb_err;
     logic                    [         NUM_PHY-1:0]       evt_prbs_err;
+
+    // gys_mlane has no AM_BAD output yet: no failed AM check is ever seen, so the am_* tests
+    // fail at their first damaged AM.
+    assign evt_am_bad = '0;
 
     gys_train #(
         .NUM_LANES(NUM_LANES),
@@ -359,6 +364,7 @@ module tb_lane #(
           s.evt_bip_err[l] = evt_bip_err[l];
           s.bip_err_bits[l] = bip_err_bits[l];
           s.evt_deskew_ovf[l] = evt_deskew_ovf[l];
+          s.evt_am_bad[l] = evt_am_bad[l];
         end
         for (int p = 0; p < NUM_PHY; p++) begin
           s.tx_blk_data[p] = tx_blk_data[p];
