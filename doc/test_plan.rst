@@ -326,6 +326,31 @@ checked (the BIP check is the lane bench's and ``ber``'s). Every FEC test also r
 every test (messages exactly once and in order, credit balance, NACK and replay counts from the
 model's episodes, the credit bound, the RTL assertions).
 
+Alignment-marker bit errors
+---------------------------
+
+The damaged AM of the lane format page (Control blocks, Deskew): a few wire bit errors in an AM
+no longer cost the alignment. Expected values come from the specification alone: each bench
+follows its own wire errors through its own descrambler of the error stream into the AM and the
+next block, and predicts from the page's rules (damaged AM within ``AM_TOL_BITS`` = 6 of the 40
+type and pattern bits, a failed check and its ``AM_BAD`` event per logical lane, the BIP-8
+comparison of the AM's fields, the alignment lost at the fourth failed check in a row or at an
+AM lost beyond the tolerance) the failed checks, BIP errors, header errors, bad control blocks,
+alignment losses and the flits the copies reach.
+
+* Lane bench (``dv/unit/lane``, bench page): ``am_one``, ``am_row``, ``am_lanes``, ``am_hdr``,
+  ``am_over``, ``am_loss``, each once per configuration in ``make test`` (seed 1) and on seeds 2
+  and 3 in ``make regress`` (12 and 24 runs). B's events are compared after every AM.
+* Top level (``dv/env/tests/c2c_test_am_biterr.sv``, bench page): ``am_biterr`` and
+  ``am_biterr_fec`` (``+fec=1``), once per configuration in ``make test`` (seed 1), seeds 2 and
+  3 of each configuration in ``make regress`` (4 and 8 runs). The counter check's plan of these
+  tests puts ``AM_BAD`` and ``BIP_ERR`` of every logical lane first.
+
+The lane bench's ``bip`` (phase 2) and ``align_watchdog`` and the top-level ``am_watchdog``
+tests spoil an AM so that the receiver sees none: they now invert three scrambled payload bits
+among 0 to 5 (nine wrong type and pattern bits, beyond the tolerance), where one bit (three
+wrong) was enough before.
+
 Top-level cover points
 ----------------------
 

@@ -80,6 +80,26 @@ am_watchdog         every AM of one lane corrupted until the alignment        la
 am_watchdog_stuck   every AM of one lane corrupted for good: link up without  lane cycles to link up
                     that lane, on the spare, the lane failed at the receiver
                     with reason ALIGN (named by the watchdog)
+am_biterr           full load both ways, AM interval 256 (forced), a word of  lane cycles from the
+                    channel delay; wire bit errors in chosen AMs from A to    fourth failed check
+                    B, each AM block time followed by two clean AMs: one      to link up; AM block
+                    pattern bit (both descrambled copies in the next flit),   times whose copies
+                    one BIP-8 bit, two and three failed checks in a row on    reach the next flit
+                    one lane, every lane in one check, one header bit (00 or
+                    11): no retrain, no training on the wire, B's CRC errors,
+                    NACKs and A's replay runs exactly as the receiver view
+                    predicts from the flits the copies hit (one CRC error and
+                    one episode each, also counted by the test from the
+                    masks); then four failed checks in a row on one lane
+                    (errors inside the AM): the link goes down, one retrain
+                    at each end, back at full width with no lane failed,
+                    traffic resumes; nothing lost or duplicated; AM_BAD and
+                    BIP_ERR of every logical lane and B's ALIGN_LOST as the
+                    lane model predicts (counter check)
+am_biterr_fec       the same with ``+fec=1``: in the several-lanes check one  as am_biterr
+                    lane's copies reach the next flit, the others' stay in
+                    their AMs; every flit hit corrected by the reference
+                    decoder, no CRC error, NACK or replay in the first phase
 nack_in_replay      per direction: SEQ S lost twice (replay timer), then the  NACKs received during
                     replayed S+1 corrupted: its NACK arrives during the       a replay run
                     timer's replay; exact NACK, expiry and replay counts
@@ -115,10 +135,26 @@ far_reset_stagger   as far_reset, A's transmit lanes going down one by one,   as
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are
 block-aligned), so it can corrupt every AM of a lane, the data flit of a given SEQ in its
-original and in its replays, or a NACK flit, always in a single block (scrambled payload bit 0
-or 5: the descrambler's copies fall 39 and 58 bits later in the same block). It also marks the
-AM and SKIP blocks as they leave, so the bench counts the SKIPs that leave in another lane's AM
-block time and that the receiving elastic buffer then deletes.
+original and in its replays, or a NACK flit, always in a single block (a data flit: scrambled
+payload bit 0 or 5; an AM: bits 0 to 2, nine wrong type and pattern bits, beyond the damaged-AM
+tolerance of six, so the receiver sees no AM: the descrambler's copies fall 39 and 58 bits later
+in the same block). It also marks the AM and SKIP blocks as they leave, so the bench counts the
+SKIPs that leave in another lane's AM block time and that the receiving elastic buffer then
+deletes.
+
+For ``am_biterr`` the lane model takes one mask of wire bits per AM entering a lane
+(``am_err_q``: header bits and scrambled payload bits) and places it one block late, once the
+next block is known to be a flit block, in the word still inside the channel (an AM followed by
+a SKIP keeps its mask for the lane's next AM, on every lane alike). From the mask it predicts,
+from the lane format page alone: the AM's wrong bits and those of the next block through a
+descrambler of the error stream; a damaged AM (header not the data header, at most
+``AM_TOL_BITS`` = 6 of the 40 type and pattern bits wrong) or a good AM naming another lane or
+width fails the check (one AM_BAD on the AM's logical lane); more wrong bits lose the AM and the
+alignment; the fourth failed check in a row on a lane loses the alignment; the BIP-8 fields
+against the BIP-8 of the copies in the interval's data blocks (one BIP_ERR when any position
+disagrees); the flit that starts after the AM is hit when a copy reaches it (plain mode: a CRC
+error in the receiver view; FEC mode: the copies go into the flit's error pattern for the
+reference decoder).
 
 The join hold and the alignment watchdog are those of OpenFibre: User Guide (SpaceFibre node
 core), section 10, as the training page of the specification restates them.
@@ -527,6 +563,15 @@ join_late_within                     CRC_ERR, RX_CTRL, ALIGN_LOST, LANE_FAIL, LI
 am_watchdog, am_watchdog_stuck,      RETRAIN, CRC_ERR, RX_CTRL, ALIGN_LOST, LANE_FAIL,
 am_far                               LINK_DOWN (corrupted AMs, a training; am_far's link
                                      reset before any traffic)
+am_biterr, am_biterr_fec             its own plan first (``PLAN_AM``): AM_BAD (0x1D0 + logical
+                                     lane) and BIP_ERR (0x190 + logical lane) of every logical
+                                     lane, ALIGN_LOST, CRC_ERR, NACK_SENT, REPLAY; AM_BAD,
+                                     BIP_ERR and B's ALIGN_LOST from the lane model's
+                                     predictions; A's ALIGN_LOST (B's retrain retrains A),
+                                     RETRAIN, REPLAY, CRC_ERR, RX_CTRL and the other
+                                     retrain-dependent counts set aside after the phase-2
+                                     retrain (the test checks phase 1's CRC errors, NACKs and
+                                     replays exactly from the probes)
 lane_death, degrade,                 RETRAIN, REPLAY, TIMER_EXPIRY, NACK_RCVD, CRC_ERR,
 degrade_status, width_return,        RX_CTRL, SEQ_GAP, DUP, EPISODE, ALIGN_LOST, LANE_FAIL,
 death_in_replay, clear_race,         LINK_DOWN; TX_DATA, TX_CTRL, ACK_SENT, NACK_SENT and

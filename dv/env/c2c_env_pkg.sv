@@ -71,6 +71,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_width_return.sv"
   `include "tests/c2c_test_join_late.sv"
   `include "tests/c2c_test_am_watchdog.sv"
+  `include "tests/c2c_test_am_biterr.sv"
   `include "tests/c2c_test_nack_in_replay.sv"
   `include "tests/c2c_test_death_in_replay.sv"
   `include "tests/c2c_test_seq_wrap.sv"

@@ -7,8 +7,9 @@
 // words are block-aligned), so the model can corrupt every AM of a lane, the data flit of a
 // given SEQ (its original and its replays) or a NACK flit, and it marks the AM and SKIP blocks
 // as they leave, to count SKIP blocks that leave in the block time of another lane's AM.
-// A corruption flips scrambled payload bit 0 or 5 of the block: the descrambler's copies
-// (39 and 58 bits later) stay inside the same block, so exactly that block is hit.
+// A corruption flips scrambled payload bits among 0 to 5 of the block (an AM: bits 0 to 2,
+// nine wrong bits, beyond the damaged-AM tolerance): the descrambler's copies (39 and 58 bits
+// later) stay inside the same block, so exactly that block is hit.
 // Each flit header seen on logical lane 0 also feeds the link-layer view of c2c_lane_if
 // (flit kinds, new and resent SEQs, the receiver of the protocol page); every fault the view
 // cannot place in a flit is counted there.
@@ -20,6 +21,13 @@
 // through a descrambler of the error stream into the bytes of the flits they hit; the
 // reference decoder then predicts the far end's verdict of each flit, which drives the
 // receiver view (a flit the decoder restores is received good).
+// Wire bit errors in chosen AMs (ctl.am_err_q): each AM entering a lane takes the next mask of
+// the lane's queue, placed one block late, once the next block is known to be a flit block
+// (an AM followed by a SKIP keeps the mask for the next AM); the descrambler's copies past the
+// AM fall in the first block of the next flit on that lane, which the receiver view marks hit
+// (FEC mode: the copies go into the flit's error pattern for the reference decoder). From
+// each mask the model predicts the receiver's failed AM checks, BIP errors, header errors and
+// alignment losses of the lane format page (am_place).
 `timescale 1ps / 1fs
 module c2c_lane_channel #(
     parameter int unsigned NUM_PHY = 9,
@@ -212,6 +220,90 @@ module c2c_lane_channel #(
     else ctl.ctrl_flit(int'(framer[7:4]), !good, t0);
   endfunction
 
+  // ---- Wire bit errors in AMs ----
+  localparam int unsigned AM_TOL_BITS = 6;  // wrong type and pattern bits of a damaged AM
+  localparam int unsigned AM_LOSS_CHECKS = 4;  // failed checks in a row that lose alignment
+
+  // Descrambled wrong bits of a block from the wrong scrambled bits s entering it, with st the
+  // wrong scrambled bits of the 58 before it (the descrambler is linear); st moves on.
+  function automatic logic [BLK_W-1:0] err_desc(logic [BLK_W-1:0] s, inout logic [SCR_ST_W-1:0] st);
+    logic [SCR_ST_W+BLK_W-1:0] x;
+    x  = {s, st};
+    st = x[BLK_W+:SCR_ST_W];
+    return x[SCR_ST_W+:BLK_W] ^ x[SCR_ST_W-SCR_TAP+:BLK_W] ^ x[0+:BLK_W];
+  endfunction
+
+  function automatic logic [7:0] bip_fold(logic [BLK_W-1:0] x);
+    logic [7:0] b;
+    b = '0;
+    for (int k = 0; k < BLK_W / 8; k++) b ^= x[8*k+:8];
+    return b;
+  endfunction
+
+  // The descrambled wrong bits mask m leaves past its AM, in the next block of the lane.
+  function automatic logic [BLK_W-1:0] am_spill(logic [WORD_W-1:0] m);
+    logic [SCR_ST_W-1:0] st;
+    logic [BLK_W-1:0] e;
+    st = '0;
+    e  = err_desc(m[WORD_W-1:2], st);
+    return err_desc('0, st);
+  endfunction
+
+  // Whether the flit starting at edge n follows an AM (at edge n - 1) with a staged mask whose
+  // copies reach it, on any lane.
+  function automatic bit am_spill_hit(longint unsigned n);
+    for (int q = 0; q < int'(NUM_PHY); q++) begin
+      if ((ctl.am_stage_edge[q] + 1 == n) && (am_spill(ctl.am_stage[q]) != '0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The receiver's view of the AM of logical lane l on physical lane p with mask m (zero: no
+  // error; spill: m was placed, the next block being a flit block): a damaged AM (header not
+  // the data header, at most AM_TOL_BITS of the 40 type and pattern bits wrong) or a good AM
+  // naming another lane or width is a failed check; more wrong bits lose the AM and the
+  // alignment; the BIP-8 fields are compared with the BIP-8 of the wrong bits in the data
+  // blocks since the last AM (a bit position errored when either field disagrees).
+  function automatic void am_place(int unsigned p, int unsigned l, logic [WORD_W-1:0] m, bit spill);
+    logic [SCR_ST_W-1:0] st;
+    logic [BLK_W-1:0] e_am;
+    logic [BLK_W-1:0] e_nx;
+    logic [1:0] hdr;
+    int unsigned n40;
+    bit fail;
+    st   = '0;
+    e_am = err_desc(m[WORD_W-1:2], st);
+    e_nx = err_desc('0, st);
+    hdr  = gys_pkg::SH_CTRL ^ m[1:0];
+    if (hdr == gys_pkg::SH_DATA) $fatal(1, "%m: an AM error mask that makes a data header");
+    if (hdr != gys_pkg::SH_CTRL) ctl.am_hdr_pred[p]++;
+    if (m != '0) ctl.am_err_placed[p]++;
+    n40 = $countones(e_am[7:0]) + $countones(e_am[63:32]);
+    if (n40 > AM_TOL_BITS) begin
+      ctl.am_loss_pred++;
+      ctl.am_run[l]  = 0;
+      ctl.am_fold[p] = '0;
+      return;
+    end
+    fail = (hdr != gys_pkg::SH_CTRL) || (n40 != 0) || (e_am[11:8] != '0) || (e_am[15:14] != '0);
+    if (((e_am[23:16] ^ ctl.am_fold[p]) | (e_am[31:24] ^ ctl.am_fold[p])) != '0) begin
+      ctl.am_bip_pred[l]++;
+    end
+    ctl.am_fold[p] = spill ? bip_fold(e_nx) : '0;
+    if (spill && (e_nx != '0)) ctl.am_spill_lanes++;
+    if (fail) begin
+      ctl.am_bad_pred[l]++;
+      ctl.am_run[l]++;
+      if (ctl.am_run[l] >= AM_LOSS_CHECKS) begin
+        ctl.am_loss_pred++;
+        ctl.am_run[l] = 0;
+      end
+    end else begin
+      ctl.am_run[l] = 0;
+    end
+  endfunction
+  // ---- end wire bit errors in AMs ----
+
   logic [NUM_PHY-1:0] out_am;  // the block leaving in this block time is an AM
   logic [NUM_PHY-1:0] out_skip;  // ... a SKIP
 
@@ -262,6 +354,10 @@ module c2c_lane_channel #(
     logic [gys_pkg::LANE_ID_W-1:0] pv_lane;
     logic [SCR_ST_W-1:0] err_st;
     longint unsigned n_edge;
+    // The block entered at the last edge was an AM of logical lane am_pv_lane (its mask is
+    // placed at this edge when this block is a flit block).
+    bit am_pv;
+    logic [gys_pkg::LANE_ID_W-1:0] am_pv_lane;
     longint unsigned cur_key;
 
     assign out_am[p]   = am_o;
@@ -288,6 +384,8 @@ module c2c_lane_channel #(
       err_st = '0;
       n_edge = 0;
       cur_key = 0;
+      am_pv = 1'b0;
+      am_pv_lane = '0;
     end
 
     // Recovered clock: the transmit clock, half a period and a lane-dependent phase later, so
@@ -320,9 +418,32 @@ module c2c_lane_channel #(
       d = ext[SCR_ST_W+:64] ^ ext[SCR_ST_W-SCR_TAP+:64] ^ ext[0+:64];
       dsc_st = ext[64+:SCR_ST_W];
       cls = CLS_OTHER;
+      // The AM entered last, now that this block shows what follows it: its mask goes into
+      // the word at the top of the history (it has not left: a word of channel delay).
+      if (am_pv) begin
+        logic [WORD_W-1:0] m;
+        bit spill;
+        am_pv = 1'b0;
+        spill = (raw[1:0] == gys_pkg::SH_DATA) && grid_ok;
+        m = '0;
+        if (spill && (ctl.am_err_q[p].size() != 0)) m = ctl.am_err_q[p].pop_front();
+        if (m != '0) begin
+          if (ctl.skew_bits[p] + WORD_W * ctl.delay_words < WORD_W) begin
+            $fatal(1, "%m: an AM error needs a channel delay of a word (delay_words)");
+          end
+          hist[HIST_W-WORD_W+:WORD_W] ^= m;
+          pv_es ^= m[WORD_W-1:2];
+          ctl.bits_flipped[p] += $countones(m);
+        end
+        am_place(p, int'(am_pv_lane), m, spill);
+      end
       if (raw[1:0] == gys_pkg::SH_CTRL) begin
         if ((d[7:0] == gys_pkg::BT_AM) && (d[63:32] == gys_pkg::AM_PATTERN)) begin
           cls = CLS_AM;
+          am_pv = 1'b1;
+          am_pv_lane = d[11:8];
+          ctl.am_stage[p] = (ctl.am_err_q[p].size() != 0) ? ctl.am_err_q[p][0] : '0;
+          ctl.am_stage_edge[p] = n_edge;
           grid_ok = 1'b1;
           grid_lane = d[11:8];
           grid_width = d[15:14];
@@ -334,7 +455,7 @@ module c2c_lane_channel #(
             ctl.data_mode = 1'b1;
           end
           if (ctl.am_corrupt[p]) begin
-            raw[2] ^= 1'b1;
+            raw[4:2] ^= 3'b111;
             ctl.am_corrupted[p]++;
             ctl.faults_untracked++;
           end
@@ -366,7 +487,9 @@ module c2c_lane_channel #(
           ctl.flits_seen++;
           ctl.last_flit_type = (d[3:0] != gys_pkg::FTYPE_CTRL) ? int'(d[3:0]) : 16 + int'(d[7:4]);
           if (ctl.fec_on) f_type[cur_key] = d[3:0];
-          hit = 1'b0;
+          // The copies of an AM error of the block time before reach this flit
+          hit = !ctl.fec_on && am_spill_hit(n_edge);
+          if (hit) ctl.am_flits_hit++;
           if (d[3:0] != gys_pkg::FTYPE_CTRL) begin
             ctl.data_flits_seen++;
             ctl.type_seen[d[3:0]]++;

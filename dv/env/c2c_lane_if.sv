@@ -24,7 +24,9 @@ interface c2c_lane_if;
   // Block-aware faults and observations. The model descrambles each lane's transmit stream as
   // it enters the channel (before the skew), so it sees the block types, the AM fields and,
   // on the lane carrying logical lane 0, the header of every flit.
-  logic [MAX_PHY-1:0] am_corrupt;  // every AM entering the lane gets its block type flipped
+  // Every AM entering the lane gets scrambled payload bits 0 to 2 flipped: nine wrong bits in
+  // its type and pattern, beyond the damaged-AM tolerance, so the receiver sees no AM there.
+  logic [MAX_PHY-1:0] am_corrupt;
   longint unsigned am_corrupted[MAX_PHY];
   int corrupt_seq;  // SEQ of the data flit to corrupt (-1: none), in its header block
   int unsigned corrupt_seq_cnt;  // copies of that SEQ still to corrupt (original, replays)
@@ -135,6 +137,31 @@ interface c2c_lane_if;
   int unsigned fec_inj_count;
   logic [7:0] fec_inj_val;
   longint unsigned fec_inj_seen;
+  // ---- Wire bit errors in chosen AMs (the lane format's damaged AM) ----
+  // am_err_q[p]: one mask per AM entering physical lane p, in order (bit 0 the first header bit
+  // sent, bits 2 to 65 the scrambled payload bits; a zero mask leaves that AM alone). The
+  // channel places a mask once the block after its AM is known to be a flit block, so the
+  // descrambler's copies past the AM (39 and 58 bits later) fall in the first block of the next
+  // flit on that lane; an AM followed by a SKIP keeps its mask for the lane's next AM. Needs a
+  // channel delay of a word (delay_words >= 1). A test gives the masks of one AM block time to
+  // all its lanes between two AMs, so entry i of every queue is the same AM block time.
+  logic [65:0] am_err_q[MAX_PHY][$];
+  logic [65:0] am_stage[MAX_PHY];  // mask due for the AM that entered at am_stage_edge[p]
+  longint unsigned am_stage_edge[MAX_PHY];
+  // Predictions of the receiver's view from the masks placed (Lane format, Control blocks and
+  // Deskew): masks placed per physical lane; failed AM checks (AM_BAD) and BIP errors per
+  // logical lane; header errors per physical lane; alignment losses (a lane's AM_LOSS_CHECKS-th
+  // failed check in a row, or an AM beyond the tolerance); lanes whose AM errors reached the
+  // next flit, and the flits the receiver view marked hit for them (plain mode).
+  longint unsigned am_err_placed[MAX_PHY];
+  longint unsigned am_bad_pred[MAX_PHY];
+  longint unsigned am_bip_pred[MAX_PHY];
+  longint unsigned am_hdr_pred[MAX_PHY];
+  longint unsigned am_loss_pred;
+  longint unsigned am_spill_lanes;
+  longint unsigned am_flits_hit;
+  int unsigned am_run[MAX_PHY];  // failed checks in a row, per logical lane
+  logic [7:0] am_fold[MAX_PHY];  // BIP-8 of the copies in the data blocks since the last AM
 
   // The trace entry of an event, at time t (negative: now).
   function automatic void log(logic [8:0] code, realtime t = -1.0);
@@ -274,7 +301,19 @@ interface c2c_lane_if;
       last_skip[p] = 0;
       last_am[p] = 0;
       skip_del_at_am[p] = 0;
+      am_err_q[p].delete();
+      am_stage[p] = '0;
+      am_stage_edge[p] = 0;
+      am_err_placed[p] = 0;
+      am_bad_pred[p] = 0;
+      am_bip_pred[p] = 0;
+      am_hdr_pred[p] = 0;
+      am_run[p] = 0;
+      am_fold[p] = '0;
     end
+    am_loss_pred = 0;
+    am_spill_lanes = 0;
+    am_flits_hit = 0;
     am_corrupt = '0;
     foreach (ctrl_seen[k]) ctrl_seen[k] = 0;
     new_data_seen = 0;

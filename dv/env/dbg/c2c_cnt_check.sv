@@ -44,7 +44,10 @@ class c2c_cnt_check;
     P_ALIGN_LOST,
     P_RETRAIN,
     P_LANE_FAIL,
-    P_LINK_DOWN
+    P_LINK_DOWN,
+    // Lane events of the AM error tests (per logical lane), after the list above
+    P_AM_BAD,
+    P_BIP_ERR
   } pred_e;
 
   // Plans: which events come first, for the configurations with few counters.
@@ -53,7 +56,8 @@ class c2c_cnt_check;
     PLAN_CONTROL,
     PLAN_LINK,
     PLAN_INJECT,
-    PLAN_LANES
+    PLAN_LANES,
+    PLAN_AM
   } plan_e;
 
   // Lane-model counts of one direction (c2c_lane_if), at the clear and at the check.
@@ -98,6 +102,9 @@ class c2c_cnt_check;
   localparam int unsigned MAX_INC = (1 << gys_evt_pkg::EVT_CNT_W) - 1;
   localparam realtime MIN_CORE_PERIOD = 1ns;
   localparam real CNT_LO_RANGE = 4294967296.0;  // 2^32: values the low word holds alone
+  // Event codes of the lane groups (event list: 0x100 + 16 * group + logical lane)
+  localparam logic [8:0] BIP_ERR_CODE = 9'h190;  // group 9
+  localparam logic [8:0] AM_BAD_CODE = 9'h1D0;  // group 13
 
   // Latency from a flit's header block entering the channel (where the lane model counts the
   // flit) to its receive event in the counter value a snapshot latches, by stage, from the
@@ -168,6 +175,7 @@ class c2c_cnt_check;
           "join_late_beyond", "am_watchdog", "am_watchdog_stuck", "death_in_replay", "clear_race",
           "sb_repair", "reg_repair", "reg_clear_failed", "dbg_race", "dbg_trace", "am_far":
       return PLAN_LANES;
+      "am_biterr", "am_biterr_fec": return PLAN_AM;
       default: return PLAN_TRAFFIC;
     endcase
   endfunction
@@ -221,6 +229,8 @@ class c2c_cnt_check;
       P_ALIGN_LOST:    c = 9'h035;
       P_RETRAIN:       c = 9'h036;
       P_LANE_FAIL:     c = 9'h037;
+      P_AM_BAD:        c = AM_BAD_CODE + 9'(v);
+      P_BIP_ERR:       c = BIP_ERR_CODE + 9'(v);
       default:         c = 9'h038;  // P_LINK_DOWN
     endcase
     what.push_back(p);
@@ -265,6 +275,7 @@ class c2c_cnt_check;
         add(P_NACK_SENT);
         add(P_NACK_RCVD);
       end
+      PLAN_AM: plan_am();
       PLAN_LANES: begin
         add(P_RETRAIN);
         add(P_TX_DATA);
@@ -340,6 +351,7 @@ class c2c_cnt_check;
   // The lane models' counts at the clear (both directions).
   function void take_base(virtual c2c_lane_if lane[2]);
     for (int d = 0; d < 2; d++) wire_now(lane[d], base[d]);
+    take_am_base(lane);
   endfunction
 
   function longint unsigned injections(c2c_reg_agent ag);
@@ -394,6 +406,9 @@ class c2c_cnt_check;
     at_least = 0;
     lag = -1;
     why = "";
+    if ((plan_sel == PLAN_AM) && (p inside {P_AM_BAD, P_BIP_ERR, P_ALIGN_LOST})) begin
+      return predict_am(p, v, e, known, why);
+    end
     case (p)
       P_MSG_IN: return m.sent_msgs[e][v];
       P_SLOTS_IN: return m.sent_slots[e][v];
@@ -532,7 +547,8 @@ class c2c_cnt_check;
   endtask
 
   function string cname(int c);
-    if (what[c] inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN})
+    if (what[c] inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN, P_AM_BAD,
+                        P_BIP_ERR})
       return $sformatf("%s[%0d]", what[c].name(), vc[c]);
     return what[c].name();
   endfunction
@@ -748,4 +764,62 @@ class c2c_cnt_check;
     $display("%s: counter words read: %s", name, words);
     if (aside != "") $display("%s: events not predicted in this run:%s", name, aside);
   endtask
+  // ---- Lane events of the AM error tests ----
+  virtual c2c_lane_if am_lane[2];
+  longint unsigned am_base_bad[2][gys_pkg::MAX_PHY];
+  longint unsigned am_base_bip[2][gys_pkg::MAX_PHY];
+  longint unsigned am_base_loss[2];
+
+  // The failed AM checks and BIP errors of every logical lane first (they decide the test;
+  // TESTCHIP's eight counters hold its two lanes' and four link events), then the alignment
+  // losses and the link layer's answer to the copies of the errors past the AMs.
+  function void plan_am();
+    for (int l = 0; l < int'(num_lanes); l++) add(P_AM_BAD, l);
+    for (int l = 0; l < int'(num_lanes); l++) add(P_BIP_ERR, l);
+    add(P_ALIGN_LOST);
+    add(P_CRC_ERR);
+    add(P_NACK_SENT);
+    add(P_REPLAY);
+  endfunction
+
+  function void take_am_base(virtual c2c_lane_if lane[2]);
+    for (int d = 0; d < 2; d++) begin
+      am_lane[d] = lane[d];
+      for (int l = 0; l < int'(gys_pkg::MAX_PHY); l++) begin
+        am_base_bad[d][l] = lane[d].am_bad_pred[l];
+        am_base_bip[d][l] = lane[d].am_bip_pred[l];
+      end
+      am_base_loss[d] = lane[d].am_loss_pred;
+    end
+  endfunction
+
+  // End e receives direction 1 - e: its failed AM checks, BIP errors and alignment losses are
+  // the lane model's predictions from the AM errors it placed there. An alignment loss of the
+  // direction e sends retrains the far end, whose TS1 retrains end e: its own alignment losses
+  // are then not predicted.
+  function longint unsigned predict_am(pred_e p, int unsigned v, int e, output bit known,
+                                       output string why);
+    virtual c2c_lane_if rx;
+    known = 1;
+    why = "";
+    rx = am_lane[1-e];
+    if (rx == null) begin
+      known = 0;
+      why   = "no lane model base";
+      return 0;
+    end
+    case (p)
+      P_AM_BAD:  return rx.am_bad_pred[v] - am_base_bad[1-e][v];
+      P_BIP_ERR: return rx.am_bip_pred[v] - am_base_bip[1-e][v];
+      default: begin
+        if (am_lane[e].am_loss_pred != am_base_loss[e]) begin
+          known = 0;
+          why   = "the far end lost its alignment and retrained";
+          return 0;
+        end
+        return rx.am_loss_pred - am_base_loss[1-e];
+      end
+    endcase
+  endfunction
+  // ---- end lane events of the AM error tests ----
 endclass

@@ -437,6 +437,11 @@ module tb_c2c #(
         t = new(env, test_name == "am_watchdog_stuck");
         test = t;
       end
+      "am_biterr", "am_biterr_fec": begin
+        c2c_test_am_biterr t;
+        t = new(env, test_name == "am_biterr_fec");
+        test = t;
+      end
       "nack_in_replay": begin
         c2c_test_nack_in_replay t;
         t = new(env);
