@@ -107,6 +107,7 @@ package gys_evt_pkg;
     // Per logical lane, gys_mlane
     logic [MAX_LANES-1:0] bip_err;
     logic [MAX_LANES-1:0] deskew_ovf;
+    logic [MAX_LANES-1:0] am_bad;  // failed AM check (damaged AM, or another lane or width)
     // gys_fec: histogram bin k-1 fires with a corrected flit of k corrected symbols
     logic [FEC_HIST_BINS-1:0] fec_hist;
     // gys_fec, per physical lane (mapped through the receive lane map): corrected symbols the
@@ -182,7 +183,7 @@ package gys_evt_pkg;
   localparam int unsigned EVG_VC_GROUPS = 10;
 
   // Per-lane groups: code = EVT_LANE_BASE + 16 * group + lane (physical lane, or logical
-  // lane for BIP and deskew)
+  // lane for BIP, deskew and AM_BAD)
   localparam evt_code_t EVT_LANE_BASE = 9'h100;
   localparam int unsigned EVT_LANE_STRIDE = 16;
   localparam int unsigned EVG_HDR_ERR = 0;
@@ -198,7 +199,8 @@ package gys_evt_pkg;
   localparam int unsigned EVG_DESKEW_OVF = 10;  // logical lane
   localparam int unsigned EVG_FEC_HIST = 11;  // index: histogram bin (k - 1 corrected symbols)
   localparam int unsigned EVG_FEC_SYM = 12;  // physical lane; counts symbols, not flits
-  localparam int unsigned EVG_LANE_GROUPS = 13;
+  localparam int unsigned EVG_AM_BAD = 13;  // logical lane
+  localparam int unsigned EVG_LANE_GROUPS = 14;
 
   function automatic evt_code_t evt_vc_code(int unsigned group, int unsigned vc);
     return evt_code_t'(int'(EVT_VC_BASE) + EVT_VC_STRIDE * group + vc);
@@ -219,7 +221,7 @@ package gys_evt_pkg;
   localparam int unsigned TRG_VC_TX = 5;  // VC groups 0..5
   localparam int unsigned TRG_VC_RX = 6;  // VC groups 6..9
   localparam int unsigned TRG_LANE_ERR = 7;  // lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK,
-                                             // BIP_ERR, DESKEW_OVF, INJ_BIT_FLIP
+                                             // BIP_ERR, DESKEW_OVF, INJ_BIT_FLIP, AM_BAD
   localparam int unsigned TRG_LANE_LOCK = 8;  // lane groups LOCK_GAINED, LOCK_LOST
   localparam int unsigned TRG_LANE_SKIP = 9;  // lane groups SKIP_INS, SKIP_DEL
   localparam int unsigned TRG_FEC = 10;  // lane singletons 0x039..0x03C (not the FEC groups)

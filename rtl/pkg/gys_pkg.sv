@@ -208,6 +208,65 @@ package gys_pkg;
     btype_e               btype;    // BT_AM
   } am_blk_t;
 
+  // AM candidates. A good AM has the control header and the exact type and pattern; a damaged
+  // AM is any other block whose header is not SH_DATA and whose type and pattern (the 40 bits
+  // AM_CMP_W) differ from BT_AM and AM_PATTERN in at most AM_TOL_BITS. Aligned, a lane loses
+  // the alignment at its AM_LOSS_CHECKS-th failed AM check in a row.
+  localparam int unsigned AM_TOL_BITS = 6;
+  localparam int unsigned AM_LOSS_CHECKS = 4;
+  localparam int unsigned AM_CMP_W = 40;  // type (payload bits 7:0) and pattern (63:32)
+  localparam int unsigned AM_GRP_W = 8;  // mismatches are counted per byte, then summed
+  localparam int unsigned AM_GRP_CNT_W = 4;  // mismatches of one byte, 0 to 8
+  localparam int unsigned AM_MIS_W = 6;  // mismatches of the 40 bits, 0 to 40
+
+  // AM kind of a received block, the flag of a deskew FIFO entry.
+  typedef enum logic [1:0] {
+    AMK_DATA    = 2'd0,  // not an AM: a data block (or an invalid header kept as data)
+    AMK_GOOD    = 2'd1,  // good AM
+    AMK_DAMAGED = 2'd2   // damaged AM
+  } am_kind_e;
+
+  // Mismatches of one byte against a constant: a tree of two-input adds (2, 3, 4 bits).
+  function automatic logic [AM_GRP_CNT_W-1:0] am_grp_mis(logic [AM_GRP_W-1:0] x);
+    logic [3:0][1:0] p2;
+    logic [1:0][2:0] p4;
+    for (int unsigned i = 0; i < 4; i++) begin
+      p2[i] = {1'b0, x[2*i]} + {1'b0, x[2*i+1]};
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      p4[i] = {1'b0, p2[2*i]} + {1'b0, p2[2*i+1]};
+    end
+    return {1'b0, p4[0]} + {1'b0, p4[1]};
+  endfunction
+
+  // Mismatches of a block's type and pattern against BT_AM and AM_PATTERN: five byte counts
+  // summed in a tree ((t + p0) + (p1 + p2)) + p3, no carry chain across the 40 bits.
+  function automatic logic [AM_MIS_W-1:0] am_mismatch(logic [63:0] blk);
+    logic [AM_CMP_W-1:0] x;
+    logic [4:0][AM_GRP_CNT_W-1:0] g;
+    logic [1:0][AM_GRP_CNT_W:0] s2;
+    x = {blk[63:32] ^ AM_PATTERN, blk[7:0] ^ 8'(BT_AM)};
+    for (int unsigned i = 0; i < 5; i++) begin
+      g[i] = am_grp_mis(x[AM_GRP_W*i+:AM_GRP_W]);
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      s2[i] = {1'b0, g[2*i]} + {1'b0, g[2*i+1]};
+    end
+    return AM_MIS_W'(s2[0]) + AM_MIS_W'(s2[1]) + AM_MIS_W'(g[4]);
+  endfunction
+
+  // AM kind of one 64-bit block and its header (applied per block at any lane word width).
+  function automatic am_kind_e am_kind(logic [63:0] blk, sync_hdr_t hdr);
+    am_kind_e k;
+    k = AMK_DATA;
+    if ((hdr == SH_CTRL) && (blk[7:0] == 8'(BT_AM)) && (blk[63:32] == AM_PATTERN)) begin
+      k = AMK_GOOD;
+    end else if ((hdr != SH_DATA) && (am_mismatch(blk) <= AM_MIS_W'(AM_TOL_BITS))) begin
+      k = AMK_DAMAGED;
+    end
+    return k;
+  endfunction
+
   // Training sequence payload (TS1 and TS2). The last member is payload bit 0.
   localparam int unsigned TS_PATTERN_W = 10;
   localparam logic [TS_PATTERN_W-1:0] TS_PATTERN = 10'h25B;
