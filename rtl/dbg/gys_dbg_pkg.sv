@@ -188,6 +188,7 @@ package gys_dbg_pkg;
       if (p < num_lanes) begin
         v[evt_lane_code(EVG_BIP_ERR, p)] = l.bip_err[p];
         v[evt_lane_code(EVG_DESKEW_OVF, p)] = l.deskew_ovf[p];
+        v[evt_lane_code(EVG_AM_BAD, p)] = l.am_bad[p];
       end
     end
     return v;

@@ -3,15 +3,16 @@
 // Function: transmit (gys_mlane_tx): per physical lane LIDLE, TS1/TS2 (TS1F/TS2F while this
 //           end offers FEC), striped data with AM and SKIP, or off; null idle flits where
 //           gys_replay offers no flit (their line form in FEC mode). Receive:
-//           classification and TS decode per physical lane (gys_mlane_rx_class), lane map,
-//           SKIP removal, deskew FIFOs and AM alignment with BIP-8 check and errored-bit
-//           count per lane (gys_mlane_deskew), destriping into rows (gys_mlane_destripe).
-//           SKIP blocks never reach the deskew FIFOs, so a SKIP deleted or repeated on one
-//           lane, in any block time, changes nothing downstream. The BIP event and count
-//           leave 2 lane cycles after the AM check.
+//           classification (good and damaged AMs kept) and TS decode per physical lane
+//           (gys_mlane_rx_class), lane map, SKIP removal, deskew FIFOs and AM alignment with
+//           the AM check, BIP-8 check and errored-bit count per lane (gys_mlane_deskew),
+//           destriping into rows (gys_mlane_destripe). SKIP blocks never reach the deskew
+//           FIFOs, so a SKIP deleted or repeated on one lane changes nothing downstream.
+//           AM_BAD leaves 1 lane cycle, the BIP event and count 2, after the AM check.
 // Latency:  transmit 1 lane cycle, row transfer to o_tx_blk. Receive 2 lane cycles from
-//           i_rx_blk of the latest lane to o_row_valid at full width (one block time per row),
-//           plus the block times that complete the row at smaller widths.
+//           i_rx_blk of the latest lane to o_row_valid at full width (classification
+//           register, row register), plus the block times that complete the row at smaller
+//           widths.
 // Handshakes: o_row_ready pulls transmit rows (see gys_mlane_tx); receive rows have no
 //           backpressure. Events are single-cycle pulses.
 module gys_mlane #(
@@ -66,6 +67,8 @@ module gys_mlane #(
     // Errored BIP-8 bits (0 to 8) of the AM checked, per logical lane, with o_evt_bip_err
     output logic               [       NUM_LANES-1:0][                   3:0] o_bip_err_bits,
     output logic               [       NUM_LANES-1:0]                         o_evt_deskew_ovf,
+    // Failed AM check per logical lane (damaged AM, or another lane or width), while aligned
+    output logic               [       NUM_LANES-1:0]                         o_evt_am_bad,
     output logic               [         NUM_LANES:0]                         o_evt_bad_ctrl,
     // Lanes named by the deskew for gys_train's alignment failure reason
     output logic               [         NUM_LANES:0]                         o_align_bad,
@@ -90,13 +93,14 @@ module gys_mlane #(
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic [  NUM_PHY-1:0]            cls_keep;
-  logic [  NUM_PHY-1:0]            cls_am;
-  logic                            pop_data;
-  logic                            pop_am;
-  logic [NUM_LANES-1:0][BLK_W-1:0] pop_blk;
-  logic                            cfg_unused;
-  logic [  NUM_PHY-1:0]            phy_aligned;
+  logic              [  NUM_PHY-1:0]            cls_keep;
+  gys_pkg::am_kind_e [  NUM_PHY-1:0]            cls_am_kind;
+  logic              [  NUM_PHY-1:0][BLK_W-1:0] cls_blk;
+  logic                                         pop_data;
+  logic                                         pop_am;
+  logic              [NUM_LANES-1:0][BLK_W-1:0] pop_blk;
+  logic                                         cfg_unused;
+  logic              [  NUM_PHY-1:0]            phy_aligned;
 
   // Only am_interval and skip_interval of the lane tuning values are used here (the FEC
   // offer comes latched from gys_train).
@@ -145,7 +149,8 @@ module gys_mlane #(
       .i_blk_data    (i_rx_blk_data),
       .i_blk_hdr     (i_rx_blk_hdr),
       .o_keep        (cls_keep),
-      .o_am          (cls_am),
+      .o_am_kind     (cls_am_kind),
+      .o_blk_data    (cls_blk),
       .o_rx_ts_valid (o_rx_ts_valid),
       .o_rx_ts       (o_rx_ts),
       .o_rx_ts_inv   (o_rx_ts_inv),
@@ -163,8 +168,8 @@ module gys_mlane #(
       .i_rx_map        (i_rx_map),
       .i_rx_align_en   (i_rx_align_en),
       .i_keep          (cls_keep),
-      .i_am            (cls_am),
-      .i_blk_data      (i_rx_blk_data),
+      .i_am_kind       (cls_am_kind),
+      .i_blk_data      (cls_blk),
       .o_pop_data      (pop_data),
       .o_pop_am        (pop_am),
       .o_pop_blk       (pop_blk),
@@ -173,6 +178,7 @@ module gys_mlane #(
       .o_evt_bip_err   (o_evt_bip_err),
       .o_bip_err_bits  (o_bip_err_bits),
       .o_evt_deskew_ovf(o_evt_deskew_ovf),
+      .o_evt_am_bad    (o_evt_am_bad),
       .o_phy_aligned   (phy_aligned),
       .o_align_bad     (o_align_bad),
       .o_align_no_am   (o_align_no_am)

@@ -1,20 +1,20 @@
 // gys_mlane_deskew: receive lane map, deskew FIFOs and AM alignment.
 //
 // Function: logical lane l takes the kept blocks of physical lane i_rx_map[l] into its deskew
-//           FIFO (gys_fifo, DESKEW_DEPTH blocks, flag bit: AM). Hunting (i_align_en high, not
-//           aligned): data at a head is dropped, an AM at a head waits until every active lane
-//           has an AM at its head; then all pop together and, when every AM carries its own
-//           logical lane number and the width, the lanes are aligned. Aligned: all active lanes
-//           pop together whenever all heads are valid; all heads AMs with the right fields is
-//           the AM check (BIP-8 compared per lane, the flit grid restarts); any other mix loses
-//           alignment and hunting resumes on the heads as they are. A write into a full FIFO is
-//           a deskew overflow: the FIFOs are flushed and hunting restarts at the next AMs.
-//           Aligned, STALL_CYCLES cycles without a pop or 2 x i_am_interval + AM_MARGIN data
-//           pops without an AM also lose alignment. A lane whose FIFO is empty offers the
-//           arriving block as its head (bypass): the FIFOs absorb DESKEW_DEPTH - 1 blocks of skew.
+//           FIFO (gys_fifo, DESKEW_DEPTH entries: am_kind_e and block). Hunting: data at a head
+//           is dropped, an AM (good or damaged) waits until every active head is an AM; then
+//           all pop and, when every AM is good with its own logical lane and the width, the
+//           lanes are aligned. Aligned: all pop whenever all heads are valid; all heads AMs is
+//           the AM check: per lane BIP-8 compared, failed (damaged AM, or another lane or
+//           width) fires AM_BAD and counts, passed clears the count, the AM_LOSS_CHECKS-th
+//           failure in a row loses alignment; any other mix loses it at once. A write into a
+//           full FIFO flushes the FIFOs; STALL_CYCLES cycles without a pop or
+//           2 x i_am_interval + AM_MARGIN data pops without an AM lose alignment. A lane whose
+//           FIFO is empty offers the arriving block as its head (bypass): the FIFOs absorb
+//           DESKEW_DEPTH - 1 blocks of skew.
 // Latency:  a block arriving at an empty FIFO pops in the same lane cycle at the earliest; pop
-//           outputs are combinational (o_pop_*). The BIP result of an AM check leaves two
-//           cycles after the AM pop: mismatch register, then popcount register.
+//           outputs are combinational (o_pop_*). AM_BAD leaves one cycle after the AM pop, the
+//           BIP result two (mismatch register, then popcount register).
 // Handshakes: no backpressure: the FIFOs only absorb skew. o_pop_data/o_pop_am mark a pop of
 //           all active lanes in this cycle. Events are registered single-cycle pulses;
 //           o_bip_err_bits is nonzero exactly in the cycle of its lane's o_evt_bip_err.
@@ -23,41 +23,44 @@ module gys_mlane_deskew #(
     parameter int unsigned DESKEW_DEPTH = 16
 ) (
     // Clock and reset, lane clock
-    input  logic                                                    i_clk,
-    input  logic                                                    i_rst_n,
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
     // AM interval in data blocks per lane (tuning value, stable while aligned; 0: no check)
-    input  logic            [         15:0]                         i_am_interval,
+    input  logic              [         15:0]                         i_am_interval,
     // Lane control from gys_train
-    input  gys_pkg::width_e                                         i_rx_width,
-    input  logic            [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
-    input  logic                                                    i_rx_align_en,
+    input  gys_pkg::width_e                                           i_rx_width,
+    input  logic              [NUM_LANES-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
+    input  logic                                                      i_rx_align_en,
     // Classified blocks per physical lane
-    input  logic            [  NUM_LANES:0]                         i_keep,
-    input  logic            [  NUM_LANES:0]                         i_am,
-    input  logic            [  NUM_LANES:0][                  63:0] i_blk_data,
+    input  logic              [  NUM_LANES:0]                         i_keep,
+    input  gys_pkg::am_kind_e [  NUM_LANES:0]                         i_am_kind,
+    input  logic              [  NUM_LANES:0][                  63:0] i_blk_data,
     // Pops to the destriper
-    output logic                                                    o_pop_data,
-    output logic                                                    o_pop_am,
-    output logic            [NUM_LANES-1:0][                  63:0] o_pop_blk,
+    output logic                                                      o_pop_data,
+    output logic                                                      o_pop_am,
+    output logic              [NUM_LANES-1:0][                  63:0] o_pop_blk,
     // Status and events
-    output logic                                                    o_aligned,
-    output logic                                                    o_evt_align_lost,
-    output logic            [NUM_LANES-1:0]                         o_evt_bip_err,
-    output logic            [NUM_LANES-1:0][                   3:0] o_bip_err_bits,
-    output logic            [NUM_LANES-1:0]                         o_evt_deskew_ovf,
+    output logic                                                      o_aligned,
+    output logic                                                      o_evt_align_lost,
+    output logic              [NUM_LANES-1:0]                         o_evt_bip_err,
+    output logic              [NUM_LANES-1:0][                   3:0] o_bip_err_bits,
+    output logic              [NUM_LANES-1:0]                         o_evt_deskew_ovf,
+    output logic              [NUM_LANES-1:0]                         o_evt_am_bad,
     // Physical lanes carrying an active logical lane while aligned
-    output logic            [  NUM_LANES:0]                         o_phy_aligned,
+    output logic              [  NUM_LANES:0]                         o_phy_aligned,
     // Physical lanes named at an alignment loss (with o_evt_align_lost), and the active
-    // lanes that have shown no AM at their head since hunting began (while hunting)
-    output logic            [  NUM_LANES:0]                         o_align_bad,
-    output logic            [  NUM_LANES:0]                         o_align_no_am
+    // lanes that have shown no good AM at their head since hunting began (while hunting)
+    output logic              [  NUM_LANES:0]                         o_align_bad,
+    output logic              [  NUM_LANES:0]                         o_align_no_am
 );
 
   import gys_pkg::*;
 
   localparam int unsigned NUM_PHY = NUM_LANES + 1;
   localparam int unsigned BLK_W = 64;
-  localparam int unsigned ENT_W = BLK_W + 1;  // AM flag and block
+  localparam int unsigned KIND_W = $bits(am_kind_e);
+  localparam int unsigned ENT_W = KIND_W + BLK_W;  // AM kind and block
+  localparam int unsigned CHK_W = $clog2(AM_LOSS_CHECKS + 1);  // failed AM checks in a row
   localparam int unsigned BIP_W = 8;
   localparam int unsigned BITS_W = 4;  // errored bit count of one AM, 0 to BIP_W
   localparam int unsigned LOG_LANES = $clog2(NUM_LANES);
@@ -90,6 +93,9 @@ module gys_mlane_deskew #(
         ((DESKEW_DEPTH & (DESKEW_DEPTH - 1)) == 0))) begin : g_bad_param
     $error("gys_mlane_deskew: NUM_LANES or DESKEW_DEPTH out of range");
   end
+  if (!((AM_LOSS_CHECKS >= 1) && (AM_TOL_BITS < AM_CMP_W))) begin : g_bad_am_param
+    $error("gys_mlane_deskew: AM_LOSS_CHECKS or AM_TOL_BITS out of range");
+  end
 
   function automatic logic [BIP_W-1:0] bip_fold(blk_t b);
     logic [BIP_W-1:0] f;
@@ -115,8 +121,10 @@ module gys_mlane_deskew #(
   logic       [NUM_LANES-1:0][ ENT_W-1:0] wr_data;
   logic       [NUM_LANES-1:0]             hv;
   logic       [NUM_LANES-1:0][ ENT_W-1:0] hd;
-  logic       [NUM_LANES-1:0]             ham;
-  logic       [NUM_LANES-1:0]             hok;
+  am_kind_e   [NUM_LANES-1:0]             hkind;
+  logic       [NUM_LANES-1:0]             ham;  // head is an AM, good or damaged
+  logic       [NUM_LANES-1:0]             hgood;  // head is a good AM
+  logic       [NUM_LANES-1:0]             hok;  // good AM with the lane's number and the width
   logic       [NUM_LANES-1:0]             pop;
   logic       [NUM_LANES-1:0][ LVL_W-1:0] level;
   logic       [NUM_LANES-1:0]             ovf;
@@ -163,6 +171,13 @@ module gys_mlane_deskew #(
   logic                                   am_tmo_nxt;
   logic                                   stall_tmo;
   logic                                   tmo_lost;  // alignment lost by a timeout
+  logic       [NUM_LANES-1:0][ CHK_W-1:0] chk_cnt_r;  // failed AM checks in a row
+  logic       [NUM_LANES-1:0][ CHK_W-1:0] chk_cnt_nxt;
+  logic       [NUM_LANES-1:0]             chk_last;  // one more failed check loses alignment
+  logic       [NUM_LANES-1:0]             chk_fail;  // failed AM check in this cycle
+  logic                                   chk_lost;  // alignment lost by the check count
+  logic       [NUM_LANES-1:0]             am_bad_r;
+  logic       [NUM_LANES-1:0]             am_bad_nxt;
 
   if (LOG_LANES < WIDTH_CODES - 1) begin : g_width_clamp
     assign rx_w = (i_rx_width > MAX_WIDTH) ? MAX_WIDTH : i_rx_width;
@@ -182,21 +197,21 @@ module gys_mlane_deskew #(
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_map
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      logic sel_keep;
-      logic sel_am;
-      blk_t sel_blk;
+      logic     sel_keep;
+      am_kind_e sel_kind;
+      blk_t     sel_blk;
       sel_keep = 1'b0;
-      sel_am   = 1'b0;
+      sel_kind = AMK_DATA;
       sel_blk  = '0;
       for (int unsigned p = 0; p < NUM_PHY; p++) begin
         if (i_rx_map[l] == LANE_ID_W'(p)) begin
           sel_keep = i_keep[p];
-          sel_am   = i_am[p];
+          sel_kind = i_am_kind[p];
           sel_blk  = i_blk_data[p];
         end
       end
       wr_valid[l] = act[l] && (state_r != DSK_OFF) && !flush_r && sel_keep;
-      wr_data[l]  = {sel_am, sel_blk};
+      wr_data[l]  = {sel_kind, sel_blk};
       ovf[l]      = wr_valid[l] && !wr_ready[l];
     end
     any_ovf = |ovf;
@@ -247,8 +262,10 @@ module gys_mlane_deskew #(
     all_ok = 1'b1;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       head_am[l] = am_blk_t'(hd[l][BLK_W-1:0]);
-      ham[l] = hd[l][BLK_W];
-      hok[l] = ham[l] && (head_am[l].lane == LANE_ID_W'(l)) && (head_am[l].width == rx_w);
+      hkind[l] = am_kind_e'(hd[l][BLK_W+:KIND_W]);
+      ham[l] = (hkind[l] != AMK_DATA);
+      hgood[l] = (hkind[l] == AMK_GOOD);
+      hok[l] = hgood[l] && (head_am[l].lane == LANE_ID_W'(l)) && (head_am[l].width == rx_w);
       if (act[l]) begin
         all_v &= hv[l];
         all_am &= hv[l] && ham[l];
@@ -309,10 +326,15 @@ module gys_mlane_deskew #(
           end else if (all_v && !any_am) begin
             pop        = act;
             o_pop_data = 1'b1;
-          end else if (all_am && all_ok) begin
+          end else if (all_am) begin
+            // The AM check: every head is taken as its lane's AM, good or not.
             pop      = act;
             o_pop_am = 1'b1;
             bip_chk  = 1'b1;
+            if (chk_lost) begin
+              state_nxt = DSK_HUNT;
+              align_lost_nxt = 1'b1;
+            end
           end else if (all_v) begin
             state_nxt = DSK_HUNT;
             align_lost_nxt = 1'b1;
@@ -322,6 +344,31 @@ module gys_mlane_deskew #(
           state_nxt = DSK_OFF;
         end
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // AM check per lane. chk_last comes from the count register alone, so the loss decision adds
+  // one AND-OR over the lanes beside the pop decision. The count clears whenever the deskew is
+  // not aligned (and at the loss), so it never reaches AM_LOSS_CHECKS in the register.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : c_am_chk
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      chk_last[l] = (chk_cnt_r[l] == CHK_W'(AM_LOSS_CHECKS - 1));
+      chk_fail[l] = act[l] && !hok[l];
+    end
+    chk_lost   = ((chk_fail & chk_last) != '0);
+    am_bad_nxt = bip_chk ? chk_fail : '0;
+  end
+
+  always_comb begin : c_am_chk_cnt
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      chk_cnt_nxt[l] = chk_cnt_r[l];
+      if ((state_r != DSK_ALIGNED) || (state_nxt != DSK_ALIGNED)) begin
+        chk_cnt_nxt[l] = '0;
+      end else if (bip_chk) begin
+        chk_cnt_nxt[l] = chk_fail[l] ? chk_cnt_r[l] + CHK_W'(1) : '0;
+      end
     end
   end
 
@@ -363,12 +410,12 @@ module gys_mlane_deskew #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Lanes behind an alignment loss (every head valid, AMs and data mixed; none at an overflow
-  // or a timeout). With the AM position known (gap_v_r): at it, the lanes without a good AM
-  // are named (late, or a damaged AM); before it, the lanes showing an AM (early: a block
-  // lost). This works at two lanes and one. Past it, or with am_interval 0, the minority: the
-  // lanes without a good AM when most heads are good AMs, else the lanes with an AM; none on a
-  // tie.
+  // Lanes behind an alignment loss (none at an overflow or a timeout). At the check count's
+  // loss the lanes whose count ran out. Every head valid, AMs and data mixed, with the AM
+  // position known (gap_v_r): at it, the lanes without an AM are named (late, or an AM beyond
+  // the tolerance); before it, the lanes showing an AM (early: a block lost). This works at
+  // two lanes and one. Past it, or with am_interval 0, the minority: the lanes without an AM
+  // when most heads are AMs, else the lanes with an AM; none on a tie.
   // While hunting, the lanes that have shown an AM at the head are kept, so a watchdog expiry
   // can name the others (only while some lane has shown one). Registered, off the pop path.
   // ---------------------------------------------------------------------------------------
@@ -377,23 +424,26 @@ module gys_mlane_deskew #(
     n_am  = '0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       n_act += (LOG_LANES + 1)'(act[l]);
-      n_am += (LOG_LANES + 1)'(act[l] && ham[l] && hok[l]);
+      n_am += (LOG_LANES + 1)'(act[l] && ham[l]);
     end
     sus_nxt = '0;
     if ((state_r == DSK_ALIGNED) && align_lost_nxt && !any_ovf && !flush_r && !tmo_lost) begin
-      if (gap_v_r && (pops_r == gap_r)) begin
-        sus_nxt = act & ~(ham & hok);
+      if (bip_chk) begin
+        sus_nxt = chk_fail & chk_last;
+      end else if (gap_v_r && (pops_r == gap_r)) begin
+        sus_nxt = act & ~ham;
       end else if (gap_v_r && (pops_r < gap_r)) begin
         sus_nxt = act & ham;
       end else if ({n_am, 1'b0} > {1'b0, n_act}) begin
-        sus_nxt = act & ~(ham & hok);
+        sus_nxt = act & ~ham;
       end else if ({n_am, 1'b0} < {1'b0, n_act}) begin
         sus_nxt = act & ham;
       end
     end
+    // A lane whose AMs all arrive damaged shows no good AM: the watchdog names it.
     seen_am_nxt = '0;
     if (state_r == DSK_HUNT) begin
-      seen_am_nxt = seen_am_r | (act & hv & ham);
+      seen_am_nxt = seen_am_r | (act & hv & hgood);
     end
   end
 
@@ -454,6 +504,8 @@ module gys_mlane_deskew #(
       pops_r       <= '0;
       gap_v_r      <= 1'b0;
       am_tmo_r     <= 1'b0;
+      chk_cnt_r    <= '0;
+      am_bad_r     <= '0;
     end else begin
       state_r      <= state_nxt;
       flush_r      <= flush_nxt;
@@ -469,6 +521,8 @@ module gys_mlane_deskew #(
       pops_r       <= pops_nxt;
       gap_v_r      <= gap_v_nxt;
       am_tmo_r     <= am_tmo_nxt;
+      chk_cnt_r    <= chk_cnt_nxt;
+      am_bad_r     <= am_bad_nxt;
     end
   end
 
@@ -507,6 +561,7 @@ module gys_mlane_deskew #(
   assign o_evt_bip_err    = bip_err_r;
   assign o_bip_err_bits   = bip_bits_r;
   assign o_evt_deskew_ovf = ovf_r;
+  assign o_evt_am_bad     = am_bad_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -547,6 +602,30 @@ module gys_mlane_deskew #(
   a_tmo_no_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tmo_lost |-> (pop == '0))
   else $error("gys_mlane_deskew: pop in the cycle of an alignment timeout");
+
+  // AM checks: only while aligned; AM_BAD only for a failed check; the count stays below
+  // AM_LOSS_CHECKS in the register and a lane reaching it loses the alignment at that check.
+  a_chk_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bip_chk |-> (state_r == DSK_ALIGNED))
+  else $error("gys_mlane_deskew: AM check while not aligned");
+  a_am_bad_at_chk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt_am_bad != '0) |-> $past(
+      bip_chk && (state_r == DSK_ALIGNED)
+  ))
+  else $error("gys_mlane_deskew: AM_BAD outside an AM check while aligned");
+  a_chk_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bip_chk && chk_lost |-> align_lost_nxt && (state_nxt == DSK_HUNT))
+  else $error("gys_mlane_deskew: check count reached without an alignment loss");
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_chk_cnt
+    a_chk_cnt_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_cnt_r[l] < CHK_W'(AM_LOSS_CHECKS))
+    else $error("gys_mlane_deskew: failed AM check count past its bound");
+    a_chk_cnt_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r != DSK_ALIGNED) || !act[l] |-> (chk_cnt_r[l] == '0))
+    else $error("gys_mlane_deskew: failed AM check count held while not aligned");
+  end
 
   a_no_write_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_ovf |=> flush_r)

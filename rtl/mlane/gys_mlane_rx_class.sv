@@ -1,18 +1,21 @@
 // gys_mlane_rx_class: receive block classification and TS decode, per physical lane.
 //
 // Function: for every physical lane, whatever the lane map: data blocks (header SH_DATA, or an
-//           invalid header, kept so the lane's block count stays right) and AMs with the right
-//           pattern go on to the deskew FIFOs (o_keep, o_am, combinational); SKIP, LIDLE and
-//           TS blocks do not. A control block of unknown type, or an AM or TS with a wrong
-//           pattern, is a bad control block: counted and dropped. TS1/TS2 of both kinds (TS1F
-//           and TS2F offer FEC) are decoded, also inverted ones (header SH_DATA, complemented
-//           payload), reported with the true fields, the type included, and o_rx_ts_inv.
+//           invalid header, kept so the lane's block count stays right), good AMs and damaged
+//           AMs (gys_pkg::am_kind: header not SH_DATA, type and pattern within AM_TOL_BITS)
+//           go on to the deskew FIFOs (o_keep, o_am_kind, o_blk_data); SKIP, LIDLE and TS
+//           blocks do not. A control block of unknown type, or a TS with a wrong pattern, is a
+//           bad control block: counted and dropped (a damaged AM never is). TS1/TS2 of both
+//           kinds (TS1F and TS2F offer FEC) are decoded, also inverted ones (header SH_DATA,
+//           complemented payload), with the true fields, the type included, and o_rx_ts_inv.
 //           Inverted TS decode is off on the physical lanes that carry an aligned logical lane
-//           (i_no_inv): their data blocks must not be taken for inverted TS (the ten-bit
-//           pattern and one of four types), and their polarity is set long before.
-// Latency:  o_keep/o_am combinational; TS outputs and events 1 lane cycle (registered).
-// Handshakes: i_blk_valid marks a block. o_rx_ts_valid and o_evt_bad_ctrl are single-cycle
-//           pulses; o_rx_ts and o_rx_ts_inv hold until the next TS.
+//           (i_no_inv): their data blocks must not be taken for inverted TS.
+// Latency:  1 lane cycle for everything: the kept block with its kind (a register stage that
+//           takes the AM mismatch count off the deskew's pop path, all lanes alike), the TS
+//           outputs and the events.
+// Handshakes: i_blk_valid marks a block; o_keep marks a block for the deskew. o_rx_ts_valid
+//           and o_evt_bad_ctrl are single-cycle pulses; o_rx_ts and o_rx_ts_inv hold until the
+//           next TS.
 module gys_mlane_rx_class #(
     parameter int unsigned NUM_PHY = 9
 ) (
@@ -25,9 +28,10 @@ module gys_mlane_rx_class #(
     input  logic               [NUM_PHY-1:0]       i_blk_valid,
     input  logic               [NUM_PHY-1:0][63:0] i_blk_data,
     input  gys_pkg::sync_hdr_t [NUM_PHY-1:0]       i_blk_hdr,
-    // Classification to the deskew stage (combinational)
+    // Kept blocks to the deskew stage (registered), o_am_kind and o_blk_data with o_keep
     output logic               [NUM_PHY-1:0]       o_keep,
-    output logic               [NUM_PHY-1:0]       o_am,
+    output gys_pkg::am_kind_e  [NUM_PHY-1:0]       o_am_kind,
+    output logic               [NUM_PHY-1:0][63:0] o_blk_data,
     // TS decode and events
     output logic               [NUM_PHY-1:0]       o_rx_ts_valid,
     output gys_pkg::ts_blk_t   [NUM_PHY-1:0]       o_rx_ts,
@@ -59,9 +63,13 @@ module gys_mlane_rx_class #(
   logic [NUM_PHY-1:0] ts_inv_nxt;
   blk_t [NUM_PHY-1:0] ts_nxt;
   logic [NUM_PHY-1:0] bad_ctrl_nxt;
+  logic [NUM_PHY-1:0] keep_r;
+  logic [NUM_PHY-1:0] keep_nxt;
+  am_kind_e [NUM_PHY-1:0] kind_r;
+  am_kind_e [NUM_PHY-1:0] kind_nxt;
+  blk_t [NUM_PHY-1:0] blk_r;
   ts_blk_t [NUM_PHY-1:0] ts_pos_f;  // payload read as a TS
   ts_blk_t [NUM_PHY-1:0] ts_neg_f;  // complemented payload read as a TS
-  am_blk_t [NUM_PHY-1:0] am_f;  // payload read as an AM
 
   always_comb begin : c_class
     for (int unsigned p = 0; p < NUM_PHY; p++) begin
@@ -69,26 +77,25 @@ module gys_mlane_rx_class #(
       logic   known;
       logic   pos_ok;
       logic   neg_ok;
-      logic   am_ok;
       logic   ts_pos;
       logic   ts_neg;
       btype_e bt;
       ts_pos_f[p] = ts_blk_t'(i_blk_data[p]);
       ts_neg_f[p] = ts_blk_t'(~i_blk_data[p]);
-      am_f[p] = am_blk_t'(i_blk_data[p]);
+      kind_nxt[p] = am_kind(i_blk_data[p], i_blk_hdr[p]);
       ctrl = (i_blk_hdr[p] == SH_CTRL);
-      bt = am_f[p].btype;  // the type field is common to all control blocks
+      bt = ts_pos_f[p].btype;  // the type field is common to all control blocks
       // Both kinds of TS (with and without the FEC offer); the block keeps its type.
       pos_ok = (is_ts1(ts_pos_f[p].btype) || is_ts2(ts_pos_f[p].btype)) &&
           (ts_pos_f[p].pattern == TS_PATTERN);
       neg_ok = (is_ts1(ts_neg_f[p].btype) || is_ts2(ts_neg_f[p].btype)) &&
           (ts_neg_f[p].pattern == TS_PATTERN);
-      am_ok = (am_f[p].btype == BT_AM) && (am_f[p].pattern == AM_PATTERN);
       ts_pos = ctrl && pos_ok;
       ts_neg = !i_no_inv[p] && (i_blk_hdr[p] == SH_DATA) && neg_ok;
-      known = (bt == BT_LIDLE) || (bt == BT_SKIP) || am_ok || pos_ok;
-      o_am[p] = ctrl && am_ok;
-      o_keep[p] = i_blk_valid[p] && (!ctrl || am_ok);
+      // A good TS is at least nine of the 40 bits from an AM, LIDLE and SKIP twenty: no block
+      // is both a known block and an AM candidate.
+      known = (bt == BT_LIDLE) || (bt == BT_SKIP) || pos_ok || (kind_nxt[p] != AMK_DATA);
+      keep_nxt[p] = i_blk_valid[p] && (!ctrl || (kind_nxt[p] != AMK_DATA));
       bad_ctrl_nxt[p] = i_blk_valid[p] && ctrl && !known;
       ts_valid_nxt[p] = i_blk_valid[p] && (ts_pos || ts_neg);
       ts_inv_nxt[p] = !ts_pos;
@@ -100,9 +107,22 @@ module gys_mlane_rx_class #(
     if (!i_rst_n) begin
       ts_valid_r <= '0;
       bad_ctrl_r <= '0;
+      keep_r     <= '0;
     end else begin
       ts_valid_r <= ts_valid_nxt;
       bad_ctrl_r <= bad_ctrl_nxt;
+      keep_r     <= keep_nxt;
+    end
+  end
+
+  // Datapath: the kept block and its kind, loaded with each kept block (read only with
+  // o_keep).
+  for (genvar p = 0; p < NUM_PHY; p++) begin : g_blk_reg
+    always_ff @(posedge i_clk) begin
+      if (keep_nxt[p]) begin
+        blk_r[p]  <= i_blk_data[p];
+        kind_r[p] <= kind_nxt[p];
+      end
     end
   end
 
@@ -116,6 +136,9 @@ module gys_mlane_rx_class #(
     end
   end
 
+  assign o_keep         = keep_r;
+  assign o_am_kind      = kind_r;
+  assign o_blk_data     = blk_r;
   assign o_rx_ts_valid  = ts_valid_r;
   assign o_rx_ts        = ts_r;
   assign o_rx_ts_inv    = ts_inv_r;
@@ -128,12 +151,29 @@ module gys_mlane_rx_class #(
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_chk
     a_ts_not_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ts_valid_nxt[p] && !ts_inv_nxt[p] |-> !o_keep[p])
+        ts_valid_nxt[p] && !ts_inv_nxt[p] |-> !keep_nxt[p])
     else $error("gys_mlane_rx_class: TS block passed to deskew");
 
     a_bad_not_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_ctrl_nxt[p] |-> !o_keep[p])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_ctrl_nxt[p] |-> !keep_nxt[p])
     else $error("gys_mlane_rx_class: bad control block passed to deskew");
+
+    // A damaged AM is kept and never counted as a bad control block.
+    a_damaged_not_bad :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_blk_valid[p] && (kind_nxt[p] == AMK_DAMAGED) |-> keep_nxt[p] && !bad_ctrl_nxt[p])
+    else $error("gys_mlane_rx_class: damaged AM counted as a bad control block or dropped");
+
+    // An AM candidate is never a data-header block, and a good AM has the control header.
+    a_kind_hdr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (kind_nxt[p] != AMK_DATA) |-> (i_blk_hdr[p] != SH_DATA))
+    else $error("gys_mlane_rx_class: data-header block taken as an AM");
+
+    a_kind_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_keep[p] |-> (o_am_kind[p] inside {AMK_DATA, AMK_GOOD, AMK_DAMAGED}))
+    else $error("gys_mlane_rx_class: kept block with an illegal AM kind");
 
     a_ts_fields :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

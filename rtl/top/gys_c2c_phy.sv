@@ -125,6 +125,7 @@ module gys_c2c_phy #(
   logic [NUM_LANES-1:0] evt_bip_err;
   logic [NUM_LANES-1:0][3:0] bip_err_bits;
   logic [NUM_LANES-1:0] evt_deskew_ovf;
+  logic [NUM_LANES-1:0] evt_am_bad;
   logic [NUM_LANES:0] evt_bad_blk;
   logic [2:0] evt_train;
   logic [NUM_LANES:0][63:0] tx_blk_data;
@@ -238,6 +239,7 @@ module gys_c2c_phy #(
       .o_evt_bip_err   (evt_bip_err),
       .o_bip_err_bits  (bip_err_bits),
       .o_evt_deskew_ovf(evt_deskew_ovf),
+      .o_evt_am_bad    (evt_am_bad),
       .o_evt_bad_ctrl  (evt_bad_blk),
       .o_align_bad     (align_bad),
       .o_align_no_am   (align_no_am)
@@ -311,6 +313,7 @@ module gys_c2c_phy #(
     for (int l = 0; l < NUM_LANES; l++) begin
       o_evt_lane.bip_err[l]    = evt_bip_err[l];
       o_evt_lane.deskew_ovf[l] = evt_deskew_ovf[l];
+      o_evt_lane.am_bad[l]     = evt_am_bad[l];
     end
   end
 

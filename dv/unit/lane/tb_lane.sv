@@ -138,6 +138,7 @@ module tb_lane #(
     logic                    [       NUM_LANES-1:0]       evt_bip_err;
     logic                    [       NUM_LANES-1:0][ 3:0] bip_err_bits;
     logic                    [       NUM_LANES-1:0]       evt_deskew_ovf;
+    logic                    [       NUM_LANES-1:0]       evt_am_bad;
     logic                    [         NUM_PHY-1:0]       evt_bad_ctrl;
     logic                    [         NUM_PHY-1:0]       align_bad;
     logic                    [         NUM_PHY-1:0]       align_no_am;
@@ -259,6 +260,7 @@ module tb_lane #(
         .o_evt_bip_err   (evt_bip_err),
         .o_bip_err_bits  (bip_err_bits),
         .o_evt_deskew_ovf(evt_deskew_ovf),
+        .o_evt_am_bad    (evt_am_bad),
         .o_evt_bad_ctrl  (evt_bad_ctrl),
         .o_align_bad     (align_bad),
         .o_align_no_am   (align_no_am)
