@@ -132,13 +132,15 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        k+7 and k+2 (mod 8) (the descrambler's k, k+39, k+58), so the errored bits of an interval
        are the weight of the XOR of its masks; flips on one lane are at least two blocks apart.
        Phase 1: in 12 AM intervals one to five flips on random lanes with a predicted count of 1
-       to ``bip_thresh`` (the first exactly ``bip_thresh``). Phase 2: one bit of the AM pattern
-       field flipped on one lane. Phase 3: in one interval a count of ``bip_thresh`` + 1 on one
-       lane and at most ``bip_thresh`` on another.
+       to ``bip_thresh`` (the first exactly ``bip_thresh``). Phase 2: one line bit of an AM's
+       type field flipped on one lane (payload bit 2: after the descrambler type bit 2 and
+       pattern bits 41 and 60, all inside the AM). Phase 3: in one interval a count of
+       ``bip_thresh`` + 1 on one lane and at most ``bip_thresh`` on another.
      - Phase 1: one BIP event per errored lane and interval, each with exactly the predicted
        errored-bit count; three wrong flit bits per flip, none lost; no alignment loss, retrain
-       or lane failure, every reason zero. Phase 2: exactly one bad control block on that lane
-       and one alignment loss; the link comes back up with no lane failed and carries data.
+       or lane failure, every reason zero. Phase 2: a damaged AM within the tolerance (lane
+       format page, control blocks and deskew): no bad control block, no alignment loss, no
+       retrain, no BIP event on that lane; no lane failed and data carried.
        Phase 3: the interval's BIP event carries the predicted count; B fails exactly that
        lane's physical lane with reason BIP (3) within 400 cycles; A fails the same lane with
        reason NO_TRAIN (2), since B sends only LIDLE on it; the link comes back up at the full

@@ -8,9 +8,11 @@
 // Phase 1: in twelve AM intervals some lanes get one to five flips with a predicted count of
 // 1..bip_thresh (the first one exactly bip_thresh): B must report one BIP event with exactly
 // the predicted count per lane and errored interval, the flits carry three wrong bits per flip,
-// nothing is lost, and no lane fails. Phase 2: one bit of the pattern field of an AM is flipped
-// on one lane; B must count one bad control block on that lane and lose alignment at that AM,
-// and the lanes come back up with no lane failed. Phase 3: in one interval one lane gets a
+// nothing is lost, and no lane fails. Phase 2: one line bit of the type field of an AM is
+// flipped on one lane (payload bit 2: after the descrambler type bit 2 and pattern bits 41 and
+// 60, all inside the AM): a damaged AM within the tolerance, so B must count no bad control
+// block, keep the alignment (no loss, no retrain, no BIP event: the BIP-8 fields are intact),
+// fail no lane and carry data. Phase 3: in one interval one lane gets a
 // count of bip_thresh + 1 and another lane one of at most bip_thresh: B must fail exactly the
 // first lane's physical lane with the BIP reason (Errors: BIP error), A must fail that lane as
 // not trained (it carries only LIDLE from B), and the link must come back up without it, the
@@ -178,20 +180,33 @@ class lane_test_bip extends lane_test;
     lane_log::note($sformatf("%0d bit errors, BIP errors and errored bits as predicted", n_flip));
     lane_log::phase = "AM error";
     p = env.tap[0].em[env.tap[0].width-1];
+    n_log = env.bip_n[1][env.tap[0].width-1];
     wait_mid(100, 140);
     env.chan[0][p].flip_kind = 1;
-    env.chan[0][p].flip_bit = 2 + 40;  // AM pattern field
+    env.chan[0][p].flip_bit = 2 + 2;  // AM type field; the descrambled copies hit the pattern
     am0 = env.tap[0].n_am;
     while (env.tap[0].n_am == am0) cycles(1);
     cycles(200);
-    if (env.cnt[1].bad_ctrl[p] != 1) begin
-      lane_log::fail(
-          $sformatf(
-          "lane %0d: %0d bad control blocks counted, 1 predicted", p, env.cnt[1].bad_ctrl[p]));
+    if (env.cnt[1].bad_ctrl[p] != 0) begin
+      lane_log::fail($sformatf(
+                     "lane %0d: %0d bad control blocks counted at a damaged AM, 0 predicted",
+                     p,
+                     env.cnt[1].bad_ctrl[p]
+                     ));
     end
-    if (env.cnt[1].align_lost != 1) begin
-      lane_log::fail(
-          $sformatf("alignment lost %0d times at a broken AM, 1 predicted", env.cnt[1].align_lost));
+    if (env.cnt[1].align_lost != 0 || env.cnt[1].retrain != 0) begin
+      lane_log::fail($sformatf(
+                     "alignment lost %0d times, %0d retrains at a damaged AM, 0 predicted",
+                     env.cnt[1].align_lost,
+                     env.cnt[1].retrain
+                     ));
+    end
+    if (env.bip_n[1][env.tap[0].width-1] != n_log) begin
+      lane_log::fail($sformatf(
+                     "logical lane %0d: %0d BIP events at a damaged AM, 0 predicted",
+                     env.tap[0].width - 1,
+                     env.bip_n[1][env.tap[0].width-1] - n_log
+                     ));
     end
     wait_up(up_timeout);
     cycles(2000);
