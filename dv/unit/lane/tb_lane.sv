@@ -158,10 +158,6 @@ module tb_lane #(
     logic                    [         NUM_PHY-1:0]       evt_eb_err;
     logic                    [         NUM_PHY-1:0]       evt_prbs_err;
 
-    // gys_mlane has no AM_BAD output yet: no failed AM check is ever seen, so the am_* tests
-    // fail at their first damaged AM.
-    assign evt_am_bad = '0;
-
     gys_train #(
         .NUM_LANES(NUM_LANES),
         .CFG_ID   (CFG_ID)
@@ -264,6 +260,7 @@ module tb_lane #(
         .o_evt_bip_err   (evt_bip_err),
         .o_bip_err_bits  (bip_err_bits),
         .o_evt_deskew_ovf(evt_deskew_ovf),
+        .o_evt_am_bad    (evt_am_bad),
         .o_evt_bad_ctrl  (evt_bad_ctrl),
         .o_align_bad     (align_bad),
         .o_align_no_am   (align_no_am)
