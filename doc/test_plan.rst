@@ -27,14 +27,14 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   seed 5, ``eb_overflow`` seed 2 at both configurations; the ``lane`` run with the largest AM
   interval and its own ``+cycles``). The ``sb`` bench keeps all of its runs (one seed per test
   and configuration already), and the common-cell benches every seed (a run takes under a
-  second of CPU beside the build). 442 runs in all.
+  second of CPU beside the build). 458 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
   at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the
   ``+counters`` lines of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
   configurations; the counter check now runs in every top-level test but four, so the plusarg
   changes nothing and these lines are more seeds of the same runs), and the FEC tests on seeds 2
-  and 3 at both configurations. 839 runs in all.
+  and 3 at both configurations. 887 runs in all.
 
 Each per-landing run is the same run, with the same plusargs and checks, as the line it came
 from; four top-level tests were then shortened in both sets (below). Figures that the README gives
