@@ -539,6 +539,12 @@ module tb_lane #(
       "fec_one": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE);
       "fec_hold": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_HOLD);
       "fec_one_reset": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE_RESET);
+      "am_one": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_ONE);
+      "am_row": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_ROW);
+      "am_lanes": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LANES);
+      "am_hdr": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_HDR);
+      "am_over": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_OVER);
+      "am_loss": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LOSS);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
