@@ -346,6 +346,16 @@ alignment losses and the flits the copies reach.
   3 of each configuration in ``make regress`` (4 and 8 runs). The counter check's plan of these
   tests puts ``AM_BAD`` and ``BIP_ERR`` of every logical lane first.
 
+Run with the merged ``gys_mlane`` of the damaged AM (``dv/bin/run_tests``, ``RUN_SET=regress``
+with these lines only): every ``lane`` run of ``make test`` at both configurations passed, and
+the ``am_*`` runs on seeds 1 to 3 at both configurations (36 runs, 3 to 4 s of CPU each at
+CONFIG 0); at the top level TESTCHIP ``am_biterr`` and ``am_biterr_fec`` on seeds 1 to 3 passed
+(11 to 17 s of CPU each; seed 1: 21 AM block times, 8 of them reaching the next flit, 8 CRC
+errors, NACKs and replays; with FEC 6 reaching it, 6 flits corrected, no CRC error; link up 393
+lane cycles after the fourth failed check). The SOCKET top-level runs were not run (the SOCKET
+bench's build did not fit the time). Against the design before the damaged AM, the lane tests
+fail at their first damaged AM and the top-level test retrains at each one and loses messages.
+
 The lane bench's ``bip`` (phase 2) and ``align_watchdog`` and the top-level ``am_watchdog``
 tests spoil an AM so that the receiver sees none: they now invert three scrambled payload bits
 among 0 to 5 (nine wrong type and pattern bits, beyond the tolerance), where one bit (three
