@@ -353,8 +353,10 @@ CONFIG 0); at the top level TESTCHIP ``am_biterr`` and ``am_biterr_fec`` on seed
 (11 to 17 s of CPU each; seed 1: 21 AM block times, 8 of them reaching the next flit, 8 CRC
 errors, NACKs and replays; with FEC 6 reaching it, 6 flits corrected, no CRC error; link up 393
 lane cycles after the fourth failed check). The SOCKET top-level runs were not run (the SOCKET
-bench's build did not fit the time). Against the design before the damaged AM, the lane tests
-fail at their first damaged AM and the top-level test retrains at each one and loses messages.
+bench's build did not fit the time). Against the design before the damaged AM (TESTCHIP, seed
+1), the lane tests fail at their first damaged AM, and the top-level tests fail after the
+alignment losses there: ``am_biterr`` on its scoreboard (messages of direction 1 missing),
+``am_biterr_fec`` on a flit of B without its FEC parity (the lane model's line-form check).
 
 The lane bench's ``bip`` (phase 2) and ``align_watchdog`` and the top-level ``am_watchdog``
 tests spoil an AM so that the receiver sees none: they now invert three scrambled payload bits
