@@ -412,6 +412,8 @@ gys_mlane (lane)
      output logic [NUM_LANES-1:0]                             o_evt_bip_err,
      output logic [NUM_LANES-1:0][3:0]                        o_bip_err_bits,
      output logic [NUM_LANES-1:0]                             o_evt_deskew_ovf,
+     // Failed AM check per logical lane, while aligned
+     output logic [NUM_LANES-1:0]                             o_evt_am_bad,
      output logic [NUM_LANES:0]                               o_evt_bad_ctrl,
      // Lanes named by the deskew for gys_train's alignment failure reason
      output logic [NUM_LANES:0]                               o_align_bad,
@@ -442,19 +444,24 @@ gys_mlane (lane)
   block arrives inverted (header SH_DATA and complemented payload); both kinds (TS1/TS2 and
   TS1F/TS2F) are decoded and ``o_rx_ts`` keeps the block type, so gys_train sees the far end's
   offer. BIP errors per logical lane, one event per AM with a mismatch.
+* ``o_evt_am_bad[l]``: one pulse per failed AM check of logical lane *l* while aligned (a
+  damaged AM, or a good AM naming another lane or width: lane format page, deskew),
+  registered, one lane cycle after the AM check (the BIP event comes one cycle later);
+  also at the check where the lane's fourth failure in a row loses the alignment.
 * ``o_bip_err_bits[l]``: the number of errored BIP-8 bit positions (0 to 8) of the AM check,
   a bit position being errored when the received BIP-8 or its inverted copy disagrees with the
   computed value. Registered; valid in the cycle of ``o_evt_bip_err[l]`` and nonzero exactly
   then (zero in every other cycle). Both leave two lane cycles after the AM check.
 * ``o_align_bad``: with ``o_evt_align_lost`` (registered, same cycle), the physical lanes of
-  the active logical lanes behind the loss, from the AM position (the spacing of the last two
-  AMs, this end's ``am_interval`` before the first AM check): at it, the lanes without a good
-  AM (right logical lane and width); before it, the lanes showing an AM. Past it, or with
-  ``am_interval = 0``, the minority: without a good AM when most heads are good AMs, else those
-  showing an AM; none on a tie. None at a deskew overflow or a timeout. Zero in every other
-  cycle.
-* ``o_align_no_am``: while hunting, once some active lane has shown an AM at its head since
-  hunting began, the physical lanes of the active lanes that have not; zero otherwise.
+  the active logical lanes behind the loss. At a loss by the AM check count, the lanes whose
+  count reached ``AM_LOSS_CHECKS``. At a mix of AMs (good or damaged) and data, from the AM
+  position (the spacing of the last two AMs, this end's ``am_interval`` before the first AM
+  check): at it, the lanes without an AM; before it, the lanes showing an AM. Past it, or with
+  ``am_interval = 0``, the minority: without an AM when most heads are AMs, else those showing
+  an AM; none on a tie. None at a deskew overflow or a timeout. Zero in every other cycle.
+* ``o_align_no_am``: while hunting, once some active lane has shown a good AM at its head since
+  hunting began, the physical lanes of the active lanes that have not (a lane whose AMs all
+  arrive damaged included); zero otherwise.
 
 gys_pcs (one per physical lane)
 -------------------------------

@@ -131,12 +131,13 @@ compared with the lane's BIP as for any AM (a bit error in the field itself coun
 error), the flit grid restarts, and a failed check fires the lane's ``AM_BAD`` event (per
 logical lane). Each lane counts its failed checks in a row; a passed check clears the count.
 When a lane's count reaches ``AM_LOSS_CHECKS`` = 4 the alignment is lost at that check (counted,
-that lane named), and it is re-acquired at the next AMs; as multi-lane Ethernet PCS keeps its
-marker lock until the fourth bad marker in a row, a single bit error in an AM never costs the
-alignment. Any other mix at an AM position (some heads AMs, others data blocks: a lane's AM lost
-beyond the tolerance, or a block slipped) loses the alignment at once, as does an AM at a head
-while another lane's head is data. A single wire bit error in an AM's payload becomes at most
-three payload bit errors after the descrambler (positions *i*, *i* + 39, *i* + 58), and one in
+that lane named; the check itself is complete: the AMs are taken, their BIP-8 compared and
+``AM_BAD`` fired; the counts clear), and it is re-acquired at the next AMs; as multi-lane Ethernet
+PCS keeps its marker lock until the fourth bad marker in a row, a single bit error in an AM
+never costs the alignment. Any other mix at an AM position (some heads AMs, others data blocks: a
+lane's AM lost beyond the tolerance, or a block slipped) loses the alignment at once, as does an AM
+at a head while another lane's head is data. A single wire bit error in an AM's payload becomes at
+most three payload bit errors after the descrambler (positions *i*, *i* + 39, *i* + 58), and one in
 its header turns the header invalid: both leave a damaged AM well inside the tolerance, and the
 descrambled errors that fall in the neighbouring data blocks reach the flit CRC as usual.
 

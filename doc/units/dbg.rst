@@ -117,11 +117,11 @@ trigger marker. A FIFO entry keeps only the codes that can fire in the configura
 to a trace group, and the marker (a constant selection of the vector's bits, wiring only); the
 SLOTS_IN bits are not stored either, since a SLOTS_IN event is a nonzero slot count: the counts
 enter the FIFO zeroed where their code is not captured, and the bit is their OR at the FIFO's
-output (a 3-input OR per VC before the serializer's register). That is 213 of the 512 bits at
-SOCKET and 93 at TESTCHIP, with the slot counts, both contexts and the timestamp: an entry is
-410 bits at SOCKET (3,690 flops for a FIFO of 9; ten entries, the depth before the per-VC abort
-group of the cut-through mode joined, would need 4,100, above the flop-array limit) and 290 at
-TESTCHIP (2,320 flops). The FEC groups (FEC_HIST, FEC_SYM) are in no trace group: counted, able to
+output (a 3-input OR per VC before the serializer's register). That is 221 of the 512 bits at
+SOCKET and 95 at TESTCHIP, with the slot counts, both contexts and the timestamp: an entry is
+418 bits at SOCKET (3,762 flops for a FIFO of 9; ten entries, the depth before the per-VC abort
+group of the cut-through mode joined, would need 4,180, above the flop-array limit) and 292 at
+TESTCHIP (2,336 flops). The FEC groups (FEC_HIST, FEC_SYM) are in no trace group: counted, able to
 trigger on a code match, never captured; an entry's 3-bit count could not hold a FEC_SYM count
 of 8 (checked at elaboration). A vector meeting a full FIFO is dropped: its events are
 added to TRACE_DROPPED (per-chunk popcount, sum, add: 3 cycles later). A trigger cause while

@@ -21,11 +21,13 @@ Module                    Function
 ``gys_mlane_tx``          block-time sequencer, striper, null idle flit (both forms), AM with
                           BIP-8, SKIP, TS1/TS2 (or TS1F/TS2F) and LIDLE per physical lane,
                           transmit lane map
-``gys_mlane_rx_class``    per physical lane: block classification, bad-control count, TS
-                          decode of both kinds (also inverted)
+``gys_mlane_rx_class``    per physical lane: block classification (good and damaged AMs),
+                          bad-control count, TS decode of both kinds (also inverted), the
+                          register stage of the kept blocks
 ``gys_mlane_deskew``      receive lane map, one ``gys_fifo`` deskew FIFO per logical lane,
-                          AM alignment and check, BIP-8 check, deskew overflow, the set of
-                          physical lanes carrying aligned logical lanes
+                          AM alignment and check, failed-check count and ``AM_BAD`` per
+                          logical lane, BIP-8 check, deskew overflow, the set of physical
+                          lanes carrying aligned logical lanes
 ``gys_mlane_destripe``    row assembly, flit grid, ``o_row_first``
 ========================  =================================================================
 
@@ -107,13 +109,31 @@ Transmit latency: **1 lane cycle** from the row transfer to ``o_tx_blk_*`` (then
 Receive
 -------
 
-Cycle A (from the ``gys_pcs`` output registers):
+Cycle A (from the ``gys_pcs`` output registers to the classification register):
 
-* ``gys_mlane_rx_class``, every physical lane whatever the map. Kept for deskew: data blocks
-  (header SH_DATA, and blocks with an invalid header, so the lane's block count stays right;
-  the CRC catches their content) and AMs with ``AM_PATTERN``. Dropped: SKIP, LIDLE, TS. A
-  control block of unknown type, or an AM or TS with a wrong pattern, pulses
-  ``o_evt_bad_ctrl[p]`` and is dropped.
+* ``gys_mlane_rx_class``, every physical lane whatever the map. AM candidate test
+  (``gys_pkg::am_kind``, a function of one 64-bit block and its header, so a wider lane word
+  applies it per block): a *good AM* has header SH_CTRL, type ``BT_AM`` and ``AM_PATTERN``
+  exactly; a *damaged AM* is any other block whose header is not SH_DATA (SH_CTRL, 00 or 11)
+  and whose type and pattern (40 bits) differ from ``BT_AM`` and ``AM_PATTERN`` in at most
+  ``AM_TOL_BITS`` = 6 bits. Kept for deskew: data blocks (header SH_DATA, and blocks with an
+  invalid header that are not damaged AMs, so the lane's block count stays right; the CRC
+  catches their content), good AMs and damaged AMs. Dropped: SKIP, LIDLE, TS. A control block
+  of unknown type, a TS with a wrong pattern, or a block of type ``BT_AM`` beyond the
+  tolerance pulses ``o_evt_bad_ctrl[p]`` and is dropped; a damaged AM never does (asserted).
+  No block is both: a good TS is at least nine of the 40 bits from an AM, LIDLE and SKIP (zero
+  payload) twenty.
+* Mismatch count: the 40 compare bits are XORed with the constants, counted per byte by a
+  tree of two-input adds (2, 3, then 4 bits: 0 to 8), and the five byte counts summed by a
+  second tree, ``(type + pattern byte 0) + (byte 1 + byte 2)``, plus byte 3, into 6 bits
+  compared with ``AM_TOL_BITS``: six levels of adds of at most 6 bits, then the compare, no
+  carry chain across the 40 bits.
+* Classification register, per physical lane: the kept flag (reset), and with it the 64-bit
+  block and its AM kind (loaded with each kept block). The mismatch count no longer feeds the
+  FIFO write and pop decision in the same cycle, and every lane, AM or data, takes the same
+  cycle, so the lanes stay in step. FIFO entry flag, ``gys_pkg::am_kind_e`` (2 bits):
+  ``AMK_DATA`` 0 (not an AM), ``AMK_GOOD`` 1, ``AMK_DAMAGED`` 2; 3 is never written
+  (asserted).
 * TS decode: a control block of type TS1, TS2, TS1F or TS2F (``gys_pkg::is_ts1``,
   ``is_ts2``) with ``TS_PATTERN`` gives ``o_rx_ts_valid`` (registered) with the block in
   ``o_rx_ts``, its type kept, so gys_train sees the far end's FEC offer; a data-header block
@@ -126,34 +146,40 @@ Cycle A (from the ``gys_pcs`` output registers):
   false inverted TS can only come before alignment and is a bad TS to the training tracker
   (it restarts the readiness count, which no longer matters there).
   Normal TS decode (control header) stays on everywhere.
+
+Cycle B (from the classification register):
+
 * Lane map: logical lane *l* takes physical lane ``i_rx_map[l]`` and writes its deskew FIFO
-  (``gys_fifo``, ``DESKEW_DEPTH`` entries of 65 bits: AM flag and block) when active
+  (``gys_fifo``, ``DESKEW_DEPTH`` entries of 66 bits: AM kind and block) when active
   (``l < 2^i_rx_width``) and ``i_rx_align_en``.
 
-Cycle B (FIFO heads, first-word fall-through). A lane whose FIFO is empty offers the block
-arriving in the same cycle as its head (bypass); the block is written into the FIFO only when it
-is not popped in that cycle (an AM waiting for the other lanes), and the FIFO is empty then. The
-bypass matters at the largest skew: ``gys_fifo`` frees a popped entry for a push only in the
-next cycle, so without it the latest lane would spend a cycle in its FIFO and the earliest lane,
-full, could not take its block in the cycle of the common pop, one block less of tolerance.
-Timing: the bypass puts the classification, the lane-map select, the head compares and the pop
-decision in one lane cycle, from the ``gys_pcs`` output registers to the FIFO write enables
-(about 25 gate levels, no RAM).
+FIFO heads, first-word fall-through, in the same cycle B. A lane whose FIFO is empty offers the
+block arriving in the same cycle as its head (bypass); the block is written into the FIFO only when
+it is not popped in that cycle (an AM waiting for the other lanes), and the FIFO is empty then. The
+bypass matters at the largest skew: ``gys_fifo`` frees a popped entry for a push only in the next
+cycle, so without it the latest lane would spend a cycle in its FIFO and the earliest lane, full,
+could not take its block in the cycle of the common pop, one block less of tolerance. Timing: the
+bypass puts the lane-map select, the head compares and the pop decision in one lane cycle, from the
+classification register to the FIFO write enables (no RAM); the AM kinds arrive there as register
+bits, so the 40-bit mismatch count stays in cycle A.
 
 ===========  ====================================================================================
 State        Action
 ===========  ====================================================================================
 DSK_OFF      ``i_rx_align_en`` low: FIFOs flushed, nothing written
-DSK_HUNT     data at a head is popped and dropped; an AM waits. When every active head is an AM,
-             all pop together; if every AM carries its own logical lane number and the width
-             the lanes are aligned (``o_rx_aligned``), the BIP-8 accumulators clear and the
-             flit grid starts
-DSK_ALIGNED  all active heads valid and data: all pop, BIP-8 accumulates. All heads AMs with the
-             right fields: all pop, BIP-8 compared per lane (``o_evt_bip_err`` and
-             ``o_bip_err_bits``, see BIP check), accumulators clear, the grid restarts. Any other
-             mix with all heads valid: ``o_evt_align_lost``, back to hunting on the heads as they
-             are. Some head empty: wait. A timeout (see Alignment timeouts) comes before all of
-             these but an overflow: ``o_evt_align_lost``, back to hunting, nothing pops
+DSK_HUNT     data at a head is popped and dropped; an AM (good or damaged) waits. When every
+             active head is an AM, all pop together; if every AM is good and carries its own
+             logical lane number and the width the lanes are aligned (``o_rx_aligned``), the
+             BIP-8 accumulators clear and the flit grid starts; otherwise hunting goes on
+DSK_ALIGNED  all active heads valid and data: all pop, BIP-8 accumulates. All heads AMs (good or
+             damaged, any fields): the AM check (see AM check): all pop, BIP-8 compared per
+             lane (``o_evt_bip_err`` and ``o_bip_err_bits``, see BIP check), accumulators
+             clear, the grid restarts; a failed check fires ``o_evt_am_bad[l]`` and a lane's
+             ``AM_LOSS_CHECKS``-th failed check in a row also loses the alignment
+             (``o_evt_align_lost``, back to hunting). Any other mix with all heads valid:
+             ``o_evt_align_lost``, back to hunting on the heads as they are. Some head empty:
+             wait. A timeout (see Alignment timeouts) comes before all of these but an
+             overflow: ``o_evt_align_lost``, back to hunting, nothing pops
 ===========  ====================================================================================
 
 A write into a full FIFO pulses ``o_evt_deskew_ovf[l]``, flushes all FIFOs the next cycle and
@@ -162,6 +188,35 @@ alignment is taken: the heads of that cycle are being discarded and the overflow
 a block, so an alignment there would shift that lane by one block. Skew tolerance: up to
 ``DESKEW_DEPTH - 1`` blocks between the earliest and the latest lane (15 at SOCKET, 3 at
 TESTCHIP), counted at the FIFO inputs, so it includes the lanes' elastic-buffer phases.
+
+AM check
+~~~~~~~~
+
+At each AM pop while aligned every active lane's head is checked: the check passes for a good
+AM with the lane's own logical lane number and the width (the compares of the acquisition);
+it fails for a damaged AM and for a good AM that names another lane or width. Either way the
+block is taken as the lane's AM: its BIP-8 fields are compared (a bit error in them is a BIP
+error), the accumulators clear and the flit grid restarts, so one damaged AM costs neither
+the alignment nor a flit.
+
+* Failed-check count per logical lane (``chk_cnt_r``, 3 bits, reset): a failed check adds
+  one, a passed check clears it, and it clears whenever the deskew is not aligned, so it
+  starts at zero with every acquisition and inactive lanes stay at zero (asserted).
+* Loss: a lane whose count holds ``AM_LOSS_CHECKS`` - 1 = 3 and fails again loses the
+  alignment at that check. The check is still complete (the AMs pop, BIP-8 is compared,
+  ``AM_BAD`` fires), then the deskew goes back to hunting and re-acquires at the next AMs
+  with every lane good; ``o_align_bad`` names the lanes whose count ran out (see Lanes behind
+  an alignment loss). The count in the register therefore never reaches ``AM_LOSS_CHECKS``
+  (asserted). Random line errors make four damaged AMs in a row on one lane practically
+  impossible; they come from a lane that is failing (or whose far end names another lane),
+  which then fails with the ALIGN reason at the second such loss in a row.
+* ``o_evt_am_bad[l]``: registered, one lane cycle after the AM pop (the BIP event comes one
+  cycle later still), one pulse per failed check, per logical lane; it fires only for a check
+  while aligned (asserted), also at the losing check. The debug unit counts it as
+  ``AM_BAD`` (code 0x1D0 + logical lane, trace group 7).
+* Timing: ``chk_last`` (count equal to 3) comes from the count register alone, so the loss adds
+  one AND-OR over the lanes to the next-state logic, beside the pop decision, which does not
+  depend on the count.
 
 Alignment timeouts
 ~~~~~~~~~~~~~~~~~~
@@ -204,29 +259,32 @@ For gys_train's ALIGN reason, registered beside the pop logic so they add nothin
 path. While aligned the deskew counts the data pops since the last AM pop; at each AM check
 that count is the AM spacing (``gap_r``), the position at which the next AMs are due. At the
 acquisition no spacing has been measured yet, and the far end's ``am_interval`` from its TS2
-(the spacing its transmitter uses) stands in. At a loss with every head valid:
+(the spacing its transmitter uses) stands in. At the loss of the failed-check count the lanes
+whose count ran out are named (see AM check). At a loss with every head valid and AMs (good or
+damaged) mixed with data:
 
-* at the AM position (count equal to the spacing) the lanes without a good AM (right logical
-  lane and width) are named: a lane late by a block, or with a damaged or lost AM;
+* at the AM position (count equal to the spacing) the lanes without an AM are named: a lane
+  late by a block, or whose AM is damaged beyond the tolerance (kept as data or dropped);
+  a lane with a damaged AM there is not named, since it kept its position;
 * before it, the lanes showing an AM are named: a lane early, that lost blocks (a word lost on
   the line, an elastic-buffer overflow);
 * past it (every lane missed the AM position, so none is singled out) the rule below applies.
 
 This works at every width: at x2 one head is an AM and the other data, and the AM position
 tells which of the two moved. With ``am_interval = 0`` (no position known) the minority is named
-instead: when most heads are good AMs the lanes without one, when fewer than half are the lanes
+instead: when most heads are AMs the lanes without one, when fewer than half are the lanes
 showing an AM, on a tie (always at x2 with one lane each way) none. A far end with another AM
 interval than the one its TS2 carried (not possible with this design's transmitter) would be
 seen at its first AM (all heads AMs, not at the expected count): the AM check passes and the
 measured spacing replaces the stand-in. At an overflow and at a
 timeout none is named. The named physical
 lanes (``o_align_bad``) come in the cycle of ``o_evt_align_lost``. While hunting, a set of the
-active lanes that have shown an AM at their head since hunting began gives, once it is not
+active lanes that have shown a good AM at their head since hunting began gives, once it is not
 empty, the others (``o_align_no_am``), so a watchdog expiry can name a lane whose AMs never
-arrive. gys_train fails a lane only when it is named at two losses in a row, so one stray error
-on a lane costs a retrain, not the lane. At x1 a single lane cannot be out of step with
-another: it loses alignment only on an AM with wrong fields at the AM position (named) or by a
-timeout.
+arrive good (none, or only damaged ones: the acquisition needs good AMs). gys_train fails a
+lane only when it is named at two losses in a row, so one stray error on a lane costs a
+retrain, not the lane. At x1 a single lane cannot be out of step with another: it loses
+alignment only at its fourth failed AM check in a row (named) or by a timeout.
 
 The destriper writes the popped blocks into row block ``(bt mod R)*W + l`` and sends the row
 when its last block time is in (``o_row_valid`` registered, ``o_row_first`` on row 0 of a
@@ -254,15 +312,17 @@ order. Valid-low cycles from the elastic buffers are absorbed the same way.
 Receive latency
 ~~~~~~~~~~~~~~~
 
-* ``i_rx_blk_*`` of the latest lane to ``o_row_valid``: **1 lane cycle** at full width (pop
-  through the bypass, row register); at smaller widths the row waits for its last block time
-  (R - 1 more pops).
+* ``i_rx_blk_*`` of the latest lane to ``o_row_valid``: **2 lane cycles** at full width
+  (classification register, then the pop through the bypass and the row register); at smaller
+  widths the row waits for its last block time (R - 1 more pops). The classification register
+  adds one lane cycle (1.28 core cycles) to every received row, AM or data, on every lane.
 * End to end in the smoke bench (two ends looped through wires, no skew, x8 SOCKET): row
-  transfer at one end to ``o_row_valid`` at the other about 11 lane cycles, of which 2 transmit,
-  about 8 in ``gys_pcs`` receive (2 front end, about 6 elastic buffer) and 1 here. The lane
-  bench (zero-delay channel that registers each word once, as a PHY does) measures at most 14
-  lane cycles from the first row taken at one end to that row out of the other, at x8 SOCKET
-  and x2 TESTCHIP, against a budget of 15.
+  transfer at one end to ``o_row_valid`` at the other about 12 lane cycles, of which 2
+  transmit, about 8 in ``gys_pcs`` receive (2 front end, about 6 elastic buffer) and 2 here.
+  The lane bench (zero-delay channel that registers each word once, as a PHY does; ``lane``
+  latency, ``make test``, seed 1) measures 15 lane cycles for every flit from the first row
+  taken at one end to that row out of the other, at x8 SOCKET and x2 TESTCHIP, against a
+  budget of 15 (14 before the classification register): the budget has no lane cycle left.
 
 Assertions
 ----------
@@ -273,13 +333,17 @@ Assertions
   exactly on flit boundaries, rows pulled only in data block times, AM only at flit boundaries.
 * Transmit FEC: ``i_fec_mode`` stable in data mode, ``i_fec_offer`` stable while a lane sends
   TS.
-* Classification: TS and bad control blocks never kept, TS reported with the right pattern
-  and a TS type.
+* Classification: TS and bad control blocks never kept, a damaged AM always kept and never a
+  bad control block, no AM kind on a data-header block, kept blocks with a legal AM kind, TS
+  reported with the right pattern and a TS type.
 * Deskew: state legal, no pop from an empty FIFO, active lanes pop together, data and AM pops
   exclusive, overflow followed by a flush, no pop in a flush cycle, timeouts only while aligned
   and with no pop, stall count within its bound, a waiting bypassed block
   always written, FIFO levels within depth, no write to inactive lanes, BIP errored bit count
-  at most 8 and nonzero exactly with the lane's BIP event,
+  at most 8 and nonzero exactly with the lane's BIP event, AM checks only while aligned,
+  ``AM_BAD`` only after an AM check while aligned, the failed-check count below
+  ``AM_LOSS_CHECKS`` and zero while not aligned or on an inactive lane, a count running out
+  losing the alignment at that check,
   receive width within the configuration, receive map in range and unique over active lanes
   (the FIFOs carry their own assertions).
 * Destripe and top: block time within the flit, rows only while aligned, transmit headers legal.
@@ -295,6 +359,13 @@ Choices where the specification is silent
   BIP-8 field or its complement field disagrees with the computed value.
 * Acquisition needs the right logical lane numbers and width in the AMs, not only AMs at every
   head.
+* The receive classification is registered (one lane cycle more than a combinational
+  classification), so the 40-bit mismatch count never shares a lane cycle with the pop
+  decision.
+* The check that runs a lane's count out is complete (AMs taken, BIP-8 compared, ``AM_BAD``)
+  before the loss. At a mix of AMs and data a lane with a damaged AM at the AM position is not
+  named (it kept its position); the watchdog's naming counts only good AMs, so a lane whose
+  AMs all arrive damaged is named there.
 * ``am_interval = 0`` and ``skip_interval = 0`` disable the periodic AM and SKIP; the AM
   timeout is off with ``am_interval = 0``, the stall timeout stays on.
 * Alignment timeouts (no pop for 128 lane cycles, no AM for ``2 * am_interval + 64`` data
