@@ -357,9 +357,11 @@ module gys_mlane_deskew #(
       chk_last[l] = (chk_cnt_r[l] == CHK_W'(AM_LOSS_CHECKS - 1));
       chk_fail[l] = act[l] && !hok[l];
     end
-    chk_lost   = ((chk_fail & chk_last) != '0);
-    am_bad_nxt = bip_chk ? chk_fail : '0;
+    chk_lost = ((chk_fail & chk_last) != '0);
   end
+
+  // Apart from c_am_chk: chk_lost enters the pop decision, which gives bip_chk.
+  assign am_bad_nxt = bip_chk ? chk_fail : '0;
 
   always_comb begin : c_am_chk_cnt
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
@@ -609,9 +611,8 @@ module gys_mlane_deskew #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bip_chk |-> (state_r == DSK_ALIGNED))
   else $error("gys_mlane_deskew: AM check while not aligned");
   a_am_bad_at_chk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt_am_bad != '0) |-> $past(
-      bip_chk && (state_r == DSK_ALIGNED)
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (am_bad_nxt != '0) |-> bip_chk && (state_r == DSK_ALIGNED))
   else $error("gys_mlane_deskew: AM_BAD outside an AM check while aligned");
   a_chk_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
