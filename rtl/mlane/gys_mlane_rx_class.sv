@@ -92,8 +92,8 @@ module gys_mlane_rx_class #(
           (ts_neg_f[p].pattern == TS_PATTERN);
       ts_pos = ctrl && pos_ok;
       ts_neg = !i_no_inv[p] && (i_blk_hdr[p] == SH_DATA) && neg_ok;
-      // A good TS is at least nine of the 40 bits from an AM, LIDLE and SKIP twenty: no block
-      // is both a known block and an AM candidate.
+      // An AM candidate is kept whatever its type reads as: a good TS is at least nine of the
+      // 40 bits from an AM, a LIDLE or SKIP (zero payload) twenty, so none is taken for one.
       known = (bt == BT_LIDLE) || (bt == BT_SKIP) || pos_ok || (kind_nxt[p] != AMK_DATA);
       keep_nxt[p] = i_blk_valid[p] && (!ctrl || (kind_nxt[p] != AMK_DATA));
       bad_ctrl_nxt[p] = i_blk_valid[p] && ctrl && !known;
