@@ -183,7 +183,7 @@ names; targets are those of the requirements.
 | packer, two VCs or more, 32 to 80 bytes | 3.75 slots/core cycle | >= 2.93 | `tx_path` |
 | packer, one VC, 80-byte messages | 2.50 slots/core cycle | >= 2.93 (not met) | `tx_path` |
 | receive buffer in / out | 3.75 slots, 1.50 beats per core cycle | 15 slots per flit time, >= 1.06 | `rx_path` |
-| lane path latency, row in to row out | 14 lane cycles | budget 15 | `lane` latency |
+| lane path latency, row in to row out (with the receive classification register) | 15 lane cycles | budget 15 | `lane` latency |
 | a lane dies under load: link up again on the spare | 404 to 405 lane cycles, nothing lost or duplicated | <= 8192 | `c2c` lane_death |
 | lane deaths under load: x8 on the spare, then x4, then x2 | 402 to 404 lane cycles each, nothing lost | <= 8192 | `c2c` degrade |
 | a lane dies inside a replay run | 404 lane cycles to link up again | <= 8192 | `c2c` death_in_replay |
