@@ -27,14 +27,14 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   seed 5, ``eb_overflow`` seed 2 at both configurations; the ``lane`` run with the largest AM
   interval and its own ``+cycles``). The ``sb`` bench keeps all of its runs (one seed per test
   and configuration already), and the common-cell benches every seed (a run takes under a
-  second of CPU beside the build). 442 runs in all.
+  second of CPU beside the build). 458 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the top-level tests
   at SOCKET seeds 2 and 3, every top-level test on seeds 7 and 8 at both configurations, and the
   ``+counters`` lines of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
   configurations; the counter check now runs in every top-level test but four, so the plusarg
   changes nothing and these lines are more seeds of the same runs), and the FEC tests on seeds 2
-  and 3 at both configurations. 839 runs in all.
+  and 3 at both configurations. 887 runs in all.
 
 Each per-landing run is the same run, with the same plusargs and checks, as the line it came
 from; four top-level tests were then shortened in both sets (below). Figures that the README gives
@@ -325,6 +325,43 @@ bits of its lane, which would fail the lane and retrain the link before the FEC 
 checked (the BIP check is the lane bench's and ``ber``'s). Every FEC test also runs the checks of
 every test (messages exactly once and in order, credit balance, NACK and replay counts from the
 model's episodes, the credit bound, the RTL assertions).
+
+Alignment-marker bit errors
+---------------------------
+
+The damaged AM of the lane format page (Control blocks, Deskew): a few wire bit errors in an AM
+no longer cost the alignment. Expected values come from the specification alone: each bench
+follows its own wire errors through its own descrambler of the error stream into the AM and the
+next block, and predicts from the page's rules (damaged AM within ``AM_TOL_BITS`` = 6 of the 40
+type and pattern bits, a failed check and its ``AM_BAD`` event per logical lane, the BIP-8
+comparison of the AM's fields, the alignment lost at the fourth failed check in a row or at an
+AM lost beyond the tolerance) the failed checks, BIP errors, header errors, bad control blocks,
+alignment losses and the flits the copies reach.
+
+* Lane bench (``dv/unit/lane``, bench page): ``am_one``, ``am_row``, ``am_lanes``, ``am_hdr``,
+  ``am_over``, ``am_loss``, each once per configuration in ``make test`` (seed 1) and on seeds 2
+  and 3 in ``make regress`` (12 and 24 runs). B's events are compared after every AM.
+* Top level (``dv/env/tests/c2c_test_am_biterr.sv``, bench page): ``am_biterr`` and
+  ``am_biterr_fec`` (``+fec=1``), once per configuration in ``make test`` (seed 1), seeds 2 and
+  3 of each configuration in ``make regress`` (4 and 8 runs). The counter check's plan of these
+  tests puts ``AM_BAD`` and ``BIP_ERR`` of every logical lane first.
+
+Run with the merged ``gys_mlane`` of the damaged AM (``dv/bin/run_tests``, ``RUN_SET=regress``
+with these lines only): every ``lane`` run of ``make test`` at both configurations passed, and
+the ``am_*`` runs on seeds 1 to 3 at both configurations (36 runs, 3 to 4 s of CPU each at
+CONFIG 0); at the top level TESTCHIP ``am_biterr`` and ``am_biterr_fec`` on seeds 1 to 3 passed
+(11 to 17 s of CPU each; seed 1: 21 AM block times, 8 of them reaching the next flit, 8 CRC
+errors, NACKs and replays; with FEC 6 reaching it, 6 flits corrected, no CRC error; link up 393
+lane cycles after the fourth failed check). The SOCKET top-level runs were not run (the SOCKET
+bench's build did not fit the time). Against the design before the damaged AM (TESTCHIP, seed
+1), the lane tests fail at their first damaged AM, and the top-level tests fail after the
+alignment losses there: ``am_biterr`` on its scoreboard (messages of direction 1 missing),
+``am_biterr_fec`` on a flit of B without its FEC parity (the lane model's line-form check).
+
+The lane bench's ``bip`` (phase 2) and ``align_watchdog`` and the top-level ``am_watchdog``
+tests spoil an AM so that the receiver sees none: they now invert three scrambled payload bits
+among 0 to 5 (nine wrong type and pattern bits, beyond the tolerance), where one bit (three
+wrong) was enough before.
 
 Top-level cover points
 ----------------------

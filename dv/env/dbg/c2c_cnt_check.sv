@@ -71,6 +71,7 @@ class c2c_cnt_check;
   function void take_base(virtual c2c_lane_if lane[2]);
     for (int d = 0; d < 2; d++) c2c_cnt_wire::wire_now(lane[d], base[d]);
     xp.take_base();
+    xp.take_lane_base(lane);
   endfunction
 
   // The lane models' counts of both directions since the clear.

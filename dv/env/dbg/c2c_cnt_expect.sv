@@ -48,6 +48,12 @@ class c2c_cnt_expect;
   longint unsigned lo[2][];
   longint unsigned hi[2][];
   string why[2][];
+  // The lane models (direction d as end 1-d receives it) and their AM-error predictions at
+  // the clear: the failed AM checks and BIP errors of each logical lane that the AM errors the
+  // test placed in direction d give (c2c_lane_if, am_bad_pred and am_bip_pred).
+  virtual c2c_lane_if am_lane[2];
+  longint unsigned am_base_bad[2][gys_pkg::MAX_PHY];
+  longint unsigned am_base_bip[2][gys_pkg::MAX_PHY];
   c2c_sb_monitor sb_tx[2];  // direction d as end d sends it
   c2c_sb_monitor sb_rx[2];  // direction d as end 1-d receives it
   longint unsigned sb_base[2][SB_NUM];
@@ -146,6 +152,16 @@ class c2c_cnt_expect;
     end
   endfunction
 
+  function void take_lane_base(virtual c2c_lane_if lane[2]);
+    for (int d = 0; d < 2; d++) begin
+      am_lane[d] = lane[d];
+      for (int l = 0; l < int'(gys_pkg::MAX_PHY); l++) begin
+        am_base_bad[d][l] = lane[d].am_bad_pred[l];
+        am_base_bip[d][l] = lane[d].am_bip_pred[l];
+      end
+    end
+  endfunction
+
   function void take_base();
     sb_now(sb_base);
   endfunction
@@ -214,6 +230,23 @@ class c2c_cnt_expect;
         n_lo   = 0;
         n_hi   = 0;
         reason = "no message over five slots passes the far end's framing check";
+      end
+      P_AM_BAD, P_BIP_ERR: begin
+        // End e receives direction 1 - e.
+        if (am_lane[1-e] == null) begin
+          known  = 0;
+          n_lo   = 0;
+          n_hi   = 0;
+          reason = "no lane model base";
+        end else if (plan.what[c] == P_AM_BAD) begin
+          n_lo   = am_lane[1-e].am_bad_pred[plan.vc[c]] - am_base_bad[1-e][plan.vc[c]];
+          n_hi   = n_lo;
+          reason = "failed AM checks of the AM errors the lane model placed";
+        end else begin
+          n_lo   = am_lane[1-e].am_bip_pred[plan.vc[c]] - am_base_bip[1-e][plan.vc[c]];
+          n_hi   = n_lo;
+          reason = "BIP errors of the AM errors the lane model placed";
+        end
       end
       default: begin
         known  = 0;

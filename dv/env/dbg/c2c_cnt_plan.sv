@@ -39,7 +39,8 @@ class c2c_cnt_plan;
 
   static function plan_e plan_of(string t);
     case (t)
-      "crc_error", "ber", "nack_in_replay", "seq_wrap", "dbg_drain": return PLAN_LINK;
+      "crc_error", "ber", "nack_in_replay", "seq_wrap", "dbg_drain", "am_biterr", "am_biterr_fec":
+      return PLAN_LINK;
       "reg_inject", "reg_timer": return PLAN_INJECT;
       "latency", "linkup", "one_vc", "reg_flush", "dbg_hist_near", "dbg_hist_far", "sb_remote":
       return PLAN_CONTROL;
@@ -68,7 +69,7 @@ class c2c_cnt_plan;
 
   static function bit per_lane(pred_e p);
     return p inside {P_HDR_ERR, P_LOCK_GAINED, P_LOCK_LOST, P_SKIP_INS, P_SKIP_DEL, P_EB_ERR,
-                     P_PRBS_ERR, P_BAD_BLK, P_INJ_BIT_FLIP};
+                     P_PRBS_ERR, P_BAD_BLK, P_INJ_BIT_FLIP, P_AM_BAD, P_BIP_ERR};
   endfunction
 
   // The event's code: singletons, per-VC groups 0x040 + 8 * group + VC, per-lane groups
@@ -93,6 +94,8 @@ class c2c_cnt_plan;
       P_PRBS_ERR:      return 9'h160 + 9'(v);
       P_BAD_BLK:       return 9'h170 + 9'(v);
       P_INJ_BIT_FLIP:  return 9'h180 + 9'(v);
+      P_BIP_ERR:       return 9'h190 + 9'(v);  // logical lane
+      P_AM_BAD:        return 9'h1D0 + 9'(v);  // logical lane
       P_PACK_FLIT:     return 9'h001;
       P_PACK_TIMEOUT:  return 9'h002;
       P_SB_TX_PKT:     return 9'h008;
@@ -197,6 +200,12 @@ class c2c_cnt_plan;
       "lane_death": begin
         add_lanes(P_LOCK_LOST);
         add_lanes(P_LOCK_GAINED);
+      end
+      "am_biterr", "am_biterr_fec": begin
+        // The failed AM checks and BIP errors of every logical lane (TESTCHIP's eight counters
+        // hold its two lanes' and four link-layer events).
+        add_lanes(P_AM_BAD, num_phy - 1);
+        add_lanes(P_BIP_ERR, num_phy - 1);
       end
       "linkup": begin
         add_lanes(P_LOCK_GAINED);

@@ -62,7 +62,9 @@ typedef enum int {
   P_EB_ERR,
   P_PRBS_ERR,
   P_BAD_BLK,
-  P_INJ_BIT_FLIP
+  P_INJ_BIT_FLIP,
+  P_AM_BAD,
+  P_BIP_ERR
 } pred_e;
 
 // The last event of the link-layer view, and the first of the tests' own.

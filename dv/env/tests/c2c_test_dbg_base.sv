@@ -183,8 +183,9 @@ class c2c_test_dbg_base extends c2c_test_reg_base;
     if ((c >= 9'h001) && (c <= 9'h003)) return 1;
     if ((c >= 9'h008) && (c <= 9'h012)) return 1;
     if ((c >= 9'h020) && (c <= 9'h03C)) return 1;
-    if ((c >= 9'h040) && (c < 9'h088)) return (c[2:0] < vcs);
+    if ((c >= 9'h040) && (c < 9'h090)) return (c[2:0] < vcs);  // RXB_ABORT group included
     if ((c >= 9'h100) && (c < 9'h1B0)) return (c[3:0] < phy);
+    if ((c >= 9'h1D0) && (c < 9'h1E0)) return (c[3:0] < phy - 1);  // AM_BAD, logical lanes
     return 0;
   endfunction
 endclass

@@ -8,13 +8,18 @@
 // Phase 1: in twelve AM intervals some lanes get one to five flips with a predicted count of
 // 1..bip_thresh (the first one exactly bip_thresh): B must report one BIP event with exactly
 // the predicted count per lane and errored interval, the flits carry three wrong bits per flip,
-// nothing is lost, and no lane fails. Phase 2: one bit of the pattern field of an AM is flipped
-// on one lane; B must count one bad control block on that lane and lose alignment at that AM,
-// and the lanes come back up with no lane failed. Phase 3: in one interval one lane gets a
-// count of bip_thresh + 1 and another lane one of at most bip_thresh: B must fail exactly the
-// first lane's physical lane with the BIP reason (Errors: BIP error), A must fail that lane as
-// not trained (it carries only LIDLE from B), and the link must come back up without it, the
-// spare or the next lanes taking its place, and carry traffic.
+// nothing is lost, and no lane fails. Phase 2: one line bit of the type field of an AM is
+// flipped on one lane (payload bit 2: after the descrambler type bit 2 and pattern bits 41 and
+// 60, all inside the AM): a damaged AM within the tolerance, so B must count no bad control
+// block, keep the alignment (no loss, no retrain, no BIP event: the BIP-8 fields are intact),
+// fail no lane and carry data. Then three line bits among scrambled payload bits 0 to 5 of an
+// AM on that lane (nine errors in its type and pattern, none past the block: beyond the
+// damaged-AM tolerance of six): B must count one bad control block on that lane and lose
+// alignment at that AM, and the lanes come back up with no lane failed. Phase 3: in one
+// interval one lane gets a count of bip_thresh + 1 and another lane one of at most bip_thresh:
+// B must fail exactly the first lane's physical lane with the BIP reason (Errors: BIP error), A
+// must fail that lane as not trained (it carries only LIDLE from B), and the link must come
+// back up without it, the spare or the next lanes taking its place, and carry traffic.
 class lane_test_bip extends lane_test;
 
   int unsigned fq[MAXL][$];  // payload bit positions still to flip, per logical lane
@@ -178,20 +183,67 @@ class lane_test_bip extends lane_test;
     lane_log::note($sformatf("%0d bit errors, BIP errors and errored bits as predicted", n_flip));
     lane_log::phase = "AM error";
     p = env.tap[0].em[env.tap[0].width-1];
+    n_log = env.bip_n[1][env.tap[0].width-1];
     wait_mid(100, 140);
     env.chan[0][p].flip_kind = 1;
-    env.chan[0][p].flip_bit = 2 + 40;  // AM pattern field
+    env.chan[0][p].flip_bit = 2 + 2;  // AM type field; the descrambled copies hit the pattern
+    am0 = env.tap[0].n_am;
+    while (env.tap[0].n_am == am0) cycles(1);
+    cycles(200);
+    if (env.cnt[1].bad_ctrl[p] != 0) begin
+      lane_log::fail($sformatf(
+                     "lane %0d: %0d bad control blocks counted at a damaged AM, 0 predicted",
+                     p,
+                     env.cnt[1].bad_ctrl[p]
+                     ));
+    end
+    if (env.cnt[1].align_lost != 0 || env.cnt[1].retrain != 0) begin
+      lane_log::fail($sformatf(
+                     "alignment lost %0d times, %0d retrains at a damaged AM, 0 predicted",
+                     env.cnt[1].align_lost,
+                     env.cnt[1].retrain
+                     ));
+    end
+    if (env.bip_n[1][env.tap[0].width-1] != n_log) begin
+      lane_log::fail($sformatf(
+                     "logical lane %0d: %0d BIP events at a damaged AM, 0 predicted",
+                     env.tap[0].width - 1,
+                     env.bip_n[1][env.tap[0].width-1] - n_log
+                     ));
+    end
+    env.sb[1].n_data = 0;
+    cycles(1000);
+    if (env.sb[1].n_data == 0) lane_log::fail("no data after the damaged AM");
+    check_failed(0, -1, R_NONE);
+    check_failed(1, -1, R_NONE);
+    wait_mid(100, 140);
+    begin
+      bit [65:0] m;
+      int unsigned b;
+      m = '0;
+      // Three distinct bits among payload bits 0 to 5
+      for (int n = 0; n < 3; n++) begin
+        do b = lane_log::rnd(6); while (m[2+b]);
+        m[2+b] = 1'b1;
+      end
+      env.chan[0][p].am_q.push_back(m);
+    end
     am0 = env.tap[0].n_am;
     while (env.tap[0].n_am == am0) cycles(1);
     cycles(200);
     if (env.cnt[1].bad_ctrl[p] != 1) begin
-      lane_log::fail(
-          $sformatf(
-          "lane %0d: %0d bad control blocks counted, 1 predicted", p, env.cnt[1].bad_ctrl[p]));
+      lane_log::fail($sformatf(
+                     "lane %0d: %0d bad control blocks counted, 1 predicted (an AM beyond %s)",
+                     p,
+                     env.cnt[1].bad_ctrl[p],
+                     "the tolerance"
+                     ));
     end
     if (env.cnt[1].align_lost != 1) begin
-      lane_log::fail(
-          $sformatf("alignment lost %0d times at a broken AM, 1 predicted", env.cnt[1].align_lost));
+      lane_log::fail($sformatf(
+                     "alignment lost %0d times at an AM beyond the tolerance, 1 predicted",
+                     env.cnt[1].align_lost
+                     ));
     end
     wait_up(up_timeout);
     cycles(2000);

@@ -138,6 +138,7 @@ module tb_lane #(
     logic                    [       NUM_LANES-1:0]       evt_bip_err;
     logic                    [       NUM_LANES-1:0][ 3:0] bip_err_bits;
     logic                    [       NUM_LANES-1:0]       evt_deskew_ovf;
+    logic                    [       NUM_LANES-1:0]       evt_am_bad;
     logic                    [         NUM_PHY-1:0]       evt_bad_ctrl;
     logic                    [         NUM_PHY-1:0]       align_bad;
     logic                    [         NUM_PHY-1:0]       align_no_am;
@@ -259,6 +260,7 @@ module tb_lane #(
         .o_evt_bip_err   (evt_bip_err),
         .o_bip_err_bits  (bip_err_bits),
         .o_evt_deskew_ovf(evt_deskew_ovf),
+        .o_evt_am_bad    (evt_am_bad),
         .o_evt_bad_ctrl  (evt_bad_ctrl),
         .o_align_bad     (align_bad),
         .o_align_no_am   (align_no_am)
@@ -359,6 +361,7 @@ module tb_lane #(
           s.evt_bip_err[l] = evt_bip_err[l];
           s.bip_err_bits[l] = bip_err_bits[l];
           s.evt_deskew_ovf[l] = evt_deskew_ovf[l];
+          s.evt_am_bad[l] = evt_am_bad[l];
         end
         for (int p = 0; p < NUM_PHY; p++) begin
           s.tx_blk_data[p] = tx_blk_data[p];
@@ -536,6 +539,12 @@ module tb_lane #(
       "fec_one": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE);
       "fec_hold": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_HOLD);
       "fec_one_reset": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE_RESET);
+      "am_one": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_ONE);
+      "am_row": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_ROW);
+      "am_lanes": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LANES);
+      "am_hdr": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_HDR);
+      "am_over": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_OVER);
+      "am_loss": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LOSS);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
