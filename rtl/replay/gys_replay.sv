@@ -5,9 +5,11 @@
 //             NACK, a replayed flit (go-back-N from the oldest unacknowledged), a new data flit,
 //             CK_INIT (handshake), a standalone ACK or credit flit, or nothing (gys_mlane then
 //             sends the null idle flit); gys_replay_tx sends it with ACK, CREDIT and CRC written
-//             at send time. ACKs from the far end release entries as forward moves within the
-//             outstanding window; NACK and replay-timer expiry start go-back-N; replays without
-//             ACK progress are counted up to replay_limit, which requests a retrain.
+//             at send time (bits from gys_replay_patch). ACKs from the far end release entries
+//             as forward moves within the outstanding window (round trips in gys_replay_rtt);
+//             NACK and replay-timer expiry start go-back-N; replays without ACK progress are
+//             counted up to replay_limit, which requests a retrain (gys_replay_timer). ACK
+//             coalescing, credit-flit spacing and the credit report: gys_replay_ack.
 // Latency:    i_nack_req, i_rx_nack (with its ACK) and a timer expiry act in the cycle they
 //             arrive when it is a framer boundary (else at the next one); the chosen flit's
 //             first row is at o_row_* 2 cycles later. Body row in to the stage head: 4 cycles.
@@ -86,26 +88,9 @@ module gys_replay #(
   localparam int unsigned NUM_LANES = ROW_W / BLOCK_W;
   localparam int unsigned ENTRY_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned OUT_W = $clog2(REPLAY_DEPTH + 1);
-  localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1;
   localparam int unsigned PATCH_W = CTL_INIT_LSB + SLOT_W;  // header, slot 0 and slot 1
-  localparam int unsigned RTT_W = 16;
-  localparam int unsigned ACC_W = 6;
-  localparam int unsigned TMR_W = 16;
-  localparam int unsigned RCNT_W = 4;
-  // Lane cycles from a control flit started while a credit flit is requested to the next
-  // standalone credit flit. That flit's report may wait for the busy crossing to the core
-  // (gys_credit_sent_hold, gys_bus_sync), then crosses, drops the request and the drop
-  // crosses back: at most 14 lane cycles at 500 MHz core and 390.625 MHz lane. Until then the
-  // request level seen here is stale and would answer the same request twice.
-  localparam int unsigned CRED_GAP = 16;
-  localparam int unsigned CRED_GAP_W = $clog2(CRED_GAP + 1);
 
   typedef logic [OUT_W-1:0] out_cnt_t;
-  typedef logic [ACC_W-1:0] acc_cnt_t;
-  typedef logic [TMR_W-1:0] tmr_t;
-  typedef logic [RCNT_W-1:0] rcnt_t;
-  typedef logic [RTT_W-1:0] rtt_t;
-  typedef logic [CRED_GAP_W-1:0] gap_t;
   typedef logic [PATCH_W-1:0] patch_t;
 
   // Error-injection one-shots (gys_replay_inj bit order).
@@ -116,8 +101,6 @@ module gys_replay #(
   localparam int unsigned INJ_NUM = 4;
 
   localparam out_cnt_t OUT_FULL = out_cnt_t'(REPLAY_DEPTH);
-  localparam acc_cnt_t ACC_MAX = '1;
-  localparam tmr_t TMR_MAX = '1;
 
   // Framer choice at a flit boundary, in priority order.
   typedef enum logic [2:0] {
@@ -171,27 +154,17 @@ module gys_replay #(
   logic replay_active_nxt;
   seq_t replay_ptr_r;  // next SEQ to replay
   seq_t replay_ptr_nxt;
-  rcnt_t replay_cnt_r;  // replays without ACK progress
-  rcnt_t replay_cnt_nxt;
-  logic retrain_req_nxt;
-  tmr_t rtmr_r;  // replay timer
-  tmr_t rtmr_nxt;
-  logic rtmr_expire;
+  logic gbn_start;  // a go-back-N starts
+  logic gbn_count;  // a go-back-N caused by a NACK or the timer starts: counted
+  logic rtmr_expire;  // replay timer expiry
 
   // Control-flit requests
   logic nack_pend_r;
   logic nack_pend_nxt;
   logic resync_pend_r;
   logic resync_pend_nxt;
-  acc_cnt_t acc_cnt_r;  // acceptances not yet acknowledged to the far end
-  acc_cnt_t acc_cnt_nxt;
-  tmr_t acc_tmr_r;  // lane cycles since the first of them
-  tmr_t acc_tmr_nxt;
-  acc_cnt_t acc_lim;
-  logic ack_due;
-  gap_t cred_gap_r;
-  gap_t cred_gap_nxt;
-  logic cred_due;
+  logic ack_due;  // a standalone ACK flit is due
+  logic cred_due;  // a standalone credit flit is due
   logic cred_ans;  // a control flit started while a credit flit is requested
 
   // Link-init handshake
@@ -226,10 +199,7 @@ module gys_replay #(
   logic [INJ_NUM-1:0] inj_act;
   logic [INJ_NUM-1:0] inj_armed;
   logic [INJ_NUM-1:0] inj_evt;
-  init_fields_t tx_init;
-  logic [VCI_W-1:0] seq_vc;
   logic inj_seq_now;  // the new flit started now carries SEQ + 1 (injection)
-  logic [VCI_W-1:0] inj_seq_inc;  // its VC offset: one with the injection
 
   // Prep and stage
   logic prep_enable;
@@ -238,12 +208,6 @@ module gys_replay #(
   logic stage_pop_first;
   logic [ROW_W-1:0] stage_data;
   seq_t prep_seq;
-
-  // Round trip
-  rtt_t now_r;
-  rtt_t ts_r[REPLAY_DEPTH];  // first-send time per entry
-  logic rtt_valid_r;
-  rtt_t rtt_r;
 
   // Events
   logic evt_tx_data_r;
@@ -254,9 +218,6 @@ module gys_replay #(
   logic evt_nack_sent_r;
   logic evt_nack_rcvd_r;
   logic evt_ack_sent_r;
-  logic cred_sent_r;
-  credit_t [NUM_VCS-1:0] cred_cum_r;  // counts carried by the last control flit started
-  logic retrain_req_r;
   logic far_reset_r;
 
   // ---------------------------------------------------------------------------------------
@@ -303,11 +264,6 @@ module gys_replay #(
   assign replay_cont = replay_active_r && (replay_ptr_r != sent_r) && (out_ack != '0);
   // A replay pointer behind the window (ACKs arrived meanwhile) goes on from the oldest.
   assign replay_seq = (replay_go || !ptr_in_win) ? (ack_base + seq_t'(1)) : replay_ptr_r;
-
-  assign acc_lim = (i_cfg.ack_coal_count == '0) ? acc_cnt_t'(1) : i_cfg.ack_coal_count;
-  assign ack_due     = (acc_cnt_r != '0) &&
-      ((acc_cnt_r >= acc_lim) || (acc_tmr_r >= i_cfg.ack_coal_timer));
-  assign cred_due = i_credit_flit_req && (cred_gap_r == '0);
 
   always_comb begin : c_sel
     sel = SEL_NONE;
@@ -356,44 +312,24 @@ module gys_replay #(
     endcase
   end
 
-  // Init fields sent. EPOCH stays zero: this unit is cleared by the link reset it would count.
-  always_comb begin : c_tx_init
-    tx_init        = '0;
-    tx_init.seen   = seen_r;
-    tx_init.epoch  = '0;
-    tx_init.cfg_id = CFG_ID;
-  end
-
-  // A data flit carries the CREDIT of VC (SEQ on the wire) mod NUM_VCS: with the SEQ injection
-  // the wire SEQ is one more than the stored one, and so is the VC whose count it carries, or
-  // the far end would add one VC's count to the next VC.
-  assign inj_seq_now = start_new && inj_armed[INJ_SEQ];
-  assign inj_seq_inc = inj_seq_now ? VCI_W'(1) : '0;
-  assign seq_vc = (NUM_VCS > 1) ? (start_seq[VCI_W-1:0] + inj_seq_inc) : '0;
-
   // Send-time bits: ACK and CREDIT for data flits, the whole content for control flits.
-  always_comb begin : c_patch
-    start_patch = '0;
-    start_patch[ACK_LSB+:ACK_W] = i_local_ack;
-    if (start_ctrl) begin
-      start_patch[TYPE_LSB+:TYPE_W]   = FTYPE_CTRL;
-      start_patch[CKIND_LSB+:CKIND_W] = start_kind;
-      for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        start_patch[ctl_credit_lsb(v)+:CREDIT_W] = i_credit_cum[v];
-      end
-      if (sel == SEL_INIT) begin
-        start_patch[CTL_INIT_LSB+:SLOT_W] = tx_init;
-      end
-    end else begin
-      start_patch[CREDIT_LSB+:CREDIT_W] = i_credit_cum[seq_vc];
-      // Injection: a new flit carries SEQ + 1 on the wire. The patch is XORed over the stored
-      // SEQ and its CRC contribution is added, so the CRC covers the wrong header while the
-      // replay buffer keeps the right one.
-      if (inj_seq_now) begin
-        start_patch[SEQ_LSB+:SEQ_W] = sent_r ^ (sent_r + seq_t'(1));
-      end
-    end
-  end
+  assign inj_seq_now = start_new && inj_armed[INJ_SEQ];
+
+  gys_replay_patch #(
+      .NUM_VCS(NUM_VCS),
+      .CFG_ID (CFG_ID),
+      .PATCH_W(PATCH_W)
+  ) u_patch (
+      .i_ctrl      (start_ctrl),
+      .i_init      (sel == SEL_INIT),
+      .i_kind      (start_kind),
+      .i_seq       (start_seq),
+      .i_inj_seq   (inj_seq_now),
+      .i_local_ack (i_local_ack),
+      .i_credit_cum(i_credit_cum),
+      .i_seen      (seen_r),
+      .o_patch     (start_patch)
+  );
 
   // Eligible items of the injections: any data flit started (CRC), a new flit (SEQ), a
   // standalone ACK flit, a NACK flit.
@@ -414,30 +350,21 @@ module gys_replay #(
   // ---------------------------------------------------------------------------------------
   // Go-back-N state, replay count, retrain request
   // ---------------------------------------------------------------------------------------
+  // A go-back-N start; one caused by a NACK or the timer is counted (gys_replay_timer).
+  assign gbn_start = start_replay && replay_go;
+  assign gbn_count = gbn_start && !replay_free;
+
   always_comb begin : c_replay
-    rcnt_t cnt_base;
     replay_req_nxt    = replay_want;
     replay_nocnt_nxt  = replay_free;
     replay_active_nxt = replay_active_r;
     replay_ptr_nxt    = replay_ptr_r;
-    retrain_req_nxt   = 1'b0;
-    // ACK progress clears the count before a replay started in the same cycle adds to it.
-    cnt_base          = ack_fwd ? '0 : replay_cnt_r;
-    replay_cnt_nxt    = cnt_base;
     if (start_replay) begin
       replay_ptr_nxt    = replay_seq + seq_t'(1);
       replay_active_nxt = (replay_seq + seq_t'(1)) != sent_r;
       if (replay_go) begin
         replay_req_nxt   = 1'b0;
         replay_nocnt_nxt = 1'b0;
-        if (!replay_free) begin
-          if ((i_cfg.replay_limit != '0) && (cnt_base + rcnt_t'(1) >= i_cfg.replay_limit)) begin
-            retrain_req_nxt = 1'b1;
-            replay_cnt_nxt  = '0;
-          end else begin
-            replay_cnt_nxt = cnt_base + rcnt_t'(1);
-          end
-        end
       end
     end else if (replay_active_r && !replay_cont) begin
       replay_active_nxt = 1'b0;
@@ -458,20 +385,6 @@ module gys_replay #(
     end
   end
 
-  // The expiry feeds the framer decision, whose replay start clears the timer: two blocks, so
-  // that the timer's next state is not on the decision's path.
-  assign rtmr_expire = (out_cnt_r != '0) && !stop && (i_cfg.replay_timer != '0) &&
-      (rtmr_r >= i_cfg.replay_timer);
-
-  always_comb begin : c_rtmr
-    rtmr_nxt = rtmr_r;
-    if ((out_cnt_r == '0) || ack_fwd || (start_replay && replay_go) || rtmr_expire) begin
-      rtmr_nxt = '0;
-    end else if (!stop && (rtmr_r != TMR_MAX)) begin
-      rtmr_nxt = rtmr_r + tmr_t'(1);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_r           <= ACK_NONE;
@@ -481,9 +394,6 @@ module gys_replay #(
       replay_nocnt_r  <= 1'b0;
       replay_active_r <= 1'b0;
       replay_ptr_r    <= '0;
-      replay_cnt_r    <= '0;
-      retrain_req_r   <= 1'b0;
-      rtmr_r          <= '0;
       retrain_r       <= 1'b0;
     end else begin
       ack_r           <= ack_nxt;
@@ -493,15 +403,27 @@ module gys_replay #(
       replay_nocnt_r  <= replay_nocnt_nxt;
       replay_active_r <= replay_active_nxt;
       replay_ptr_r    <= replay_ptr_nxt;
-      replay_cnt_r    <= replay_cnt_nxt;
-      retrain_req_r   <= retrain_req_nxt;
-      rtmr_r          <= rtmr_nxt;
       retrain_r       <= i_retrain;
     end
   end
 
+  // Replay timer (expiry into the decision above), replay count, retrain request.
+  gys_replay_timer u_timer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_replay_timer(i_cfg.replay_timer),
+      .i_replay_limit(i_cfg.replay_limit),
+      .i_outstanding (out_cnt_r != '0),
+      .i_stop        (stop),
+      .i_ack_fwd     (ack_fwd),
+      .i_replay_start(gbn_start),
+      .i_replay_count(gbn_count),
+      .o_expire      (rtmr_expire),
+      .o_retrain_req (o_retrain_req)
+  );
+
   // ---------------------------------------------------------------------------------------
-  // NACK and CK_RESYNC requests; ACK coalescing; credit-flit spacing
+  // NACK and CK_RESYNC requests; ACK coalescing, credit-flit spacing and report
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_ctl_req
     nack_pend_nxt   = nack_pend_r;
@@ -515,44 +437,36 @@ module gys_replay #(
     if (i_retrain) resync_pend_nxt = 1'b1;
   end
 
-  // Every flit started carries ACK = i_local_ack of that cycle, which already includes an
-  // acceptance signalled in the same cycle.
-  always_comb begin : c_ack_coal
-    acc_cnt_nxt = acc_cnt_r;
-    acc_tmr_nxt = acc_tmr_r;
-    if (start_new || start_replay || start_ctrl || ack_drop) begin
-      acc_cnt_nxt = '0;
-      acc_tmr_nxt = '0;
-    end else begin
-      if (i_local_acc && (acc_cnt_r != ACC_MAX)) acc_cnt_nxt = acc_cnt_r + acc_cnt_t'(1);
-      if ((acc_cnt_r != '0) && (acc_tmr_r != TMR_MAX)) acc_tmr_nxt = acc_tmr_r + tmr_t'(1);
-    end
-  end
-
-  always_comb begin : c_cred_gap
-    cred_gap_nxt = cred_gap_r;
-    if (cred_ans) begin
-      cred_gap_nxt = gap_t'(CRED_GAP);
-    end else if (cred_gap_r != '0) begin
-      cred_gap_nxt = cred_gap_r - gap_t'(1);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nack_pend_r   <= 1'b0;
       resync_pend_r <= 1'b0;
-      acc_cnt_r     <= '0;
-      acc_tmr_r     <= '0;
-      cred_gap_r    <= '0;
     end else begin
       nack_pend_r   <= nack_pend_nxt;
       resync_pend_r <= resync_pend_nxt;
-      acc_cnt_r     <= acc_cnt_nxt;
-      acc_tmr_r     <= acc_tmr_nxt;
-      cred_gap_r    <= cred_gap_nxt;
     end
   end
+
+  // Standalone ACK and credit flits due; every flit started (or an ACK flit dropped) restarts
+  // the ACK coalescing, every non-null control flit started is reported with its counts.
+  gys_replay_ack #(
+      .NUM_VCS(NUM_VCS)
+  ) u_ack (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ack_coal_count  (i_cfg.ack_coal_count),
+      .i_ack_coal_timer  (i_cfg.ack_coal_timer),
+      .i_local_acc       (i_local_acc),
+      .i_restart         (start_new || start_replay || start_ctrl || ack_drop),
+      .i_credit_flit_req (i_credit_flit_req),
+      .i_cred_ans        (cred_ans),
+      .o_ack_due         (ack_due),
+      .o_cred_due        (cred_due),
+      .i_cred_sent       (cred_sent),
+      .i_credit_cum      (i_credit_cum),
+      .o_credit_flit_sent(o_credit_flit_sent),
+      .o_credit_sent_cum (o_credit_sent_cum)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Link-init handshake
@@ -574,29 +488,20 @@ module gys_replay #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Round-trip samples: first-send time per entry, read at the ACK that releases it
+  // Round-trip samples
   // ---------------------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r       <= '0;
-      rtt_valid_r <= 1'b0;
-    end else begin
-      now_r       <= now_r + rtt_t'(1);
-      rtt_valid_r <= ack_fwd;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_new) begin
-      ts_r[sent_r[ENTRY_W-1:0]] <= now_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ack_fwd) begin
-      rtt_r <= now_r - ts_r[i_rx_ack[ENTRY_W-1:0]];
-    end
-  end
+  gys_replay_rtt #(
+      .REPLAY_DEPTH(REPLAY_DEPTH)
+  ) u_rtt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start_new  (start_new),
+      .i_start_entry(sent_r[ENTRY_W-1:0]),
+      .i_ack_fwd    (ack_fwd),
+      .i_ack_entry  (i_rx_ack[ENTRY_W-1:0]),
+      .o_rtt_valid  (o_rtt_valid),
+      .o_rtt        (o_rtt)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Events
@@ -611,28 +516,15 @@ module gys_replay #(
       evt_nack_sent_r   <= 1'b0;
       evt_nack_rcvd_r   <= 1'b0;
       evt_ack_sent_r    <= 1'b0;
-      cred_sent_r       <= 1'b0;
     end else begin
       evt_tx_data_r     <= start_new || start_replay;
       evt_tx_ctrl_r     <= start_ctrl;
-      evt_replay_r      <= start_replay && replay_go;
+      evt_replay_r      <= gbn_start;
       evt_replay_flit_r <= start_replay;
       evt_timer_r       <= rtmr_expire;
       evt_nack_sent_r   <= (sel == SEL_NACK) && !nack_drop;
       evt_nack_rcvd_r   <= rx_nack_now;
       evt_ack_sent_r    <= start_ctrl && (start_kind == CK_ACK);
-      cred_sent_r       <= cred_sent;
-    end
-  end
-
-  // The counts a control flit carries are i_credit_cum of its start cycle (start_patch); they
-  // go back with o_credit_flit_sent, so the credit unit measures unreturned credit against what
-  // went on the wire, not against grants made while the counts and the report crossed. The
-  // register holds until the next report: a report waiting for its crossing is sent with the
-  // newest counts.
-  always_ff @(posedge i_clk) begin
-    if (cred_sent) begin
-      cred_cum_r <= i_credit_cum;
     end
   end
 
@@ -688,14 +580,9 @@ module gys_replay #(
   // ---------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------
-  assign o_credit_flit_sent  = cred_sent_r;
-  assign o_credit_sent_cum   = cred_cum_r;
-  assign o_retrain_req       = retrain_req_r;
   assign o_init_done         = init_done;
   assign o_far_reset         = far_reset_r;
   assign o_outstanding       = out_cnt_r;
-  assign o_rtt_valid         = rtt_valid_r;
-  assign o_rtt               = rtt_r;
   assign o_evt_tx_data       = evt_tx_data_r;
   assign o_evt_tx_ctrl       = evt_tx_ctrl_r;
   assign o_evt_replay        = evt_replay_r;
@@ -775,23 +662,12 @@ module gys_replay #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume |=> replay_req_r)
   else $error("gys_replay: no go-back-N wanted after a retrain");
 
-  a_retrain_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retrain_req_r |=> !retrain_req_r)
-  else $error("gys_replay: retrain request longer than one cycle");
-
-  // A standalone credit flit only on request, CRED_GAP after the last answer to a request.
+  // A standalone credit flit only when due: on request, CRED_GAP after the last answer to a
+  // request (gys_replay_ack).
   a_cred_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_ctrl && (start_kind == CK_CREDIT) |-> i_credit_flit_req && (cred_gap_r == '0))
+      start_ctrl && (start_kind == CK_CREDIT) |-> cred_due)
   else $error("gys_replay: credit flit without a request or closer than the spacing");
-
-  // Every control flit started is reported, with the counts it carried.
-  a_cred_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_ctrl |=> o_credit_flit_sent && (o_credit_sent_cum == $past(
-      i_credit_cum
-  )))
-  else $error("gys_replay: control flit not reported with its credit counts");
 
   a_body_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !o_body_ready)
