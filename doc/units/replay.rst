@@ -13,14 +13,33 @@ Structure
 Module                 Function
 =====================  ====================================================================
 ``gys_replay``         window (A, next SEQ to send, outstanding count), ACK intake,
-                       go-back-N state and replay count, replay timer, NACK and CK_RESYNC
-                       requests, ACK coalescing, credit-flit spacing, link-init handshake,
-                       framer decision, send-time bits, round-trip samples, events
+                       go-back-N state (request, replay pointer, replay in progress), NACK
+                       and CK_RESYNC requests, link-init handshake, framer decision, events;
+                       the sub-modules below
+``gys_replay_ack``     ACK coalescing (acceptance count and timer: ACK due), credit-flit
+                       spacing (credit flit due), the credit report (``o_credit_flit_sent``,
+                       ``o_credit_sent_cum``)
+``gys_replay_timer``   replay timer and its expiry, replay count, retrain request
+                       (``o_retrain_req``)
+``gys_replay_patch``   send-time bits of the flit started (ACK, CREDIT, control content,
+                       link-init fields, the SEQ injection's patch); combinational
+``gys_replay_rtt``     round-trip samples: first-send time per entry (flops), ``o_rtt``
+``gys_replay_inj``     the four error-injection one-shots
 ``gys_replay_prep``    body intake, SEQ into row 0, body CRC-32 (``gys_crc32_row``), two-flit
                        stage FIFO (``gys_fifo``, flops)
 ``gys_replay_tx``      issue stage, replay buffer (``gys_ram_sp``), send stage (ACK, CREDIT
                        and control content, CRC fix), output FIFO (``gys_fifo``) to gys_mlane
 =====================  ====================================================================
+
+The framer decision stays in ``gys_replay`` and reads its terms from the sub-modules in the
+cycle they are formed: ``o_ack_due`` and ``o_cred_due`` of ``gys_replay_ack`` and
+``o_expire`` of ``gys_replay_timer`` are combinational from their registers, the tuning values
+and the credit request; the flit starts of the decision go back to them as the next-state
+inputs (counted go-back-N start, ACK restart, credit answer and report). The window and
+go-back-N registers stay in ``gys_replay``: the other sub-modules take the one-bit and
+entry-index terms they need (flits outstanding, ACK progress, entry of the new flit and of the
+ACK). No register sits between a sub-module and the decision, so the latencies on this page
+are those of the unit as a whole.
 
 Datapath
 --------
@@ -141,8 +160,8 @@ count each and are not reported. The credit unit measures unreturned credit and 
 credit timer at every report, and every report drops its credit-flit request.
 
 A standalone credit flit (CK_CREDIT, step 6) goes only on ``i_credit_flit_req`` and only when
-``CRED_GAP`` = 16 lane cycles or more have passed since the last control flit started while
-``i_credit_flit_req`` was high. The report of that flit drops the request in the core, and the
+``CRED_GAP`` = 16 lane cycles (``gys_replay_ack``) or more have passed since the last control
+flit started while ``i_credit_flit_req`` was high. The report of that flit drops the request in the core, and the
 level seen here stays high until the drop comes back: the report's wait for a busy crossing
 (see below), its ``gys_bus_sync``, the request register and the request's ``gys_sync``, at
 most 14 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without the spacing a
@@ -194,10 +213,14 @@ Window and ACK
 (outstanding, ``o_outstanding``). A received ACK *a* is taken when
 ``seq_fwd(A, a, outstanding)``; it releases the flits up to *a*, clears the replay count,
 restarts the replay timer and gives one round-trip sample: ``o_rtt`` is the lane cycles from
-the first sending of flit *a* (time stamps per entry, flops) to this ACK.
+the first sending of flit *a* (time stamps per entry, flops, in ``gys_replay_rtt``) to this
+ACK.
 
 Go-back-N, replay count, retrain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay timer and the replay count are ``gys_replay_timer``; the go-back-N state is
+``gys_replay``'s.
 
 * The replay timer counts lane cycles while flits are outstanding and the link is not stopped;
   it restarts on ACK progress and when a replay starts; at ``replay_timer`` it expires
@@ -299,8 +322,9 @@ new flit into a full buffer; a staged flit's SEQ equals the next SEQ to send; SE
 within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothing starts while
 stopped; no data before the handshake; the first flit of any kind after a retrain is CK_RESYNC,
 the cycle ``i_retrain`` falls included; the go-back-N is wanted from the cycle after that fall;
-``o_retrain_req`` is a pulse; a standalone credit flit only on request and with the spacing; every
-non-null control flit started is reported with its counts; no body taken while stopped. In
+a standalone credit flit only when due (on request and with the spacing); no body taken while
+stopped. In ``gys_replay_ack``: every non-null control flit started is reported with its counts.
+In ``gys_replay_timer``: ``o_retrain_req`` is a pulse; a counted replay is a go-back-N start. In
 ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
 never overflows nor underflows (so every pop of an early offered flit finds its row); a flit starts
 only once its last row is taken; row reservation equals the rows held; CRC pipeline in step with the
