@@ -161,15 +161,15 @@ credit timer at every report, and every report drops its credit-flit request.
 
 A standalone credit flit (CK_CREDIT, step 6) goes only on ``i_credit_flit_req`` and only when
 ``CRED_GAP`` = 16 lane cycles (``gys_replay_ack``) or more have passed since the last control
-flit started while ``i_credit_flit_req`` was high. The report of that flit drops the request in the core, and the
-level seen here stays high until the drop comes back: the report's wait for a busy crossing
-(see below), its ``gys_bus_sync``, the request register and the request's ``gys_sync``, at
-most 14 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without the spacing a
-second credit flit would answer the same request. The spacing holds standalone credit flits
-only: ACK, NACK, link-init and resync flits never wait for it, and an ACK flit due with the
-request answers it. A request that rose while a report was on its way (the level here not yet
-high at that flit's start) may still be seen for a few cycles after the report drops it; a
-credit flit then sent returns nothing new but is harmless, the counts being cumulative.
+flit started while ``i_credit_flit_req`` was high. The report of that flit drops the request in
+the core, and the level seen here stays high until the drop comes back: the report's wait for a
+busy crossing (see below), its ``gys_bus_sync``, the request register and the request's
+``gys_sync``, at most 14 lane cycles with a 500 MHz core and a 390.625 MHz lane clock. Without
+the spacing a second credit flit would answer the same request. The spacing holds standalone
+credit flits only: ACK, NACK, link-init and resync flits never wait for it, and an ACK flit due
+with the request answers it. A request that rose while a report was on its way (the level here
+not yet high at that flit's start) may still be seen for a few cycles after the report drops it;
+a credit flit then sent returns nothing new but is harmless, the counts being cumulative.
 
 The reports reach the core domain through one ``gys_bus_sync``, which takes no new word for its
 request/acknowledge round trip (3 core plus 2 lane cycles, and up to one of each for sampling),
