@@ -149,10 +149,11 @@ taken by the striper                  the stage (4 lane cycles; the flit is
                                       the flit boundary: 0 to 3 lane cycles behind
                                       a null flit already started, one more when
                                       an AM or a SKIP takes the boundary
-lanes to the far receive check: to    striper and PCS transmit registers (2),       16.03 to 17.51
+lanes to the far receive check: to    striper and PCS transmit registers (2),       17.31 to 18.79
 row 0 at gys_rx_check                 channel word and recovered clock, PCS
                                       receive (2 receive cycles), elastic buffer
                                       (crossing, 3 entries held, output: about 6),
+                                      receive classification register (1),
                                       deskew FIFO bypass, destripe (1); the
                                       elastic buffer's phase drifts with the 200
                                       ppm between the ends
@@ -168,7 +169,7 @@ first beat valid                      is complete with its second entry; pending
                                       or staging copy into the slot queue,
                                       realigner, beat register (5 for a one-entry
                                       message)
-total                                 minimum, mean, maximum of the sweep (178      49.8/53.0/56.7
+total                                 minimum, mean, maximum of the sweep (175      51.0/54.4/57.7
                                       messages)
 ====================================  ============================================  ==============
 
@@ -181,5 +182,6 @@ destination clock each) and the elastic buffer's phase (about one lane cycle ove
 The packer's flush timeout is 0 at reset (a partial flit closes as soon as nothing is pending);
 a non-zero PACK_FLUSH adds its cycles (``c2c`` reg_flush). The deskew adds nothing without skew
 (the FIFO bypass); with skew between the lanes the latest lane sets the time. The worst
-message of the sweep had its flit meet an AM at the flit boundary: 57.1 core cycles, 2.9 under
-the target.
+message of the sweep before the receive classification register (one lane cycle, 1.28 core
+cycles, in the stage to the far receive check) had its flit meet an AM at the flit boundary:
+57.1 core cycles, 2.9 under the target; with it the worst of the sweep is 57.7, 2.3 under.

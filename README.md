@@ -176,7 +176,7 @@ names; targets are those of the requirements.
 | figure (SOCKET) | measured | target | bench |
 |---|---|---|---|
 | both directions, all VCs, 80-byte messages | 0.749 / 0.748 msg/lane cycle (A to B / B to A) | >= 0.68 | `c2c` throughput |
-| one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 80-byte messages), A to B (178 messages) / B to A (174) | 56.7 core cycles (minimum 49.8, mean 53.0) / 54.1 (minimum 47.0, mean 50.4) | <= 60 | `c2c` latency |
+| one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 80-byte messages), A to B (178 messages) / B to A (174) | 57.7 core cycles (minimum 51.0, mean 54.4) / 55.6 (minimum 48.5, mean 51.6), with the receive classification register (A to B 175 messages, B to A 173) | <= 60 | `c2c` latency |
 | one VC, 160-cycle round trip, 64-byte messages | 0.936 msg/lane cycle | >= 0.68 | `c2c` one_vc |
 | one VC, 160-cycle round trip, 80-byte messages | 0.640 msg/lane cycle | port bound 0.64 | `c2c` one_vc |
 | one corrupted flit, full load, 100-cycle round trip | 120 to 122 lane cycles lost | <= 140 | `link` |
