@@ -9,9 +9,11 @@ class c2c_cnt_wire;
   // flit) to its receive event in the counter value a snapshot latches, by stage, from the
   // specification: the rest of the flit (the flit time less one lane cycle: 32 blocks striped
   // over the width) and one SKIP inside it (lane format page); the channel model's delay of
-  // the latest lane and its word register (the PHY's); the receive front end through deskew
-  // at its latency budget, 12 core cycles (no stage page bounds the elastic buffer's phase;
-  // the lane bench's latency test holds the lane path to the budget); the receive check from
+  // the latest lane and its word register (the PHY's); the receive front end through deskew,
+  // 14 core cycles: its budget of 12 core cycles (architecture page) is exceeded by the
+  // receive classification register of the AM check (one lane cycle; about 13.7 core cycles
+  // at the worst phase in the latency test's stage figures, a known issue), and no stage page
+  // bounds the elastic buffer's phase; the receive check from
   // the last row to its events (3 lane cycles); the lane events' crossing into the debug unit
   // (4 lane and 3 core cycles) and an event to the counter's low half (4 core cycles: debug
   // unit page); gys_replay's NACK_RCVD one lane cycle after the receive check's report (replay
@@ -21,7 +23,7 @@ class c2c_cnt_wire;
   localparam int unsigned WORD_W = 66;  // bits of a lane word
   localparam int unsigned RX_SKIP_IN_FLIT = 1;  // lane cycles
   localparam int unsigned RX_CHAN_REG = 1;  // lane cycles
-  localparam int unsigned RX_FRONT_CORE = 12;  // core cycles
+  localparam int unsigned RX_FRONT_CORE = 14;  // core cycles
   localparam int unsigned RX_CHECK_LANE = 3;  // lane cycles
   localparam int unsigned DBG_XING_LANE = 4;  // lane cycles
   localparam int unsigned DBG_XING_CORE = 3;  // core cycles
