@@ -1,6 +1,7 @@
 // c2c_cov_if: the covergroups of the top-level cover points, sampled through the functions
 // below by the environment's c2c_coverage. Their bins are counted into the run's coverage file
-// (a build with --coverage-user); dv/bin/cover_report lists them.
+// (a build with --coverage-user); dv/bin/cover_report lists them (cg_abort: read from the
+// database with verilator_coverage, the cut-through runs being kept out of the runs file).
 `timescale 1ps / 1fs
 interface c2c_cov_if;
   import c2c_cov_pkg::*;
@@ -14,6 +15,9 @@ interface c2c_cov_if;
   int unsigned lane_evt;
   int unsigned lane_width;  // width code after a lane event
   int unsigned race;
+  int unsigned ab_pos;  // ct_pos_e
+  bit ab_stalled;
+  int unsigned ab_span;
 
   covergroup cg_msg;
     cp_dir: coverpoint msg_dir {bins dir[] = {[0 : 1]};}
@@ -62,11 +66,24 @@ interface c2c_cov_if;
     }
   endgroup
 
+  // Cut-through aborts: the beat replaced by the abort beat, with and without backpressure on
+  // the VC master during the message, and the flits the aborted message spans.
+  covergroup cg_abort;
+    cp_pos: coverpoint ab_pos {
+      bins first = {CT_POS_FIRST}; bins middle = {CT_POS_MIDDLE}; bins last = {CT_POS_LAST};
+    }
+    cp_bp: coverpoint ab_stalled {bins none = {0}; bins stalled = {1};}
+    cp_span: coverpoint ab_span {bins one = {1}; bins two = {2}; bins three = {3};}
+    x_pos_bp: cross cp_pos, cp_bp;
+    x_span_bp: cross cp_span, cp_bp;
+  endgroup
+
   cg_msg cg_msg_i = new();
   cg_flit cg_flit_i = new();
   cg_replay cg_replay_i = new();
   cg_lane cg_lane_i = new();
   cg_race cg_race_i = new();
+  cg_abort cg_abort_i = new();
 
   function automatic void sample_msg(int unsigned dir, int unsigned vc, int unsigned slots,
                                      bit poison);
@@ -96,5 +113,12 @@ interface c2c_cov_if;
   function automatic void sample_race(int unsigned r);
     race = r;
     cg_race_i.sample();
+  endfunction
+
+  function automatic void sample_abort(int pos, bit stalled, int span);
+    ab_pos = pos;
+    ab_stalled = stalled;
+    ab_span = span;
+    cg_abort_i.sample();
   endfunction
 endinterface

@@ -1,5 +1,5 @@
 // c2c_cov_pkg: codes of the top-level cover points that are not plain numbers: replay
-// causes, lane events and link-layer races.
+// causes, lane events, link-layer races and the place of a cut-through abort.
 `timescale 1ps / 1fs
 package c2c_cov_pkg;
   typedef enum int {
@@ -23,4 +23,10 @@ package c2c_cov_pkg;
     RACE_SKIP_AT_AM,
     RACE_RETRAIN_IN_DRAIN
   } race_e;
+  // Cut-through aborts: the beat the abort beat replaces
+  typedef enum int {
+    CT_POS_FIRST,
+    CT_POS_MIDDLE,
+    CT_POS_LAST
+  } ct_pos_e;
 endpackage

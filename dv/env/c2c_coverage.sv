@@ -29,4 +29,10 @@ class c2c_coverage;
   function void sample_race(race_e r);
     vif.sample_race(int'(r));
   endfunction
+
+  // A cut-through abort: the beat it replaces (ct_pos_e), backpressure during the message, the
+  // flits the message spans (0: not known, the aborted data not the expected message's).
+  function void sample_abort(int pos, bit stalled, int span);
+    vif.sample_abort(pos, stalled, span);
+  endfunction
 endclass

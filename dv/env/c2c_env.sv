@@ -41,6 +41,18 @@ class c2c_env;
   localparam int unsigned FEC_SELF_TEST_FLITS = 4;  // flits of the reference codec's self-test
   localparam logic [31:0] FEC_CTRL_REQ = 32'h0000_1401;  // REQ, UNC_WIN at its reset value 20
   // ---- end FEC mode ----
+  // ---- Cut-through receive ----
+  // Each end's receive mode (RX_CTRL.CUT_THROUGH, a link-reset field): +ct=<0|1> for both
+  // ends, then +ct_a=<0|1> and +ct_b=<0|1> for one end each, or a test's set_ct() before its
+  // bring-up; none: store-and-forward, the reset value. End e's mode is the mode of direction
+  // 1-e (received by e). ct_checked: a mode was asked for, so LINK_STATUS.CUT_THROUGH of both
+  // ends is checked in every final check.
+  bit ct_req[2];
+  bit ct_checked;
+  c2c_ct_check ct;
+  localparam logic [31:0] RX_CTRL_CT = 32'h0000_0001;
+  localparam int unsigned LINK_STATUS_CT_BIT = 16;
+  // ---- end cut-through receive ----
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -69,6 +81,9 @@ class c2c_env;
     next_id = 1;
     feed_epoch = 0;
     fec_plusargs();
+    ct = new(num_vcs, row_bytes, model, lane_ab, lane_ba);
+    for (int d = 0; d < 2; d++) mon[d].ct = ct;
+    ct_plusargs();
     // ---- Lane repair and link-layer races ----
     model.credit_limit = gys_cfg_pkg::RXBUF_BYTES_TAB[cfg] / 16;
     if (model.credit_limit > 1023) model.credit_limit = 1023;
@@ -86,6 +101,7 @@ class c2c_env;
     end
     fork
       watch_cover();
+      ct.watch(probe[0]);
     join_none
   endtask
 
@@ -107,6 +123,7 @@ class c2c_env;
     fec_setup();
     lane_cycles(cycles);
     model.clear();
+    ct.clear();
     clear_probes();
     for (int d = 0; d < 2; d++) lane[d].link_restart();
     regs_reset();  // register models back to their reset values
@@ -117,6 +134,7 @@ class c2c_env;
     lane_cycles(16);
     cnt_start();  // counters programmed and cleared before the first flit
     fec_write();  // the FEC offers, latched at the link reset the transmit ready holds
+    ct_write();  // the receive modes, the same way
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
   endtask
@@ -236,6 +254,7 @@ class c2c_env;
     model.check_counts();
     for (int d = 0; d < 2; d++) model.check_flit_types(d, lane[d].type_seen);
     fec_checks();
+    ct_final();
     avail = new[num_vcs];
     grant = new[num_vcs];
     for (int d = 0; d < 2; d++) begin
@@ -369,6 +388,84 @@ class c2c_env;
     end
   endfunction
   // ---- end FEC mode ----
+
+  // ---- Cut-through receive ----
+  function void ct_plusargs();
+    int v;
+    ct_req[0]  = 0;
+    ct_req[1]  = 0;
+    ct_checked = 0;
+    if ($value$plusargs("ct=%d", v)) begin
+      ct_req[0]  = (v != 0);
+      ct_req[1]  = (v != 0);
+      ct_checked = 1;
+    end
+    if ($value$plusargs("ct_a=%d", v)) begin
+      ct_req[0]  = (v != 0);
+      ct_checked = 1;
+    end
+    if ($value$plusargs("ct_b=%d", v)) begin
+      ct_req[1]  = (v != 0);
+      ct_checked = 1;
+    end
+    ct_expect();
+  endfunction
+
+  // A test's receive modes for the next link reset (before bring_up, or while the link is
+  // down for a link reset that takes them: set_ct, then ct_write_end and the reset).
+  function void set_ct(bit a, bit b);
+    ct_req[0]  = a;
+    ct_req[1]  = b;
+    ct_checked = 1;
+  endfunction
+
+  // The modes the abort check expects: direction d is received by end 1-d.
+  function void ct_expect();
+    for (int d = 0; d < 2; d++) ct.ct_rx[d] = ct_req[1-d];
+  endfunction
+
+  // RX_CTRL of the ends in cut-through, written and applied while the PHYs' transmit ready
+  // holds the link reset (a link-reset field, as FEC_CTRL); both ends at once.
+  task automatic ct_write();
+    ct_expect();
+    fork
+      ct_write_end(0, 0);
+      ct_write_end(1, 0);
+    join
+  endtask
+
+  // End e's RX_CTRL from ct_req[e], applied; always: also when store-and-forward (0, the
+  // reset value) with even_off, as a test that changes the mode does.
+  task automatic ct_write_end(int e, bit even_off);
+    int unsigned busy;
+    if ((!ct_req[e] && !even_off) || (regs[e] == null)) return;
+    regs[e].check_wr(gys_reg_pkg::R_RX_CTRL, ct_req[e] ? RX_CTRL_CT : 32'h0);
+    regs[e].apply(busy);
+  endtask
+
+  // LINK_STATUS.CUT_THROUGH of both ends: the mode in effect since the last link reset.
+  task automatic check_ct_status();
+    for (int e = 0; e < 2; e++) begin
+      logic [31:0] v;
+      regs[e].check_rd(16'h0400, v);
+      if (v[LINK_STATUS_CT_BIT] !== ct_req[e]) begin
+        $fatal(1, "end %0d LINK_STATUS 0x%08h: CUT_THROUGH %b, the end was set to %s", e, v,
+               v[LINK_STATUS_CT_BIT], ct_req[e] ? "cut-through" : "store-and-forward");
+      end
+    end
+  endtask
+
+  // In every final check of a run with a mode asked for: the status of both ends, and the
+  // aborts of each direction.
+  task automatic ct_final();
+    if (!ct_checked) return;
+    check_ct_status();
+    for (int d = 0; d < 2; d++) begin
+      $display("dir %0d (%s at end %0d): %s", d, ct_req[1-d] ? "cut-through" : "store-and-forward",
+               1 - d, ct.summary(d));
+    end
+  endtask
+  // ---- end cut-through receive ----
 
   // Probe counts restart with the link (a block reset of both ends).
   function void clear_probes();

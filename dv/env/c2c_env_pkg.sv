@@ -10,6 +10,7 @@ package c2c_env_pkg;
   `include "c2c_ref_model.sv"
   `include "c2c_loopback_model.sv"
   `include "c2c_vc_driver.sv"
+  `include "c2c_ct_check.sv"
   `include "c2c_vc_monitor.sv"
   // --- register and debug verification ---
   `include "apb/c2c_apb_xfer.sv"
@@ -89,4 +90,21 @@ package c2c_env_pkg;
   `include "tests/c2c_test_fec_neg.sv"
   `include "tests/c2c_test_fec_inj.sv"
   // ---- end FEC mode ----
+  // ---- Cut-through receive ----
+  `include "tests/c2c_test_ct_base.sv"
+  `include "tests/c2c_test_ct_row0.sv"
+  `include "tests/c2c_test_ct_last_row.sv"
+  `include "tests/c2c_test_ct_crc_field.sv"
+  `include "tests/c2c_test_ct_backpressure.sv"
+  `include "tests/c2c_test_ct_two_bad.sv"
+  `include "tests/c2c_test_ct_seq_wrap.sv"
+  `include "tests/c2c_test_ct_mixed.sv"
+  `include "tests/c2c_test_ct_lane_death.sv"
+  `include "tests/c2c_test_ct_mode.sv"
+  `include "tests/c2c_test_ct_latency.sv"
+  `include "tests/c2c_test_ct_tput.sv"
+  `include "tests/c2c_test_ct_loss.sv"
+  `include "tests/c2c_test_ct_random.sv"
+  `include "tests/c2c_test_ct_clean.sv"
+  // ---- end cut-through receive ----
 endpackage

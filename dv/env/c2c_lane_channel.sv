@@ -212,6 +212,123 @@ module c2c_lane_channel #(
     else ctl.ctrl_flit(int'(framer[7:4]), !good, t0);
   endfunction
 
+  // ---- Cut-through receive: the flit and message record of c2c_lane_if, and its one-shot
+  // flit errors (not in FEC mode). The header's two blocks (slot codes 0 to 6 in block 0,
+  // 7 to 14 in block 1) may enter in the same edge on two lanes, in either order: each is kept
+  // by the flit's key until the other has come; a key older than the newest header's belongs
+  // to a flit that will not complete (a control flit's block 1, a flit cut short). ----
+  int unsigned ct_h0_ord[longint unsigned];
+  int unsigned ct_h0_typ[longint unsigned];
+  logic [27:0] ct_h0_codes[longint unsigned];
+  bit ct_h0_first[longint unsigned];
+  int ct_h0_verdict[longint unsigned];
+  realtime ct_h0_t[longint unsigned];
+  logic [31:0] ct_h1[longint unsigned];
+  bit ct_arm_on;  // a later block of flit ct_arm_key is to be hit
+  longint unsigned ct_arm_key;
+  int unsigned ct_arm_blk;
+
+  initial ct_arm_on = 1'b0;
+
+  function automatic void ct_try(longint unsigned k);
+    longint unsigned j;
+    while (ct_h1.first(j) && (j < k)) ct_h1.delete(j);
+    while (ct_h0_ord.first(
+        j
+    ) && (j < k)) begin
+      ct_h0_ord.delete(j);
+      ct_h0_typ.delete(j);
+      ct_h0_codes.delete(j);
+      ct_h0_first.delete(j);
+      ct_h0_verdict.delete(j);
+      ct_h0_t.delete(j);
+    end
+    if (!ct_h0_ord.exists(k) || !ct_h1.exists(k)) return;
+    ctl.ct_flit(ct_h0_ord[k], ct_h0_typ[k], {ct_h1[k], ct_h0_codes[k]}, ct_h0_first[k],
+                ct_h0_verdict[k], ct_h0_t[k]);
+    ct_h0_ord.delete(k);
+    ct_h0_typ.delete(k);
+    ct_h0_codes.delete(k);
+    ct_h0_first.delete(k);
+    ct_h0_verdict.delete(k);
+    ct_h0_t.delete(k);
+    ct_h1.delete(k);
+  endfunction
+
+  // A data flit's header block (key k, descrambled d) entering on logical lane 0: its number,
+  // a placed error if one is due (header: the scrambled payload bit 5 of this block, as
+  // corrupt_seq; a later block: armed for ct_block), then the receiver view.
+  function automatic void ct_data_flit(longint unsigned k, logic [63:0] d,
+                                       inout logic [WORD_W-1:0] raw, inout bit hit);
+    int seq;
+    bit is_new;
+    bit place;
+    int msg;
+    int unsigned ord;
+    seq = int'(d[14:5]);
+    is_new = (seq == (ctl.tx_high + 1) % 1024);
+    ord = ctl.ct_number(seq);
+    place = 1'b0;
+    msg = -1;
+    if ((ctl.ct_place_left != 0) && (seq == ctl.ct_place_seq) && !is_new) begin
+      place = 1'b1;  // a resend of the flit placed last
+    end else if (is_new && (ctl.ct_place_req != 0) &&
+                 ((ctl.ct_place_want_seq < 0) || (seq == ctl.ct_place_want_seq))) begin
+      if (ctl.ct_chain_next || !ctl.ct_place_straddle) place = 1'b1;
+      else place = ctl.ct_straddles(ord, d[39:36], msg);
+      if (place) begin
+        ctl.ct_place_req--;
+        ctl.ct_place_seq  = seq;
+        ctl.ct_place_left = ctl.ct_place_copies;
+        ctl.ct_chain_next = ctl.ct_place_chain && (ctl.ct_place_req != 0);
+        ctl.ct_placed_ord.push_back(ord);
+        ctl.ct_placed_seq.push_back(seq);
+        ctl.ct_placed_t.push_back($realtime);
+        ctl.ct_placed_vc.push_back((msg >= 0) ? int'(d[38:36]) : -1);
+        ctl.ct_placed_msg.push_back(msg);
+      end
+    end else if (is_new) begin
+      ctl.ct_chain_next = 1'b0;
+    end
+    if (place) begin
+      ctl.ct_place_left--;
+      hit = 1'b1;
+      if (ctl.ct_place_blk == 0) begin
+        raw[7] ^= 1'b1;
+      end else begin
+        ct_arm_on  = 1'b1;
+        ct_arm_key = k;
+        ct_arm_blk = ctl.ct_place_blk;
+      end
+    end
+    ctl.data_flit(seq, hit);
+    ct_h0_ord[k] = ord;
+    ct_h0_typ[k] = int'(d[3:0]);
+    ct_h0_codes[k] = d[63:36];
+    ct_h0_first[k] = is_new;
+    ct_h0_verdict[k] = ctl.ct_last_verdict;
+    ct_h0_t[k] = $realtime;
+    ct_try(k);
+  endfunction
+
+  // Every data block of a flit (key k, block blk) entering: block 1 completes the header's
+  // slot codes; the block an armed error waits for gets it (a block of a later block time than
+  // the header's: the header's lane has armed it at an earlier edge).
+  function automatic void ct_block(longint unsigned k, int unsigned blk, logic [63:0] d,
+                                   inout logic [WORD_W-1:0] raw);
+    if (blk == 1) begin
+      ct_h1[k] = d[31:0];
+      ct_try(k);
+    end
+    if (ct_arm_on && (k == ct_arm_key) && (blk == ct_arm_blk)) begin
+      if (ctl.ct_place_bit > 5)
+        $fatal(1, "%m: placed flit error at scrambled bit %0d", ctl.ct_place_bit);
+      raw[2+ctl.ct_place_bit] ^= 1'b1;
+      ct_arm_on = 1'b0;
+    end
+  endfunction
+  // ---- end cut-through receive ----
+
   logic [NUM_PHY-1:0] out_am;  // the block leaving in this block time is an AM
   logic [NUM_PHY-1:0] out_skip;  // ... a SKIP
 
@@ -221,6 +338,10 @@ module c2c_lane_channel #(
   // set them.
   always @(posedge i_tx_clk) begin
     ctl.cycle++;
+    if (ctl.ct_clear_req) begin
+      ctl.ct_clear();
+      ctl.ct_clear_req = 1'b0;
+    end
     for (int p = 0; p < int'(NUM_PHY); p++) begin
       logic [NUM_PHY-1:0] others;
       others = out_am;
@@ -359,6 +480,7 @@ module c2c_lane_channel #(
         in_flit = 1'b1;
         blk = int'(grid_lane) + (1 << grid_width) * grid_bt;
         if (grid_bt == 0) cur_key = n_edge;
+        if (!ctl.fec_on) ct_block(cur_key, blk, d, raw);
         if (ctl.fec_on && (grid_bt == 0)) fec_open(cur_key, grid_width);
         // Row block 0 of a flit (flit bits 0..63, the header) is logical lane 0's block in the
         // flit's first block time.
@@ -377,7 +499,7 @@ module c2c_lane_channel #(
               hit = 1'b1;
             end
             // FEC mode: the receiver view follows once the flit is complete
-            if (!ctl.fec_on) ctl.data_flit(int'(d[14:5]), hit);
+            if (!ctl.fec_on) ct_data_flit(cur_key, d, raw, hit);
           end else begin
             if ((d[7:4] == gys_pkg::CK_NACK) && (ctl.corrupt_nack_cnt != 0)) begin
               raw[7] ^= 1'b1;

@@ -136,6 +136,140 @@ interface c2c_lane_if;
   logic [7:0] fec_inj_val;
   longint unsigned fec_inj_seen;
 
+  // ---- Cut-through receive ----
+  // Which flits hold which messages, from the slot codes of every new data flit entering the
+  // channel (flit format: SLOT_CODE[k], EOM and VC), and the receiver view's verdict of every
+  // copy of a flit: the bench's own record of the flits a message of a VC spans and of the
+  // flits that failed, for the abort check (c2c_ct_check). Flits are numbered by their first
+  // copy (ct_n_new, from the last link restart); the messages of VC v by their order on the VC.
+  int unsigned ct_n_new;  // new data flits seen
+  int ct_seq_ord[1024];  // flit number of the last new flit with that SEQ
+  int ct_last_verdict;  // receiver view of the last data flit: CT_V_*
+  int unsigned ct_msg_f0[gys_cfg_pkg::MAX_VCS][$];  // per VC and message: first flit
+  int unsigned ct_msg_f1[gys_cfg_pkg::MAX_VCS][$];  // and last flit
+  bit ct_open[gys_cfg_pkg::MAX_VCS];  // the VC's last message has no EOM yet
+  // Copies the receiver view takes as failed (CRC error, sequence gap, duplicate): flit
+  // number, kind, the time the copy's first block entered the channel, and the VCs of its slots.
+  int unsigned ct_bad_ord[$];
+  int ct_bad_kind[$];
+  realtime ct_bad_t[$];
+  logic [gys_cfg_pkg::MAX_VCS-1:0] ct_bad_vcs[$];
+  logic [gys_cfg_pkg::MAX_VCS-1:0] ct_flit_vcs[int unsigned];  // per flit number
+  // Placement of one-shot flit errors for the cut-through tests: ct_place_req flits still to
+  // hit, each the next new data flit (with ct_place_straddle, the next whose slot 0 continues a
+  // message that began in the flit before it), in block ct_place_blk (0: the header block, its
+  // scrambled payload bit 5, as corrupt_seq; otherwise a block of a later block time of the
+  // flit, scrambled payload bit ct_place_bit of 0 to 5, so that the descrambler's copies stay
+  // in the block), in that copy and in ct_place_copies - 1 resends of it. Placed flits: their
+  // number, SEQ, time, and the message (VC, number on the VC) that straddles into them.
+  int unsigned ct_place_req;
+  bit ct_place_straddle;
+  int unsigned ct_place_blk;
+  int unsigned ct_place_bit;
+  int unsigned ct_place_copies;
+  int ct_place_want_seq;  // only a flit with this SEQ (-1: any)
+  bit ct_place_chain;  // after a placed flit, the next new flits too while ct_place_req lasts
+  bit ct_chain_next;  // the last new flit was placed in a chain
+  int ct_place_seq;  // SEQ of the flit placed last (-1: none), while copies remain
+  int unsigned ct_place_left;  // copies of it still to hit
+  int unsigned ct_placed_ord[$];
+  int unsigned ct_placed_seq[$];
+  realtime ct_placed_t[$];
+  int ct_placed_vc[$];  // -1: no straddling message asked for
+  int ct_placed_msg[$];
+  localparam int CT_V_ACC = 0;
+  localparam int CT_V_CRC = 1;
+  localparam int CT_V_GAP = 2;
+  localparam int CT_V_DUP = 3;
+
+  // Set by the bench (a block reset): the lane model clears the record at its next edge (the
+  // queues are written from the interface's side only).
+  bit ct_clear_req;
+
+  function automatic void ct_clear();
+    ct_n_new = 0;
+    foreach (ct_seq_ord[s]) ct_seq_ord[s] = -1;
+    for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) begin
+      ct_msg_f0[v].delete();
+      ct_msg_f1[v].delete();
+      ct_open[v] = 1'b0;
+    end
+    ct_bad_ord.delete();
+    ct_bad_kind.delete();
+    ct_bad_t.delete();
+    ct_bad_vcs.delete();
+    ct_flit_vcs.delete();
+    ct_place_req = 0;
+    ct_place_straddle = 1'b0;
+    ct_place_blk = 0;
+    ct_place_bit = 0;
+    ct_place_copies = 1;
+    ct_place_want_seq = -1;
+    ct_place_chain = 1'b0;
+    ct_chain_next = 1'b0;
+    ct_place_seq = -1;
+    ct_place_left = 0;
+    ct_placed_ord.delete();
+    ct_placed_seq.delete();
+    ct_placed_t.delete();
+    ct_placed_vc.delete();
+    ct_placed_msg.delete();
+    ct_last_verdict = CT_V_ACC;
+  endfunction
+
+  // The flit number of a data flit with SEQ seq entering now, before the receiver view takes
+  // it: a new flit (the next new SEQ) gets the next number.
+  function automatic int unsigned ct_number(int seq);
+    if (seq == (tx_high + 1) % 1024) begin
+      ct_seq_ord[seq] = ct_n_new;
+      ct_n_new++;
+    end
+    return (ct_seq_ord[seq] < 0) ? 0 : ct_seq_ord[seq];
+  endfunction
+
+  // Whether slot 0 of a new flit (its code c0) continues a message of its VC that began in
+  // the flit before it (number ord - 1); the message's number on the VC.
+  function automatic bit ct_straddles(int unsigned ord, logic [3:0] c0, output int msg);
+    int unsigned v;
+    v   = int'(c0[2:0]);
+    msg = -1;
+    if ((v >= gys_cfg_pkg::MAX_VCS) || !ct_open[v] || (ct_msg_f0[v].size() == 0)) return 0;
+    if (ct_msg_f0[v][$] + 1 != ord) return 0;
+    msg = ct_msg_f0[v].size() - 1;
+    return 1;
+  endfunction
+
+  // The slot codes of a data flit (number ord, TYPE typ, first copy or not), once both of its
+  // header blocks have entered; verdict: the receiver view's of this copy, at time t.
+  function automatic void ct_flit(int unsigned ord, int unsigned typ, logic [59:0] codes, bit first,
+                                  int verdict, realtime t);
+    logic [gys_cfg_pkg::MAX_VCS-1:0] vcs;
+    vcs = '0;
+    for (int k = 0; k < int'(typ) && k < 15; k++) begin
+      int unsigned v;
+      v = int'(codes[4*k+:3]);
+      if (v >= gys_cfg_pkg::MAX_VCS) continue;
+      vcs[v] = 1'b1;
+      if (!first) continue;
+      if (!ct_open[v]) begin
+        ct_msg_f0[v].push_back(ord);
+        ct_msg_f1[v].push_back(ord);
+        ct_open[v] = 1'b1;
+      end else begin
+        ct_msg_f1[v][$] = ord;
+      end
+      if (codes[4*k+3]) ct_open[v] = 1'b0;
+    end
+    if (first) ct_flit_vcs[ord] = vcs;
+    if (verdict != CT_V_ACC) begin
+      ct_bad_ord.push_back(ord);
+      ct_bad_kind.push_back(verdict);
+      ct_bad_t.push_back(t);
+      ct_bad_vcs.push_back(ct_flit_vcs.exists(ord) ? ct_flit_vcs[ord] : vcs);
+    end
+  endfunction
+  // ---- end cut-through receive ----
+
   // The trace entry of an event, at time t (negative: now).
   function automatic void log(logic [8:0] code, realtime t = -1.0);
     if (!log_on) return;
@@ -201,17 +335,21 @@ interface c2c_lane_if;
     if (hit) begin
       rx_crc_err++;
       rx_error(t);
+      ct_last_verdict = CT_V_CRC;
     end else if (seq == e) begin
       rx_accepted++;
       log(EVT_RX_DATA, t);
       rx_last = seq;
       rx_episode = 1'b0;
+      ct_last_verdict = CT_V_ACC;
     end else if (((seq - e + 1024) % 1024) <= 511) begin
       rx_seq_gap++;
       log(EVT_SEQ_GAP, t);
       rx_error(t);
+      ct_last_verdict = CT_V_GAP;
     end else begin
       rx_dup++;
+      ct_last_verdict = CT_V_DUP;
     end
   endfunction
 
@@ -294,6 +432,8 @@ interface c2c_lane_if;
     fec_on = 1'b0;
     fec_clear();
     link_restart();
+    ct_clear_req = 1'b0;
+    ct_clear();
     corrupt_seq = -1;
     corrupt_seq_cnt = 0;
     corrupt_nack_cnt = 0;

@@ -7,6 +7,7 @@ class c2c_msg;
   longint unsigned id;
   realtime t_accept;  // first beat accepted at the ingress slave
   realtime t_valid;  // first beat valid at the far egress master
+  realtime t_last;  // last beat (TLAST) transferred at the far egress master
 
   function new(int unsigned vc = 0, int unsigned nbytes = 16, bit poison = 0);
     this.vc = vc;

@@ -21,6 +21,9 @@ class c2c_ref_model;
   real latency_max_ps;
   longint unsigned latency_samples;
   bit quiet;  // print nothing per message
+  // The latency samples end at the last beat's handshake (fabric in to the far TLAST) instead
+  // of the first beat's TVALID; kept across clear().
+  bit latency_to_last;
   // Error episodes the test caused per direction: flits corrupted far enough apart that each
   // opens its own episode at the receiver.
   int unsigned episodes[2];
@@ -70,11 +73,15 @@ class c2c_ref_model;
   // Slots each VC had sent at the last link reset without a block reset (the credit counts
   // restart there, the message and slot counts do not).
   longint unsigned slots_at_link_reset[2][MAX_VCS];
+  // Cut-through: messages aborted per direction and VC (abort beats the egress monitors saw
+  // and c2c_ct_check allowed), the prediction of the RXB_ABORT events.
+  longint unsigned aborted_msgs[2][MAX_VCS];
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
     credit_limit = 1023;
     quiet = 1;
+    latency_to_last = 0;
     set_fec(0);
     clear();
   endfunction
@@ -118,6 +125,7 @@ class c2c_ref_model;
         sent_slots[d][v] = 0;
         delivered[d][v] = 0;
         slots_at_link_reset[d][v] = 0;
+        aborted_msgs[d][v] = 0;
         for (int n = 0; n <= gys_pkg::MSG_MAX_SLOTS; n++) begin
           cov_msg[d][v][n][0] = 0;
           cov_msg[d][v][n][1] = 0;
@@ -187,12 +195,17 @@ class c2c_ref_model;
     if (cov != null) cov.sample_msg(dir, m.vc, m.slots(), m.poison);
     if (m.t_valid > e.t_accept) begin
       real lat;
-      lat = m.t_valid - e.t_accept;
+      lat = (latency_to_last ? m.t_last : m.t_valid) - e.t_accept;
       if (lat < latency_min_ps) latency_min_ps = lat;
       if (lat > latency_max_ps) latency_max_ps = lat;
       latency_samples++;
     end
     if (!quiet) $display("[%0t] dir %0d delivered %s", $time, dir, m.sprint());
+  endfunction
+
+  // A cut-through abort on VC vc of direction dir: the message stays expected.
+  function void note_abort(int unsigned dir, int unsigned vc);
+    aborted_msgs[dir][vc]++;
   endfunction
 
   // Bins of the cover points hit in both directions, of all bins for the configuration.

@@ -2,7 +2,10 @@
 // programmable chance of backpressure (one process per VC samples the handshake of the edge and
 // then chooses TREADY for the next), checks the egress beat rules (full beats but the last,
 // TKEEP in whole 16-byte groups from byte 0, TUSER only on TLAST), rebuilds each message and
-// hands it to the reference model for the delivery check.
+// hands it to the reference model for the delivery check. In cut-through an abort beat (TLAST,
+// TUSER, TKEEP all zero, TDATA zero) ends the message in progress: its beats are dropped from
+// the received record and reported to the abort check (c2c_ct_check), the model still
+// expecting the message.
 class c2c_vc_monitor;
   virtual c2c_vc_if vif;
   c2c_ref_model model;
@@ -14,6 +17,7 @@ class c2c_vc_monitor;
   longint unsigned beats;
   int unsigned epoch;  // advanced by abort(): a message in progress is forgotten
   bit muted;  // between abort() and resume()
+  c2c_ct_check ct;  // the abort check (set by the environment)
 
   function new(virtual c2c_vc_if vif, c2c_ref_model model, int unsigned dir, int unsigned num_vcs,
                int unsigned row_bytes);
@@ -54,9 +58,15 @@ class c2c_vc_monitor;
     realtime t_first;
     bit in_msg;
     bit ready;  // TREADY driven for the edge that comes next
+    int unsigned nbeats;  // beats of the message in progress that transferred
+    bit stalled;  // TVALID high with TREADY low during the message in progress
+    realtime t_xfer;  // the handshake of its first beat
     int unsigned my_epoch;
     in_msg = 0;
     ready = 1'b0;
+    nbeats = 0;
+    stalled = 0;
+    t_xfer = 0;
     my_epoch = epoch;
     vif.m_tready[v] <= 1'b0;
     forever begin
@@ -71,12 +81,15 @@ class c2c_vc_monitor;
       tlast  = vif.cb.m_tlast;
       tuser  = vif.cb.m_tuser;
       took   = ready && tvalid[v];
-      ready  = (stall_pct == 0) || ($urandom_range(99, 0) >= stall_pct);
+      if (tvalid[v] && !ready) stalled = 1;
+      ready = (stall_pct == 0) || ($urandom_range(99, 0) >= stall_pct);
       vif.m_tready[v] <= ready;
       if ((my_epoch != epoch) || muted) begin
         my_epoch = epoch;
         buffer.delete();
-        in_msg = 0;
+        in_msg  = 0;
+        nbeats  = 0;
+        stalled = 0;
         continue;
       end
       if (tvalid[v] && !in_msg) begin
@@ -93,6 +106,25 @@ class c2c_vc_monitor;
         k = kv[v];
         kept = 0;
         beats++;
+        if (tlast[v] && tuser[v] && (k[gys_pkg::MAX_ROW_W/8-1:0] == '0)) begin
+          // Abort beat: TDATA zero too; the beats before it are dropped
+          for (int i = 0; i < int'(row_bytes); i++) begin
+            if (dv[v][8*i+:8] != 8'h00) begin
+              $fatal(1, "egress dir %0d vc %0d: abort beat with TDATA byte %0d = %02h", dir, v, i,
+                     dv[v][8*i+:8]);
+            end
+          end
+          if (ct == null)
+            $fatal(1, "egress dir %0d vc %0d: abort beat with no abort check", dir, v);
+          ct.aborted(dir, v, buffer, nbeats, stalled, t_xfer);
+          buffer.delete();
+          in_msg  = 0;
+          nbeats  = 0;
+          stalled = 0;
+          continue;
+        end
+        if (nbeats == 0) t_xfer = $realtime;
+        nbeats++;
         for (int i = 0; i < int'(row_bytes); i++) begin
           if (k[i]) begin
             if (kept != i) $fatal(1, "egress dir %0d vc %0d: TKEEP %h not contiguous", dir, v, k);
@@ -118,8 +150,11 @@ class c2c_vc_monitor;
           m = new(v, buffer.size(), poison);
           foreach (buffer[i]) m.data[i] = buffer[i];
           m.t_valid = t_first;
+          m.t_last  = $realtime;
           buffer.delete();
-          in_msg = 0;
+          in_msg  = 0;
+          nbeats  = 0;
+          stalled = 0;
           received[v]++;
           model.received(dir, m);
         end

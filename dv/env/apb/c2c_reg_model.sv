@@ -94,6 +94,7 @@ class c2c_reg_model;
     add("PRBS", 16'h0138, REG_RW, 0, (phy_bits << 16) | 32'h3, 0, "TUNE");
     add("TS_CTRL", 16'h013C, REG_RW, 64, 32'h1_FFFF, 0, "TUNE");
     add("FEC_CTRL", 16'h01C0, REG_RW, 32'h0000_1400, 32'hFFFF_1F01, 0, "TUNE");
+    add("RX_CTRL", 16'h01C4, REG_RW, 0, 32'h1, 0, "TUNE");
     prio_mask = 0;
     for (int v = 0; v < int'(num_vcs); v++) prio_mask[4*v+:4] = 4'hF;
     add("QOS_PRIO", 16'h0140, REG_RW, 32'h8888_8888, prio_mask, 0, "TUNE");
@@ -113,7 +114,7 @@ class c2c_reg_model;
           "TSTAB");
     end
     // STATUS: live, but for the W1C and WC registers whose causes the reg tests do not raise
-    add("LINK_STATUS", 16'h0400, REG_RO, 0, 32'hF3FF, 1, "STATUS");
+    add("LINK_STATUS", 16'h0400, REG_RO, 0, 32'h1_F3FF, 1, "STATUS");
     add("LANE_STATUS", 16'h0404, REG_RO, 0, (phy_bits << 16) | phy_bits, 1, "STATUS");
     add("LANE_FAILED", 16'h0408, REG_RO, 0, phy_bits, 1, "STATUS");
     add("LINK_STICKY", 16'h040C, REG_RO, 0, 32'h3, 1, "STATUS");

@@ -44,7 +44,8 @@ class c2c_cnt_check;
     P_ALIGN_LOST,
     P_RETRAIN,
     P_LANE_FAIL,
-    P_LINK_DOWN
+    P_LINK_DOWN,
+    P_RXB_ABORT  // cut-through only: planned by the cut-through tests (ct_plan)
   } pred_e;
 
   // Plans: which events come first, for the configurations with few counters.
@@ -53,7 +54,8 @@ class c2c_cnt_check;
     PLAN_CONTROL,
     PLAN_LINK,
     PLAN_INJECT,
-    PLAN_LANES
+    PLAN_LANES,
+    PLAN_CT
   } plan_e;
 
   // Lane-model counts of one direction (c2c_lane_if), at the clear and at the check.
@@ -159,6 +161,7 @@ class c2c_cnt_check;
   endfunction
 
   static function plan_e plan_of(string t);
+    if (ct_test(t)) return PLAN_CT;
     case (t)
       "crc_error", "ber", "nack_in_replay", "seq_wrap", "dbg_drain": return PLAN_LINK;
       "reg_inject", "reg_timer": return PLAN_INJECT;
@@ -221,6 +224,7 @@ class c2c_cnt_check;
       P_ALIGN_LOST:    c = 9'h035;
       P_RETRAIN:       c = 9'h036;
       P_LANE_FAIL:     c = 9'h037;
+      P_RXB_ABORT:     c = 9'h088 + 9'(v);
       default:         c = 9'h038;  // P_LINK_DOWN
     endcase
     what.push_back(p);
@@ -275,6 +279,7 @@ class c2c_cnt_check;
         add(P_MSG_IN, 0);
         add(P_MSG_OUT, 0);
       end
+      PLAN_CT: ct_plan();
       default: begin
         add_vcs(P_MSG_IN);
         add_vcs(P_MSG_OUT);
@@ -290,6 +295,24 @@ class c2c_cnt_check;
     add_vcs(P_FRAME_ERR);
     add_vcs(P_RXB_OVERRUN);
   endfunction
+
+  // ---- Cut-through receive ----
+  // The cut-through tests (ct_*): their aborts per VC first (eight fit at TESTCHIP with the
+  // delivered messages and the link events of their flit errors).
+  static function bit ct_test(string t);
+    return (t.len() > 3) && (t.substr(0, 2) == "ct_");
+  endfunction
+
+  function void ct_plan();
+    add_vcs(P_RXB_ABORT);
+    add_vcs(P_MSG_OUT);
+    add(P_CRC_ERR);
+    add(P_NACK_SENT);
+    add(P_REPLAY);
+    add(P_EPISODE);
+    add_vcs(P_MSG_IN);
+  endfunction
+  // ---- end cut-through receive ----
 
   static function void wire_now(virtual c2c_lane_if l, output longint unsigned w[W_NUM]);
     w[W_DATA] = l.data_flits_seen;
@@ -398,6 +421,7 @@ class c2c_cnt_check;
       P_MSG_IN: return m.sent_msgs[e][v];
       P_SLOTS_IN: return m.sent_slots[e][v];
       P_MSG_OUT: return m.delivered[1-e][v];
+      P_RXB_ABORT: return m.aborted_msgs[1-e][v];
       P_FRAME_ERR, P_RXB_OVERRUN, P_BAD_CTRL, P_BAD_SLOT, P_SLOT_OVERFLOW: return 0;
       P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT: begin
         at_least = (t[W_TRAININGS] != 0);
@@ -532,7 +556,7 @@ class c2c_cnt_check;
   endtask
 
   function string cname(int c);
-    if (what[c] inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN})
+    if (what[c] inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN, P_RXB_ABORT})
       return $sformatf("%s[%0d]", what[c].name(), vc[c]);
     return what[c].name();
   endfunction

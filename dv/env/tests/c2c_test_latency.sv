@@ -19,7 +19,6 @@
 class c2c_test_latency extends c2c_test_base;
   localparam real CORE_PERIOD_PS = 2000.0;
   localparam real LANE_PERIOD_PS = 2560.0;
-  localparam real TARGET_CYCLES = 60.0;
   localparam int unsigned GRID_OFFSETS = 128;  // core cycles: the 100-lane-cycle period
   localparam int unsigned PHASE_LANE_CYCLES = 25;  // 32 core cycles
   localparam int unsigned GRID_RETRIES = 4;  // per offset, when an AM or SKIP shifted the grid
@@ -55,13 +54,15 @@ class c2c_test_latency extends c2c_test_base;
   int ev_at[2];
   bit exact_grid;  // SOCKET: offsets against the flit grid, retaken when the grid shifted
   int unsigned dir;  // the direction swept: 0 end A to end B, 1 end B to end A
+  real target_cycles;  // SOCKET: the worst message of each sweep at most this
 
   function string ev_name(int e);
     return (e == EV_AM) ? "AM" : "SKIP";
   endfunction
 
-  function new(c2c_env env);
-    super.new(env, "latency");
+  function new(c2c_env env, string name = "latency", real target_cycles = 60.0);
+    super.new(env, name);
+    this.target_cycles = target_cycles;
   endfunction
 
   // Records the first data flit start after arming, and every AM and SKIP leaving lane 0, in
@@ -284,9 +285,9 @@ class c2c_test_latency extends c2c_test_base;
     end
     if (env.cfg == gys_cfg_pkg::CFG_SOCKET) begin
       for (int d = 0; d < 2; d++) begin
-        if (worst[d] / CORE_PERIOD_PS > TARGET_CYCLES) begin
-          $fatal(1, "latency %s: %0.1f core cycles, target at most %0.0f",
-                 (d == 0) ? "A to B" : "B to A", worst[d] / CORE_PERIOD_PS, TARGET_CYCLES);
+        if (worst[d] / CORE_PERIOD_PS > target_cycles) begin
+          $fatal(1, "%s %s: %0.1f core cycles, target at most %0.0f", name,
+                 (d == 0) ? "A to B" : "B to A", worst[d] / CORE_PERIOD_PS, target_cycles);
         end
       end
     end

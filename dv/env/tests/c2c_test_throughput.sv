@@ -6,8 +6,8 @@ class c2c_test_throughput extends c2c_test_base;
   localparam int unsigned WARMUP = 2000;
   localparam int unsigned WINDOW = 6000;
 
-  function new(c2c_env env);
-    super.new(env, "throughput");
+  function new(c2c_env env, string name = "throughput");
+    super.new(env, name);
   endfunction
 
   virtual task body();
@@ -25,10 +25,10 @@ class c2c_test_throughput extends c2c_test_base;
     env.stop_feeding();
     for (int d = 0; d < 2; d++) begin
       rate[d] = real'(env.model.total_delivered(d) - start[d]) / real'(WINDOW);
-      $display("MEASURED c2c_throughput dir%0d_msgs_per_lane_cycle %0.3f", d, rate[d]);
+      $display("MEASURED %s dir%0d_msgs_per_lane_cycle %0.3f", name, d, rate[d]);
       if ((env.cfg == gys_cfg_pkg::CFG_SOCKET) && (rate[d] < TARGET)) begin
-        $fatal(1, "direction %0d: %0.3f messages per lane cycle, target at least %0.2f", d,
-               rate[d], TARGET);
+        $fatal(1, "%s: direction %0d: %0.3f messages per lane cycle, target at least %0.2f", name,
+               d, rate[d], TARGET);
       end
     end
   endtask

@@ -510,6 +510,78 @@ module tb_c2c #(
         test = t;
       end
       // ---- end FEC mode ----
+      // ---- Cut-through receive ----
+      "ct_row0": begin
+        c2c_test_ct_row0 t;
+        t = new(env);
+        test = t;
+      end
+      "ct_last_row": begin
+        c2c_test_ct_last_row t;
+        t = new(env);
+        test = t;
+      end
+      "ct_crc_field": begin
+        c2c_test_ct_crc_field t;
+        t = new(env);
+        test = t;
+      end
+      "ct_backpressure": begin
+        c2c_test_ct_backpressure t;
+        t = new(env);
+        test = t;
+      end
+      "ct_two_bad": begin
+        c2c_test_ct_two_bad t;
+        t = new(env);
+        test = t;
+      end
+      "ct_seq_wrap": begin
+        c2c_test_ct_seq_wrap t;
+        t = new(env);
+        test = t;
+      end
+      "ct_mixed": begin
+        c2c_test_ct_mixed t;
+        t = new(env);
+        test = t;
+      end
+      "ct_lane_death": begin
+        c2c_test_ct_lane_death t;
+        t = new(env);
+        test = t;
+      end
+      "ct_mode": begin
+        c2c_test_ct_mode t;
+        t = new(env);
+        test = t;
+      end
+      "ct_latency": begin
+        c2c_test_ct_latency t;
+        t = new(env);
+        test = t;
+      end
+      "ct_tput": begin
+        c2c_test_ct_tput t;
+        t = new(env);
+        test = t;
+      end
+      "ct_loss": begin
+        c2c_test_ct_loss t;
+        t = new(env);
+        test = t;
+      end
+      "ct_random": begin
+        c2c_test_ct_random t;
+        t = new(env);
+        test = t;
+      end
+      "ct_clean": begin
+        c2c_test_ct_clean t;
+        t = new(env);
+        test = t;
+      end
+      // ---- end cut-through receive ----
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();

@@ -1,0 +1,249 @@
+// c2c_ct_check: the abort check of the cut-through receive mode (Cut-through receive with late
+// poison). The egress monitors report each abort beat (TLAST, TUSER, TKEEP zero) with the beats
+// of the message that had transferred before it; the aborted message is dropped from the
+// received record (the model keeps it expected: it must come again whole and in order). An
+// abort is allowed only in a direction whose receiving end runs in cut-through, only after a
+// beat of the message has transferred, and only if a flit holding part of the message failed
+// after its egress began. That is decided from the bench's own record, never from the design:
+// the lane model's flits by number, the flits each message of a VC spans (from the slot codes
+// entering the channel), the receiver view's verdict of every copy (CRC error placed by the
+// channel, sequence gap, duplicate), and the times of the faults the lane model cannot place
+// in a flit (random and one-shot word flips, data-block flips, dead lanes, trainings), which
+// allow an abort on any VC of their direction while they last.
+// Each abort is counted per direction and VC (the model's count for the counter check of the
+// RXB_ABORT events) and sampled in the abort covergroup.
+class c2c_ct_check;
+  localparam int unsigned MAX_VCS = gys_cfg_pkg::MAX_VCS;
+  localparam real LANE_PERIOD_PS = 2560.0;
+  localparam int unsigned WORD_W = 66;
+  // Lane cycles from a failed copy's first block entering the channel to the last moment its
+  // rollback can meet a message that has not begun egress: the rest of the flit at the
+  // narrowest width (32 lane cycles), the channel's delay, and the receive path up to the
+  // buffer's rollback (front end, receive check, crossing, rollback: under 40 lane cycles at
+  // the stage budgets), with the same again as margin.
+  localparam int unsigned FLIT_MAX_LANE = 32;
+  localparam int unsigned RX_PATH_LANE = 80;
+  localparam int unsigned UNTRACKED_MERGE = 4;  // lane cycles: fault times merged into spans
+  localparam int CT_V_DUP = 3;  // c2c_lane_if's verdict code of a duplicate
+
+  virtual c2c_lane_if lane[2];
+  c2c_ref_model model;
+  c2c_coverage cov;
+  int unsigned num_vcs;
+  int unsigned row_bytes;
+  bit ct_rx[2];  // direction d is received in cut-through (by end 1-d)
+  longint unsigned aborts[2][MAX_VCS];
+  longint unsigned aborts_head[2];  // of them, of the message the model expects next on the VC
+  longint unsigned aborts_other[2];  // of a copy or a mis-tagged run (its data not the head's)
+  longint unsigned aborts_untracked[2];  // allowed by a fault the lane model cannot place
+  longint unsigned aborts_stalled[2];  // with TREADY low while TVALID was high in the message
+  // Aborts of the message that straddles into each placed flit (c2c_lane_if ct_placed_*)
+  longint unsigned straddle_aborted[2];
+  // Spans of faults the lane model cannot place in a flit, per direction
+  realtime unt_t0[2][$];
+  realtime unt_t1[2][$];
+  longint unsigned unt_base[2];
+  longint unsigned hits_base[2];
+  longint unsigned train_base[2];
+
+  function new(int unsigned num_vcs, int unsigned row_bytes, c2c_ref_model model,
+               virtual c2c_lane_if lane_ab, virtual c2c_lane_if lane_ba);
+    this.num_vcs = num_vcs;
+    this.row_bytes = row_bytes;
+    this.model = model;
+    lane[0] = lane_ab;
+    lane[1] = lane_ba;
+    ct_rx[0] = 0;
+    ct_rx[1] = 0;
+    clear();
+  endfunction
+
+  // A block reset of both ends: the lane models' records and the counts start again.
+  function void clear();
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < MAX_VCS; v++) aborts[d][v] = 0;
+      aborts_head[d] = 0;
+      aborts_other[d] = 0;
+      aborts_untracked[d] = 0;
+      aborts_stalled[d] = 0;
+      straddle_aborted[d] = 0;
+      unt_t0[d].delete();
+      unt_t1[d].delete();
+      lane[d].ct_clear_req = 1'b1;
+      unt_base[d] = lane[d].faults_untracked;
+      hits_base[d] = lane[d].data_block_hits;
+      train_base[d] = lane[d].trainings_seen;
+    end
+  endfunction
+
+  function longint unsigned total(int unsigned d);
+    longint unsigned n;
+    n = 0;
+    for (int v = 0; v < int'(num_vcs); v++) n += aborts[d][v];
+    return n;
+  endfunction
+
+  // Once per lane cycle: the times of the faults the lane model cannot place in a flit.
+  task automatic watch(virtual c2c_probe_if clk);
+    forever begin
+      @(posedge clk.clk_lane);
+      for (int d = 0; d < 2; d++) begin
+        bit f;
+        f = (lane[d].faults_untracked != unt_base[d]) || (lane[d].data_block_hits != hits_base[d])
+            || (lane[d].trainings_seen != train_base[d]);
+        unt_base[d] = lane[d].faults_untracked;
+        hits_base[d] = lane[d].data_block_hits;
+        train_base[d] = lane[d].trainings_seen;
+        if (!f) continue;
+        if ((unt_t1[d].size() != 0) &&
+            ($realtime - unt_t1[d][$] <= UNTRACKED_MERGE * LANE_PERIOD_PS)) begin
+          unt_t1[d][$] = $realtime;
+        end else begin
+          unt_t0[d].push_back($realtime);
+          unt_t1[d].push_back($realtime);
+        end
+      end
+    end
+  endtask
+
+  // The window before a first beat in which a failed copy can still abort the message.
+  function realtime lead(int unsigned d);
+    int unsigned chan;
+    chan = 0;
+    for (int p = 0; p < int'(gys_pkg::MAX_PHY); p++) begin
+      int unsigned k;
+      k = (lane[d].skew_bits[p] + WORD_W * lane[d].delay_words + WORD_W - 1) / WORD_W;
+      if (k > chan) chan = k;
+    end
+    return real'(FLIT_MAX_LANE + chan + 1 + RX_PATH_LANE) * LANE_PERIOD_PS;
+  endfunction
+
+  // A fault the lane model cannot place in a flit in direction d between t0 and t1.
+  function bit untracked_in(int unsigned d, realtime t0, realtime t1);
+    foreach (unt_t0[d][i]) begin
+      if ((unt_t1[d][i] >= t0) && (unt_t0[d][i] <= t1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A failed copy in direction d between t0 and t1: of a flit numbered f0 to f1 of kind CRC
+  // error or sequence gap (f0 < 0: any flit, any kind).
+  function bit failed_in(int unsigned d, int f0, int f1, realtime t0, realtime t1);
+    foreach (lane[d].ct_bad_ord[i]) begin
+      if ((lane[d].ct_bad_t[i] < t0) || (lane[d].ct_bad_t[i] > t1)) continue;
+      if (f0 < 0) return 1;
+      if (lane[d].ct_bad_kind[i] == CT_V_DUP) continue;
+      if ((int'(lane[d].ct_bad_ord[i]) >= f0) && (int'(lane[d].ct_bad_ord[i]) <= f1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An abort beat on VC v of direction d, after the beats (data) that transferred of the
+  // message since t_first (the first beat's handshake); stalled: TREADY was low while TVALID
+  // was high during the message.
+  function void aborted(int unsigned d, int unsigned v, byte unsigned data[$], int unsigned beats,
+                        bit stalled, realtime t_first);
+    c2c_msg m;
+    bit head;
+    realtime t0;
+    string what;
+    int pos;
+    int span;
+    if (!ct_rx[d]) begin
+      $fatal(1, "dir %0d vc %0d: abort beat, but the receiving end runs in store-and-forward", d,
+             v);
+    end
+    if (beats == 0) begin
+      $fatal(1, "dir %0d vc %0d: abort beat of a message that had not begun egress", d, v);
+    end
+    if (model.expected[d][v].size() == 0) begin
+      $fatal(1, "dir %0d vc %0d: abort beat after %0d beats, no message expected on the VC", d, v,
+             beats);
+    end
+    m = model.expected[d][v][0];
+    // The head message when the beats so far are its first bytes
+    head = (data.size() < m.nbytes);
+    for (int i = 0; (i < data.size()) && head; i++) if (data[i] != m.data[i]) head = 0;
+    t0   = t_first - lead(d);
+    what = "";
+    span = 0;
+    if (head) begin
+      int unsigned n;
+      int f0;
+      int f1;
+      n = int'(model.delivered[d][v]);
+      if (n >= lane[d].ct_msg_f0[v].size()) begin
+        $fatal(1, "dir %0d vc %0d: abort of message %0d of the VC (%s), whose slots %s", d, v, n,
+               m.sprint(), "the lane model never saw enter the channel");
+      end
+      f0   = int'(lane[d].ct_msg_f0[v][n]);
+      f1   = int'(lane[d].ct_msg_f1[v][n]);
+      span = f1 - f0 + 1;
+      if (failed_in(d, f0, f1, t0, $realtime)) what = "failed flit";
+      else if (untracked_in(d, t0, $realtime)) what = "untracked";
+      if (what == "") begin
+        $fatal(1, "dir %0d vc %0d: %s aborted after %0d beats (first at %0t): %s %0d to %0d %s", d,
+               v, m.sprint(), beats, t_first, "no failed copy of its flits", f0, f1,
+               "and no other fault since shortly before its egress began");
+      end
+      for (int i = 0; i < lane[d].ct_placed_ord.size(); i++) begin
+        if ((lane[d].ct_placed_vc[i] == int'(v)) && (lane[d].ct_placed_msg[i] == int'(n))) begin
+          straddle_aborted[d]++;
+          break;
+        end
+      end
+      aborts_head[d]++;
+    end else begin
+      // Not the head's first bytes: slots of a duplicate or of a header with wrong tags that
+      // were taken tentatively; any failed copy or fault of the direction allows it.
+      if (failed_in(d, -1, -1, t0, $realtime)) what = "failed flit";
+      else if (untracked_in(d, t0, $realtime)) what = "untracked";
+      if (what == "") begin
+        $fatal(1, "dir %0d vc %0d: abort after %0d beats of data that is not the expected %s, %s",
+               d, v, beats, m.sprint(), "with no failed copy or fault since shortly before");
+      end
+      aborts_other[d]++;
+    end
+    if (what == "untracked") aborts_untracked[d]++;
+    if (stalled) aborts_stalled[d]++;
+    aborts[d][v]++;
+    model.note_abort(d, v);
+    // Cover: the beat the abort replaces (after the first, a middle or the last data beat),
+    // backpressure, and the flits the message spans
+    pos = CT_POS_MIDDLE;
+    if (head) begin
+      int unsigned nbeats;
+      nbeats = (m.nbytes + row_bytes - 1) / row_bytes;
+      if (beats >= nbeats) begin
+        $fatal(1, "dir %0d vc %0d: %s aborted after %0d beats: its last beat had transferred", d,
+               v, m.sprint(), beats);
+      end
+      if (beats + 1 == nbeats) pos = CT_POS_LAST;
+      else if (beats == 1) pos = CT_POS_FIRST;
+    end else if (beats == 1) begin
+      pos = CT_POS_FIRST;
+    end
+    if (cov != null) cov.sample_abort(pos, stalled, span);
+    $display("[%0t] dir %0d vc %0d: abort after %0d beats (%s, %s%s), allowed by: %s", $time, d, v,
+             beats, head ? m.sprint() : "not the expected message's data",
+             stalled ? "back-pressured" : "no backpressure", head ? $sformatf(", %0d flits", span)
+             : "", what);
+  endfunction
+
+  function string summary(int unsigned d);
+    return $sformatf(
+        "%0d aborts (%0d of the expected message, %0d other, %0d by untracked %s",
+        total(
+            d
+        ),
+        aborts_head[d],
+        aborts_other[d],
+        aborts_untracked[d],
+        $sformatf(
+            "faults, %0d back-pressured, %0d of a message straddling into a placed flit)",
+            aborts_stalled[d],
+            straddle_aborted[d]
+        )
+    );
+  endfunction
+endclass

@@ -1,0 +1,117 @@
+// c2c_test_ct_base: frame of the top-level tests of the cut-through receive mode (Cut-through
+// receive with late poison). The constructor sets each end's RX_CTRL.CUT_THROUGH for the
+// bring-up (written and applied while the link reset holds); the final checks read
+// LINK_STATUS.CUT_THROUGH of both ends. The flit errors are placed by the lane model in a new
+// data flit (the header block, or a block of a later block time of the flit, one scrambled
+// payload bit of 0 to 5 so that the descrambler's copies stay in that block); with straddle,
+// in the next new flit whose slot 0 continues a message that began in the flit n_before it, so
+// that a message whose first beats may already have left has part of it in the bad flit.
+// Each placed flit far enough from the last is one error episode of the model (one NACK, one
+// replay run); the abort check (c2c_ct_check) allows each abort from the bench's record.
+class c2c_test_ct_base extends c2c_test_reg_base;
+  localparam int unsigned FLIT_BLKS = 32;
+  localparam longint unsigned PLACE_MAX = 20_000;  // lane cycles until a flit fits the request
+  // Lane cycles between flit errors of one direction: the episode (NACK, replay) closes within
+  // a few hundred lane cycles, also at TESTCHIP's two lanes.
+  localparam int unsigned SPACING = 1500;
+
+  function new(c2c_env env, string name, bit ct_a = 1, bit ct_b = 1);
+    super.new(env, name);
+    env.set_ct(ct_a, ct_b);
+  endfunction
+
+  // Blocks of a row (ROW_W / 64: the fabric row width)
+  function int unsigned row_blocks();
+    return env.row_bytes / 8;
+  endfunction
+
+  // The first block of the flit's last row, and the block whose upper half is the CRC field
+  function int unsigned last_row_block();
+    return FLIT_BLKS - row_blocks();
+  endfunction
+
+  function int unsigned crc_block();
+    return FLIT_BLKS - 1;
+  endfunction
+
+  // Places n flit errors in direction d (one flit each, chain: n new flits in a row) at block
+  // blk, and waits until all of them entered the channel; episodes: the model's error
+  // episodes they open.
+  task automatic place(int unsigned d, int unsigned n, int unsigned blk, bit straddle,
+                       bit chain = 0, int want_seq = -1, int unsigned episodes = 1);
+    longint unsigned t;
+    int unsigned n_before;
+    if ((blk != 0) && (blk < (1 << env.probe[d].tx_width))) begin
+      $fatal(1, "%s: block %0d is in the header's block time at this width", name, blk);
+    end
+    n_before = env.lane[d].ct_placed_ord.size();
+    env.lane[d].ct_place_blk = blk;
+    env.lane[d].ct_place_bit = env.pick(6);
+    env.lane[d].ct_place_straddle = straddle;
+    env.lane[d].ct_place_chain = chain;
+    env.lane[d].ct_place_copies = 1;
+    env.lane[d].ct_place_want_seq = want_seq;
+    env.lane[d].ct_place_req = n;
+    t = 0;
+    while (env.lane[d].ct_place_req != 0) begin
+      env.lane_cycles(1);
+      t++;
+      if (t > PLACE_MAX) begin
+        $fatal(1, "%s: dir %0d: %0d of %0d flit errors not placed after %0d lane cycles", name, d,
+               env.lane[d].ct_place_req, n, PLACE_MAX);
+      end
+    end
+    env.model.episodes[d] += episodes;
+    for (int i = n_before; i < env.lane[d].ct_placed_ord.size(); i++) begin
+      $display("[%0t] %s: dir %0d: flit %0d (SEQ %0d) hit in block %0d%s", $time, name, d,
+               env.lane[d].ct_placed_ord[i], env.lane[d].ct_placed_seq[i], blk,
+               (env.lane[d].ct_placed_vc[i] >= 0) ? $sformatf
+               (", VC %0d message %0d straddles into it", env.lane[d].ct_placed_vc[i],
+                env.lane[d].ct_placed_msg[i]) : "");
+    end
+  endtask
+
+  // Full load both ways with random sizes (aborts need messages of two beats or more), n
+  // straddled flit errors per direction at block blk, SPACING apart; both directions at once.
+  task automatic load_with_errors(int unsigned n, int unsigned blk, int unsigned poison_pct = 5);
+    fork
+      begin
+        env.keep_fed(4, 1, 5, '1, poison_pct);
+      end
+    join_none
+    env.lane_cycles(2000);
+    for (int i = 0; i < int'(n); i++) begin
+      fork
+        place(0, 1, blk, 1);
+        place(1, 1, blk, 1);
+      join
+      env.lane_cycles(SPACING);
+    end
+    env.stop_feeding();
+  endtask
+
+  // The scenario of the test was reached in direction d: at least n aborts of a message that
+  // straddles into a placed flit (its first beats had left n_before the flit's verdict).
+  function void need_straddle_aborts(int unsigned d, int unsigned n);
+    $display("MEASURED %s dir%0d_straddle_aborts %0d of %0d placed", name, d,
+             env.ct.straddle_aborted[d], env.lane[d].ct_placed_ord.size());
+    if (env.ct.straddle_aborted[d] < n) begin
+      $fatal(1, "%s: dir %0d: %0d aborts of a message straddling into a bad flit, %s %0d", name, d,
+             env.ct.straddle_aborted[d], "the scenario needs at least", n);
+    end
+  endfunction
+
+  function void need_aborts(int unsigned d, int unsigned n);
+    $display("MEASURED %s dir%0d_aborts %0d", name, d, env.ct.total(d));
+    if (env.ct.total(d) < n) begin
+      $fatal(1, "%s: dir %0d: %0d aborts, the scenario needs at least %0d", name, d, env.ct.total(d
+             ), n);
+    end
+  endfunction
+
+  // After the final checks: the aborts of each direction, and that each one came back.
+  virtual task run();
+    super.run();
+    for (int d = 0; d < 2; d++) $display("%s: dir %0d: %s", name, d, env.ct.summary(d));
+  endtask
+endclass

@@ -1,0 +1,49 @@
+// c2c_test_ct_random: the random test's constrained-random streams both ways over random lane
+// skew and random egress backpressure, with both ends in cut-through and random bit errors on
+// every active lane (BER_PPM per lane while the streams run). The errors hit data and control
+// blocks alike, so the model predicts no episode count (as the ber test); aborts are allowed
+// from the lane model's records (failed copies, faults it cannot place). Expected: every
+// message once and in order, the credit balanced, each end replayed at least once.
+class c2c_test_ct_random extends c2c_test_ct_base;
+  localparam int unsigned MSGS_PER_ROUND = 150;
+  localparam int unsigned MAX_GAP_PCT = 40;
+  localparam int unsigned BER_PPM = 2;
+  localparam int unsigned MAX_EXTRA = 16;
+
+  function new(c2c_env env);
+    super.new(env, "ct_random");
+  endfunction
+
+  virtual task body();
+    int unsigned num_lanes;
+    int unsigned extra;
+    num_lanes = env.num_phy - 1;
+    bring_up(1);
+    env.model.unpredicted_errors = 1;
+    for (int d = 0; d < 2; d++) env.mon[d].stall_pct = $urandom_range(60, 0);
+    for (int d = 0; d < 2; d++) begin
+      for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = BER_PPM;
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int d = 0; d < 2; d++) begin
+        int unsigned queued;
+        queued = env.drv[d].backlog();
+        while (env.drv[d].backlog() < queued + MSGS_PER_ROUND) env.send_stream(d, MAX_GAP_PCT);
+      end
+      env.lane_cycles($urandom_range(3000, 500));
+    end
+    // The errors go on until each receiver has seen a CRC error (the replay checks need one)
+    extra = 0;
+    while ((extra < MAX_EXTRA) && ((env.probe[0].n_crc_err == 0) || (env.probe[1].n_crc_err == 0)))
+    begin
+      if ((env.drv[0].backlog() < 20) || (env.drv[1].backlog() < 20)) begin
+        for (int d = 0; d < 2; d++) env.send_random(d, 50, 1, 5, '1, 5);
+      end
+      env.lane_cycles(2000);
+      extra++;
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = 0;
+    end
+  endtask
+endclass
