@@ -326,6 +326,61 @@ checked (the BIP check is the lane bench's and ``ber``'s). Every FEC test also r
 every test (messages exactly once and in order, credit balance, NACK and replay counts from the
 model's episodes, the credit bound, the RTL assertions).
 
+Top-level cut-through tests
+---------------------------
+
+The cut-through receive mode (Cut-through receive with late poison) at the top level: fourteen
+tests in ``dv/env/tests`` (``c2c_test_ct_*``), the bench page's "Cut-through receive" section
+(environment, abort check, placed flit errors, cover). Runs: ``dv/top/c2c/runs.ct``, seed 1 at
+each configuration per landing (28 runs) and seeds 2 and 3 of each in the regression (56), to be
+appended to ``dv/top/c2c/runs`` once the receive buffer's cut-through and ``RX_CTRL`` are in main
+(the runner reads only files named ``runs``). Each test also runs every test's checks (every
+message once and in order, counts and data; credit balance; NACK and replay counts from the
+model's episodes; the counter check with the per-VC ``RXB_ABORT`` events; ``LINK_STATUS`` bit 16
+of both ends).
+
+======================  =========================================  ==================================
+Test                    Intent, stimulus, checks                   Targets and derivation
+======================  =========================================  ==================================
+``ct_row0``             a bad flit with a message that began in    aborts from the lane model's
+``ct_last_row``         the flit before it: full load, sizes 1 to  record of the flits each message
+``ct_crc_field``        5 slots, six such flits per direction hit  spans and of the failed copies;
+                        in the header block (tags wrong too), the  one episode per flit (one NACK,
+                        last row's first block, or the last block  one replay)
+                        (CRC field); at least one straddling
+                        message aborted per direction
+``ct_backpressure``     bad flits while every VC master is         a beat already presented is not
+                        back-pressured (TREADY low half of the     withdrawn: the monitor counts its
+                        cycles): an aborted message that met       transfer, then the abort
+                        backpressure per direction
+``ct_two_bad``          two new flits in a row hit, four times     one episode per pair (the second
+                        per direction                              fails inside the first's)
+``ct_seq_wrap``         flits 1022 and 1023 hit on two wraps       replay runs across the wrap from
+                                                                   the probe, at least two
+``ct_mixed``            A cut-through, B store-and-forward         aborts only where the receiving
+                                                                   end is in cut-through
+``ct_lane_death``       a lane of direction 0 dies under load      aborts allowed near the dead
+                                                                   lane's faults and the trainings
+``ct_mode``             store-and-forward, cut-through and back,   the field takes effect at the
+                        each by a link reset (``LINK_DISABLE``),   link reset only; aborts in the
+                        load with bad flits in each phase          cut-through phase only
+``ct_latency``          idle sweep of the latency test, fabric in  at most 52 core cycles at SOCKET
+                        to the far TLAST, A to B                   (x8, zero-delay channel)
+``ct_tput``             throughput test in cut-through             at least 0.68 messages per lane
+                                                                   cycle each way at SOCKET
+``ct_loss``             one bad flit per direction at full load,   at most RT + 40 = 140 lane cycles
+                        RT 100; clean, error, clean windows        at SOCKET
+``ct_random``           random streams, backpressure, 2 ppm bit    as the ber test: replays at least
+                        errors per lane                            one, none without a cause
+``ct_clean``            random traffic with backpressure, no       no abort, no replay, no
+                        fault                                      duplicate
+======================  =========================================  ==================================
+
+The planted double-replay bug runs with ``ct_clean`` too: ``dv/planted/bugs.ct.tsv`` holds its
+line (TESTCHIP, the same expected messages), to be appended to ``dv/planted/bugs.tsv`` with
+the runs (the planted runner's run is "<CONFIG> 1 +test=<test>", so the test sets its modes
+itself).
+
 Top-level cover points
 ----------------------
 

@@ -586,3 +586,100 @@ and the sender's resends from it, and finds each lost sequenced packet resent. A
 have carried the acknowledge of a far-end packet, whose timer may then expire first: that resend
 is allowed (at most one per injection) and must equal the duplicates the sender discarded.
 
+
+Cut-through receive
+-------------------
+
+Tests of the cut-through receive mode (Cut-through receive with late poison) at the top level:
+fourteen tests in ``dv/env/tests`` (``c2c_test_ct_*``, one per file), their runs in
+``dv/top/c2c/runs.ct`` (seed 1 at both configurations per landing, seeds 2 and 3 in the
+regression), kept out of the runner's ``runs`` until the receive buffer's cut-through and the
+``RX_CTRL`` field are in main. Expected values come from the specification page, the reference
+model and the lane model's own record of the wire, never from the design's state.
+
+Environment:
+
+* Mode: each test sets its ends' ``RX_CTRL.CUT_THROUGH`` (``c2c_env::set_ct``); the environment
+  writes ``RX_CTRL`` (0x1C4) at each end in cut-through and applies it while the PHYs' transmit
+  ready holds the link reset, as the FEC offers (``ct_write``). ``+ct=<0|1>``, ``+ct_a``,
+  ``+ct_b`` set the modes of any test (and take the place of a ``ct_*`` test's own, a check of the
+  bench in the other mode). With a mode set, every final check reads ``LINK_STATUS`` bit 16 of
+  both ends against it. The register model has ``RX_CTRL`` (RW, bit 0, reset 0) and
+  ``LINK_STATUS`` bit 16.
+* Egress monitor: a beat with TLAST, TUSER and TKEEP all zero is the abort beat; its TDATA must be
+  zero. The beats before it are dropped from the received record and handed to the abort check
+  with the count of beats that transferred, whether TREADY was low while TVALID was high during
+  the message, and the first beat's handshake time; the model keeps the message expected, so its
+  redelivery goes through the exactly-once, in-order check of every message (data, length,
+  poison, counts). A message poisoned at its source must end with TKEEP non-zero (the beat rules
+  of every test).
+* Lane model record (``c2c_lane_if``, ``ct_*``): every new data flit entering the channel gets a
+  number; from the slot codes of its two header blocks (EOM and VC per slot) the record keeps,
+  per VC and message, the first and last flit that hold its slots; the receiver view's verdict of
+  every copy (CRC error placed by the lane model, sequence gap, duplicate) is kept with the time
+  the copy entered and the VCs of its slots.
+* Abort check (``c2c_ct_check``): an abort is a failure in a direction received in
+  store-and-forward, before any beat of the message transferred, after its last data beat, or
+  when no failed copy of a flit holding part of the message entered the channel between
+  shortly before its egress began (the rest of a flit at x1, the channel's delay and 80 lane
+  cycles of receive path: a copy older than that was rolled back before the first beat) and the
+  abort. Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
+  flips, dead lanes, trainings) allow aborts on any VC of their direction in the same window. An
+  abort whose beats are not the first bytes of the expected message (slots of a duplicate, or
+  taken with the wrong tags of a damaged header) needs a failed copy or fault in the window on
+  any VC of the direction. Each abort is counted per direction and VC (the prediction of the
+  per-VC ``RXB_ABORT`` events, codes 0x088 + VC, in the counter check: the ``ct_*`` tests plan
+  them first, with ``MSG_OUT``, ``CRC_ERR``, ``NACK_SENT``, ``REPLAY`` and ``EPISODE``).
+* Placed flit errors: the next new data flit (or the next into whose slot 0 a message of the
+  flit before it straddles, or the flit of a given SEQ, or several new flits in a row), hit in
+  the header block (scrambled payload bit 5, as ``corrupt_seq``: SEQ bit 0 and two slot-code bits
+  after the descrambler) or in a block of a later block time (one scrambled payload bit of 0 to
+  5: the descrambler's copies stay in the block). Each is one CRC error of the receiver view and
+  one episode of the model.
+* Cover: ``cg_abort`` in ``c2c_cov_if``: the beat the abort replaces (after the first, a middle,
+  or in place of the last beat), backpressure during the message, the flits the message spans
+  (one, two, three), crossed as position x backpressure and span x backpressure. A message of at
+  most five slots in 15-slot flits spans three flits only around a flit of three slots or fewer.
+  ``dv/bin/cover_report`` lists the five groups of the per-landing runs; ``cg_abort`` is read
+  from the ``ct_*`` runs' coverage files with ``verilator_coverage``.
+
+==================  ========================================================  =====================
+Test                What                                                      Figure
+==================  ========================================================  =====================
+ct_row0             full load, sizes 1 to 5 slots; per direction six new      straddling aborts
+                    flits hit in the header block, each one a message of the  per direction
+                    flit before straddles into: at least one such message
+                    aborted per direction, redelivered whole
+ct_last_row         the same, hit in the first block of the last row          as ct_row0
+ct_crc_field        the same, hit in the last block (errors at a bit of       as ct_row0
+                    slot 14's last bytes and two bits of the CRC field)
+ct_backpressure     as ct_last_row (eight flits), TREADY low half of the      back-pressured
+                    cycles at every VC master: at least one aborted message   aborts
+                    per direction met backpressure
+ct_two_bad          four times per direction two new flits in a row hit       aborts per direction
+                    (one episode each pair): at least one abort
+ct_seq_wrap         two SEQ wraps per direction, flits 1022 and 1023 hit:     replay runs across
+                    two replay runs across the wrap, at least one abort       the wrap, aborts
+ct_mixed            A in cut-through, B store-and-forward; flit errors both   aborts per direction
+                    ways: aborts in direction 1 (at least one), none in 0
+ct_lane_death       full load, an active lane of direction 0 dies: retrain    lane cycles to link
+                    onto the spare, aborts only near faults, every message    up
+                    once and in order
+ct_mode             store-and-forward with flit errors (no abort); RX_CTRL 1  relink lane cycles,
+                    applied with the link up (status unchanged), link reset:  aborts per phase
+                    cut-through with aborts both ways; RX_CTRL 0, link
+                    reset: no abort again
+ct_latency          the latency test's sweep in cut-through, A to B (as       worst of the sweep,
+                    fec_latency: both directions near the CPU limit), first   core cycles
+                    beat accepted to the TLAST beat's handshake; at most 52
+                    core cycles at SOCKET
+ct_tput             the throughput test in cut-through: at least 0.68         msg per lane cycle
+                    messages per lane cycle each way at SOCKET, no abort      each way
+ct_loss             RT 100 (delay 50 each way), the throughput load; clean,   clean rate, loss in
+                    one flit per direction hit, clean windows of 3000 lane    lane cycles
+                    cycles: loss at most RT + 40 lane cycles at SOCKET
+ct_random           the random test's streams and backpressure with random    --
+                    bit errors (2 ppm per lane) in cut-through
+ct_clean            random traffic with backpressure, no fault: no abort,     --
+                    no replay; the planted bug's cut-through run
+==================  ========================================================  =====================

@@ -1,10 +1,11 @@
 // c2c_test_ct_base: frame of the top-level tests of the cut-through receive mode (Cut-through
 // receive with late poison). The constructor sets each end's RX_CTRL.CUT_THROUGH for the
-// bring-up (written and applied while the link reset holds); the final checks read
+// bring-up (written and applied while the link reset holds; +ct plusargs, when given, take its
+// place: a test run in another mode as a check of the bench); the final checks read
 // LINK_STATUS.CUT_THROUGH of both ends. The flit errors are placed by the lane model in a new
 // data flit (the header block, or a block of a later block time of the flit, one scrambled
 // payload bit of 0 to 5 so that the descrambler's copies stay in that block); with straddle,
-// in the next new flit whose slot 0 continues a message that began in the flit n_before it, so
+// in the next new flit whose slot 0 continues a message that began in the flit before it, so
 // that a message whose first beats may already have left has part of it in the bad flit.
 // Each placed flit far enough from the last is one error episode of the model (one NACK, one
 // replay run); the abort check (c2c_ct_check) allows each abort from the bench's record.
@@ -17,7 +18,8 @@ class c2c_test_ct_base extends c2c_test_reg_base;
 
   function new(c2c_env env, string name, bit ct_a = 1, bit ct_b = 1);
     super.new(env, name);
-    env.set_ct(ct_a, ct_b);
+    // +ct, +ct_a, +ct_b given: the plusargs' modes (a bench check in another mode)
+    if (!env.ct_checked) env.set_ct(ct_a, ct_b);
   endfunction
 
   // Blocks of a row (ROW_W / 64: the fabric row width)
@@ -91,7 +93,7 @@ class c2c_test_ct_base extends c2c_test_reg_base;
   endtask
 
   // The scenario of the test was reached in direction d: at least n aborts of a message that
-  // straddles into a placed flit (its first beats had left n_before the flit's verdict).
+  // straddles into a placed flit (its first beats had left before the flit's verdict).
   function void need_straddle_aborts(int unsigned d, int unsigned n);
     $display("MEASURED %s dir%0d_straddle_aborts %0d of %0d placed", name, d,
              env.ct.straddle_aborted[d], env.lane[d].ct_placed_ord.size());

@@ -4,6 +4,6 @@
 class c2c_test_ct_tput extends c2c_test_throughput;
   function new(c2c_env env);
     super.new(env, "ct_tput");
-    env.set_ct(1, 1);
+    if (!env.ct_checked) env.set_ct(1, 1);
   endfunction
 endclass
