@@ -609,7 +609,7 @@ Environment:
 * Egress monitor: a beat with TLAST, TUSER and TKEEP all zero is the abort beat; its TDATA must be
   zero. The beats before it are dropped from the received record and handed to the abort check
   with the count of beats that transferred, whether TREADY was low while TVALID was high during
-  the message, and the first beat's handshake time; the model keeps the message expected, so its
+  the message, and the time its first beat was presented; the model keeps the message expected, so its
   redelivery goes through the exactly-once, in-order check of every message (data, length,
   poison, counts). A message poisoned at its source must end with TKEEP non-zero (the beat rules
   of every test).
@@ -621,9 +621,11 @@ Environment:
 * Abort check (``c2c_ct_check``): an abort is a failure in a direction received in
   store-and-forward, before any beat of the message transferred, after its last data beat, or
   when no failed copy of a flit holding part of the message entered the channel between
-  shortly before its egress began (the rest of a flit at x1, the channel's delay and 80 lane
-  cycles of receive path: a copy older than that was rolled back before the first beat) and the
-  abort. Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
+  shortly before its first beat was presented (the rest of a flit at x1, the channel's delay
+  and 80 lane cycles of receive path: a copy older than that was rolled back before the first
+  beat; a beat presented at the rollback transfers before the abort beat, so the presentation
+  and not the handshake counts) and the abort; a duplicate copy with slots of the VC in that
+  window also allows it (a duplicate's tentative slots copy messages already taken). Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
   flips, dead lanes, trainings) allow aborts on any VC of their direction in the same window. An
   abort whose beats are not the first bytes of the expected message (slots of a duplicate, or
   taken with the wrong tags of a damaged header) needs a failed copy or fault in the window on

@@ -138,9 +138,20 @@ class c2c_ct_check;
     return 0;
   endfunction
 
+  // A duplicate copy in direction d between t0 and t1 with slots of VC v (its tentative slots
+  // make a copy of messages already taken, whose first bytes may be the expected message's).
+  function bit dup_in(int unsigned d, int unsigned v, realtime t0, realtime t1);
+    foreach (lane[d].ct_bad_ord[i]) begin
+      if ((lane[d].ct_bad_t[i] < t0) || (lane[d].ct_bad_t[i] > t1)) continue;
+      if ((lane[d].ct_bad_kind[i] == CT_V_DUP) && lane[d].ct_bad_vcs[i][v]) return 1;
+    end
+    return 0;
+  endfunction
+
   // An abort beat on VC v of direction d, after the beats (data) that transferred of the
-  // message since t_first (the first beat's handshake); stalled: TREADY was low while TVALID
-  // was high during the message.
+  // message since t_first (its first beat presented: a beat presented when the rollback comes
+  // transfers before the abort beat, however long TREADY stays low); stalled: TREADY was low
+  // while TVALID was high during the message.
   function void aborted(int unsigned d, int unsigned v, byte unsigned data[$], int unsigned beats,
                         bit stalled, realtime t_first);
     c2c_msg m;
@@ -180,6 +191,7 @@ class c2c_ct_check;
       f1   = int'(lane[d].ct_msg_f1[v][n]);
       span = f1 - f0 + 1;
       if (failed_in(d, f0, f1, t0, $realtime)) what = "failed flit";
+      else if (dup_in(d, v, t0, $realtime)) what = "duplicate";
       else if (untracked_in(d, t0, $realtime)) what = "untracked";
       if (what == "") begin
         $fatal(1, "dir %0d vc %0d: %s aborted after %0d beats (first at %0t): %s %0d to %0d %s", d,

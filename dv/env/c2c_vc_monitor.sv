@@ -60,13 +60,11 @@ class c2c_vc_monitor;
     bit ready;  // TREADY driven for the edge that comes next
     int unsigned nbeats;  // beats of the message in progress that transferred
     bit stalled;  // TVALID high with TREADY low during the message in progress
-    realtime t_xfer;  // the handshake of its first beat
     int unsigned my_epoch;
     in_msg = 0;
     ready = 1'b0;
     nbeats = 0;
     stalled = 0;
-    t_xfer = 0;
     my_epoch = epoch;
     vif.m_tready[v] <= 1'b0;
     forever begin
@@ -116,14 +114,13 @@ class c2c_vc_monitor;
           end
           if (ct == null)
             $fatal(1, "egress dir %0d vc %0d: abort beat with no abort check", dir, v);
-          ct.aborted(dir, v, buffer, nbeats, stalled, t_xfer);
+          ct.aborted(dir, v, buffer, nbeats, stalled, t_first);
           buffer.delete();
           in_msg  = 0;
           nbeats  = 0;
           stalled = 0;
           continue;
         end
-        if (nbeats == 0) t_xfer = $realtime;
         nbeats++;
         for (int i = 0; i < int'(row_bytes); i++) begin
           if (k[i]) begin
