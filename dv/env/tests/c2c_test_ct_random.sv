@@ -3,7 +3,8 @@
 // every active lane (BER_PPM per lane while the streams run). The errors hit data and control
 // blocks alike, so the model predicts no episode count (as the ber test); aborts are allowed
 // from the lane model's records (failed copies, faults it cannot place). Expected: every
-// message once and in order, the credit balanced, each end replayed at least once.
+// message once and in order, the credit balanced (clean traffic on every VC after the errors),
+// each end replayed at least once.
 class c2c_test_ct_random extends c2c_test_ct_base;
   localparam int unsigned MSGS_PER_ROUND = 150;
   localparam int unsigned MAX_GAP_PCT = 40;
@@ -44,6 +45,13 @@ class c2c_test_ct_random extends c2c_test_ct_base;
     end
     for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = 0;
+    end
+    // Clean traffic on every VC both ways after the errors: a credit value is repaired only by
+    // a later flit that carries it (protocol page, Credits: unreturned credit is counted against
+    // the last control flit sent, hit or not), so a credit flit lost at the end of the errors
+    // would leave the balance short at quiescence.
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < int'(env.num_vcs); v++) env.send_random(d, 10, 1, 5, 1 << v, 0);
     end
   endtask
 endclass
