@@ -1,8 +1,9 @@
 // c2c_vc_monitor: the egress AXI4-Stream masters of one gys_c2c. Drives TREADY per VC with a
 // programmable chance of backpressure (one process per VC samples the handshake of the edge and
-// then chooses TREADY for the next), checks the egress beat rules (full beats but the last,
-// TKEEP in whole 16-byte groups from byte 0, TUSER only on TLAST), rebuilds each message and
-// hands it to the reference model for the delivery check. In cut-through an abort beat (TLAST,
+// then chooses TREADY for the next), checks the egress beat rules (a beat presented stays,
+// unchanged, until its handshake; full beats but the last, TKEEP in whole 16-byte groups from
+// byte 0, TUSER only on TLAST), rebuilds each message and hands it to the reference model for
+// the delivery check. In cut-through an abort beat (TLAST,
 // TUSER, TKEEP all zero, TDATA zero) ends the message in progress: its beats are dropped from
 // the received record and reported to the abort check (c2c_ct_check), the model still
 // expecting the message.
@@ -53,6 +54,29 @@ class c2c_vc_monitor;
     end
   endtask
 
+  // A beat presented without its handshake must stay presented and unchanged (TDATA, TKEEP,
+  // TLAST, TUSER) at the next edge: a rollback never withdraws it.
+  function automatic void check_held(
+      int v, logic valid, logic last, logic user, bit took, inout bit held,
+      inout logic [gys_pkg::MAX_ROW_W/8-1:0] held_keep,
+      inout logic [gys_pkg::MAX_ROW_W-1:0] held_data, inout logic [1:0] held_flags);
+    logic [gys_cfg_pkg::MAX_VCS-1:0][gys_pkg::MAX_ROW_W/8-1:0] kv;
+    logic [gys_cfg_pkg::MAX_VCS-1:0][  gys_pkg::MAX_ROW_W-1:0] dv;
+    if (!valid) begin
+      if (held) $fatal(1, "egress dir %0d vc %0d: TVALID withdrawn before the handshake", dir, v);
+      return;
+    end
+    kv = vif.cb.m_tkeep;
+    dv = vif.cb.m_tdata;
+    if (held && ((kv[v] != held_keep) || (dv[v] != held_data) || ({last, user} != held_flags))) begin
+      $fatal(1, "egress dir %0d vc %0d: a presented beat changed before its handshake", dir, v);
+    end
+    held = !took;
+    held_keep = kv[v];
+    held_data = dv[v];
+    held_flags = {last, user};
+  endfunction
+
   task automatic watch_vc(int v);
     byte unsigned buffer[$];
     realtime t_first;
@@ -60,11 +84,16 @@ class c2c_vc_monitor;
     bit ready;  // TREADY driven for the edge that comes next
     int unsigned nbeats;  // beats of the message in progress that transferred
     bit stalled;  // TVALID high with TREADY low during the message in progress
+    bit held;  // a beat was presented at the last edge without its handshake
+    logic [gys_pkg::MAX_ROW_W/8-1:0] held_keep;
+    logic [gys_pkg::MAX_ROW_W-1:0] held_data;
+    logic [1:0] held_flags;  // TLAST, TUSER
     int unsigned my_epoch;
     in_msg = 0;
     ready = 1'b0;
     nbeats = 0;
     stalled = 0;
+    held = 0;
     my_epoch = epoch;
     vif.m_tready[v] <= 1'b0;
     forever begin
@@ -80,6 +109,8 @@ class c2c_vc_monitor;
       tuser  = vif.cb.m_tuser;
       took   = ready && tvalid[v];
       if (tvalid[v] && !ready) stalled = 1;
+      if (!muted && (my_epoch == epoch))
+        check_held(v, tvalid[v], tlast[v], tuser[v], took, held, held_keep, held_data, held_flags);
       ready = (stall_pct == 0) || ($urandom_range(99, 0) >= stall_pct);
       vif.m_tready[v] <= ready;
       if ((my_epoch != epoch) || muted) begin
@@ -88,6 +119,7 @@ class c2c_vc_monitor;
         in_msg  = 0;
         nbeats  = 0;
         stalled = 0;
+        held    = 0;
         continue;
       end
       if (tvalid[v] && !in_msg) begin
