@@ -25,6 +25,7 @@ class c2c_ct_check;
   localparam int unsigned RX_PATH_LANE = 80;
   localparam int unsigned UNTRACKED_MERGE = 4;  // lane cycles: fault times merged into spans
   localparam int CT_V_DUP = 3;  // c2c_lane_if's verdict code of a duplicate
+  localparam int LOOK_AHEAD = 8;  // expected messages of a VC an abort's data is matched against
 
   virtual c2c_lane_if lane[2];
   c2c_ref_model model;
@@ -33,7 +34,7 @@ class c2c_ct_check;
   int unsigned row_bytes;
   bit ct_rx[2];  // direction d is received in cut-through (by end 1-d)
   longint unsigned aborts[2][MAX_VCS];
-  longint unsigned aborts_head[2];  // of them, of the message the model expects next on the VC
+  longint unsigned aborts_head[2];  // of them, of a message the model expects on the VC
   longint unsigned aborts_other[2];  // of a copy or a mis-tagged run (its data not the head's)
   longint unsigned aborts_untracked[2];  // allowed by a fault the lane model cannot place
   longint unsigned aborts_stalled[2];  // with TREADY low while TVALID was high in the message
@@ -160,6 +161,7 @@ class c2c_ct_check;
     string what;
     int pos;
     int span;
+    int k;
     if (!ct_rx[d]) begin
       $fatal(1, "dir %0d vc %0d: abort beat, but the receiving end runs in store-and-forward", d,
              v);
@@ -171,10 +173,18 @@ class c2c_ct_check;
       $fatal(1, "dir %0d vc %0d: abort beat after %0d beats, no message expected on the VC", d, v,
              beats);
     end
-    m = model.expected[d][v][0];
-    // The head message when the beats so far are its first bytes
-    head = (data.size() < m.nbytes);
-    for (int i = 0; (i < data.size()) && head; i++) if (data[i] != m.data[i]) head = 0;
+    // The message whose first bytes the beats so far are: the head of the VC, or one of the
+    // next few (the head rolled back before its egress began, a later message's slots taken
+    // from a flit after the failed one)
+    head = 0;
+    k = 0;
+    for (int j = 0; (j < model.expected[d][v].size()) && (j < LOOK_AHEAD) && !head; j++) begin
+      m = model.expected[d][v][j];
+      k = j;
+      head = (data.size() < m.nbytes);
+      for (int i = 0; (i < data.size()) && head; i++) if (data[i] != m.data[i]) head = 0;
+    end
+    if (!head) m = model.expected[d][v][0];
     t0   = t_first - lead(d);
     what = "";
     span = 0;
@@ -182,7 +192,7 @@ class c2c_ct_check;
       int unsigned n;
       int f0;
       int f1;
-      n = int'(model.delivered[d][v]);
+      n = int'(model.delivered[d][v]) + k;
       if (n >= lane[d].ct_msg_f0[v].size()) begin
         $fatal(1, "dir %0d vc %0d: abort of message %0d of the VC (%s), whose slots %s", d, v, n,
                m.sprint(), "the lane model never saw enter the channel");
@@ -206,13 +216,15 @@ class c2c_ct_check;
       end
       aborts_head[d]++;
     end else begin
-      // Not the head's first bytes: slots of a duplicate or of a header with wrong tags that
-      // were taken tentatively; any failed copy or fault of the direction allows it.
+      // No expected message's first bytes: slots of a duplicate or of a header with wrong tags
+      // taken tentatively, or a message's committed first part continued with the tentative
+      // slots of a later flit after a rollback; any failed copy or fault of the direction in
+      // the window allows it.
       if (failed_in(d, -1, -1, t0, $realtime)) what = "failed flit";
       else if (untracked_in(d, t0, $realtime)) what = "untracked";
       if (what == "") begin
-        $fatal(1, "dir %0d vc %0d: abort after %0d beats of data that is not the expected %s, %s",
-               d, v, beats, m.sprint(), "with no failed copy or fault since shortly before");
+        $fatal(1, "dir %0d vc %0d: abort after %0d beats of no expected message (head %s), %s", d,
+               v, beats, m.sprint(), "with no failed copy or fault since shortly before");
       end
       aborts_other[d]++;
     end
@@ -237,14 +249,14 @@ class c2c_ct_check;
     end
     if (cov != null) cov.sample_abort(pos, stalled, span);
     $display("[%0t] dir %0d vc %0d: abort after %0d beats (%s, %s%s), allowed by: %s", $time, d, v,
-             beats, head ? m.sprint() : "not the expected message's data",
+             beats, head ? m.sprint() : "not an expected message's first bytes",
              stalled ? "back-pressured" : "no backpressure", head ? $sformatf(", %0d flits", span)
              : "", what);
   endfunction
 
   function string summary(int unsigned d);
     return $sformatf(
-        "%0d aborts (%0d of the expected message, %0d other, %0d by untracked %s",
+        "%0d aborts (%0d of an expected message, %0d other, %0d by untracked %s",
         total(
             d
         ),

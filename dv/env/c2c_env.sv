@@ -550,6 +550,7 @@ class c2c_env;
   function void connect_cover(virtual c2c_cov_if cov_vif);
     cov = new(cov_vif);
     model.cov = cov;
+    ct.cov = cov;
   endfunction
 
   // Every lane cycle while the link is up: no sender holds more credit for a VC than the far
