@@ -625,7 +625,14 @@ Environment:
   and 80 lane cycles of receive path: a copy older than that was rolled back before the first
   beat; a beat presented at the rollback transfers before the abort beat, so the presentation
   and not the handshake counts) and the abort; a duplicate copy with slots of the VC in that
-  window also allows it (a duplicate's tentative slots copy messages already taken). Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
+  window also allows it (a duplicate's tentative slots copy messages already taken). The
+  abort's beats are matched against the first bytes of the next eight expected messages of the
+  VC (the head may have been rolled back before its egress began, and a later message's slots
+  taken from a flit after the failed one); beats that are no expected message's first bytes
+  (a duplicate, a damaged header's wrong tags, or a message's committed first part continued
+  with a later flit's tentative slots after a rollback) are allowed by any failed copy or fault
+  of the direction in the window. A message may be aborted more than once: after a rollback
+  its egress may start again on the tentative slots of a flit that fails in turn. Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
   flips, dead lanes, trainings) allow aborts on any VC of their direction in the same window. An
   abort whose beats are not the first bytes of the expected message (slots of a duplicate, or
   taken with the wrong tags of a damaged header) needs a failed copy or fault in the window on
@@ -685,3 +692,19 @@ ct_random           the random test's streams and backpressure with random    --
 ct_clean            random traffic with backpressure, no fault: no abort,     --
                     no replay; the planted bug's cut-through run
 ==================  ========================================================  =====================
+
+What was run (``JOBS=2 dv/bin/run_tests '^c2c$'`` with the TESTCHIP lines of ``runs.ct`` in
+``runs``, on the receive buffer's cut-through and the ``RX_CTRL`` field merged): all fourteen
+tests pass at TESTCHIP, seed 1. Figures of that run: ``ct_latency`` 80.9 / 91.5 / 102.3 core
+cycles (minimum, mean, worst, to the far TLAST; the latency test's first-beat figures of the same
+build 87.9 / 97.7 / 109.4 cycles at TESTCHIP are to the first beat); ``ct_tput`` 0.127 and 0.125
+messages per lane cycle; ``ct_loss`` 155 and 209 lane cycles lost (a clean rate of 0.07 messages
+per lane cycle at x2 with the 100-cycle round trip: about ten messages of noise per window,
+so at TESTCHIP the figure is only indicative); straddling aborts 9 and 8 for six bad flits per
+direction in ``ct_row0``, ``ct_last_row`` and ``ct_crc_field``; 34 and 43 back-pressured aborts
+in ``ct_backpressure``; no abort in the store-and-forward phases of ``ct_mode`` and in the
+store-and-forward direction of ``ct_mixed``. Before the RTL, the ``ct_*`` tests were run with
+``+ct=0`` (store-and-forward at both ends) on main's RTL: every check up to the scenario's
+abort counts passed (placements, NACK and replay counts, counters, ``LINK_STATUS``), and
+``ct_clean``, ``ct_lane_death`` and ``ct_tput`` passed whole. Not run: SOCKET (its build did not
+finish on the loaded machine), the regression seeds, the planted bug's cut-through line.
