@@ -703,8 +703,16 @@ per lane cycle at x2 with the 100-cycle round trip: about ten messages of noise 
 so at TESTCHIP the figure is only indicative); straddling aborts 9 and 8 for six bad flits per
 direction in ``ct_row0``, ``ct_last_row`` and ``ct_crc_field``; 34 and 43 back-pressured aborts
 in ``ct_backpressure``; no abort in the store-and-forward phases of ``ct_mode`` and in the
-store-and-forward direction of ``ct_mixed``. Before the RTL, the ``ct_*`` tests were run with
+store-and-forward direction of ``ct_mixed``. The same fourteen runs pass again with the abort
+check's look-ahead and the abort covergroup connected; ``cg_abort`` over them (read from their
+coverage files with ``verilator_coverage``): 429 aborts, every bin of position x backpressure
+hit (first 25, middle 139, last 265; 86 back-pressured), spans of one flit 182 and two flits 97
+(with and without backpressure), three flits never (no message of at most five slots met a
+flit of three slots or fewer). Before the RTL, the ``ct_*`` tests were run with
 ``+ct=0`` (store-and-forward at both ends) on main's RTL: every check up to the scenario's
 abort counts passed (placements, NACK and replay counts, counters, ``LINK_STATUS``), and
 ``ct_clean``, ``ct_lane_death`` and ``ct_tput`` passed whole. Not run: SOCKET (its build did not
 finish on the loaded machine), the regression seeds, the planted bug's cut-through line.
+``ct_random`` with ``+ct=0`` on main's RTL first failed the credit balance (a credit flit lost
+at the end of the bit errors is carried again only by a later flit, as the protocol page's
+credit rules give); it now sends clean traffic on every VC after its errors and passes.
