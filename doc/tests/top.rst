@@ -715,4 +715,5 @@ abort counts passed (placements, NACK and replay counts, counters, ``LINK_STATUS
 finish on the loaded machine), the regression seeds, the planted bug's cut-through line.
 ``ct_random`` with ``+ct=0`` on main's RTL first failed the credit balance (a credit flit lost
 at the end of the bit errors is carried again only by a later flit, as the protocol page's
-credit rules give); it now sends clean traffic on every VC after its errors and passes.
+credit rules give); it now sends clean traffic on every VC after its errors (its
+cut-through run above passes; the store-and-forward run was not repeated).
