@@ -1,8 +1,12 @@
 // c2c_vc_monitor: the egress AXI4-Stream masters of one gys_c2c. Drives TREADY per VC with a
 // programmable chance of backpressure (one process per VC samples the handshake of the edge and
-// then chooses TREADY for the next), checks the egress beat rules (full beats but the last,
-// TKEEP in whole 16-byte groups from byte 0, TUSER only on TLAST), rebuilds each message and
-// hands it to the reference model for the delivery check.
+// then chooses TREADY for the next), checks the egress beat rules (a beat presented stays,
+// unchanged, until its handshake; full beats but the last, TKEEP in whole 16-byte groups from
+// byte 0, TUSER only on TLAST), rebuilds each message and hands it to the reference model for
+// the delivery check. In cut-through an abort beat (TLAST,
+// TUSER, TKEEP all zero, TDATA zero) ends the message in progress: its beats are dropped from
+// the received record and reported to the abort check (c2c_ct_check), the model still
+// expecting the message.
 class c2c_vc_monitor;
   virtual c2c_vc_if vif;
   c2c_ref_model model;
@@ -14,6 +18,7 @@ class c2c_vc_monitor;
   longint unsigned beats;
   int unsigned epoch;  // advanced by abort(): a message in progress is forgotten
   bit muted;  // between abort() and resume()
+  c2c_ct_check ct;  // the abort check (set by the environment)
 
   function new(virtual c2c_vc_if vif, c2c_ref_model model, int unsigned dir, int unsigned num_vcs,
                int unsigned row_bytes);
@@ -49,14 +54,46 @@ class c2c_vc_monitor;
     end
   endtask
 
+  // A beat presented without its handshake must stay presented and unchanged (TDATA, TKEEP,
+  // TLAST, TUSER) at the next edge: a rollback never withdraws it.
+  function automatic void check_held(
+      int v, logic valid, logic last, logic user, bit took, inout bit held,
+      inout logic [gys_pkg::MAX_ROW_W/8-1:0] held_keep,
+      inout logic [gys_pkg::MAX_ROW_W-1:0] held_data, inout logic [1:0] held_flags);
+    logic [gys_cfg_pkg::MAX_VCS-1:0][gys_pkg::MAX_ROW_W/8-1:0] kv;
+    logic [gys_cfg_pkg::MAX_VCS-1:0][  gys_pkg::MAX_ROW_W-1:0] dv;
+    if (!valid) begin
+      if (held) $fatal(1, "egress dir %0d vc %0d: TVALID withdrawn before the handshake", dir, v);
+      return;
+    end
+    kv = vif.cb.m_tkeep;
+    dv = vif.cb.m_tdata;
+    if (held && ((kv[v] != held_keep) || (dv[v] != held_data) || ({last, user} != held_flags))) begin
+      $fatal(1, "egress dir %0d vc %0d: a presented beat changed before its handshake", dir, v);
+    end
+    held = !took;
+    held_keep = kv[v];
+    held_data = dv[v];
+    held_flags = {last, user};
+  endfunction
+
   task automatic watch_vc(int v);
     byte unsigned buffer[$];
     realtime t_first;
     bit in_msg;
     bit ready;  // TREADY driven for the edge that comes next
+    int unsigned nbeats;  // beats of the message in progress that transferred
+    bit stalled;  // TVALID high with TREADY low during the message in progress
+    bit held;  // a beat was presented at the last edge without its handshake
+    logic [gys_pkg::MAX_ROW_W/8-1:0] held_keep;
+    logic [gys_pkg::MAX_ROW_W-1:0] held_data;
+    logic [1:0] held_flags;  // TLAST, TUSER
     int unsigned my_epoch;
     in_msg = 0;
     ready = 1'b0;
+    nbeats = 0;
+    stalled = 0;
+    held = 0;
     my_epoch = epoch;
     vif.m_tready[v] <= 1'b0;
     forever begin
@@ -71,12 +108,18 @@ class c2c_vc_monitor;
       tlast  = vif.cb.m_tlast;
       tuser  = vif.cb.m_tuser;
       took   = ready && tvalid[v];
-      ready  = (stall_pct == 0) || ($urandom_range(99, 0) >= stall_pct);
+      if (tvalid[v] && !ready) stalled = 1;
+      if (!muted && (my_epoch == epoch))
+        check_held(v, tvalid[v], tlast[v], tuser[v], took, held, held_keep, held_data, held_flags);
+      ready = (stall_pct == 0) || ($urandom_range(99, 0) >= stall_pct);
       vif.m_tready[v] <= ready;
       if ((my_epoch != epoch) || muted) begin
         my_epoch = epoch;
         buffer.delete();
-        in_msg = 0;
+        in_msg  = 0;
+        nbeats  = 0;
+        stalled = 0;
+        held    = 0;
         continue;
       end
       if (tvalid[v] && !in_msg) begin
@@ -93,6 +136,24 @@ class c2c_vc_monitor;
         k = kv[v];
         kept = 0;
         beats++;
+        if (tlast[v] && tuser[v] && (k[gys_pkg::MAX_ROW_W/8-1:0] == '0)) begin
+          // Abort beat: TDATA zero too; the beats before it are dropped
+          for (int i = 0; i < int'(row_bytes); i++) begin
+            if (dv[v][8*i+:8] != 8'h00) begin
+              $fatal(1, "egress dir %0d vc %0d: abort beat with TDATA byte %0d = %02h", dir, v, i,
+                     dv[v][8*i+:8]);
+            end
+          end
+          if (ct == null)
+            $fatal(1, "egress dir %0d vc %0d: abort beat with no abort check", dir, v);
+          ct.aborted(dir, v, buffer, nbeats, stalled, t_first);
+          buffer.delete();
+          in_msg  = 0;
+          nbeats  = 0;
+          stalled = 0;
+          continue;
+        end
+        nbeats++;
         for (int i = 0; i < int'(row_bytes); i++) begin
           if (k[i]) begin
             if (kept != i) $fatal(1, "egress dir %0d vc %0d: TKEEP %h not contiguous", dir, v, k);
@@ -118,8 +179,11 @@ class c2c_vc_monitor;
           m = new(v, buffer.size(), poison);
           foreach (buffer[i]) m.data[i] = buffer[i];
           m.t_valid = t_first;
+          m.t_last  = $realtime;
           buffer.delete();
-          in_msg = 0;
+          in_msg  = 0;
+          nbeats  = 0;
+          stalled = 0;
           received[v]++;
           model.received(dir, m);
         end

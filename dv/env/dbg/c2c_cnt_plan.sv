@@ -37,7 +37,13 @@ class c2c_cnt_plan;
     return excluded(t) == "";
   endfunction
 
+  // The cut-through tests (ct_*).
+  static function bit ct_test(string t);
+    return (t.len() > 3) && (t.substr(0, 2) == "ct_");
+  endfunction
+
   static function plan_e plan_of(string t);
+    if (ct_test(t)) return PLAN_CT;
     case (t)
       "crc_error", "ber", "nack_in_replay", "seq_wrap", "dbg_drain", "am_biterr", "am_biterr_fec":
       return PLAN_LINK;
@@ -63,7 +69,8 @@ class c2c_cnt_plan;
   endfunction
 
   static function bit per_vc(pred_e p);
-    return p inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN, P_CREDIT_STALL,
+    return p inside {P_MSG_IN, P_SLOTS_IN, P_MSG_OUT, P_FRAME_ERR, P_RXB_OVERRUN, P_RXB_ABORT,
+                     P_CREDIT_STALL,
                      P_TOKEN_EMPTY, P_INJ_POISON, P_RXB_LEN_ERR};
   endfunction
 
@@ -85,6 +92,7 @@ class c2c_cnt_plan;
       P_MSG_OUT:       return 9'h070 + 9'(v);
       P_RXB_OVERRUN:   return 9'h078 + 9'(v);
       P_RXB_LEN_ERR:   return 9'h080 + 9'(v);
+      P_RXB_ABORT:     return 9'h088 + 9'(v);
       P_HDR_ERR:       return 9'h100 + 9'(v);
       P_LOCK_GAINED:   return 9'h110 + 9'(v);
       P_LOCK_LOST:     return 9'h120 + 9'(v);
@@ -252,6 +260,17 @@ class c2c_cnt_plan;
         add(P_TIMER);
         add(P_NACK_SENT);
         add(P_NACK_RCVD);
+      end
+      PLAN_CT: begin
+        // Their aborts per VC first (eight fit at TESTCHIP with the delivered messages and the
+        // link events of their flit errors).
+        add_vcs(P_RXB_ABORT);
+        add_vcs(P_MSG_OUT);
+        add(P_CRC_ERR);
+        add(P_NACK_SENT);
+        add(P_REPLAY);
+        add(P_EPISODE);
+        add_vcs(P_MSG_IN);
       end
       PLAN_LANES: begin
         add(P_RETRAIN);

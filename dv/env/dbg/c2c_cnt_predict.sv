@@ -64,6 +64,7 @@ class c2c_cnt_predict;
       P_MSG_IN: return m.sent_msgs[e][v];
       P_SLOTS_IN: return m.sent_slots[e][v];
       P_MSG_OUT: return m.delivered[1-e][v];
+      P_RXB_ABORT: return m.aborted_msgs[1-e][v];
       P_FRAME_ERR, P_RXB_OVERRUN, P_BAD_CTRL, P_BAD_SLOT, P_SLOT_OVERFLOW: return 0;
       P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT: begin
         at_least = (t[W_TRAININGS] != 0);

@@ -13,6 +13,7 @@ typedef enum int {
   P_MSG_OUT,
   P_FRAME_ERR,
   P_RXB_OVERRUN,
+  P_RXB_ABORT,  // cut-through only: planned by the cut-through tests (PLAN_CT)
   P_PACK_FLIT,
   P_TX_DATA,
   P_TX_CTRL,
@@ -77,7 +78,8 @@ typedef enum int {
   PLAN_CONTROL,
   PLAN_LINK,
   PLAN_INJECT,
-  PLAN_LANES
+  PLAN_LANES,
+  PLAN_CT
 } plan_e;
 
 // Lane-model counts of one direction (c2c_lane_if), at the clear and at the check.
