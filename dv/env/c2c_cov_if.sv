@@ -1,7 +1,6 @@
 // c2c_cov_if: the covergroups of the top-level cover points, sampled through the functions
 // below by the environment's c2c_coverage. Their bins are counted into the run's coverage file
-// (a build with --coverage-user); dv/bin/cover_report lists them (cg_abort: read from the
-// database with verilator_coverage, the cut-through runs being kept out of the runs file).
+// (a build with --coverage-user); dv/bin/cover_report lists them.
 `timescale 1ps / 1fs
 interface c2c_cov_if;
   import c2c_cov_pkg::*;
@@ -67,13 +66,14 @@ interface c2c_cov_if;
   endgroup
 
   // Cut-through aborts: the beat replaced by the abort beat, with and without backpressure on
-  // the VC master during the message, and the flits the aborted message spans.
+  // the VC master during the message, and the flits the aborted message spans: one or two (a
+  // message of at most five slots cannot span three flits of 14 or 15 slots).
   covergroup cg_abort;
     cp_pos: coverpoint ab_pos {
       bins first = {CT_POS_FIRST}; bins middle = {CT_POS_MIDDLE}; bins last = {CT_POS_LAST};
     }
     cp_bp: coverpoint ab_stalled {bins none = {0}; bins stalled = {1};}
-    cp_span: coverpoint ab_span {bins one = {1}; bins two = {2}; bins three = {3};}
+    cp_span: coverpoint ab_span {bins one = {1}; bins two = {2};}
     x_pos_bp: cross cp_pos, cp_bp;
     x_span_bp: cross cp_span, cp_bp;
   endgroup
