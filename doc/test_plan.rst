@@ -368,10 +368,8 @@ Top-level cut-through tests
 
 The cut-through receive mode (Cut-through receive with late poison) at the top level: fourteen
 tests in ``dv/env/tests`` (``c2c_test_ct_*``), the bench page's "Cut-through receive" section
-(environment, abort check, placed flit errors, cover). Runs: ``dv/top/c2c/runs.ct``, seed 1 at
-each configuration per landing (28 runs) and seeds 2 and 3 of each in the regression (56), to be
-appended to ``dv/top/c2c/runs`` once the receive buffer's cut-through and ``RX_CTRL`` are in main
-(the runner reads only files named ``runs``). Each test also runs every test's checks (every
+(environment, abort check, placed flit errors, cover). Runs: in ``dv/top/c2c/runs``, seed 1 at
+each configuration per landing (28 runs) and seeds 2 and 3 of each in the regression (56). Each test also runs every test's checks (every
 message once and in order, counts and data; credit balance; NACK and replay counts from the
 model's episodes; the counter check with the per-VC ``RXB_ABORT`` events; ``LINK_STATUS`` bit 16
 of both ends).

@@ -815,11 +815,11 @@ gys_rx_buf (core)
      output logic [NUM_VCS-1:0]                              o_evt_abort
    );
 
-* Cut-through (``i_cut_thru``, ``i_slot_ctl``, ``o_evt_abort``; cut-through page, "Receive
-  buffer in cut-through") is not built in this unit yet: every entry is taken as committed
-  (``i_slot_ctl`` and ``i_cut_thru`` are ignored) and ``o_evt_abort`` is zero. The slot counts
-  are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report; in store-and-forward
-  they carry at most ``SLOTS_PER_ROW`` per cycle, as before.
+* Cut-through (``i_cut_thru``, ``i_slot_ctl``, ``o_evt_abort``): the rules of the cut-through
+  page, "Receive buffer in cut-through" (tentative slots, commit, rollback, the abort beat and
+  the redelivery); with ``i_cut_thru`` low every entry is committed and ``o_evt_abort`` stays
+  zero. The slot counts are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report;
+  in store-and-forward they carry at most ``SLOTS_PER_ROW`` per cycle, as before.
 
 * Pages of one row (``SLOTS_PER_ROW`` slots) on single-port RAM banks; a free list of pages,
   per-VC page lists, per-VC tail-page staging. Each VC's slots are packed contiguously, so a VC

@@ -291,8 +291,8 @@ Cut-through
 
 The tests named ``ct_*`` (``rx_test_ct``) run gys_rx_buf in cut-through (``i_cut_thru`` high from
 the first block reset) by the Cut-through page, "Receive buffer in cut-through". Their lines are
-in ``runs.ct`` (seed 1 at each configuration, seeds 2 and 3 in the regression), kept out of
-``runs`` until the buffer's cut-through mode lands. Against the store-and-forward behaviour
+in ``runs`` (seed 1 at each configuration, seeds 2 and 3 in the regression). Against the
+store-and-forward behaviour, before the buffer's cut-through mode was built
 (``i_cut_thru`` and ``i_slot_ctl`` ignored) every one of them fails at its first flit (runner,
 seed 1): ``VC 0: 4 slots reported received, only 0 taken`` at SOCKET (3 slots in ``ct_rate``), 1
 slot at TESTCHIP, that is ``o_rcvd_slots`` for tentative slots before their verdict; with the

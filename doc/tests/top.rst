@@ -794,9 +794,8 @@ Cut-through receive
 
 Tests of the cut-through receive mode (Cut-through receive with late poison) at the top level:
 fourteen tests in ``dv/env/tests`` (``c2c_test_ct_*``, one per file), their runs in
-``dv/top/c2c/runs.ct`` (seed 1 at both configurations per landing, seeds 2 and 3 in the
-regression), kept out of the runner's ``runs`` until the receive buffer's cut-through and the
-``RX_CTRL`` field are in main. Expected values come from the specification page, the reference
+``dv/top/c2c/runs`` (seed 1 at both configurations per landing, seeds 2 and 3 in the
+regression). Expected values come from the specification page, the reference
 model and the lane model's own record of the wire, never from the design's state.
 
 Environment:
