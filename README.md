@@ -116,7 +116,10 @@ Each has its own bench or top-level tests, both configurations:
   error episodes with one NACK, duplicates, protocol-error counts.
 - Lane path: scrambler, PRBS-7/31 generators and checker, polarity inversion, block lock,
   elastic buffer (SKIP insert/delete), near-end loopback through the clock mux; striping at
-  every width, AM with BIP-8, SKIP, deskew, destripe; training (TS1/TS2, lane numbering,
+  every width, AM with BIP-8, SKIP, deskew, destripe; an AM with a few wrong bits (at most 6 of
+  its 40 type and pattern bits, or a bad sync header) taken as its lane's AM at its position,
+  counted per logical lane (AM_BAD) and left to the BIP, the alignment lost only at the fourth
+  failed check in a row on a lane; training (TS1/TS2, lane numbering,
   polarity detection, join hold, alignment watchdog, lane failure with its reason, BIP
   threshold, the spare replacing a failed lane, degradation to narrower widths without losing
   a flit (x8 to x4 and x2 at SOCKET, x2 to x1 at TESTCHIP in the tests), return to full width
@@ -162,6 +165,14 @@ Each has its own bench or top-level tests, both configurations:
   verdicts in the receive check; FEC_STATUS, the FEC_UNC interrupt cause, symbol-error injection
   (INJ_FEC), corrected and uncorrectable flits, the histogram and corrected symbols per physical
   lane in the counters.
+- Cut-through receive with late poison (a feature of the next release; unit and top-level
+  tests, known issues): RX_CTRL.CUT_THROUGH (a link-reset field; the core domain takes the lane
+  domain's latched copy, so both units run one mode) and LINK_STATUS.CUT_THROUGH; the receive
+  check's tentative entries and verdicts through the lane-to-core FIFO; the receive buffer's
+  tentative slots, commit at the verdict, rollback from a page log of the open flit (no search
+  over pages, at most NUM_PAGES_FLIT + 2 cycles), TLAST held until its slots are committed, the
+  abort beat (TLAST, TUSER, TKEEP zero) and the redelivery of the aborted message whole; aborted
+  messages per VC in the counters.
 - Software: `sw/gys_c2c_regs.h` (every offset and field) and a small C driver on an
   integrator's register access hook, compiled by `make lint`.
 - Top level `gys_c2c` with all of the above, its crossings through the common cells, and the
@@ -486,12 +497,18 @@ Verification gaps:
   starts), ALIGN_LOST, LANE_FAIL and LINK_DOWN with a lane fault, PACK_FLIT and RX_DATA across a
   link reset, TIMER_EXPIRY under random errors; after a retrain the transmit counts are only
   bounded from below (the framer counts flits that the retrain drops in the transmit pipeline).
-  Never programmed: PACK_TIMEOUT, CREDIT_REQ, the sideband events, CREDIT_STALL, TOKEN_EMPTY,
-  INJ_POISON, RXB_LEN_ERR and the per-lane groups. The trace compares every entry type of
-  groups 0 and 2 to 6 but PACK_TIMEOUT, CREDIT_REQ, CREDIT_STALL and TOKEN_EMPTY (counted
-  only); the timed codes (lane models, reference model) within windows of tens of core cycles,
-  not cycle-exact, since the bench does not model the pipelines between the channel and the
-  events; the sideband and per-lane groups (1, 7 to 9) are not captured.
+  Each test's own events (PACK_TIMEOUT, CREDIT_REQ, the sideband events, CREDIT_STALL,
+  TOKEN_EMPTY, INJ_POISON, RXB_LEN_ERR, the per-lane groups, AM_BAD, RXB_ABORT) are selected
+  in the tests that cause them and predicted exactly or within a stated range (bench page,
+  Counters). Never selected: RXB_OVERRUN of VCs 6 and 7; at TESTCHIP (eight counters) HDR_ERR of
+  lane 2 and SKIP_INS/SKIP_DEL of lanes 1 and 2; RXB_LEN_ERR is selected but no top-level test
+  can make one (the sender's framing check drops a message over five slots, and a damaged flit
+  fails its CRC). The trace compares every entry type of groups 0 and 2 to 6 but PACK_TIMEOUT,
+  CREDIT_REQ, CREDIT_STALL and TOKEN_EMPTY (counted only), and groups 1, 7, 8 and 9 in
+  `dbg_trace` (an injected sync-header flip, the keepalive frames, SKIP corrections, a lane
+  death); the timed codes (lane models, reference model) within windows of tens of core
+  cycles, not cycle-exact, since the bench does not model the pipelines between the channel and
+  the events.
 - Coverage: the reachable lines and branches not hit (`build/cov/uncovered`) are the saturation
   of wide counters and timers, a few protocol-error paths and deskew, credit-borrow and
   replay-end corner cases; no test was added for them.
