@@ -13,6 +13,7 @@ on AXI4-Stream, lane repair, counters, trace and remote debug over a sideband.
    spec/lane
    spec/fec
    spec/cut_through
+   spec/low_power
    spec/protocol
    spec/interfaces
    spec/errors
