@@ -96,9 +96,16 @@ offset       name          access  reset         fields
                                                  (lanes not driven) while set
 0x0024       CMD           WO      --            [0] SW_RETRAIN, [1] CLEAR_FAILED (clear the
                                                  failed-lane set and retrain at the widest
-                                                 width)
+                                                 width), [2] LP_ENTER (ask for the low-power
+                                                 state), [3] LP_EXIT (leave it); [3:2] are
+                                                 planned (low-power page, not built)
 0x0028       FORCE_FAIL    WO      --            [NUM_PHY-1:0] fail physical lane p (software
                                                  lane repair: the spare substitutes)
+0x002C       LP_CTRL       RW      0             planned (low-power page, not built): [0] EN
+                                                 (this end may request the low-power state
+                                                 and accepts the far end's requests; cleared
+                                                 in the state: exit), [1] IDLE_EN (the idle
+                                                 timer may request it; needs EN); immediate
 ===========  ============  ======  ============  =========================================
 
 TUNE block
@@ -155,6 +162,11 @@ offset  name               effect      reset         fields
                                                      late poison). The two ends may differ.
                                                      LINK_STATUS[16] reports the mode in
                                                      effect. Cut-through page, registers
+0x1C8   LP_IDLE_TIMER      apply       65536         planned (low-power page, not built):
+                                                     [23:0] core cycles with no traffic queued
+                                                     and nothing unacknowledged before the idle
+                                                     timer requests the low-power state
+                                                     (LP_CTRL.IDLE_EN); below 64 acts as 64
 ======  =================  ==========  ============  ============================================
 
 TSTAB block: ``TS_TABLE[t]`` at 0x200 + 4t, t = 0..63, effect *wrap*, reset 0xFF:
@@ -190,6 +202,15 @@ offset  name              access  fields
                                   end's offer latched at the last link reset, [2]
                                   FAR_OFFER: the far end's offer on the lanes in use (0
                                   before the first link up)
+0x42C   LP_STATUS         RO      planned (low-power page, not built): [2:0] STATE
+                                  (``lp_state_e``: 0 ACTIVE, 1 QUIESCE, 2 REQUEST,
+                                  3 RESPOND, 4 ENTER, 5 IDLE, 6 EXIT), [6:4] LAST_EXIT
+                                  (``lp_exit_e``: 0 NONE, 1 MSG, 2 SW, 3 FAR_SIG,
+                                  4 SB_WAKE, 5 LINK_RESET), [10:8] LAST_REFUSAL
+                                  (``lp_ref_e``: 0 none, 1 DISABLED, 2 TRAFFIC,
+                                  3 NO_ANSWER, 4 RETRAIN, 5 SW), [11] REFUSAL_FAR (the
+                                  far end's refusal), [13:12] LAST_ENTRY (0 none, 1 SW,
+                                  2 IDLE, 3 FAR), [23:16] EPOCH
 0x440   CREDIT_STATUS[v]  RO      [10:0] transmit credit available, [26:16] receive
                                   slots held
 0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors of physical lane p, saturating
@@ -202,7 +223,9 @@ lost on a lane in use), 3 BIP (BIP errors over the threshold), 4 ALIGN_LOST, 5 W
 8 FORCE_FAIL (software failed a lane in use), 9 FAR_REQ (the far end asked to fail a lane in
 use), 10 LINK_DISABLE, 11 CLEAR_FAILED, 12 RETURN (a failed lane came back: return to full
 width), 13 FAR_FEC (the far end changed its FEC offer: link reset here, FEC page); 14 and 15
-are not used.
+are not used. Planned (low-power page, not built): 14 LP_EXIT (the lanes train again to leave
+the low-power state), and the training states 10 S_LP_EOT, 11 S_LP_IDLE and 12 S_LP_WAKE in
+LINK_STATUS[3:0].
 
 IRQ block
 ---------
@@ -226,7 +249,9 @@ offset  name            causes (bit: cause)
                         in a window (lane cause, ``fec_unc_irq``)
 0x510   IRQ_LINK_*      0 link up, 1 link down (lanes up fell), 2 retrain, 3 lane
                         failure, 4 transmit ready dropped, 5 link taken down,
-                        6 training-parameter mismatch, 7 far end's link interrupt
+                        6 training-parameter mismatch, 7 far end's link interrupt,
+                        8 LP (planned, low-power page, not built): the low-power
+                        state was entered, or an exit from it completed
 0x520   IRQ_DBG_*       0 trace trigger, 1 trace done, 2 drain done, 3 counter
                         overflow, 4 far end's debug interrupt
 ======  ==============  ===========================================================
@@ -293,7 +318,9 @@ offset  name                access  reset     fields
 0x1600  TRACE_PRE           RW      depth/2   [15:0] entries kept before the trigger
 0x1604  TRACE_POST          RW      depth/2   [15:0] entries captured after the trigger
 0x1608  TRACE_MASK          RW      0x7FF     [g] capture events of trace group g, g = 0..10
-                                              (10: FEC singletons)
+                                              (10: FEC singletons); planned (low-power
+                                              page, not built): g = 11, the low-power
+                                              group, reset 0xFFF
 0x160C  TRACE_TRIG          RW      0         [8:0] code, [24:16] code mask (1 = compare),
                                               [28] trigger on the code, [29] trigger on a
                                               counter threshold
@@ -321,6 +348,11 @@ offset  name                access  reset     fields
 0x1724  DRAIN_SLVERR_CNT    RO      0         [31:0] SLVERR responses
 0x1728  DRAIN_DECERR_CNT    RO      0         [31:0] DECERR responses
 0x172C  DRAIN_BEATS         RO      0         [31:0] beats written with OKAY response
+0x1800  LP_EXIT_TIME        RO      0         planned (low-power page, not built): [15:0]
+                                              the last exit time, [31:16] the largest since
+                                              the last counter clear (DBG_CMD[0]); lane
+                                              cycles from the exit cause to lanes up at this
+                                              end, saturating
 ======  ==================  ======  ========  ================================================
 
 Counters are 48 bits; the snapshot latches all counters in one cycle, and CNT_VAL reads the
