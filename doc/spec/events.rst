@@ -31,6 +31,10 @@ code   name                  source      meaning
 0x010  EVT_SB_INJ_CRC        sb          injected sideband CRC error applied
 0x011  EVT_SB_REPAIR_TX      sb          repair request sent
 0x012  EVT_SB_REPAIR_RX      sb          repair request received
+0x013  EVT_SB_WAKE_TX        sb          planned (low-power page, not built): low-power wake
+                                         packet sent (resends not counted)
+0x014  EVT_SB_WAKE_RX        sb          planned: low-power wake packet received with a good
+                                         CRC (before its epoch is checked)
 0x020  EVT_TX_DATA           replay      data flit sent (first sending or replay)
 0x021  EVT_TX_CTRL           replay      control flit sent (null idle flits not counted)
 0x022  EVT_REPLAY            replay      go-back-N replay started
@@ -110,7 +114,34 @@ base   group  name                source      meaning
                                               receive lane map): counts 0 to 8 per flit
 0x1D0  13     AM_BAD              mlane       failed AM check on a logical lane (damaged AM
                                               taken, or an AM naming another lane or width)
+0x1E0  14     LP                  train       planned (low-power page, not built): low-power
+                                              events, index *k* the event kind (table below),
+                                              not a lane
 =====  =====  ==================  ==========  ================================================
+
+Low-power group ``EVG_LP`` (planned, low-power page; codes 0x1E0 + *k*, lane domain, from
+gys_train; none fires until the state is built):
+
+=====  =====  ==============  ==========================================================
+code   *k*    name            fires
+=====  =====  ==============  ==========================================================
+0x1E0  0      LP_REQ_SENT     this end started a CK_LP_REQ (first sending only)
+0x1E1  1      LP_REQ_RCVD     a good CK_LP_REQ received
+0x1E2  2      LP_ACC_SENT     this end started a CK_LP_ACC
+0x1E3  3      LP_REF_SENT     this end started a CK_LP_REF (a refusal given)
+0x1E4  4      LP_REF_RCVD     a CK_LP_REF for this end's request received
+0x1E5  5      LP_WITHDRAW     this end withdrew its part of a handshake
+0x1E6  6      LP_ENTRY        the state was entered (S_LP_IDLE reached)
+0x1E7  7      LP_CYCLE        each lane cycle in S_LP_IDLE (counted, never traced)
+0x1E8  8      LP_EXIT_MSG     exit, cause MSG (traffic queued here)
+0x1E9  9      LP_EXIT_SW      exit, cause SW
+0x1EA  10     LP_EXIT_SIG     exit, cause FAR_SIG (the far end's signal detect)
+0x1EB  11     LP_EXIT_SB      exit, cause SB_WAKE (a sideband wake packet)
+0x1EC  12     LP_EOT_MISS     receive side quiet without the far end's EOT
+0x1ED  13     LP_UP           lanes up at the end of an exit
+0x1EE  14     --              never fires
+0x1EF  15     --              never fires
+=====  =====  ==============  ==========================================================
 
 SLOTS_IN and FEC_SYM are weighted: a counter on one of their codes adds the count of the cycle
 (up to 5 and up to 8), any other code adds one per cycle it fires.
@@ -123,7 +154,9 @@ sideband singletons, 2 lane singletons 0x020-0x02B (transmit), 3 lane singletons
 (receive), 4 lane singletons 0x035-0x038 (training), 5 VC groups 0-5 (transmit side), 6 VC
 groups 6-9 (receive side), 7 lane groups HDR_ERR, EB_ERR, PRBS_ERR, BAD_BLK, INJ_BIT_FLIP,
 BIP_ERR, DESKEW_OVF, AM_BAD, 8 lane groups LOCK_GAINED and LOCK_LOST, 9 lane groups SKIP_INS and
-SKIP_DEL, 10 lane singletons 0x039-0x03C (FEC). The FEC groups FEC_HIST and FEC_SYM are in no
+SKIP_DEL, 10 lane singletons 0x039-0x03C (FEC); planned (low-power page): 11 the low-power
+group ``EVG_LP`` but LP_CYCLE (``TRG_LP``). The sideband wake singletons 0x013 and 0x014 fall in
+group 1 with the other sideband singletons. The FEC groups FEC_HIST and FEC_SYM are in no
 trace group: they are counted and can trigger the trace (code compare) but are never captured
 (the flit's corrected-symbol details follow from the counters; an entry's count field holds
 at most 7).
