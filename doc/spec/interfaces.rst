@@ -1113,3 +1113,132 @@ gys_regs (APB, core and lane)
   above 16 as 16, value 0 as 0x01); they load with the pulse and hold until the next one
   (reset: lane 0, byte 0, count 1, value 0x01).
 * Interrupt outputs are registered levels, high while their STATUS register is not zero.
+
+Low-power ports (planned, not built)
+------------------------------------
+
+The ports each unit gains for the low-power link state (Low-power link state page). They are
+specified, not yet in the RTL: the declarations above stay as the RTL has them until the state
+is built. Types named here are to be added to ``gys_pkg``: ``lp_state_e`` (3 bits),
+``lp_exit_e`` (3 bits), ``lp_ref_e`` (3 bits), ``lp_fields_t`` (slot 1 of a low-power flit),
+``lp_epoch_t`` (``LP_EPOCH_W`` = 8 bits), ``ckind_e`` values ``CK_LP_REQ`` = 6, ``CK_LP_ACC``
+= 7, ``CK_LP_REF`` = 8, ``ltx_mode_e`` value ``LTX_EOT`` = 5, ``btype_e`` value ``BT_EOT`` =
+8'hFF with ``EOT_PATTERN`` and ``eot_blk_t``, ``retrain_cause_e`` value ``RC_LP_EXIT`` = 14.
+Levels that cross a domain pass a ``gys_sync`` at the receiving unit's boundary in the top
+level; pulses a ``gys_pulse_sync``; the epoch a ``gys_bus_sync``.
+
+==============  ==========================  ===  ======  ============================================
+Unit            Port                        Dir  Domain  Meaning
+==============  ==========================  ===  ======  ============================================
+gys_train       ``i_lp_cfg``                in   lane    ``LP_CTRL``: ``en``, ``idle_en`` (levels)
+gys_train       ``i_lp_enter``              in   lane    software entry command (pulse)
+gys_train       ``i_lp_exit``               in   lane    software exit command (pulse)
+gys_train       ``i_lp_idle_req``           in   lane    the idle timer asks for the state (level,
+                                                         gys_tx_qos ``o_lp_idle_req`` synchronized)
+gys_train       ``i_lp_core_idle``          in   lane    grants stopped, no grant pending, packer
+                                                         empty (level, synchronized)
+gys_train       ``i_lp_msg_pending``        in   lane    traffic queued: gys_tx_qos
+                                                         ``o_ingress_busy`` synchronized
+gys_train       ``i_tx_idle``               in   lane    gys_replay ``o_tx_idle``
+gys_train       ``i_rx_lp_valid``,          in   lane    a good low-power flit received: its kind
+                ``i_rx_lp_kind``,                        (``ckind_e``) and ``lp_fields_t``
+                ``i_rx_lp_fields``
+gys_train       ``i_lp_flit_sent``          in   lane    gys_replay started the low-power flit
+                                                         asked for (pulse)
+gys_train       ``i_tx_eot_sent``           in   lane    gys_mlane sent the EOT blocks (pulse)
+gys_train       ``i_rx_eot``                in   lane    gys_mlane saw a good EOT at the aligned pop
+                                                         (pulse)
+gys_train       ``i_sb_wake_valid``,        in   lane    a sideband wake packet and its epoch (pulse
+                ``i_sb_wake_epoch``                      with a held value)
+gys_train       ``o_lp_flit_valid``,        out  lane    a low-power flit to send (level until
+                ``o_lp_flit_kind``,                      ``i_lp_flit_sent``), its kind and fields
+                ``o_lp_flit_fields``
+gys_train       ``o_lp_hold``               out  lane    stop granting (to gys_tx_qos, synchronized)
+gys_train       ``o_lp_flush``              out  lane    close the open flit now (to gys_flit_pack,
+                                                         synchronized)
+gys_train       ``o_lp_quiet``              out  lane    in S_LP_EOT after the framer stopped, in
+                                                         S_LP_IDLE and in the exit (to gys_credit,
+                                                         synchronized: credit timer held)
+gys_train       ``o_lp_active``             out  lane    LP state ACTIVE with the lanes up (to
+                                                         gys_tx_qos, synchronized: the idle timer
+                                                         may run)
+gys_train       ``o_tx_elec_idle``          out  lane    per physical lane (``NUM_LANES+1``):
+                                                         electrical idle asked (to gys_pcs)
+gys_train       ``o_tx_clk_en``             out  lane    enable of the transmit clock gates
+                                                         (register, reset 1)
+gys_train       ``o_rx_eot_en``             out  lane    EOT is recognized (to gys_mlane)
+gys_train       ``o_lp_rx_quiet``           out  lane    per physical lane: its receive events are
+                                                         masked (top level, ``evt_lane_t``)
+gys_train       ``o_sb_wake_req``,          out  lane    ask gys_sb for a wake packet (pulse) with
+                ``o_sb_wake_epoch``                      the stay's epoch (held)
+gys_train       ``o_lp_state``,             out  lane    status: ``lp_state_e``, ``lp_exit_e`` of the
+                ``o_lp_last_exit``,                      last exit, ``lp_ref_e`` of the last refusal
+                ``o_lp_last_refusal``,                   and whether the far end gave it, the cause
+                ``o_lp_refusal_far``,                    of the last entry, the epoch
+                ``o_lp_last_entry``,
+                ``o_lp_epoch``
+gys_train       ``o_lp_exit_valid``,        out  lane    exit time sample at lanes up after an exit
+                ``o_lp_exit_time``                       (pulse, 16 bits, lane cycles, saturating)
+gys_train       ``o_evt_lp``                out  lane    16 single-cycle pulses, group ``EVG_LP``
+                                                         index *k*
+gys_replay      ``i_lp_flit_valid``,        in   lane    a low-power flit to send, after CK_INIT and
+                ``i_lp_flit_kind``,                      before ACK and credit flits
+                ``i_lp_flit_fields``
+gys_replay      ``o_lp_flit_sent``          out  lane    it started (pulse, one cycle after the
+                                                         decision)
+gys_replay      ``o_tx_idle``               out  lane    no body offered or in the pipeline or stage,
+                                                         nothing outstanding, no replay, no NACK
+                                                         pending (registered)
+gys_replay      ``i_tx_clk_en``,            in   lane    clock gate of the send path (prep, tx,
+                ``i_test_en``                            replay RAM)
+gys_rx_check    ``o_rx_lp_valid``,          out  lane    a good CK_LP_REQ, CK_LP_ACC or CK_LP_REF
+                ``o_rx_lp_kind``,                        received (pulse, with the decision) and its
+                ``o_rx_lp_fields``                       slot 1; malformed ones are bad control
+                                                         flits
+gys_mlane       ``i_rx_eot_en``             in   lane    recognize EOT (otherwise a bad control
+                                                         block)
+gys_mlane       ``o_tx_eot_sent``           out  lane    the EOT blocks of ``LTX_EOT`` left (pulse)
+gys_mlane       ``o_rx_eot``                out  lane    good EOT at the aligned pop (pulse); the
+                                                         deskew stops, no alignment-loss event
+gys_mlane       ``i_tx_clk_en``,            in   lane    clock gate of the transmit side
+                ``i_test_en``
+gys_fec         ``i_tx_clk_en``,            in   lane    clock gate of the encoder
+                ``i_test_en``
+gys_pcs         ``i_tx_elec_idle``          in   lane    electrical idle asked for this lane
+gys_pcs         ``o_phy_tx_elec_idle``      out  lane    to the PHY, registered with
+                                                         ``o_phy_tx_data`` (1 lane cycle)
+gys_pcs         ``i_tx_clk_en``,            in   lane    clock gate of the transmit side
+                ``i_test_en``
+gys_tx_qos      ``i_lp_hold``               in   core    grant nothing new (level)
+gys_tx_qos      ``i_lp_active``             in   core    the idle timer may run (level)
+gys_tx_qos      ``i_lp_idle_en``            in   core    ``LP_CTRL.EN`` and ``IDLE_EN`` (level)
+gys_tx_qos      ``i_link_tx_idle``          in   core    gys_replay ``o_tx_idle`` synchronized
+gys_tx_qos      ``i_pack_empty``            in   core    gys_flit_pack ``o_empty``
+gys_tx_qos      ``o_ingress_busy``          out  core    a beat in any ingress queue (registered)
+gys_tx_qos      ``o_grant_idle``            out  core    no grant pending on the message ports
+gys_tx_qos      ``o_lp_idle_req``           out  core    the idle timer reached ``lp_idle_cycles``
+                                                         (level until the condition breaks)
+gys_flit_pack   ``i_lp_flush``              in   core    close the open flit as soon as no message
+                                                         is in the stages
+gys_flit_pack   ``o_empty``                 out  core    no message, open flit or unsent row
+gys_credit      ``i_lp_quiet``              in   core    hold the credit timer and the threshold
+                                                         request; counts unchanged
+gys_sb          ``i_lp_wake_req``,          in   core    send a wake packet (type LP_WAKE) with the
+                ``i_lp_wake_epoch``                      epoch; dropped while the sideband is down
+gys_sb          ``o_lp_wake_valid``,        out  core    a wake packet received (pulse) and its
+                ``o_lp_wake_epoch``                      epoch
+gys_dbg         ``i_lp_exit_valid``,        in   lane    exit time samples: ``LP_EXIT_TIME`` last
+                ``i_lp_exit_time``                       and largest
+gys_regs        ``o_lp_cfg``                out  lane    ``LP_CTRL`` (levels), also crossed to core
+                                                         for gys_tx_qos
+gys_regs        ``o_lp_enter``,             out  lane    ``CMD.LP_ENTER``, ``CMD.LP_EXIT`` (pulses)
+                ``o_lp_exit``
+==============  ==========================  ===  ======  ============================================
+
+Type and field changes: ``gys_pkg::qos_cfg_t`` gains ``lp_idle_cycles`` (24 bits,
+``LP_IDLE_TIMER``); ``gys_reg_pkg::lane_status_t`` gains the LP status fields of gys_train;
+``gys_reg_pkg::irq_vec_t`` gains link cause 8 (``IRQ_LINK_W`` = 9; the sideband EVENT payload,
+38 bits, holds the 33 bits); ``gys_sb_pkg::sb_evt_t`` gains ``wake_tx`` and ``wake_rx``;
+``gys_evt_pkg::evt_lane_t`` gains ``lp`` (16 bits, group ``EVG_LP``) and ``evt_core_t``
+``sb_wake_tx`` and ``sb_wake_rx``. The top level (``gys_c2c``) gains ``o_phy_tx_elec_idle`` per
+physical lane and ``i_test_en`` (integration page).
