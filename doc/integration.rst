@@ -47,6 +47,25 @@ transmit data and sync header in ``i_clk_lane``; receive data and sync header wi
 valid and signal detect in the lane's recovered clock. The receive words need not be aligned to
 block boundaries. Bit 0 of the header is sent first.
 
+Planned with the low-power link state (Low-power link state page; specified, not built):
+
+* ``o_phy_tx_elec_idle[p]`` per physical lane, in ``i_clk_lane``, registered in the same stage
+  as ``o_phy_tx_data[p]`` and ``o_phy_tx_hdr[p]``: high asks the PHY to put lane *p*'s
+  transmitter into electrical idle from the word of that cycle on; the words given while it is
+  high are ignored. It is low outside the low-power state (and in every link reset).
+* While electrical idle the PHY keeps ``i_phy_tx_ready[p]`` high (a drop is a transmit-ready
+  drop: link reset and sticky flag, as in any state), keeps ``i_phy_rx_clk[p]`` running on its
+  reference, and reports ``i_phy_sig_det[p]`` low while no signal arrives; the far end's wake
+  is seen as signal detect rising.
+* After ``o_phy_tx_elec_idle[p]`` falls the PHY drives a signal again after its wake time; the
+  block needs no report of it (the training waits for block lock). The exit time the block
+  reaches depends on it (about twice the wake time plus the retrain, Low-power link state page,
+  targets).
+* ``i_test_en`` (planned top-level input, asynchronous, static in functional use): scan enable
+  of the lane-domain transmit clock gates (``gys_clk_gate``, ``i_test_en``); tie low in
+  functional use. The chip build's clock-gate cell replaces the behavioural model as for the
+  other wrappers; the gated clocks are generated clocks of ``i_clk_lane`` for the SDC.
+
 Sideband pins
 -------------
 
