@@ -420,6 +420,103 @@ line (TESTCHIP, the same expected messages), to be appended to ``dv/planted/bugs
 the runs (the planted runner's run is "<CONFIG> 1 +test=<test>", so the test sets its modes
 itself).
 
+Top-level low-power tests (planned, not run)
+--------------------------------------------
+
+The low-power link state (Low-power link state page) is specified and not built; none of these
+tests exists yet and none has run. They are planned as twelve tests in ``dv/env/tests``
+(``c2c_test_lp_*``), each once per configuration in ``make test`` (seed 1) and on seeds 2 and 3
+of each configuration in ``make regress``. Expected values come from the specification and the
+reference model, never from the design. Each test also runs every test's checks (every message
+once and in order, counts and data; credit balance; NACK and replay counts; the counter check
+with the low-power events).
+
+Environment to add:
+
+* Lane model (``c2c_lane_channel``, ``c2c_lane_if``): per physical lane the new
+  ``o_phy_tx_elec_idle`` input; a word sent while it is high, and every word for ``+lp_wake``
+  lane cycles after it falls (default 512, ``+lp_wake_skew`` spreads it per lane), reaches the
+  far receiver as no signal (signal detect and receive valid low; the receive clock keeps
+  running). It checks at every entry that each lane of the transmit map carries one good EOT in
+  the same block time at a flit boundary, after the end's last flit, and that electrical idle
+  follows within ``EOT_TAIL`` plus the PCS latency; that no data flit is sent from the EOT to
+  the exit's CK_RESYNC; and that the transmit ready stays high. Options: hold one lane dead
+  after a wake (``+lp_dead_lane``), hold signal detect low through a wake so that only the
+  sideband wakes the far end (``+lp_no_sig_det``), corrupt the next low-power flit of a given
+  kind (``+lp_drop=<req|acc|ref>``), cut the sideband for a window (the sideband agent's line
+  cut).
+* Reference model: knows the state. From the control flits and EOT blocks the lane model sees,
+  and the register writes the test makes, it follows each end's LP state and predicts the
+  entries, the refusals by reason, the withdrawals, the exits by cause, the epoch, the
+  ``LP_STATUS`` fields after each stay, the IRQ_LINK cause 8, and the message order and credit
+  balance across the stays (nothing lost or duplicated; the exit's CK_RESYNC carries the
+  cumulative counts). ``LP_CYCLE`` is checked against the lane model's idle intervals, within
+  the crossing and pipeline bound the page gives.
+* Registers: ``LP_CTRL``, ``LP_IDLE_TIMER`` (small values, 200 to 2,000 core cycles, so that a
+  run holds many stays), ``CMD.LP_ENTER`` and ``CMD.LP_EXIT`` through the APB agents.
+* Exit time: the environment measures from the exit cause (the register write, the message's
+  first beat, or the far end's wake) to lanes up at both ends and to the first message at the
+  far fabric, and prints it as ``MEASURED`` lines with ``LP_EXIT_TIME``.
+
+=======================  ==========================================  ================================
+Test                     Intent, stimulus, checks                    Targets and derivation
+=======================  ==========================================  ================================
+``lp_sw``                software entry and exit from each end: A    every stay predicted; exits SW
+                         enters and exits, A enters and B exits, B   at the commanding end and
+                         enters and a message at A ends it, B        FAR_SIG (or SB_WAKE) at the
+                         enters and a message at B ends it; idle     other; LP_STATUS, IRQ_LINK
+                         timer off                                   cause 8 at entry and exit
+``lp_idle``              idle-timer entry under bursty traffic:      entries only in gaps longer
+                         bursts on random VCs with gaps shorter and  than the timer plus the ACK
+                         longer than ``LP_IDLE_TIMER``, at both      round trip; exit MSG; at
+                         ends                                        least 10 stays per run
+``lp_random``            many entries and exits under random         nothing lost or duplicated;
+                         traffic, backpressure, random software      every counter exact but
+                         commands at both ends, idle timer on, 2     ``LP_CYCLE`` (bounded); at
+                         ppm bit errors per lane                     least 50 stays at SOCKET, 20
+                                                                     at TESTCHIP
+``lp_cross``             both ends request at once: software entry   both enter, no refusal, equal
+                         at A and B within 0 to 64 lane cycles       epochs after; the crossing
+                         (swept), and once with unequal epochs (a    case (REQ met in REQUEST) hit
+                         stay the requester withdrew from, its       at least once per run; the
+                         acceptance and EOT lost by ``+lp_drop``)    later epoch wins
+``lp_quiesce_msg``       a message arriving during quiesce: at the   withdraw TRAFFIC; exit MSG at
+                         requester before its request, at the        once after the entry; REF
+                         requester after its request, at the         TRAFFIC; no message lost or
+                         responder during its quiesce, at either     reordered
+                         end in the EOT phase
+``lp_refuse``            refusals: far end disabled (``EN`` 0),      REF DISABLED and TRAFFIC;
+                         far end with traffic queued; the            grants resume at once; the
+                         requester's idle timer then asks again      next idle request a full
+                                                                     period after the refusal
+``lp_lost_flit``         a lost request (resent, then answered),     resend after ``replay_timer``;
+                         four lost requests (withdraw), a lost       NO_ANSWER after four; the EOT
+                         acceptance (the EOT accepts), a lost        taken as acceptance; no
+                         refusal (resent, decided again)             deadlock
+``lp_lane_fail``         a lane fails during the exit (stays dead    the spare substitutes at
+                         after the wake)                             SOCKET x8 and TESTCHIP x2; exit
+                                                                     within 2W + 8192 lane cycles
+``lp_sb_down``           the sideband down in the state (line cut    no wake packet sent while
+                         before the exit, restored after)            down; exit FAR_SIG; the
+                                                                     sideband resyncs by itself
+``lp_sb_wake``           exit by the sideband wake packet only       exit SB_WAKE at the far end;
+                         (``+lp_no_sig_det``), and a stale wake      a stale packet ignored
+                         packet (previous epoch) replayed
+``lp_retrain``           a retrain request during quiesce:           withdraw RETRAIN, one retrain,
+                         ``CMD.SW_RETRAIN``, a replay-limit retrain  grants resume; software retrain
+                         and a lane lock loss, in QUIESCE, REQUEST   in the EOT phase exits SW
+                         and RESPOND; software retrain in the EOT
+                         phase
+``lp_exit_time``         idle link, software exit at A, default      at most 2W + 1,024 lane cycles
+                         ``lp_wake``, channel L = 25 and 50 lane     at SOCKET x8, L up to 50
+                         cycles; exit time to lanes up and to the    (MEASURED, stated in the README
+                         first message at the far fabric             and the page once run)
+=======================  ==========================================  ================================
+
+Cover (planned): each LP state at each end; every transition of the page's table; each exit
+cause; each refusal and withdrawal reason; the crossing of two requests; an exit cause latched
+in the EOT phase; a quiet receive side by EOT and by the backstop.
+
 Top-level cover points
 ----------------------
 
@@ -844,6 +941,9 @@ Gate level).
 
 Not run yet
 -----------
+
+The low-power tests above are planned only: the state is specified (Low-power link state page)
+and not built, and none of its tests, environment changes or cover points exists.
 
 ``make regress`` has not been run whole since the run sets were split (its lines that were in
 the earlier per-landing set passed there; the new seeds 7 and 8 passed at TESTCHIP, not yet at

@@ -46,7 +46,9 @@ Terms
   (``o_outstanding`` = 0, no replay in progress or pending, no NACK pending). See Quiesce.
 * *LP epoch*: an 8-bit count (``LP_EPOCH_W``) of entries, kept by both ends alike, carried in
   every low-power flit and wake packet; it names one stay in the state, so that a late answer
-  or wake packet of an earlier stay is recognized and ignored.
+  or wake packet of an earlier stay is recognized and ignored. ``E``, this end's epoch, clears
+  at every link reset and at ``i_far_reset`` (so both ends start from zero together), and takes
+  the stay's epoch when the end reaches ENTER; a request proposes ``E + 1``.
 
 States and transitions
 ----------------------
