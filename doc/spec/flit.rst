@@ -62,7 +62,9 @@ Field           Flit bits    Meaning
 ==============  ===========  ==============================================================
 TYPE            3:0          0
 KIND            7:4          ``ckind_e``: 0 null idle, 1 ACK, 2 NACK, 3 credit, 4 link init,
-                             5 resync; other codes make a bad control flit
+                             5 resync; other codes make a bad control flit (6 to 8
+                             are reserved for the low-power flits of the Low-power
+                             link state page, specified, not built)
 reserved        14:8         zero
 ACK             24:15        as in a data flit (zero in the null idle flit)
 reserved        95:25        zero

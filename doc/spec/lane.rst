@@ -49,6 +49,11 @@ TS1F          0x33   as TS1, from an end that offers FEC (FEC page, FEC mode in 
 TS2F          0x78   as TS2, from an end that offers FEC
 ============  =====  ==========================================================================
 
+Type 0xFF is reserved for the end-of-transmission block (EOT) of the Low-power link state page
+(specified, not built; until then it is an unknown type): with it the types and their
+complements fill all sixteen words of a code of distance four, so no further type can keep the
+rule below.
+
 An end sends TS1F and TS2F in place of TS1 and TS2, on every lane, while it offers FEC (its
 ``FEC_CTRL.REQ`` at its last link reset); a receiver takes TS1F as a TS1 and TS2F as a TS2 and
 notes the offer. Every TS code is at least four bits from every other control block type and

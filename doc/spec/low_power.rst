@@ -404,8 +404,9 @@ Code   Cause       Condition (this end)
                    ``CMD.CLEAR_FAILED``
 3      FAR_SIG     the far end woke: the synchronized signal detect of a receive lane in use,
                    seen low since S_LP_IDLE was entered, high for ``SIG_WAKE_CYCLES`` = 16
-                   consecutive lane cycles; or, in S_LP_EOT, a good TS1 on a receive lane in
-                   use
+                   consecutive lane cycles; or a good TS1 on a receive lane in use (S_LP_EOT
+                   or S_LP_IDLE: the far end may have woken before this end saw its signal
+                   go low; gys_mlane decodes TS on every lane whatever the alignment)
 4      SB_WAKE     a sideband wake packet with the current epoch
 5      LINK_RESET  the stay ended by a link reset (not an exit: the link trains from reset)
 =====  ==========  ===========================================================================

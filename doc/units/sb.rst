@@ -117,7 +117,8 @@ WR_REQ        11      yes   [3:0] tag, [16:4] word address, [20:17] byte enables
 WR_DATA       12      yes   [3:0] tag, [35:4] write data; follows its WR_REQ
 RD_RSP        13      yes   [3:0] tag, [4] err, [36:5] read data (zero with err)
 WR_ACK        14      yes   [3:0] tag, [4] err
-(reserved)    15      yes   acknowledged, otherwise ignored
+(reserved)    15      yes   acknowledged, otherwise ignored (planned: LP_WAKE, [7:0] LP
+                            epoch; Low-power link state page, not built)
 ============  ======  ====  ===============================================================
 
 Unused payload bits are sent as zero and ignored. A write takes two packets because address,

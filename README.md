@@ -370,8 +370,10 @@ Missed targets, open items and features not built:
   store-and-forward), the top-level tests and targets. The rx_path bench's cut-through tests
   (`ct_*`, in `dv/unit/rx_path/runs.ct`, kept out of the runs) fail against today's buffer at
   their first flit.
-- Not built, next release: the low-power link state with its quiesce handshake, bonding of two
-  links into x16, the 128-bit-per-lane PHY interface.
+- Low-power link state with its quiesce handshake (next release): specified
+  (`doc/spec/low_power.rst`, with the planned register fields, events, ports and tests), not
+  built; nothing of it is in the RTL or the environment, and none of its tests has run.
+- Not built, next release: bonding of two links into x16, the 128-bit-per-lane PHY interface.
 
 Design weaknesses:
 
