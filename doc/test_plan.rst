@@ -458,9 +458,9 @@ Environment to add:
   first beat, or the far end's wake) to lanes up at both ends and to the first message at the
   far fabric, and prints it as ``MEASURED`` lines with ``LP_EXIT_TIME``.
 
-=======================  ==========================================  ================================
+=======================  ==========================================  ===============================
 Test                     Intent, stimulus, checks                    Targets and derivation
-=======================  ==========================================  ================================
+=======================  ==========================================  ===============================
 ``lp_sw``                software entry and exit from each end: A    every stay predicted; exits SW
                          enters and exits, A enters and B exits, B   at the commanding end and
                          enters and a message at A ends it, B        FAR_SIG (or SB_WAKE) at the
@@ -511,7 +511,7 @@ Test                     Intent, stimulus, checks                    Targets and
                          ``lp_wake``, channel L = 25 and 50 lane     at SOCKET x8, L up to 50
                          cycles; exit time to lanes up and to the    (MEASURED, stated in the README
                          first message at the far fabric             and the page once run)
-=======================  ==========================================  ================================
+=======================  ==========================================  ===============================
 
 Cover (planned): each LP state at each end; every transition of the page's table; each exit
 cause; each refusal and withdrawal reason; the crossing of two requests; an exit cause latched

@@ -1127,9 +1127,9 @@ is built. Types named here are to be added to ``gys_pkg``: ``lp_state_e`` (3 bit
 Levels that cross a domain pass a ``gys_sync`` at the receiving unit's boundary in the top
 level; pulses a ``gys_pulse_sync``; the epoch a ``gys_bus_sync``.
 
-==============  ==========================  ===  ======  ============================================
+==============  ==========================  ===  ======  ===========================================
 Unit            Port                        Dir  Domain  Meaning
-==============  ==========================  ===  ======  ============================================
+==============  ==========================  ===  ======  ===========================================
 gys_train       ``i_lp_cfg``                in   lane    ``LP_CTRL``: ``en``, ``idle_en`` (levels)
 gys_train       ``i_lp_enter``              in   lane    software entry command (pulse)
 gys_train       ``i_lp_exit``               in   lane    software exit command (pulse)
@@ -1171,10 +1171,10 @@ gys_train       ``o_lp_rx_quiet``           out  lane    per physical lane: its 
                                                          masked (top level, ``evt_lane_t``)
 gys_train       ``o_sb_wake_req``,          out  lane    ask gys_sb for a wake packet (pulse) with
                 ``o_sb_wake_epoch``                      the stay's epoch (held)
-gys_train       ``o_lp_state``,             out  lane    status: ``lp_state_e``, ``lp_exit_e`` of the
-                ``o_lp_last_exit``,                      last exit, ``lp_ref_e`` of the last refusal
-                ``o_lp_last_refusal``,                   and whether the far end gave it, the cause
-                ``o_lp_refusal_far``,                    of the last entry, the epoch
+gys_train       ``o_lp_state``,             out  lane    status: ``lp_state_e``, ``lp_exit_e`` of
+                ``o_lp_last_exit``,                      the last exit, ``lp_ref_e`` of the last
+                ``o_lp_last_refusal``,                   refusal and whether the far end gave it,
+                ``o_lp_refusal_far``,                    the cause of the last entry, the epoch
                 ``o_lp_last_entry``,
                 ``o_lp_epoch``
 gys_train       ``o_lp_exit_valid``,        out  lane    exit time sample at lanes up after an exit
@@ -1186,9 +1186,9 @@ gys_replay      ``i_lp_flit_valid``,        in   lane    a low-power flit to sen
                 ``i_lp_flit_fields``
 gys_replay      ``o_lp_flit_sent``          out  lane    it started (pulse, one cycle after the
                                                          decision)
-gys_replay      ``o_tx_idle``               out  lane    no body offered or in the pipeline or stage,
-                                                         nothing outstanding, no replay, no NACK
-                                                         pending (registered)
+gys_replay      ``o_tx_idle``               out  lane    no body offered, in the pipeline or in the
+                                                         stage, nothing outstanding, no replay, no
+                                                         NACK pending (registered)
 gys_replay      ``i_tx_clk_en``,            in   lane    clock gate of the send path (prep, tx,
                 ``i_test_en``                            replay RAM)
 gys_rx_check    ``o_rx_lp_valid``,          out  lane    a good CK_LP_REQ, CK_LP_ACC or CK_LP_REF
@@ -1233,7 +1233,7 @@ gys_regs        ``o_lp_cfg``                out  lane    ``LP_CTRL`` (levels), a
                                                          for gys_tx_qos
 gys_regs        ``o_lp_enter``,             out  lane    ``CMD.LP_ENTER``, ``CMD.LP_EXIT`` (pulses)
                 ``o_lp_exit``
-==============  ==========================  ===  ======  ============================================
+==============  ==========================  ===  ======  ===========================================
 
 Type and field changes: ``gys_pkg::qos_cfg_t`` gains ``lp_idle_cycles`` (24 bits,
 ``LP_IDLE_TIMER``); ``gys_reg_pkg::lane_status_t`` gains the LP status fields of gys_train;
