@@ -335,9 +335,10 @@ The state
 ---------
 
 Transmit idle (this end, S_LP_EOT): ``EOT_TAIL`` lane cycles after the EOT, ``o_tx_elec_idle``
-rises on every physical lane; ``PCS_TX_LAT`` + 1 = 2 lane cycles later (the level has reached
-``o_phy_tx_elec_idle`` through gys_pcs's transmit register) ``o_tx_clk_en`` falls and the
-transmit clocks stop (section Clock gates). That cycle is *transmit idle*.
+rises on every physical lane; 2 lane cycles later (the level has passed gys_pcs's transmit
+register, whose latency is 1 lane cycle on the gys_pcs unit page, and reached
+``o_phy_tx_elec_idle``) ``o_tx_clk_en`` falls and the transmit clocks stop (section Clock
+gates). That cycle is *transmit idle*.
 
 Receive side in the state (this end, from the cycle it is *quiet* until the exit's training):
 
