@@ -588,7 +588,9 @@ LP_WAKE       15      yes   [7:0] the sender's LP epoch of the stay it ends
 Registers
 ---------
 
-Register page (registers; offsets free in today's map):
+Fields on the register page (planned). The offsets 0x002C (GEN), 0x01C8 (TUNE), 0x042C
+(STATUS) and 0x1800 (DBG) are unused in today's map (the register page and ``gys_reg_pkg``
+name none of them), and so are bits 3:2 of ``CMD`` and cause 8 of ``IRQ_LINK``:
 
 * ``LP_CTRL`` (0x002C, GEN block, RW, reset 0): [0] ``EN`` (this end may request the state and
   accepts the far end's requests; clearing it in the state exits with SW), [1] ``IDLE_EN`` (the
