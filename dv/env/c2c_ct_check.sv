@@ -119,10 +119,16 @@ class c2c_ct_check;
     return real'(FLIT_MAX_LANE + chan + 1 + RX_PATH_LANE) * LANE_PERIOD_PS;
   endfunction
 
-  // A fault the lane model cannot place in a flit in direction d between t0 and t1.
+  // A fault the lane model cannot place in a flit between t0 and t1, in direction d or in the
+  // other one: a fault that retrains the link (a dying lane, a lost alignment) takes the lanes
+  // of both directions down, and a flit cut short by the lanes going down gets the verdict 0
+  // (cut-through page, slot stream), so the open flit of the direction without the fault may
+  // roll back as well.
   function bit untracked_in(int unsigned d, realtime t0, realtime t1);
-    foreach (unt_t0[d][i]) begin
-      if ((unt_t1[d][i] >= t0) && (unt_t0[d][i] <= t1)) return 1;
+    for (int k = 0; k < 2; k++) begin
+      foreach (unt_t0[k][i]) begin
+        if ((unt_t1[k][i] >= t0) && (unt_t0[k][i] <= t1)) return 1;
+      end
     end
     return 0;
   endfunction
