@@ -317,12 +317,16 @@ Missed targets, open items and features not built:
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
 - `make synth` at SOCKET misses on the RTL with the FEC mode (first attempt): core WNS -43.7 ps,
   TNS -6,626.1 ps at the slow corner before placement, all on the packer's placement path from
-  the fill register through the slot arithmetic, the slot sources and the fanout of the 512-bit
-  slot selects into the prefix slots (`gys_flit_pack_place` to `pre_r`); the 14-slot mode put
-  a select of two constants in front of each position's compares with the fill. The RTL before
-  the FEC mode met it with TNS 0 (core +201.3 ps). Not fixed yet; the flow's synthesis step took
-  2 h 0 min on the shared machine. TESTCHIP was synthesized with the FEC mode for `make gl`; its
-  timing was not reported.
+  the fill register through the slot arithmetic and the fanout of the 512-bit slot selects into
+  the prefix slots (`gys_flit_pack_place` to `pre_r`). Second attempt, in the RTL now: each
+  position's write enable, source and slot code come from two registered sums and a constant
+  region end, the FEC mode selected after the compares with constants (unit page, Per-position
+  writes); `gys_flit_pack` alone at SOCKET parameters (flow synthesis, slow corner, unit SDC)
+  went from +317.2 to +657.2 ps on its worst register-to-register path (fill to `pre_r`,
+  41 to 32 cells) and +322.9 to +692.6 ps from the fill to the flit buffers, for 17.6 % more
+  area (8,728.0 to 10,266.1 um2). The unit alone did not show the block's miss, and the block
+  has not been synthesized again (the flow's synthesis step took 2 h 0 min on the shared
+  machine), so the miss stands until `make synth` shows otherwise.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
   and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
   registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
@@ -371,16 +375,21 @@ Missed targets, open items and features not built:
   general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
   attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
   width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout), and
-  the packer's timing with the 14-slot mode (`make synth`, above).
-- Cut-through receive with late poison (next release): in progress. Built: its specification
-  page, the receive check's cut-through slot stream (tentative entries as rows arrive, the verdict
-  entry, the flit toggle; `link` ct at both configurations) and the interfaces (entry control,
-  receive mode, the commit-width slot counts to gys_credit). Not built: the receive buffer's
-  tentative slots, rollback, abort beat and redelivery (gys_rx_buf takes every entry as
-  committed), the register field and the wiring at the top level (the mode is tied to
-  store-and-forward), the top-level tests and targets. The rx_path bench's cut-through tests
-  (`ct_*`, in `dv/unit/rx_path/runs.ct`, kept out of the runs) fail against today's buffer at
-  their first flit.
+  the packer's timing with the 14-slot mode (`make synth`, above). A known failure (design
+  fault, `dv/known_failures`): SOCKET `am_biterr_fec` stops when end B sends a data flit whose
+  FEC parity bytes are zero, after the alignment loss of the fourth failed AM check in a row
+  (the link retrains in FEC mode); the far end's decoder then sees an uncorrectable or
+  miscorrected flit, which its CRC-32 rejects (NACK and replay). The same symptom was seen at
+  TESTCHIP after repeated alignment-loss retrains on the design before the damaged-AM change;
+  the TESTCHIP run of the test passes. Cause not found yet.
+- Cut-through receive with late poison (next release): built (features above), with the
+  `rx_path` bench's cut-through tests and fourteen top-level `ct_*` tests at both
+  configurations. Open: the planted double-replay bug in cut-through (`dv/planted/bugs.ct.tsv`,
+  kept out of `bugs.tsv`) stops on the design assertion `a_l2c_never_full` (gys_c2c) instead of
+  the scoreboard's message: with a duplicate every other flit, back-to-back rollbacks fill the
+  lane-to-core FIFO, which the specification sizes never to fill (an overflow loses the entry;
+  the cut-through page gives its flit the verdict 0); not analysed yet. Only the `ct_*` tests run
+  in cut-through, not the whole top-level suite; cut-through with FEC on is not tested.
 - Low-power link state with its quiesce handshake (next release): specified
   (`doc/spec/low_power.rst`, with the planned register fields, events, ports and tests), not
   built; nothing of it is in the RTL or the environment, and none of its tests has run.
