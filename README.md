@@ -397,6 +397,13 @@ Missed targets, open items and features not built:
 
 Design weaknesses:
 
+- Receive latency: the damaged-AM test is a 40-bit mismatch count, so the receive
+  classification gained a register stage on every lane (one lane cycle): the lane path is at 15
+  lane cycles, its budget with no margin (`lane` latency), and the receive front end through
+  deskew at about 13.7 core cycles at the worst phase, above its 12-cycle share of the latency
+  budget (architecture page); the idle-latency target still holds (57.7 core cycles worst, A to
+  B, SOCKET `c2c` latency, against 60). The counter check's in-flight allowance uses 14 core
+  cycles for that stage.
 - Lane-state generation: 8 bits, stepping once at most between two TS or repair requests an
   end sends, so no run of clears, link resets or returns between two of its TS can hide a
   change (`gen_clears`). A change still hides after 256 steps (or a multiple) of the far end
@@ -520,6 +527,11 @@ Verification gaps:
   death); the timed codes (lane models, reference model) within windows of tens of core
   cycles, not cycle-exact, since the bench does not model the pipelines between the channel and
   the events.
+- Line and branch coverage comes from every unit bench at both configurations and the
+  top-level bench at TESTCHIP; the SOCKET top-level bench is built without `--coverage-line`
+  (its covergroups stay), which takes a third off its C++ and 7 % off its runs
+  (`dv/top/c2c/vflags`). A line that only the SOCKET top-level runs reach is therefore not
+  counted as covered.
 - Coverage: the reachable lines and branches not hit (`build/cov/uncovered`) are the saturation
   of wide counters and timers, a few protocol-error paths and deskew, credit-borrow and
   replay-end corner cases; no test was added for them.
