@@ -17,8 +17,10 @@ module gys_fec #(
     // Clock and reset (lane clock, link reset)
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
-    // Mode (agreed in training, stable while the link is up) and widths
+    // Mode (agreed in training, stable while the link is up), transmit lanes up (low: the
+    // framer dropped its flit, the encoder is emptied) and widths
     input  logic                                              i_mode,
+    input  logic                                              i_tx_up,
     input  gys_pkg::width_e                                   i_tx_width,
     input  gys_pkg::width_e                                   i_rx_width,
     // Transmit rows in (framer form, from gys_replay)
@@ -104,6 +106,7 @@ module gys_fec #(
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_mode     (i_mode),
+      .i_flush    (!i_tx_up),
       .i_width    (i_tx_width),
       .i_valid    (i_tx_valid),
       .o_ready    (o_tx_ready),

@@ -22,8 +22,9 @@ module gys_fec_enc #(
     // Clock and reset (link reset)
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    // Mode and transmit width
+    // Mode, flush (the framer dropped its flit: buffer emptied, flit closed), transmit width
     input  logic                        i_mode,
+    input  logic                        i_flush,
     input  gys_pkg::width_e             i_width,
     // Rows in (framer form, from gys_replay)
     input  logic                        i_valid,
@@ -139,8 +140,14 @@ module gys_fec_enc #(
   // ---------------------------------------------------------------------------------------
   // Input row index and handshake
   // ---------------------------------------------------------------------------------------
-  assign o_ready = i_mode ? (cnt_r != CNT_FULL) : i_ready;
-  assign take = i_mode && i_valid && (cnt_r != CNT_FULL);
+  // A flush (the transmit lanes leave the flit grid: the framer drops the flit it was
+  // sending) empties the buffer and closes the open flit as the mode-off pass does, so no row
+  // of a cut flit, nor the row in hand, is left for the next data session.
+  logic run;
+
+  assign run = i_mode && !i_flush;
+  assign o_ready = i_mode ? (!i_flush && (cnt_r != CNT_FULL)) : i_ready;
+  assign take = run && i_valid && (cnt_r != CNT_FULL);
   assign in_idx = i_first ? '0 : idx_r;
   assign in_last = (in_idx == IDX_LAST);
   assign crc_in = i_row[ROW_W-8*FEC_CRC_BYTES+:8*FEC_CRC_BYTES];
@@ -148,7 +155,7 @@ module gys_fec_enc #(
   always_comb begin
     idx_nxt  = idx_r;
     open_nxt = open_r;
-    if (!i_mode) begin
+    if (!run) begin
       idx_nxt  = '0;
       open_nxt = 1'b0;
     end else if (take) begin
@@ -309,7 +316,7 @@ module gys_fec_enc #(
     if (o_inj_done) begin
       inj_busy_nxt = 1'b0;
     end
-    if (!i_mode) begin
+    if (!run) begin
       inj_act_nxt  = 1'b0;
       inj_busy_nxt = 1'b0;
       inj_arm_nxt  = inj_arm_r || inj_busy_r || (i_inj_req && !inj_pend);
@@ -328,7 +335,7 @@ module gys_fec_enc #(
   // ---------------------------------------------------------------------------------------
   // Buffer pointers
   // ---------------------------------------------------------------------------------------
-  assign pop = i_mode && (cnt_r != '0) && ent_done_r[rd_ptr_r] && i_ready;
+  assign pop = run && (cnt_r != '0) && ent_done_r[rd_ptr_r] && i_ready;
   assign prv_ptr = (wr_ptr_r == '0) ? PTR_LAST : wr_ptr_r - ptr_t'(1);
 
   always_comb begin
@@ -342,7 +349,7 @@ module gys_fec_enc #(
       rd_ptr_nxt = (rd_ptr_r == PTR_LAST) ? '0 : rd_ptr_r + ptr_t'(1);
     end
     cnt_nxt = cnt_r + cnt_t'(take) - cnt_t'(pop);
-    if (!i_mode) begin
+    if (!run) begin
       wr_ptr_nxt = '0;
       rd_ptr_nxt = '0;
       cnt_nxt = '0;
@@ -409,7 +416,7 @@ module gys_fec_enc #(
     end
   end
 
-  assign o_valid = i_mode ? ((cnt_r != '0) && ent_done_r[rd_ptr_r]) : i_valid;
+  assign o_valid = i_mode ? (!i_flush && (cnt_r != '0) && ent_done_r[rd_ptr_r]) : i_valid;
   assign o_row = i_mode ? (ent_row_r[rd_ptr_r] ^ out_xor) : i_row;
   assign o_first = i_mode ? ent_first_r[rd_ptr_r] : i_first;
   assign o_last = i_mode ? ent_last_r[rd_ptr_r] : i_last;
@@ -426,12 +433,12 @@ module gys_fec_enc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && open_r |-> !i_first)
   else $error("gys_fec_enc: first row inside an open flit");
 
-  // Valid and ready: an offered row stays until taken.
+  // Valid and ready: an offered row stays until taken (or flushed).
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mode && o_valid && !i_ready |=> $stable(
+      i_mode && o_valid && !i_ready |=> i_flush || ($stable(
       o_row
-  ) && o_valid)
+  ) && o_valid))
   else $error("gys_fec_enc: offered row changed before it was taken");
 
   // The mode changes only with no flit inside.

@@ -229,6 +229,7 @@ module gys_c2c #(
   logic [ROW_W-1:0] rx_row_data;
   logic rx_row_first;
   logic lanes_up;
+  logic tx_up;
   logic retrain;
   logic retrain_req;
   logic init_done;
@@ -425,6 +426,7 @@ module gys_c2c #(
       .i_rx_row_data     (rx_row_data),
       .i_rx_row_first    (rx_row_first),
       .i_lanes_up        (lanes_up),
+      .i_tx_up           (tx_up),
       .i_tx_width        (tx_width),
       .i_rx_width        (rx_width),
       .i_rx_map          (rx_map),
@@ -477,6 +479,7 @@ module gys_c2c #(
       .i_fail_report_ready   (fail_report_ready),
       .o_link_rst_n          (train_link_rst_n),
       .o_lanes_up            (lanes_up),
+      .o_tx_up               (tx_up),
       .o_retrain             (retrain),
       .i_retrain_req         (retrain_req),
       .i_far_reset           (far_reset),

@@ -54,6 +54,7 @@ module gys_c2c_link #(
     input logic i_rx_row_first,
     // Link control with gys_train: lanes, widths, receive lane map, FEC mode of the link
     input logic i_lanes_up,
+    input logic i_tx_up,  // transmit lanes carry flits (up or draining): low cuts the flit
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
     input logic [ROW_W/64-1:0][gys_pkg::LANE_ID_W-1:0] i_rx_map,
@@ -145,7 +146,7 @@ module gys_c2c_link #(
       .i_credit_flit_req  (i_credit_flit_req),
       .o_credit_flit_sent (o_credit_flit_sent),
       .o_credit_sent_cum  (o_credit_sent_cum),
-      .i_lanes_up         (i_lanes_up),
+      .i_lanes_up         (i_tx_up),
       .i_retrain          (i_retrain),
       .o_retrain_req      (o_retrain_req),
       .o_init_done        (o_init_done),
@@ -219,8 +220,10 @@ module gys_c2c_link #(
     if (i_rx_row_valid) begin
       rx_idx_nxt = rx_row_last ? '0 : (i_rx_row_first ? ROW_IDX_W'(1) : rx_idx_r + 1'b1);
     end
-    if (!i_lanes_up) begin
+    if (!i_tx_up) begin
       tx_idx_nxt = '0;
+    end
+    if (!i_lanes_up) begin
       rx_idx_nxt = '0;
     end
   end
@@ -241,6 +244,7 @@ module gys_c2c_link #(
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_mode        (i_fec_mode),
+      .i_tx_up       (i_tx_up),
       .i_tx_width    (i_tx_width),
       .i_rx_width    (i_rx_width),
       .i_tx_valid    (frm_row_valid),
@@ -409,7 +413,7 @@ module gys_c2c_link #(
   // fall of lanes_up may cut a flit (gys_mlane then sends the rest as zeros).
   int unsigned tx_row_idx_r;
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_lanes_up) begin
+    if (!i_rst_n || !i_tx_up) begin
       tx_row_idx_r <= 0;
     end else if (frm_row_valid && frm_row_ready) begin
       tx_row_idx_r <= (!frm_row_first && (tx_row_idx_r == ROWS_PER_FLIT - 1)) ? 0 :
@@ -418,13 +422,13 @@ module gys_c2c_link #(
   end
 
   a_tx_flit_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lanes_up) $past(
-      i_lanes_up
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_tx_up) $past(
+      i_tx_up
   ) && frm_row_ready && (tx_row_idx_r != 0) |-> frm_row_valid);
 
   // The row counts that give the FEC unit its last-row flags agree with the first rows.
   a_tx_first_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lanes_up)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_tx_up)
       frm_row_valid && frm_row_ready && (tx_idx_r == '0) |-> frm_row_first);
 
 `endif

@@ -43,6 +43,7 @@ module gys_c2c_phy #(
     // Link control with the link layer
     output logic o_link_rst_n,
     output logic o_lanes_up,
+    output logic o_tx_up,
     output logic o_retrain,
     input logic i_retrain_req,
     input logic i_far_reset,
@@ -180,6 +181,7 @@ module gys_c2c_phy #(
       .o_rx_invert           (rx_invert),
       .o_link_rst_n          (o_link_rst_n),
       .o_lanes_up            (o_lanes_up),
+      .o_tx_up               (o_tx_up),
       .o_retrain             (o_retrain),
       .o_state               (o_train_state),
       .o_lane_failed         (o_lane_failed),

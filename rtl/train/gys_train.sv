@@ -69,6 +69,7 @@ module gys_train #(
     // Link control
     output logic o_link_rst_n,
     output logic o_lanes_up,
+    output logic o_tx_up,
     output logic o_retrain,
     // FEC: this end's offer (to gys_mlane's TS), the link's mode, the far end's offer (status)
     output logic o_fec_offer,
@@ -429,6 +430,7 @@ module gys_train #(
       .o_rx_align_en         (o_rx_align_en),
       .o_link_rst_n          (o_link_rst_n),
       .o_lanes_up            (o_lanes_up),
+      .o_tx_up               (o_tx_up),
       .o_retrain             (o_retrain),
       .o_state               (o_state),
       .o_failed              (o_lane_failed),

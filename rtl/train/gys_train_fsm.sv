@@ -80,6 +80,7 @@ module gys_train_fsm #(
     // Link control
     output logic                                  o_link_rst_n,
     output logic                                  o_lanes_up,
+    output logic                                  o_tx_up,
     output logic                                  o_retrain,
     // Status and events
     output logic                    [        3:0] o_state,
@@ -482,6 +483,7 @@ module gys_train_fsm #(
   ltx_mode_e [NUM_PHY-1:0] tx_mode_r;
   logic link_rst_n_r;
   logic lanes_up_r;
+  logic tx_up_r;  // the link layer's flits on the transmit lanes: up, then the drain
   logic align_en_r;
   logic been_up_r;
   logic drop_sticky_r;
@@ -501,6 +503,7 @@ module gys_train_fsm #(
       tx_mode_r <= {NUM_PHY{LTX_OFF}};
       link_rst_n_r <= 1'b0;
       lanes_up_r <= 1'b0;
+      tx_up_r <= 1'b0;
       align_en_r <= 1'b0;
       been_up_r <= 1'b0;
       drop_sticky_r <= 1'b0;
@@ -518,6 +521,9 @@ module gys_train_fsm #(
       tx_mode_r <= tx_mode_nxt;
       link_rst_n_r <= (state_r != S_RESET) && (lrst_cnt_r == '0);
       lanes_up_r <= ((state_r == S_UP) || (state_r == S_DRAIN)) && i_rx_aligned;
+      // The transmit side stays up through the drain whatever the receive alignment does, so
+      // the flit on the wire is finished (and FEC-encoded) before the lanes leave data mode.
+      tx_up_r <= ((state_r == S_UP) || (state_r == S_DRAIN)) && (i_rx_aligned || tx_up_r);
       align_en_r <= data_state || (state_r == S_TS2_DONE);
       if (state_r == S_UP) begin
         been_up_r <= 1'b1;
@@ -551,6 +557,7 @@ module gys_train_fsm #(
   assign o_rx_align_en = align_en_r;
   assign o_link_rst_n = link_rst_n_r;
   assign o_lanes_up = lanes_up_r;
+  assign o_tx_up = tx_up_r;
   assign o_retrain = retrain_r;
   assign o_state = state_r;
   assign o_failed = failed_r;

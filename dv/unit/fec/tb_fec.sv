@@ -67,6 +67,7 @@ module tb_fec #(
       .i_rst_n       (in_r.rst_n),
       // mode and widths
       .i_mode        (in_r.mode),
+      .i_tx_up       (1'b1),
       .i_tx_width    (gys_pkg::width_e'(in_r.tx_width)),
       .i_rx_width    (gys_pkg::width_e'(in_r.rx_width)),
       // transmit rows from gys_replay (framer form)

@@ -201,6 +201,7 @@ module tb_lane #(
         .o_rx_invert           (rx_invert),
         .o_link_rst_n          (link_rst_n),
         .o_lanes_up            (lanes_up),
+        .o_tx_up               (),
         .o_retrain             (retrain),
         .o_fec_offer           (fec_offer),
         .o_fec_mode            (fec_mode),
