@@ -317,6 +317,8 @@ Port                     Width        Meaning
 =======================  ===========  ============================================================
 ``i_clk``, ``i_rst_n``   1            lane clock, link reset
 ``i_mode``               1            FEC on; stable while the link is up
+``i_tx_up``              1            transmit lanes carry flits (gys_train's ``o_tx_up``);
+                                      low empties the encoder (a cut flit)
 ``i_tx_width``           2            transmit width code (``width_e``), for injection
 ``i_rx_width``           2            receive width code, for the per-lane counts
 ``i_tx_valid``           1            row from gys_replay (framer form)

@@ -613,7 +613,12 @@ gys_train (lane)
 * ``o_link_rst_n`` is the link reset (lane clock; the top crosses it into the core domain with
   ``gys_rst_sync``). ``i_progress`` (ACK progress) marks a retrain as successful.
 * ``o_retrain`` is high from the retrain cause until the lanes are up again; ``o_lanes_up`` high
-  when aligned in data mode.
+  when aligned in data mode. ``o_tx_up`` (transmit lanes carry the link layer's flits) rises
+  with ``o_lanes_up`` and stays high through S_DRAIN whatever the receive alignment does, so
+  that the flit on the wire is finished, and FEC-encoded, before the lanes leave data mode; it
+  gives gys_replay its ``i_lanes_up`` and gys_fec its ``i_tx_up`` (low: the encoder empties its
+  buffer and closes the open flit). The receive side (gys_rx_check, the FEC decoder) keeps
+  ``o_lanes_up``.
 * FEC negotiation (FEC page, FEC mode in the block), all registered levels:
 
   * ``o_fec_offer``: ``i_cfg.fec_req`` taken in every cycle of the link reset (state 0), one

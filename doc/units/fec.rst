@@ -45,6 +45,10 @@ Encoder
   keeps ``o_tx_ready`` high while a row leaves and the next is taken, so flits leave back to
   back, also from one flit to the next. The row in hand is always the newest entry, so a full
   buffer has a complete row at its head.
+* ``i_tx_up`` low (the transmit lanes leave data mode, and the framer drops the flit it was
+  sending) empties the buffer and closes the open flit as the mode-off pass does, so no row of
+  a cut flit, nor the row in hand, is left for the next data session; ``o_tx_valid`` and
+  ``o_tx_ready`` are low meanwhile in FEC mode.
 * Injection: the request latches lane, first lane byte, count and value; the next flit whose
   first row is taken is marked and gets the byte mask ``lane(n) = lane and (lane byte(n) -
   pos) mod 256 < count`` per byte as it is taken; the value is XORed in at the output.

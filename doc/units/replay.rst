@@ -229,7 +229,8 @@ The replay timer and the replay count are ``gys_replay_timer``; the go-back-N st
   an ACK progress in the same cycle); at ``replay_limit`` ``o_retrain_req`` pulses and the count
   clears. The replay itself still starts.
 * ``i_retrain`` high: no new flit starts. The output finishes the flit on the wire; at its end
-  (or at once when ``i_lanes_up`` falls) every row issued and not taken is discarded. A new flit
+  (or at once when ``i_lanes_up`` falls; the top level gives it gys_train's ``o_tx_up``, which
+  stays high through the drain) every row issued and not taken is discarded. A new flit
   cut by this is still written completely into the replay buffer and popped from the stage
   (drain), since it holds a SEQ and is replayed later. A pending NACK is dropped (the far end
   replays everything after the retrain anyway). When ``i_retrain`` falls: CK_RESYNC, then

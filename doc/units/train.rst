@@ -226,8 +226,8 @@ Code   State         Lanes transmit                                  Leaves when
 5      S_TS2         TS2 with logical numbers and width              receive map consistent
 6      S_TS2_DONE    TS2; ``o_rx_align_en`` set, receive map held    ``TS2_TX_CYCLES`` in TS2
 7      S_ALIGN       data on the map, LIDLE on other training lanes  ``i_rx_aligned``
-8      S_UP          data; ``o_lanes_up``                            a retrain cause
-9      S_DRAIN       data; ``o_retrain`` set                         ``DRAIN_CYCLES``, to S_HOLD
+8      S_UP          data; ``o_lanes_up``, ``o_tx_up``               a retrain cause
+9      S_DRAIN       data; ``o_retrain``, ``o_tx_up`` set            ``DRAIN_CYCLES``, to S_HOLD
 =====  ============  ==============================================  ==========================
 
 Join end, from S_JOIN: every training lane that is not silent is ready and the far end

@@ -409,8 +409,9 @@ module gys_c2c_link #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // While the lanes are up, a flit's rows go from the framer to the lanes back to back; only a
-  // fall of lanes_up may cut a flit (gys_mlane then sends the rest as zeros).
+  // While the transmit lanes are up, a flit's rows go from the framer to the lanes back to
+  // back; only a fall of tx_up (the lanes leaving data mode) may cut a flit (gys_mlane then
+  // sends the rest as zeros).
   int unsigned tx_row_idx_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_tx_up) begin
