@@ -375,13 +375,14 @@ Missed targets, open items and features not built:
   general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
   attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
   width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout), and
-  the packer's timing with the 14-slot mode (`make synth`, above). A known failure (design
-  fault, `dv/known_failures`): SOCKET `am_biterr_fec` stops when end B sends a data flit whose
-  FEC parity bytes are zero, after the alignment loss of the fourth failed AM check in a row
-  (the link retrains in FEC mode); the far end's decoder then sees an uncorrectable or
-  miscorrected flit, which its CRC-32 rejects (NACK and replay). The same symptom was seen at
-  TESTCHIP after repeated alignment-loss retrains on the design before the damaged-AM change;
-  the TESTCHIP run of the test passes. Cause not found yet.
+  the packer's timing with the 14-slot mode (`make synth`, above). A design fault found by the
+  new `am_biterr_fec` test (SOCKET seed 1, TESTCHIP seeds 4 and 5): when a receive alignment
+  loss started the drain, the link layer's lanes-up fell at once while the transmit lanes still
+  sent data for the drain, so the framer cut its flit and the encoder held its rows: the rest
+  of the flit went out as zeros (no CRC, no parity; the far end's CRC rejects it) and at
+  TESTCHIP the encoder's stale row stalled the framer after the retrain (only null idle flits
+  until a link reset). Fixed: gys_train's `o_tx_up` keeps the transmit side up through the
+  drain, and a cut flit empties the encoder.
 - Cut-through receive with late poison (next release): built (features above), with the
   `rx_path` bench's cut-through tests and fourteen top-level `ct_*` tests at both
   configurations. All fourteen pass at TESTCHIP; at SOCKET three pass (`ct_clean`,
