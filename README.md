@@ -226,7 +226,7 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL with the FEC mode, 447,720 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL with the FEC mode, FEC off) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane`, `gys_pcs` and `gys_sb` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin; `gys_sb` WC setup +142.3 ps, BC hold +4.6 ps); `gys_credit` WC setup -48.2 ps after the registered credit loop (was -219.5 ps); `gys_regs` WC setup -1,257.8 ps, all on its new FEC injection outputs, which the unit SDC had left in the core clock (fixed in the SDC, not laid out again); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane`, `gys_pcs` and `gys_sb` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin; `gys_sb` WC setup +142.3 ps, BC hold +4.6 ps); `gys_credit` passes (WC setup +82.0 ps, BC hold +9.2 ps, its `o_avail` output delay less its clock insertion delay); `gys_regs` passes (WC setup +26.2 ps, BC hold +7.6 ps, the RTL before the RX_CTRL field); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -235,7 +235,7 @@ names; targets are those of the requirements.
 | FEC unit alone: held decoder under back-to-back null idle flits (ROW_W 512 / 128) | null flits removed before pass mode again: 4 / 2; later flits passed | at most 1 + ceil(12/R): 4 / 2 | `fec` perf |
 | packer in FEC mode, two VCs or more | 3.50 slots/core cycle (14-slot flits) | >= 2.93 | `tx_path` fec |
 | FEC on: both directions, all VCs, 80-byte messages | 0.699 / 0.699 msg/lane cycle (14-slot flits: 0.700 at most) | >= 0.68 | `c2c` fec_tput |
-| FEC on: one message, idle link, worst of the arrival-phase sweep, A to B (181 messages) | 58.9 core cycles (minimum 52.5, mean 55.7) | <= 60 | `c2c` fec_latency |
+| FEC on: one message, idle link, worst of the arrival-phase sweep, A to B (181 messages; with the receive classification register) | 60.1 core cycles (minimum 53.7, mean 57.0; 58.9 before that register) | <= 60 (not met) | `c2c` fec_latency |
 | FEC on: 40 single wire bit errors each way under full load | 50 / 48 flits corrected, counted as the reference decoder predicts; 0 CRC errors, 0 NACK, 0 replay, nothing lost | corrected with no replay | `c2c` fec_ber |
 | FEC on: 5 bursts beyond the code each way | 5 uncorrectable flits, 5 CRC errors, 5 NACKs and 5 replays each way, as predicted; nothing lost | replay, no loss | `c2c` fec_burst |
 | FEC offered at one end only, then at both after a link reset | plain 15-slot flits, then 14-slot flits (relink 282 lane cycles) | mode off unless both offer | `c2c` fec_neg |
@@ -307,7 +307,14 @@ Missed targets, open items and features not built:
   area (8,728.0 to 10,266.1 um2). The unit alone did not show the block's miss, and the block
   has not been synthesized again (the flow's synthesis step took 2 h 0 min on the shared
   machine), so the miss stands until `make synth` shows otherwise.
-- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. `gys_train`
+- FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
+  above the 60 of the plain mode, since the receive classification register of the damaged-AM
+  check (58.9 before it); the plain mode keeps 57.7.
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. This round:
+  `gys_credit` passes (third attempt, WC setup +82.0 ps, BC hold +9.2 ps) and `gys_regs` passes
+  (second attempt, WC +26.2 ps, BC hold +7.6 ps, on the RTL before the RX_CTRL field);
+  `gys_fec` and `gys_tx_qos` were stopped in detailed routing to free the machine, and
+  `gys_rx_check` was still routing when this was written (`doc/integration.rst`, Layout). `gys_train`
   and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
   registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
   paths of `o_avail`: the unit's 154 ps clock insertion delay and the flop's 114 ps
