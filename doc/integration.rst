@@ -384,6 +384,7 @@ gys_credit    4,206   572.2       42.2%  82.0 / 251.0    71.3 / 9.2      0    0
 gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0
+gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
@@ -392,6 +393,12 @@ not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` a
 repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a 20 ps margin
 its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
 shared machine's cores (load average 10 to 22).
+
+``gys_regs`` passes in its second attempt (the RTL and unit SDC of commit b45edb0, before the
+``RX_CTRL`` field, hold margin 10 ps, 3 h 30 min on the shared machine), after the unit SDC put
+its lane-domain FEC injection outputs in the lane clock. ``gys_fec`` and ``gys_tx_qos`` (the same
+commit) were stopped in detailed routing, and ``gys_rx_check`` (commit cd4bbb2) was still in
+detailed routing when this was written.
 
 ``gys_credit`` passes in its third attempt (the RTL and unit SDC of commit b45edb0, hold
 margin 10 ps, 1 h 26 min on the shared machine): the unit SDC now takes the output delay of

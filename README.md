@@ -310,25 +310,19 @@ Missed targets, open items and features not built:
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
-- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. This round:
-  `gys_credit` passes (third attempt, WC setup +82.0 ps, BC hold +9.2 ps) and `gys_regs` passes
-  (second attempt, WC +26.2 ps, BC hold +7.6 ps, on the RTL before the RX_CTRL field);
-  `gys_fec` and `gys_tx_qos` were stopped in detailed routing to free the machine, and
-  `gys_rx_check` was still routing when this was written (`doc/integration.rst`, Layout). `gys_train`
-  and `gys_mlane` pass (an earlier RTL). `gys_credit`, laid out again after the credit loop was
-  registered, misses WC setup by 48.2 ps (was 219.5 ps; TNS -966.9 ps), all on register-to-port
-  paths of `o_avail`: the unit's 154 ps clock insertion delay and the flop's 114 ps
-  clock-to-output against the 15 % share the unit SDC gives a registered driver; the loop itself
-  now meets before placement (`gys_credit` +33.3 ps, `gys_tx_qos` +19.2 ps, `gys_flit_pack`'s
-  registered message ready +143.4 ps). `gys_pcs` passes with its 30 ps hold repair margin (BC
-  hold +23.4 ps; it had missed by 0.9 ps at 20 ps). With a 20 ps hold margin `gys_replay`,
-  `gys_rx_check` and `gys_dbg` stopped at the repair's buffer cap in the clock-tree step; at
-  the 10 ps margin now in `syn/pnr.mk` they pass that step. Second attempts on the RTL before
-  the FEC mode: `gys_tx_qos` reached detailed routing and `gys_flit_pack` the clock tree when the
-  run was stopped (best figures so far are those before placement: +19.2 ps and +107.2 ps);
-  `gys_replay`, `gys_rx_check`, `gys_regs`, `gys_dbg`, `gys_rx_buf` and `gys_sb` were not run
-  again, `gys_fec` not at all (layouts take 1 to 3 hours each on three cores of the shared
-  machine). State per unit: `doc/integration.rst`, Layout.
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. Passing:
+  `gys_train`, `gys_mlane`, `gys_pcs` (its 30 ps hold repair margin), `gys_sb`, and this round
+  `gys_credit` (third attempt, WC setup +82.0 ps, BC hold +9.2 ps: the unit SDC takes the output
+  delay of its registered `o_avail` down by the unit's 154 ps clock insertion delay, which the
+  capturing flops of `gys_tx_qos` share on the one core clock tree) and `gys_regs` (second
+  attempt, WC +26.2 ps, BC hold +7.6 ps, on the RTL before the RX_CTRL field), each with 0 DRC
+  and every net routed. Not laid out to the end: `gys_fec` and `gys_tx_qos` (stopped in detailed
+  routing this round to free the machine; `gys_tx_qos` had also reached detailed routing in its
+  second attempt, best figure before placement +19.2 ps), `gys_rx_check` (still routing when this
+  was written), `gys_flit_pack` (clock tree in its second attempt; +107.2 ps before placement,
+  on the RTL before its placement restructure), `gys_replay`, `gys_dbg`, `gys_rx_buf` (not run
+  again since their clock-tree step passed at the 10 ps hold margin). Layouts take 1 to 3 hours
+  each on the shared machine. State per unit: `doc/integration.rst`, Layout.
 - `make gl` passed on the TESTCHIP netlist of the RTL with the FEC mode (before the cut-through
   ports and the FEC fixes of the last landing: `linkup` on the netlist in Verilator, FEC off, 40
   and 40 messages checked by the model; `gl_reset` in Icarus from X; the netlist's Verilator
