@@ -280,8 +280,13 @@ Results:
   runs with those runs listed as known failures: lines 7,022 of 7,089 (99.1 %), branches 3,120 of
   3,177 (98.2 %), `rtl/fec` 90.6 / 90.1 %, every other unit above 97 %.
 
-The per-landing runs again on the final RTL and bench (`dv/bin/run_tests`, the same set, four
-cores, the compiler cache of the run above): see Known issues, CI time, for their result.
+The per-landing runs again on the final RTL and bench (`dv/bin/run_tests`, the same 403 runs,
+the top-level bench on four cores and the unit benches on four others, with the compiler cache
+of the run above): 392 passed, and the 11 SOCKET cut-through runs of `dv/known_failures` failed
+as listed; SOCKET `am_biterr_fec` and TESTCHIP `ct_lane_death` pass. Lint and elab passed on
+the final RTL; formal, the planted bug, the mutants and the coverage report were not run again
+(the RTL fix after the measured run touches no proved block; two mutant rows were re-anchored
+by `run_mutants --reanchor` and checked at their lines).
 
 The earlier runs, for comparison: on the 8-core machine (`JOBS=8`) `.ci/run` took 55.8 minutes
 and 17,900 s of CPU before the changes of the CI time item below; on two cores (45.6 minutes,
