@@ -165,8 +165,9 @@ Each has its own bench or top-level tests, both configurations:
   verdicts in the receive check; FEC_STATUS, the FEC_UNC interrupt cause, symbol-error injection
   (INJ_FEC), corrected and uncorrectable flits, the histogram and corrected symbols per physical
   lane in the counters.
-- Cut-through receive with late poison (a feature of the next release; unit and top-level
-  tests, known issues): RX_CTRL.CUT_THROUGH (a link-reset field; the core domain takes the lane
+- Cut-through receive with late poison (a feature of the next release; its unit and top-level
+  tests pass at TESTCHIP, while at SOCKET most top-level ones stop on a design fault, known
+  issues, so the mode is not for use yet): RX_CTRL.CUT_THROUGH (a link-reset field; the core domain takes the lane
   domain's latched copy, so both units run one mode) and LINK_STATUS.CUT_THROUGH; the receive
   check's tentative entries and verdicts through the lane-to-core FIFO; the receive buffer's
   tentative slots, commit at the verdict, rollback from a page log of the open flit (no search
