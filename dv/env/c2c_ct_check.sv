@@ -9,7 +9,8 @@
 // entering the channel), the receiver view's verdict of every copy (CRC error placed by the
 // channel, sequence gap, duplicate), and the times of the faults the lane model cannot place
 // in a flit (random and one-shot word flips, data-block flips, dead lanes, trainings), which
-// allow an abort on any VC of their direction while they last.
+// allow an abort on any VC of either direction while they last (a retrain cuts the open flits
+// of both directions).
 // Each abort is counted per direction and VC (the model's count for the counter check of the
 // RXB_ABORT events) and sampled in the abort covergroup.
 class c2c_ct_check;
@@ -119,12 +120,12 @@ class c2c_ct_check;
     return real'(FLIT_MAX_LANE + chan + 1 + RX_PATH_LANE) * LANE_PERIOD_PS;
   endfunction
 
-  // A fault the lane model cannot place in a flit between t0 and t1, in direction d or in the
-  // other one: a fault that retrains the link (a dying lane, a lost alignment) takes the lanes
-  // of both directions down, and a flit cut short by the lanes going down gets the verdict 0
+  // A fault the lane model cannot place in a flit between t0 and t1, in either direction: a
+  // fault that retrains the link (a dying lane, a lost alignment) takes the lanes of both
+  // directions down, and a flit cut short by the lanes going down gets the verdict 0
   // (cut-through page, slot stream), so the open flit of the direction without the fault may
   // roll back as well.
-  function bit untracked_in(int unsigned d, realtime t0, realtime t1);
+  function bit untracked_in(realtime t0, realtime t1);
     for (int k = 0; k < 2; k++) begin
       foreach (unt_t0[k][i]) begin
         if ((unt_t1[k][i] >= t0) && (unt_t0[k][i] <= t1)) return 1;
@@ -208,7 +209,7 @@ class c2c_ct_check;
       span = f1 - f0 + 1;
       if (failed_in(d, f0, f1, t0, $realtime)) what = "failed flit";
       else if (dup_in(d, v, t0, $realtime)) what = "duplicate";
-      else if (untracked_in(d, t0, $realtime)) what = "untracked";
+      else if (untracked_in(t0, $realtime)) what = "untracked";
       if (what == "") begin
         $fatal(1, "dir %0d vc %0d: %s aborted after %0d beats (first at %0t): %s %0d to %0d %s", d,
                v, m.sprint(), beats, t_first, "no failed copy of its flits", f0, f1,
@@ -227,7 +228,7 @@ class c2c_ct_check;
       // slots of a later flit after a rollback; any failed copy or fault of the direction in
       // the window allows it.
       if (failed_in(d, -1, -1, t0, $realtime)) what = "failed flit";
-      else if (untracked_in(d, t0, $realtime)) what = "untracked";
+      else if (untracked_in(t0, $realtime)) what = "untracked";
       if (what == "") begin
         $fatal(1, "dir %0d vc %0d: abort after %0d beats of no expected message (head %s), %s", d,
                v, beats, m.sprint(), "with no failed copy or fault since shortly before");
