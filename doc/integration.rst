@@ -27,8 +27,13 @@ Clocks and resets
 * ``i_clk_core`` 500 MHz, ``i_clk_lane`` 390.625 MHz (the PHY's transmit block clock: one
   66-bit block per lane per cycle, no gaps), ``i_phy_rx_clk[n]`` the recovered clock of lane
   *n*, ``i_clk_apb`` 100 MHz. All are asynchronous to each other.
+* Function holds with the core clock at 390.625 to 625 MHz and the APB clock at 50 to 200 MHz at
+  each end independently, and the two ends' lane clocks up to 200 ppm apart; the targets and
+  figures are at 500, 390.625 and 100 MHz.
 * ``i_rst_n`` is asynchronous to all clocks; hold it low for at least 16 cycles of the slowest
-  clock with every clock running. It is synchronized into each domain inside the block.
+  clock with every clock running. It is synchronized into each domain inside the block. Wait 16
+  APB cycles after ``i_rst_n`` rises before the first register access; an access to the STATUS,
+  IRQ, DBG, SB or REMOTE block before the core domain has left its reset may end in PSLVERR.
 * The PHY's transmit ready holds the link in reset while it is low on an enabled lane.
 
 Fabric ports

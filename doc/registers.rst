@@ -212,7 +212,10 @@ offset  name              access  fields
                                   far end's refusal), [13:12] LAST_ENTRY (0 none, 1 SW,
                                   2 IDLE, 3 FAR), [23:16] EPOCH
 0x440   CREDIT_STATUS[v]  RO      [10:0] transmit credit available, [26:16] receive
-                                  slots held
+                                  slots committed: the VC's slots in the receive
+                                  buffer plus the credit granted and not yet
+                                  received (saturating at 2047); the cap bounds only
+                                  the second part
 0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors of physical lane p, saturating
 ======  ================  ======  ===================================================
 

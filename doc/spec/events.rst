@@ -47,7 +47,7 @@ code   name                  source      meaning
 0x029  EVT_INJ_SEQ           replay      injected SEQ error applied
 0x02A  EVT_INJ_ACK_DROP      replay      standalone ACK flit suppressed
 0x02B  EVT_INJ_NACK_DROP     replay      NACK flit suppressed
-0x02C  EVT_RX_DATA           rx_check    CRC-good data flit received
+0x02C  EVT_RX_DATA           rx_check    data flit accepted in sequence (CRC-good, SEQ = E)
 0x02D  EVT_RX_CTRL           rx_check    CRC-good control flit received
 0x02E  EVT_CRC_ERR           rx_check    flit with a CRC error
 0x02F  EVT_SEQ_GAP           rx_check    sequence gap

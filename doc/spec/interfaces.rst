@@ -982,7 +982,7 @@ gys_dbg (core, with a lane-clock input side)
   their domain's clock (``slots_in``: the slot count); ``i_rtt_valid`` carries one round-trip
   sample of ``i_rtt`` lane cycles. Every event and sample is counted, any number per cycle.
 * AXI4: AWSIZE 4 (16 bytes), AWBURST INCR, AWLEN 0..15, AWCACHE 0b0011, AWPROT 0, AWID 0,
-  WSTRB all ones; no burst crosses a 4 KB boundary; up to 4 bursts outstanding; W may lead AW;
+  WSTRB all ones; no burst crosses a 4 KB boundary; up to 8 bursts outstanding; W may lead AW;
   BREADY is always high. i_bid is expected to be 0.
 * ``o_irq``: trace trigger, trace done, drain done, counter overflow, AXI error (SLVERR or
   DECERR), one pulse each occurrence.

@@ -73,7 +73,8 @@ Sequence numbers, ACK and replay
   replay discards none of them.
 * Replay count: consecutive replays without ACK progress are counted; ACK progress clears the
   count. When it reaches ``replay_limit`` a retrain is requested, the count clears, the replay
-  buffer is kept, and the replay resumes after the retrain.
+  buffer is kept, and the replay resumes after the retrain; the flits of the replay that
+  reaches the limit may leave before the retrain or only after it.
 
 Framer order at each flit boundary: NACK, then replay or new data, then a standalone ACK or
 credit flit (or the link-init flit during the handshake), then the null idle flit.
@@ -116,7 +117,8 @@ A CK_INIT with ``SEEN = 0`` received after initialization means the far end was 
 takes a link reset too. A CFG_ID that differs from this end's makes the flit a bad control flit;
 the handshake then cannot complete and the error is reported.
 
-Retrain keeps the link layer: the framer stops at a flit boundary, training runs again on the
+Retrain keeps the link layer: the framer stops at a flit boundary (the lanes may stop inside a
+null idle flit, which the receiver discards as a partial flit), training runs again on the
 enabled lanes that have not failed, and when the lanes are up the first control flit sent is
 CK_RESYNC (all credit counts and ACK), then the framer replays every outstanding flit
 (go-back-N) and continues. The receiver discards a partial flit at the retrain and keeps ``L``.

@@ -235,9 +235,8 @@ drain continues the memory ring where the last one ended. DRAIN_SIZE holds whole
 bits [3:0] read as zero, so a written size is rounded down to a multiple of 16 bytes, and a
 size of zero acts as one beat (a ring of 16 bytes). The ring may have any such size; its end
 need not be a 4 KB boundary (both splits apply). Throughput: one beat per cycle at every burst
-length while AWREADY and WREADY stay high and each B comes within about 8 cycles of its AW
-(a one-beat burst is held 6 cycles from its issue to its B at the bench's fastest memory, so
-8 outstanding keep one burst per cycle); measured 1.00 beats per cycle with bursts of 16 and
+length while AWREADY and WREADY stay high and each B comes within 3 core cycles of its burst's
+last W beat (up to 8 bursts outstanding); measured 1.00 beats per cycle with bursts of 16 and
 with DRAIN_CTRL = 1 (``dbg`` drain_split). Start to the first AW: 5 cycles.
 
 Hazards and ordering

@@ -83,13 +83,13 @@ make pnr         # TESTCHIP on ASAP7, unit by unit: the flow to detailed route, 
 ```
 
 Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs
-only in `make regress`, the others also in `make test` (every top-level test once at SOCKET and
-on three seeds at TESTCHIP, every unit test at least once per configuration; test plan, "Run
-sets"). `make ci` runs every check in one job pool of `JOBS` slots (default: the CPUs the process
-may use, so `taskset -c 0,1 make ci` uses two), each even when another fails; the planted bug, the
-mutants and the coverage report start once the runs are done, since they read the runs' files or
-reuse their objects through ccache. Every build is instrumented for line and branch coverage
-(`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
+only in `make regress`, the others also in `make test` (every top-level test once at each
+configuration on seed 1, its other seeds in `make regress`; every unit test at least once per
+configuration; test plan, "Run sets"). `make ci` runs every check in one job pool of `JOBS`
+slots (default: the CPUs the process may use, so `taskset -c 0,1 make ci` uses two), each even
+when another fails; the planted bug, the mutants and the coverage report start once the runs
+are done, since they read the runs' files or reuse their objects through ccache. Every build is
+instrumented for line and branch coverage (`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
 bounded by its CPU time (`RUN_CPU_LIMIT`, default 400 s) and by a wall-clock guard
 (`RUN_WALL_LIMIT`, default 3600 s); a missing tool, a build failure, a crash or a time-out fails.
 The runner prints the wall and CPU time of every build and run. A bench folder may hold a
@@ -460,8 +460,8 @@ Design weaknesses:
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
   drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
   (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
-  crossing. The drain streams one-beat bursts at one per cycle only while each B returns within
-  about 8 cycles (8 bursts outstanding).
+  crossing. The drain streams one-beat bursts at one per cycle only while each B comes within
+  3 core cycles of its burst's last W beat (8 bursts outstanding).
 - Sideband: the far end's training parameters are only reported (width negotiation stays
   in-band); an access that fails by timeout may still have been done at the far end; one EVENT
   is in the window at a time, so a cause change waits for the acknowledge of the EVENT before
