@@ -82,21 +82,21 @@ make gl          # TESTCHIP netlist: top-level linkup test on it, outputs known 
 make pnr         # TESTCHIP on ASAP7, unit by unit: the flow to detailed route, WC and BC timing
 ```
 
-Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs
-only in `make regress`, the others also in `make test` (every top-level test once at each
-configuration on seed 1, its other seeds in `make regress`; every unit test at least once per
-configuration; test plan, "Run sets"). `make ci` runs every check in one job pool of `JOBS`
-slots (default: the CPUs the process may use, so `taskset -c 0,1 make ci` uses two), each even
-when another fails; the planted bug, the mutants and the coverage report start once the runs
-are done, since they read the runs' files or reuse their objects through ccache. Every build is
-instrumented for line and branch coverage (`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
+Each line of a bench's `runs` file is one run; a line that starts with the word `regress` runs only
+in `make regress`, the others also in `make test` (every top-level test once at each configuration
+on seed 1, its other seeds in `make regress`; every unit test at least once per configuration; test
+plan, "Run sets"). `make ci` runs every check in one job pool of `JOBS` slots (default: the CPUs the
+process may use, so `taskset -c 0,1 make ci` uses two), each even when another fails; the planted
+bug, the mutants and the coverage report start once the runs are done, since they read the runs'
+files or reuse their objects through ccache. Every build is instrumented for line and branch
+coverage (`--coverage-line`), so the coverage comes from the runs that check the design. Each run is
 bounded by its CPU time (`RUN_CPU_LIMIT`, default 400 s) and by a wall-clock guard
 (`RUN_WALL_LIMIT`, default 3600 s); a missing tool, a build failure, a crash or a time-out fails.
-The runner prints the wall and CPU time of every build and run. A bench folder may hold a
-`vflags` file of extra Verilator flags and a `cflags` file of compile settings per
-configuration, each with its measurement. The test plan (`doc/test_plan.rst`) describes each
-check: run sets, coverage (what Verilator counts as a line and a branch, the exclusions),
-formal proofs, mutants, the planted bug and the gate-level checks.
+The runner prints the wall and CPU time of every build and run. A bench folder may hold a `vflags`
+file of extra Verilator flags and a `cflags` file of compile settings per configuration, each with
+its measurement. The test plan (`doc/test_plan.rst`) describes each check: run sets, coverage (what
+Verilator counts as a line and a branch, the exclusions), formal proofs, mutants, the planted bug
+and the gate-level checks.
 
 ## Features that work
 
