@@ -91,6 +91,19 @@ set_false_path -hold -to $cmux_first
 # with some logic and wire): the block keeps 60% of the period for its own logic at a port.
 # ---------------------------------------------------------------------------------------------
 set io_frac 0.4
+# Hold at the ports: the other side's register is on its own clock tree, given at the pin; its
+# clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of the period
+# is the hold that the far register needs after the edge at the pin (minimum output delay of
+# minus that).
+set hold_frac 0.05
+proc gys_in {clk period ports} {
+  set_input_delay [expr {$::io_frac * $period}] -clock $clk $ports
+  set_input_delay -min [expr {$::hold_frac * $period}] -clock $clk $ports
+}
+proc gys_out {clk period ports} {
+  set_output_delay [expr {$::io_frac * $period}] -clock $clk $ports
+  set_output_delay -min [expr {-$::hold_frac * $period}] -clock $clk $ports
+}
 
 proc gys_ports {pat} {
   set ports [get_ports $pat]
@@ -107,10 +120,10 @@ proc gys_ports {pat} {
 set core_in [list i_rst_n i_s_axis_* i_m_axis_tready i_axi_*]
 set core_out [list o_s_axis_tready o_m_axis_* o_axi_* o_irq_* o_sb_clk o_sb_data]
 foreach p $core_in {
-  set_input_delay [expr {$io_frac * $core_period}] -clock clk_core [gys_ports $p]
+  gys_in clk_core $core_period [gys_ports $p]
 }
 foreach p $core_out {
-  set_output_delay [expr {$io_frac * $core_period}] -clock clk_core [gys_ports $p]
+  gys_out clk_core $core_period [gys_ports $p]
 }
 
 # Sideband inputs: the far end's forwarded clock and data, asynchronous to the core clock and
@@ -128,8 +141,8 @@ set_max_delay -ignore_clock_latency [expr {0.25 * $core_period}] -from $sb_in -t
 set_false_path -hold -from $sb_in
 
 # Transmit lane domain: PHY transmit blocks and ready.
-set_input_delay [expr {$io_frac * $lane_period}] -clock clk_lane [gys_ports i_phy_tx_ready*]
-set_output_delay [expr {$io_frac * $lane_period}] -clock clk_lane [gys_ports o_phy_tx_*]
+gys_in clk_lane $lane_period [gys_ports i_phy_tx_ready*]
+gys_out clk_lane $lane_period [gys_ports o_phy_tx_*]
 
 # Receive lane domains: each lane's data, header and valid in its own recovered clock (the
 # packed per-lane buses are flat in the netlist: lane p has data bits 64p to 64p+63 and header
@@ -143,12 +156,12 @@ for {set p 0} {$p < $num_phy} {incr p} {
   for {set b [expr {2 * $p}]} {$b < 2 * ($p + 1)} {incr b} {
     lappend rx_in [get_ports "i_phy_rx_hdr\[$b\]"]
   }
-  set_input_delay [expr {$io_frac * $lane_period}] -clock clk_rx_$p $rx_in
+  gys_in clk_rx_$p $lane_period $rx_in
 }
 
 # APB domain.
-set_input_delay [expr {$io_frac * $apb_period}] -clock clk_apb [gys_ports i_apb_*]
-set_output_delay [expr {$io_frac * $apb_period}] -clock clk_apb [gys_ports o_apb_*]
+gys_in clk_apb $apb_period [gys_ports i_apb_*]
+gys_out clk_apb $apb_period [gys_ports o_apb_*]
 
 # Drive and load at the ports: a mid-size buffer in, the input of a few gates out.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]

@@ -29,7 +29,7 @@ for unit in "$@"; do
     rc=1
     continue
   fi
-  for s in counts timing paths worst unconstrained end; do
+  for s in counts timing latency paths worst unconstrained end; do
     grep -q "^GYS_PNR_SECTION $s\$" "$sta" || bad="$bad section $s missing;"
   done
   # Every GYS_PNR line must be one of the known forms.

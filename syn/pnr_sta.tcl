@@ -74,6 +74,12 @@ foreach corner $::env(CORNERS) {
     puts "GYS_PNR timing $corner $kind [format %.1f $wns] [format %.1f $tns]"
   }
 }
+# Clock insertion delays after the clock tree, per corner: the unit SDC's hold budget at the
+# ports between units assumes every unit's shortest insertion is at least its hold_ins.
+puts "GYS_PNR_SECTION latency"
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner -digits 1
+}
 puts "GYS_PNR_SECTION paths"
 foreach corner $::env(CORNERS) {
   puts "GYS_PNR_PATHS $corner setup"

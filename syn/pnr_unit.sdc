@@ -95,7 +95,7 @@ if {[llength $bus_src] > 0} {
   set_max_delay -ignore_clock_latency $xing_max -from $bus_src
   set_false_path -hold -from $bus_src
 }
-set fifo_mem [gys_xing {.*(u_lane_fifo|u_fail_rep_fifo|u_far_fail_fifo|u_eb)\.mem_r.*} 0]
+set fifo_mem [gys_xing {.*(u_lane_fifo|u_eb)\.mem_r.*} 0]
 if {[llength $fifo_mem] > 0} {
   set_max_delay -ignore_clock_latency $xing_max -from $fifo_mem
   set_false_path -hold -from $fifo_mem
@@ -164,6 +164,24 @@ set io_req_out 0.65
 set io_evt_out 0.3
 set io_evt_in 0.7
 
+# Hold at the ports. Between two units both sides' registers sit on one clock tree, which the
+# top level balances, so a neighbour's register launches no earlier than the clock insertion
+# delay of the tree: each unit input gets that as its minimum input delay, and each unit output
+# must not change before it (minimum output delay of minus that). The two add up to the joined
+# path's hold check (launch insertion + clock-to-output + both sides' wire and logic against the
+# capture insertion + hold), so a path across a boundary that meets both minimums meets hold.
+# hold_ins is a lower bound of the units' clock insertion delays after their clock trees (the
+# report of syn/pnr_sta.tcl gives each unit's); a unit with a longer tree gets the difference
+# as hold margin at its inputs. At a port of the block the other side is a register of another
+# block on its own tree, given at the pin: its clock-to-output and wire, 5 % of the period, is
+# the minimum input delay, and 5 % of the period is the hold the far register needs after the
+# edge at the pin (minimum output delay of minus that).
+set hold_ins 100.0
+set hold_blk 0.05
+# Clock insertion delay of gys_credit after its clock tree (its layout's timing), used by the
+# credit loop's shares of both gys_credit and gys_tx_qos (below).
+set credit_ins_ps 154.0
+
 proc gys_period {clk} {
   return [get_property [get_clocks $clk] period]
 }
@@ -183,9 +201,27 @@ proc gys_io {clk frac pats} {
     }
     if {[llength $ins] > 0} {
       set_input_delay $d -clock $clk $ins
+      set_input_delay -min $::hold_ins -clock $clk $ins
     }
     if {[llength $outs] > 0} {
       set_output_delay $d -clock $clk $outs
+      set_output_delay -min [expr {-$::hold_ins}] -clock $clk $outs
+    }
+  }
+}
+# The same for the ports of the block: the block's share (io_block), its hold (hold_blk).
+proc gys_io_blk {clk pats} {
+  set d [expr {$::io_block * [gys_period $clk]}]
+  set h [expr {$::hold_blk * [gys_period $clk]}]
+  foreach p $pats {
+    foreach port [gys_ports $p] {
+      if {[get_property $port direction] == "input"} {
+        set_input_delay $d -clock $clk $port
+        set_input_delay -min $h -clock $clk $port
+      } else {
+        set_output_delay $d -clock $clk $port
+        set_output_delay -min [expr {-$h}] -clock $clk $port
+      }
     }
   }
 }
@@ -216,9 +252,9 @@ foreach {p clk} {i_rst_n main i_link_rst_n main i_rst_core_n clk_core i_link_rst
 switch $unit {
   gys_tx_qos {
     # Fabric ingress AXI4-Stream: ports of the block.
-    gys_io clk_core $io_block {i_s_*}
+    gys_io_blk clk_core {i_s_*}
     lappend other_ports {*}[get_ports i_s_*]
-    gys_io clk_core $io_block {o_s_tready*}
+    gys_io_blk clk_core {o_s_tready*}
     lappend other_ports {*}[get_ports o_s_tready*]
     # Time-slot wrap to gys_regs, straight from a register (above).
     gys_io clk_core $io_reg_out {o_ts_wrap}
@@ -228,7 +264,12 @@ switch $unit {
     lappend other_ports {*}[get_ports i_cfg*]
     # Credit loop with gys_credit (above): the available credit from its register, the
     # consumption from the hand-over.
-    gys_io clk_core $io_reg_in {i_credit_avail*}
+    # The available credit's launch comes one clock insertion delay of gys_credit late (see
+    # gys_credit below, which takes that delay off its output delay): this side's input delay
+    # grows by the same amount, so that the two shares still add up to the period.
+    set d [expr {$io_reg_in * [gys_period clk_core] + $credit_ins_ps}]
+    set_input_delay $d -clock clk_core [gys_ports i_credit_avail*]
+    set_input_delay -min $hold_ins -clock clk_core [gys_ports i_credit_avail*]
     gys_io clk_core 0.275 {o_credit_consume*}
     lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
     # The packer's message ready, straight from its register (above).
@@ -242,7 +283,7 @@ switch $unit {
   }
   gys_rx_buf {
     # Fabric egress AXI4-Stream: ports of the block.
-    gys_io clk_core $io_block {o_m_* i_m_*}
+    gys_io_blk clk_core {o_m_* i_m_*}
     lappend other_ports {*}[get_ports o_m_*] {*}[get_ports i_m_*]
   }
   gys_pcs {
@@ -250,8 +291,8 @@ switch $unit {
     # detect is an asynchronous level into a gys_sync first stage: it is given the receive
     # clock like the other receive inputs, and the crossing's bound from the pin to the first
     # stage with a false hold check.
-    gys_io clk_lane $io_block {o_phy_tx_*}
-    gys_io clk_rx $io_block {i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det}
+    gys_io_blk clk_lane {o_phy_tx_*}
+    gys_io_blk clk_rx {i_phy_rx_valid i_phy_rx_data* i_phy_rx_hdr* i_phy_sig_det}
     set_max_delay -ignore_clock_latency $xing_max -from [gys_ports i_phy_sig_det] \
       -to $sync_first
     set_false_path -hold -from [gys_ports i_phy_sig_det]
@@ -262,20 +303,21 @@ switch $unit {
   gys_credit {
     # Credit loop with gys_tx_qos (above): the available credit straight from its register,
     # the consumption into the carry-select subtract. The register's launch sees this unit's
-    # clock insertion delay after its clock tree (154 ps in its layout's timing), while the
-    # port's external capture would be ideal; the capturing flags of gys_tx_qos sit on the same
-    # core clock tree, which the top level balances, so their capture edge comes as late. The
-    # output delay of o_avail is taken down by that insertion delay, the figure of the unit's
-    # own layout, so that the path keeps the share of the period given to it and no more.
-    set credit_ins_ps 154.0
+    # clock insertion delay after its clock tree (credit_ins_ps), while the port's external
+    # capture is ideal. The output delay of o_avail is taken down by that insertion delay and
+    # gys_tx_qos's input delay at i_credit_avail grows by it (above), so that the two shares of
+    # the joined path add up to the period: the register keeps 15 % of the period after its
+    # clock edge, gys_tx_qos 85 % less that insertion delay, which its own propagated capture
+    # clock gives back.
     set d [expr {$io_reg_out * [gys_period clk_core] - $credit_ins_ps}]
     set_output_delay $d -clock clk_core [gys_ports o_avail*]
+    set_output_delay -min [expr {-$hold_ins}] -clock clk_core [gys_ports o_avail*]
     gys_io clk_core 0.725 {i_consume*}
     lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
   }
   gys_train {
     # PHY transmit ready: a port of the block.
-    gys_io clk_lane $io_block {i_phy_tx_ready*}
+    gys_io_blk clk_lane {i_phy_tx_ready*}
     lappend other_ports {*}[get_ports i_phy_tx_ready*]
   }
   gys_sb {
@@ -288,7 +330,7 @@ switch $unit {
     set sb_max [expr {0.25 * $core_period}]
     set_max_delay -ignore_clock_latency $sb_max -from $sb_in -to $sync_first
     set_false_path -hold -from $sb_in
-    gys_io clk_core $io_block {o_sb_clk o_sb_data}
+    gys_io_blk clk_core {o_sb_clk o_sb_data}
     # Register bus requests from gys_regs (above): the SB block and the REMOTE window.
     gys_io clk_core $io_req_in {i_req_valid i_req* i_win_valid i_win*}
     lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_win*]
@@ -309,7 +351,7 @@ switch $unit {
     gys_io clk_core $io_evt_in {i_evt_core*}
     lappend other_ports {*}[get_ports i_req*] {*}[get_ports i_evt_core*]
     set axi {o_aw* o_w* i_awready i_wready i_bvalid o_bready i_bid* i_bresp*}
-    gys_io clk_core $io_block $axi
+    gys_io_blk clk_core $axi
     foreach p $axi {
       lappend other_ports {*}[get_ports $p]
     }
@@ -318,14 +360,14 @@ switch $unit {
     # APB slave (a port of the block); the lane-domain tuning values and receive mode,
     # controls, status, events and injection hooks; the interrupts are ports of the block.
     set apb {i_apb_* o_apb_*}
-    gys_io clk_apb $io_block $apb
+    gys_io_blk clk_apb $apb
     set lane {o_replay_cfg* o_lane_cfg* o_rx_mode i_lane_status*
               o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
               o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*
               o_inj_fec*}
     gys_io clk_lane $io_unit $lane
     set irq {o_irq_err o_irq_link o_irq_dbg}
-    gys_io clk_core $io_block $irq
+    gys_io_blk clk_core $irq
     # QoS tuning values to gys_tx_qos (above).
     gys_io clk_core 0.65 {o_qos_cfg*}
     lappend other_ports {*}[get_ports o_qos_cfg*]
@@ -427,12 +469,15 @@ foreach port $rest_out {
 set d [expr {$io_unit * [gys_period $main_clk]}]
 if {[llength $rest_in] > 0} {
   set_input_delay $d -clock $main_clk $rest_in
+  set_input_delay -min $hold_ins -clock $main_clk $rest_in
 }
 if {[llength $rest_other] > 0} {
   set_output_delay $d -clock $main_clk $rest_other
+  set_output_delay -min [expr {-$hold_ins}] -clock $main_clk $rest_other
 }
 if {[llength $rest_evt] > 0} {
   set_output_delay [expr {$io_evt_out * [gys_period $main_clk]}] -clock $main_clk $rest_evt
+  set_output_delay -min [expr {-$hold_ins}] -clock $main_clk $rest_evt
 }
 
 # Drive and load at the ports: a mid-size buffer in, the input of a few gates out.
