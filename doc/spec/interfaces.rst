@@ -686,10 +686,11 @@ gys_train (lane)
     and so is a request whose ``i_far_fail_lsg`` (the far end's lane-state generation when it
     made the request) differs from the generation of the far end's last TS, or that comes
     before any far-end TS since the block reset: the far end has trained its lanes again
-    since (gys_train unit page, Far-end return).
-  * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, returns
-    to full width, one step at most between two TS or reports sent, modulo 256), sent in
-    every TS.
+    since, or taken back the lane after this end's clear (gys_train unit page, Far-end
+    return).
+  * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, every
+    lane leaving the failed set otherwise: returns to full width and far-end returns; one step
+    at most between two TS or reports sent, modulo 256), sent in every TS.
   * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
     reason other than FAR_REQ (so that a request never bounces back); the lane number is the
     far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it
@@ -707,21 +708,24 @@ gys_train (lane)
   sticky flag); ``o_retrain_cause`` keeps its rule. So software failing every training lane
   causes a link reset that clears those failures too.
 * Return to full width: while the up state holds at a width below the widest the enabled lanes
-  allow, each failed enabled lane (not failed by software) with signal detect and block lock
-  counts its stable lane cycles (the count restarts when either drops or the link leaves the up
-  state). When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
-  the up state every such lane counted to 2048 or more leaves the failed set, so the far end,
-  which sees this end's retrain as far-end TS1, takes the same lane in. A lane returns at most
-  once until the next link reset or ``i_clear_failed``: a lane that fails again stays failed
-  (the hold-off against a flapping lane).
-* Far-end return: a failed enabled lane, not failed by software (reason other than SW_FORCE)
-  and not yet returned, with signal detect and block lock, on which 4 good TS1 arrive while
-  this end is up or draining (the far end has cleared the lane and retrains), leaves the
-  failed set at once and its reason clears; it is not a retrain cause (the far end's TS1 on
-  the lanes in use retrain this end). TS1 that answer a retrain of this end arrive after its
-  drain and return nothing. The same once-only hold-off as the return to full width applies
-  (one return by either rule until the next link reset or ``i_clear_failed``). The unit page
-  (train, Far-end return) gives the ordering hazards.
+  allow, each failed enabled lane whose reason is a fault of this end's receive wire (NO_LOCK,
+  LOCK_LOST, SIG_LOST, BIP, ALIGN, NUM_TIMEOUT) with signal detect and block lock counts its
+  stable lane cycles (the count restarts when either drops or the link leaves the up state).
+  A lane failed with NO_TRAIN, FAR_REQ or SW_FORCE is not counted: its lock may be on the far
+  end's lane-off blocks while the other direction is dead, or while the far end keeps it
+  failed. When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
+  the up state every such lane counted to 2048 or more leaves the failed set, and the far end
+  takes it back on this end's TS1 (far-end return). Hold-off: after each such return of a
+  lane since the last link reset or ``i_clear_failed``, its count runs at half the rate before
+  (at most an eighth), so a flapping lane costs ever fewer retrains and still comes back.
+* Far-end return: a failed enabled lane, not failed by software (reason other than SW_FORCE),
+  with signal detect and block lock, on which 4 good TS1 arrive in any state but link reset
+  carrying a far-end lane-state generation other than the one seen when the lane failed (the
+  far end has cleared or returned the lane and trains it), leaves the failed set at once and
+  its reason clears; it is not a retrain cause (the far end's TS1 on the lanes in use retrain
+  this end). TS1 that answer a retrain of this end carry the old generation and return
+  nothing. No hold-off applies: one return per change of the far end's generation. The unit
+  page (train, Far-end return) gives the ordering hazards.
 * ``o_retrain_cause`` (``gys_pkg::retrain_cause_e``), registered with ``o_evt_retrain``: the
   cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
   CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training

@@ -38,8 +38,8 @@ AM            0x4B   ``am_blk_t``: 11:8 logical lane, 13:12 zero, 15:14 width co
                      31:24 complement of BIP-8, 63:32 0xC3A50F96
 TS1           0x55   ``ts_blk_t``: 11:8 logical lane (TS2), 15:12 physical transmit lane,
                      17:16 width code (TS2), 25:18 lane-state generation of the sender
-                     (modulo 256: its software clears, link resets and returns to full
-                     width, one step at most between two TS it sends; gys_train unit page),
+                     (modulo 256: its software clears, link resets and lanes it takes
+                     back, one step at most between two TS it sends; gys_train unit page),
                      36:26 AM interval of the sender's transmit side in units of 32 data
                      blocks (``am_interval`` bits 15:5), 45:37 good receive lanes (bit *p*:
                      far-end physical lane *p* is received well), 53:46 configuration

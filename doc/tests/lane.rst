@@ -194,11 +194,12 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        before the clear; then A's software clears a second time.
      - After the first clear B takes both lanes back; A fails the used lane with NO_LOCK (1) at
        its hold end, B with NO_TRAIN (2), both report it; the spare is in use. After the
-       second clear B keeps the lane failed (returned once already: the hold-off) and gives no
-       report, A fails and reports it again with NO_LOCK; data both ways each time.
+       second clear the same again: B takes the lane back (no hold-off on a far-end return),
+       A fails it with NO_LOCK, B with NO_TRAIN, both report it again; data both ways each
+       time.
    * - ``gen_clears``
-     - All lanes. Five rounds; in round *k* (1 to 5) B's software clears (so that B may return
-       lanes again), A's software fails the unused spare and a used lane together (B fails both
+     - All lanes. Five rounds; in round *k* (1 to 5) B's software clears (no lane failed at
+       either end), A's software fails the unused spare and a used lane together (B fails both
        as not trained, recording A's generation), then A's software clears *k* times, 8 cycles
        apart: the first while A is up, the others in A's drain, A in data mode throughout
        (checked at each clear), so all *k* changes fall between two of A's TS.
@@ -206,6 +207,45 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        on A's TS1: full width on every lane, no failed lane at either end, no fail report,
        data both ways. A generation that steps at every change and wraps at four (two bits)
        brings back B's recorded value in round 4, and B keeps the lanes failed.
+   * - ``return_width``
+     - All lanes; two lanes from A to B die under traffic (at TESTCHIP a used lane and the
+       spare) and are repaired right after the link is up again at the reduced width; then the
+       same two lanes die and are repaired a second time.
+     - B fails both with LOCK_LOST (4), A with NO_TRAIN (2). B, whose wires they are, retrains
+       with cause RETURN 4,096 to 4,396 cycles after the repair (its count from its lock on
+       A's lane-off blocks, plus the lock time) and A not before it; A retrains with FAR_TS1
+       and takes them back on B's TS1: full width on every lane, no failed lane at either end,
+       data both ways. The second time the same 8,192 to 8,492 cycles after the repair (the
+       hold-off halves the count's rate after a return).
+   * - ``req_after_clear``
+     - All lanes; A's software fails a used lane, B fails it as not trained and reports it; the
+       bench keeps B's report (with its generation) instead of delivering it. 200 cycles after
+       the link is up without the lane, A's software clears; once both ends are up at full
+       width again, the kept report reaches A as a repair request with its generation.
+     - After the clear B takes the lane back on A's TS1 (full width, no failed lane at either
+       end); the late request, made before A's clear by a B that has changed its failed set
+       since, is ignored: no failed lane and no retrain at either end for 2,000 cycles, data
+       both ways.
+   * - ``come_back``
+     - All lanes; one used lane from A to B dies, the link comes up on the spare, then a
+       second used lane dies (reduced width); both stay dead for 8,192 cycles (twice the return
+       time); then the first comes back, the second stays dead.
+     - B fails both with LOCK_LOST, A with NO_TRAIN. While they are dead no retrain at either
+       end and the failed sets unchanged (A's lock on B's lane-off blocks is no return). After
+       the first comes back, B retrains with RETURN 4,096 to 4,396 cycles later and A with
+       FAR_TS1 (one retrain each), and the link is at full width without the dead lane (A
+       NO_TRAIN, B LOCK_LOST on it), data both ways.
+   * - ``clear_twice``
+     - All lanes; twice: A's software fails the same used lane (the spare replaces it), 600 to
+       1,200 cycles after the link is up again A's software clears.
+     - After each clear A retrains with CLEAR_FAILED, B with FAR_TS1 and takes the lane back:
+       full width on every lane, no failed lane at either end, data both ways (the second
+       return at B is not held off by the first).
+   * - ``far_sw_held``
+     - All lanes; B's software fails the unused spare and then a used lane: reduced width.
+     - A fails both with NO_TRAIN, B keeps SW_FORCE; for 8,192 cycles (twice the return time)
+       no retrain at either end and the failed sets unchanged (a lane the far end's software
+       keeps failed never returns here), data both ways.
    * - ``fec_both``
      - All lanes; both ends request FEC (``lane_cfg_t.fec_req``) before the block reset; random
        traffic with gaps both ways for 3,000 cycles, then a drain.

@@ -382,22 +382,41 @@ Software and far-end controls
 Return to full width
 --------------------
 
+Each end sees only its own receive wire of a lane. Block lock on a failed lane shows that the
+wire from the far end works; it says nothing about the other direction, and a far end that has
+failed the lane still sends ``LTX_OFF`` blocks on it, which keep the lock here. So lock is
+taken as a lane coming back only where that wire is what failed the lane here: reasons NO_LOCK,
+LOCK_LOST, SIG_LOST, BIP, ALIGN and NUM_TIMEOUT (the *own-wire* reasons). A lane failed with
+NO_TRAIN (lock, but the far end did not train it) or FAR_REQ (the far end's receiver failed it)
+waits for the far end: it comes back when the far end trains it again (section Far-end return).
+A lane failed by software (SW_FORCE) stays failed until software clears it.
+
 ``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP and the
 transmit or receive width is below the widest width of the enabled lanes, the count of a lane
-that is failed, enabled, not failed by software, with synchronized signal detect and block
-lock, and not yet returned, rises by one each cycle (saturating at 4096); otherwise it is
-zero. The cycle a count reaches 4096 (``RETURN_CYCLES``, about 10.5 us) ``o_return_now``
-pulses (registered) and the FSM retrains from S_UP (cause RETURN). At any retrain from S_UP,
-whatever its cause, every lane whose count is 2048 or more (``o_return_set``) leaves the
-failed set in that edge and is marked returned. The two ends count the same wire from about
-the same time (both see it come back while up at the reduced width), so when one end's
-retrain reaches the other as far-end TS1 the other's count is past half and it takes the lane
-in too; with a rule on each end's own count only, the two ends would retrain in turn with the
-lane while the other still had it failed.
+that is failed for an own-wire reason, enabled, with synchronized signal detect and block lock
+rises (saturating at 4096); otherwise it is zero. The cycle a count reaches 4096
+(``RETURN_CYCLES``) ``o_return_now`` pulses (registered) and the FSM retrains from S_UP (cause
+RETURN). At any retrain from S_UP, whatever its cause, every lane whose count is 2048 or more
+(``o_return_set``) leaves the failed set in that edge. The return steps this end's generation,
+so the far end, which has the lane failed as not trained (or by this end's request), takes it
+back on this end's TS1 (far-end return) in the same retrain. When both directions of a lane
+broke and came back together, both ends count their own wire from about the same time; the
+far end's count is then past half when this end's retrain reaches it as far-end TS1, and it
+takes the lane in at that retrain.
 
-Hold-off: a returned lane is not returned again until the next link reset or
-``i_clear_failed``, so a lane that flaps costs one extra retrain at most. A lane failed by
-software stays failed until software clears it.
+Hold-off: the count of a lane advances every cycle until the lane has returned by this rule,
+then every second cycle, after two returns every fourth, after three or more every eighth
+(a shared free-running 3-bit prescaler and a 2-bit level per lane), until the next link reset
+or ``i_clear_failed`` here clears the level. So a lane comes back 4096 lane cycles (10.5 us)
+after its lock, the next time 8192, then 16,384, then 32,768 (84 us), however often it failed:
+a lane that keeps failing costs ever fewer retrains and still returns once it stays good. A
+far-end return is never held off.
+
+A lane whose own wire came back while the other direction is still broken (both directions
+failed, one healed) returns here and costs one retrain: the far end receives nothing on it and
+keeps it failed, this end finds it not trained at its join end and fails it again with
+NO_TRAIN, which it does not count. It returns when the far end's count of the other wire
+returns it (far-end return).
 
 Far-end return
 --------------
@@ -409,8 +428,10 @@ lanes since this end failed the lane is told by the *lane-state generation*:
 
 * Each end keeps a generation (``o_tx_ts_lsg``, ``LSG_W`` = 8 bits, modulo 256) that steps at
   the events after which it trains lanes it had failed: its ``i_clear_failed``, the first
-  cycle of each of its link resets, and each return to full width (lanes leaving the failed
-  set other than by a far-end return). It steps only once its current value has left this
+  cycle of each of its link resets, and every lane leaving its failed set otherwise (a return
+  to full width or a far-end return). The far-end return steps it too so that a repair
+  request this end made for a lane before taking it back is stale at the far end (below). It
+  steps only once its current value has left this
   end: in a TS block (some lane in a TS mode for ``PUB_CYCLES`` = 2 cycles since the last
   step, the cycle of the event included: gys_mlane builds the TS of a cycle from that cycle's
   mode and generation, and a SKIP takes at most one block time of any two) or in a fail
@@ -426,11 +447,13 @@ Rule (``gys_train_ctl``): per physical lane a count of good TS1 (the tracker's T
 pattern, type, configuration identity and lane number checked) that carry a far-end generation
 other than the one recorded when the lane failed, 0 to ``FAR_TS1_CNT`` = 4. It rises by one
 per such TS1 in any state but S_RESET while the lane is failed, enabled, not failed by
-software (reason other than SW_FORCE), not yet returned, with synchronized signal detect and
-block lock; otherwise it is zero. At 4 the lane leaves the failed set in the next edge
-(``o_far_back``, from registers, to the FSM; a new failure of the same cycle wins), its reason
-clears and it is marked returned: the hold-off of the return to full width (one return, by
-either rule, until the next link reset or ``i_clear_failed``). The return is not a retrain
+software (reason other than SW_FORCE), with synchronized signal detect and block lock;
+otherwise it is zero. At 4 the lane leaves the failed set in the next edge (``o_far_back``,
+from registers, to the FSM; a new failure of the same cycle wins) and its reason clears.
+Nothing but the generation holds a far-end return back: the lane returns once per change of
+the far end's generation, however often the far end clears or returns it and whatever this
+end's own returns were (the hold-off of the return to full width does not apply). The return
+is not a retrain
 cause: in S_UP the far end's TS1 on the lanes in use retrain this end in the same few cycles
 (cause FAR_TS1). In S_HOLD, S_LOCK and S_JOIN the lane simply becomes a training lane of the
 attempt; from S_SETTLE to S_ALIGN, where the lane sets of the attempt are settled, the return
@@ -441,13 +464,21 @@ lane failed.
 A repair request from the far end (``i_far_fail_valid``) counts only when its generation
 (``i_far_fail_lsg``, the far end's generation when it made the request) equals the far end's
 generation in its last TS, and not before the first far-end TS since the block reset: a
-request made before the far end's last clear, link reset or return names a lane the far end
-has trained again since, and is ignored. The in-band training repairs whatever such a request
-would have.
+request made before the far end's last clear, link reset or return of a lane names a lane the
+far end has trained again since, and is ignored. That covers a request made before this end's
+clear as well: the far end failed the lane because this end had stopped training it; this
+end's TS1 after the clear carry its new generation, the far end takes the lane back on them
+and steps, and its TS with the new value reach this end about 130 + 2 *L* cycles after the
+clear (section Latency from each retrain cause to lanes up), against the sideband's packet time of about 1,000 lane cycles.
+Delivered after them the request is ignored (lane bench ``req_after_clear``); delivered
+before, it fails the lane here (FAR_REQ), and the far end's TS1 of its new generation return it
+at once (far-end return): either way the clear is in force at both ends. The in-band training
+repairs whatever an ignored request would have.
 
 Why a change cannot hide. Let X be the far end, Y this end, with lane *p* failed at Y and the
 generation *g* of the last TS that Y received from X before the failure recorded for it. A
-change at X (clear, link reset, return) is hidden when the TS1 that Y counts on *p* carry *g*
+change at X (clear, link reset, return of either kind) is hidden when the TS1 that Y counts
+on *p* carry *g*
 again: when X's generation took a multiple of 256 steps between sending the TS that Y
 recorded and sending those TS1.
 Likewise a stale request passes when X stepped a multiple of 256 times between the request
@@ -499,16 +530,21 @@ clear, *L* the one-way latency of the section below):
   and return the lane there (a training lane of Y's attempt), or in a later state and restart
   Y's attempt with it. Both ends then train the lane (``clear_race``, far_retrain).
 * A lane broken one way. X to Y broken: Y receives no good TS1 on it and keeps it failed; X
-  finds it silent or not ready and fails it again at its join end, without extra delay. Y to
+  finds it silent or not ready and fails it again at its join end, without extra delay. X's
+  lock on Y's ``LTX_OFF`` blocks is no return (NO_TRAIN is not counted): when the wire to Y
+  heals, Y's count returns the lane and X takes it back on Y's TS1 (``come_back``). Y to
   X broken: Y takes the lane back and trains it; X has no lock on it at its hold end (NO_LOCK)
   or no TS exchange at its join end (NO_TRAIN) and turns it off; Y then finds it silent and
-  fails it at its own join end (NO_TRAIN, or at the latest when the join hold expires). Y has
-  marked it returned, so a further clear at X does not bring it back at Y until Y's next link
-  reset or clear: one clear costs nothing beyond its own retrain.
+  fails it at its own join end (NO_TRAIN, or at the latest when the join hold expires). Each
+  further clear at X returns it at Y again with the same outcome, within the retrains the
+  clear costs anyway (``clear_one_way``). When the wire from Y heals, X's count returns the
+  lane (NO_LOCK and LOCK_LOST are own-wire reasons) and Y takes it back on X's TS1.
 * Software failure: a lane failed by this end's software (SW_FORCE) is never returned; it
   stays failed and ``LTX_OFF`` until this end's software clears it, and the far end fails it
   again at its join end. A lane failed by the far end's software never carries TS from there,
-  so it is never returned here.
+  so it is never returned here; failed here as not trained, its lock on the far end's
+  ``LTX_OFF`` blocks is not counted for a return to full width either, so it costs no retrain
+  (``far_sw_held``).
 * A repair request still on its way through the sideband when software clears (the report of
   a lane failed before the clear) carries X's old generation. Delivered after X's TS1 have
   reached Y, it is ignored (``clear_race``, stale_request); delivered before them it fails the
@@ -640,9 +676,10 @@ Choices where the specification is silent
 * A lane not ready at the join end is failed (it "did not initialize in time") and excluded in
   both directions until the next link reset.
 * Failed lanes are cleared at every link reset, so a repaired lane joins after a link down;
-  while up at a reduced width a repaired lane returns by itself (section Return to full width);
-  a lane the far end trains again (after its software clear or link reset) returns at once
-  (section Far-end return).
+  while up at a reduced width a lane whose receive wire was repaired returns by itself at the
+  end that failed it for that wire (section Return to full width), and the other end takes it
+  back on that end's TS1; a lane the far end trains again (after its software clear, link
+  reset or return) returns at once (section Far-end return).
 * A software-failed lane is reported to the far end like a receive failure (software takes the
   physical lane out in both directions).
 * Unused training lanes send LIDLE in data mode (the spare keeps the far end's block lock),
@@ -682,9 +719,9 @@ In every module, inside ``ifndef SYNTHESIS``:
   S_RESET/S_DRAIN; disabled lanes off in the training states; a disabled link held in S_RESET
   with every lane off; a training state without a training lane only in the cycle after
   S_RESET or after a change of the enabled lanes, and then the next state is S_RESET.
-* gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes,
-  each once until a clear; a return retrain always has a lane to take in; a far-end return
-  names failed enabled lanes not yet returned and not failed by software, never in S_RESET; a
+* gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes
+  failed for an own-wire reason; a return retrain always has a lane to take in; a far-end
+  return names failed enabled lanes not failed by software, never in S_RESET; a
   far-end request is taken only with a known far-end generation; the far-end TS1 count stays
   in range; this end's generation moves only at an event, by one, and only once its value has
   left in a TS block or a report; the TS-mode count stays in range.
@@ -714,6 +751,11 @@ Known limitations
   no lock) while the far end's software clears 256 times, or a multiple of 256, and which then
   recovers before any other change at the far end, still sees the old generation and stays
   failed until the next clear or link reset at either end (section Far-end return).
+* Return to full width: a lane failed here with NO_TRAIN because its wire from the far end
+  corrupts TS while block lock holds (not a far end that stopped training it) is not counted
+  here, and the far end, finding it silent once this end sends ``LTX_OFF``, fails it with
+  NO_TRAIN as well: neither end counts it, and it stays failed until the next clear or link
+  reset at either end, also once the wire is good again.
 * NUM_TIMEOUT names only ready lanes without 16 identical TS2. A far end whose numbering is
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until

@@ -4,15 +4,16 @@
 //             one report at a time (at most every second cycle, lowest lane first, with this
 //             end's generation) names the far end's transmit lane on that wire, once no lane
 //             has failed for LOST_HOLD cycles; every enabled lane without lock (a lost link)
-//             drops them. Return to width: while up below the widest width, a failed lane
-//             with signal detect and lock counts its stable cycles; the first at RETURN_CYCLES
-//             pulses o_return_now, o_return_set names those at half, taken in at any retrain
-//             from the up state. Generations: this end's (o_lsg: clears, link resets, returns;
-//             one step at most between two TS or reports sent), the far end's from its TS.
-//             Far-end return: a failed lane (not by software) with FAR_TS1_CNT good TS1 of a
-//             far-end generation other than the one when it failed leaves the failed set
-//             (o_far_back), in any state but link reset; one return per lane until a link
-//             reset or clear. o_far_fail_ok: a far-end request of the far end's generation.
+//             drops them. Return to width: while up below the widest width, a lane failed for
+//             a fault of its own receive wire that has signal detect and lock again counts its
+//             stable cycles, at a rate halved per return of it since the last clear or link
+//             reset; the first count at RETURN_CYCLES pulses o_return_now, o_return_set names
+//             those at half, taken in at any retrain from the up state. Generations: this
+//             end's (o_lsg: clears, link resets, every lane leaving the failed set; one step at
+//             most between two TS or reports sent), the far end's from its TS. Far-end return:
+//             a failed lane (not by software) with FAR_TS1_CNT good TS1 of a far-end generation
+//             other than the one when it failed leaves the failed set (o_far_back), in any state
+//             but link reset. o_far_fail_ok: a far-end request of the far end's generation.
 // Latency:    a report leaves LOST_HOLD + 1 cycles after the last failure; o_return_now is
 //             registered; o_far_back and o_far_fail_ok are combinational from registers.
 // Handshakes: a report is selected only with i_report_ready high and none in flight, so the
@@ -66,6 +67,9 @@ module gys_train_ctl #(
   // Lane cycles a returning lane must stay locked with signal detect (about 10 us).
   localparam int unsigned RETURN_CYCLES = 4096;
   localparam int unsigned RET_W = $clog2(RETURN_CYCLES + 1);
+  // Returns of a lane by its own count after which its count runs at 1/2^LVL_MAX of the rate.
+  localparam int unsigned LVL_MAX = 3;
+  localparam int unsigned LVL_W = $clog2(LVL_MAX + 1);
   localparam int unsigned CNT_W = $clog2(NUM_PHY + 1);
   // Good TS1 on a failed lane, while up or draining, that take it back (the tracker's
   // readiness count).
@@ -107,20 +111,30 @@ module gys_train_ctl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Return to full width. Per failed lane, a count of the cycles it has had signal detect and
-  // block lock while the link is up at reduced width. The first lane to reach RETURN_CYCLES
-  // asks for the retrain; every lane at half of that or more is taken in at any retrain from
-  // the up state. So the far end, whose count of the same lane started about when this end's
-  // did, takes it in too when this end's retrain reaches it as far-end TS1 (two ends that
-  // returned a lane only on their own count would each retrain with the lane while the other
-  // still has it failed).
+  // Return to full width. Each end sees only its own receive wire: block lock on a failed lane
+  // is evidence that the wire from the far end works again only when that wire was what failed
+  // the lane here (lock, signal, BIP, alignment, numbering). A lane failed because the far end
+  // stopped training it (not trained here, or its request) keeps lock on the far end's lane-off
+  // blocks whatever the state of the other direction, so it is not counted: it comes back when
+  // the far end trains it again (far-end return, below). Per counted lane, the cycles with
+  // signal detect and lock while the link is up at reduced width; the first lane at
+  // RETURN_CYCLES asks for the retrain, and every lane at half of that or more is taken in at
+  // any retrain from the up state (both directions of a lane broken and healed together: the
+  // far end's count of its own wire is then past half when this end's retrain reaches it).
+  // Hold-off: each return by this rule since the last clear or link reset halves the rate of
+  // the lane's count (up to LVL_MAX times), so a lane that keeps failing costs ever fewer
+  // retrains and still returns once it stays good.
   // ---------------------------------------------------------------------------------------
   typedef logic [RET_W-1:0] ret_cnt_t;
+  typedef logic [LVL_W-1:0] lvl_t;
 
   logic                   reduced;
+  logic     [NUM_PHY-1:0] own_rx;  // failed for a fault of this end's receive wire
   logic     [NUM_PHY-1:0] cand;
-  logic     [NUM_PHY-1:0] once_r;  // lanes returned since the last link reset or clear
-  logic     [NUM_PHY-1:0] once_nxt;
+  logic     [NUM_PHY-1:0] adv;  // the lane's count may advance this cycle
+  lvl_t     [NUM_PHY-1:0] lvl_r;  // returns by this rule since the last link reset or clear
+  lvl_t     [NUM_PHY-1:0] lvl_nxt;
+  logic     [LVL_MAX-1:0] pre_r;  // free-running prescaler of the slowed counts
   ret_cnt_t [NUM_PHY-1:0] stab_r;
   ret_cnt_t [NUM_PHY-1:0] stab_nxt;
   logic     [NUM_PHY-1:0] ripe;  // counts that reach RETURN_CYCLES this cycle
@@ -128,11 +142,20 @@ module gys_train_ctl #(
   logic                   now_r;
 
   assign reduced = (i_tx_width < full_w) || (i_rx_width < full_w);
-  // A lane failed by software stays failed until software clears it.
+  // A lane failed by software stays failed until software clears it; one failed by the far
+  // end's request or not trained here waits for the far end (far-end return).
   always_comb begin : c_cand
     for (int p = 0; p < NUM_PHY; p++) begin
-      cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && !once_r[p]
-             && (i_reason[p] != LANE_FAIL_SW_FORCE) && i_up && reduced;
+      own_rx[p] = !(i_reason[p] inside {LANE_FAIL_NONE, LANE_FAIL_NO_TRAIN, LANE_FAIL_SW_FORCE,
+                                       LANE_FAIL_FAR_REQ});
+      cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && own_rx[p]
+             && i_up && reduced;
+    end
+  end
+
+  always_comb begin : c_adv
+    for (int p = 0; p < NUM_PHY; p++) begin
+      adv[p] = (pre_r & LVL_MAX'((32'd1 << lvl_r[p]) - 32'd1)) == '0;
     end
   end
 
@@ -140,20 +163,23 @@ module gys_train_ctl #(
     for (int p = 0; p < NUM_PHY; p++) begin
       if (!cand[p]) begin
         stab_nxt[p] = '0;
-      end else if (stab_r[p] != ret_cnt_t'(RETURN_CYCLES)) begin
+      end else if (adv[p] && (stab_r[p] != ret_cnt_t'(RETURN_CYCLES))) begin
         stab_nxt[p] = stab_r[p] + ret_cnt_t'(1);
       end else begin
         stab_nxt[p] = stab_r[p];
       end
-      ripe[p] = cand[p] && (stab_r[p] == ret_cnt_t'(RETURN_CYCLES - 1));
+      ripe[p] = cand[p] && adv[p] && (stab_r[p] == ret_cnt_t'(RETURN_CYCLES - 1));
       half[p] = cand[p] && (stab_r[p] >= ret_cnt_t'(RETURN_CYCLES / 2));
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Lane-state generation. This end's steps at the events after which it trains lanes it had
-  // failed: a software clear, a link reset (its first cycle) and a return to full width (a
-  // lane leaving the failed set other than by a far-end return). It steps only once its
+  // failed: a software clear, a link reset (its first cycle) and every lane leaving the failed
+  // set otherwise (a return to full width or a far-end return). So a repair request this end
+  // made before it took a lane back, by whatever rule, is stale at the far end once this end's
+  // TS since then have arrived there, a request made before the far end's own clear included
+  // (this end takes the lane back on the far end's TS1 of the clear). It steps only once its
   // current value has left in a TS block (PUB_CYCLES in a TS mode) or in a report: a value
   // that never left cannot be held by the far end, so later events merge into that step and
   // however many events fall between two TS or reports sent, the generation moves by one.
@@ -177,7 +203,7 @@ module gys_train_ctl #(
   logic [NUM_PHY-1:0] far_back;
   logic [NUM_PHY-1:0] sel;
 
-  assign lsg_ev = i_sw_clear || (i_link_reset && !lrst_d_r) || ((i_returned & ~far_back) != '0);
+  assign lsg_ev = i_sw_clear || (i_link_reset && !lrst_d_r) || (i_returned != '0);
 
   // The TS block of this cycle and a report selected in this cycle carry lsg_r as well.
   always_comb begin : c_pub
@@ -212,8 +238,9 @@ module gys_train_ctl #(
     end
   end
 
-  // A repair request made before the far end's last clear, link reset or return names a lane
-  // that the far end has since trained again (its TS show the newer generation): it is
+  // A repair request made before the far end's last clear, link reset or return of a lane
+  // names a lane that the far end has since trained again (its TS show the newer generation),
+  // or that it failed before a clear here and has since taken back: it is
   // ignored. So is any request before this end has seen the far end's TS since its own block
   // reset: the in-band training repairs then.
   assign o_far_fail_ok = i_far_fail_valid && far_lsg_v_r && (i_far_fail_lsg == far_lsg_r);
@@ -222,7 +249,9 @@ module gys_train_ctl #(
   // Far-end return. The far end sends TS on a wire only while it trains that lane, and lane-off
   // blocks once it has failed it; TS1 on a lane failed here that carry a far-end generation
   // other than the one seen when the lane failed come from a far end that has cleared its
-  // failed lanes since (software clear, link reset, return) and trains them again. TS1 that
+  // failed lanes since (software clear, link reset, return) and trains them again. Nothing but
+  // the generation holds a far-end return back: one return per change at the far end, however
+  // often that end clears or returns the lane, and whatever this end's own returns. TS1 that
   // answer this end's own retrain carry the old generation, so a lane this end has failed
   // itself is never taken back by them, whatever this end's state. The rule holds in every
   // state but link reset: a far-end clear that meets a retrain this end started by itself
@@ -243,7 +272,7 @@ module gys_train_ctl #(
 
   always_comb begin : c_fb_cand
     for (int p = 0; p < NUM_PHY; p++) begin
-      fb_cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && !once_r[p]
+      fb_cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p]
                 && (i_reason[p] != LANE_FAIL_SW_FORCE) && !i_link_reset;
       fail_rise[p] = i_failed[p] && !failed_d_r[p];
     end
@@ -263,10 +292,16 @@ module gys_train_ctl #(
     end
   end
 
-  always_comb begin : c_once
-    once_nxt = once_r | i_returned;
-    if (i_clear) begin
-      once_nxt = '0;
+  // Hold-off level: a return by this end's count (a lane leaving the failed set other than by
+  // a far-end return) raises it; a clear or link reset here clears it.
+  always_comb begin : c_lvl
+    for (int p = 0; p < NUM_PHY; p++) begin
+      lvl_nxt[p] = lvl_r[p];
+      if (i_clear) begin
+        lvl_nxt[p] = '0;
+      end else if (i_returned[p] && !far_back[p] && (lvl_r[p] != lvl_t'(LVL_MAX))) begin
+        lvl_nxt[p] = lvl_r[p] + lvl_t'(1);
+      end
     end
   end
 
@@ -341,7 +376,8 @@ module gys_train_ctl #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      once_r      <= '0;
+      lvl_r       <= '0;
+      pre_r       <= '0;
       stab_r      <= '0;
       fts_cnt_r   <= '0;
       now_r       <= 1'b0;
@@ -360,7 +396,8 @@ module gys_train_ctl #(
       far_lsg_v_r <= 1'b0;
       fail_lsg_r  <= '0;
     end else begin
-      once_r      <= once_nxt;
+      lvl_r       <= lvl_nxt;
+      pre_r       <= pre_r + LVL_MAX'(1);
       stab_r      <= stab_nxt;
       fts_cnt_r   <= fts_cnt_nxt;
       now_r       <= ripe != '0;
@@ -411,14 +448,12 @@ module gys_train_ctl #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fail_report_valid |-> (32'(o_fail_report_lane) <= NUM_LANES))
   else $error("gys_train_ctl: report names a lane out of range");
-  // A return names failed enabled lanes only, each once until a clear; a retrain request
-  // always has a lane to take in.
+  // A return names failed enabled lanes only, failed for a fault of this end's receive wire;
+  // a retrain request always has a lane to take in.
   a_return_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (half & ~(i_failed & i_en_mask)) == '0)
-  else $error("gys_train_ctl: return of a lane that is not failed");
-  a_return_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_returned & once_r) == '0)
-  else $error("gys_train_ctl: lane returned twice without a clear");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (half & ~(i_failed & i_en_mask & own_rx)) == '0)
+  else $error("gys_train_ctl: return of a lane that is not failed here for its receive wire");
   a_return_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ripe != '0) |-> (half != '0))
   else $error("gys_train_ctl: retrain asked for without a lane to return");
@@ -426,7 +461,7 @@ module gys_train_ctl #(
   // reset, and the count stays in range.
   a_far_back_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (far_back & ~(i_failed & i_en_mask & ~once_r)) == '0)
+      (far_back & ~(i_failed & i_en_mask)) == '0)
   else $error("gys_train_ctl: far-end return of a lane that is not failed");
   a_far_back_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (far_back != '0) |-> !i_link_reset)

@@ -52,9 +52,11 @@ class lane_env;
   bit [3:0] prev_reason[2][MAXP];
   int unsigned bip_n[2][MAXL];
   bip_log_t bip_log[2];
-  // Fail reports given by each end (lane numbers, in order); with sb_link set the bench acts
-  // as the sideband and delivers each report to the other end as a repair request.
+  // Fail reports given by each end (lane numbers, in order), and the generation that the last
+  // report of each lane carried; with sb_link set the bench acts as the sideband and delivers
+  // each report to the other end as a repair request with the report's generation.
   int unsigned reports[2][$];
+  bit [7:0] report_lsg[2][MAXP];
   bit sb_link;
   // Bit-flip injections: requests made and done events seen per end and lane
   int unsigned inj_req[2][MAXP];
@@ -84,6 +86,7 @@ class lane_env;
         prev_failed[e][p] = 0;
         prev_reason[e][p] = R_NONE;
         race_lanes[e][p] = 0;
+        report_lsg[e][p] = '0;
       end
       inp[e] = '0;
       inp[e].cfg = lane_cfg_default(nphy);
@@ -321,9 +324,12 @@ class lane_env;
       sb[e].sample(s, t);
       if (s.fail_report_valid) begin
         reports[e].push_back(int'(s.fail_report_lane));
+        if (s.fail_report_lane < 4'(MAXP)) report_lsg[e][s.fail_report_lane] = s.fail_report_lsg;
         if (sb_link) begin
-          inp[1-e].far_fail_valid = 1;
-          inp[1-e].far_fail_lane  = s.fail_report_lane;
+          inp[1-e].far_fail_valid   = 1;
+          inp[1-e].far_fail_lane    = s.fail_report_lane;
+          inp[1-e].far_fail_lsg_set = 1;
+          inp[1-e].far_fail_lsg     = s.fail_report_lsg;
         end
       end
       for (int p = 0; p < int'(nphy); p++) inj_evt[e][p] += int'(s.evt_inj_bit_flip[p]);

@@ -176,6 +176,8 @@ package lane_tb_pkg;
     bit [3:0]            retrain_cause;
     bit                  fail_report_valid;
     bit [3:0]            fail_report_lane;
+    bit [7:0]            fail_report_lsg;       // the generation the report carries
+    bit [7:0]            lsg;                   // this end's lane-state generation (sent in its TS)
     bit [MAXP-1:0]       evt_inj_bit_flip;
     bit                  tx_ready_drop_sticky;
     bit                  link_down_sticky;
@@ -197,6 +199,10 @@ package lane_tb_pkg;
     bit            link_disable;
     bit            far_fail_valid;
     bit [3:0]      far_fail_lane;
+    // The request's generation: far_fail_lsg with far_fail_lsg_set (a request the sideband
+    // carried from the far end's report), else the far end's current one.
+    bit            far_fail_lsg_set;
+    bit [7:0]      far_fail_lsg;
     bit [MAXP-1:0] inj_bit_flip;
     bit [6:0]      inj_bit_idx;
     bit [MAXP-1:0] phy_tx_ready;
@@ -294,6 +300,7 @@ package lane_tb_pkg;
   `include "lane_test_num.svh"
   `include "lane_test_far_back.svh"
   `include "lane_test_gen.svh"
+  `include "lane_test_repair.svh"
   `include "lane_test_reset.svh"
   `include "lane_test_fec.svh"
   `include "lane_test_am.svh"

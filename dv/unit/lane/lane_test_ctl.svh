@@ -18,13 +18,13 @@
 //   repair request). Lane p from A to B dies: B fails it (lock lost) and reports p once no
 //   lane has failed for 64 cycles (the lost-link hold); A fails p with reason FAR_REQ at once
 //   (cause FAR_REQ) and the link comes up without it.
-// * M_RETURN: lanes p and q from A to B die (degraded width; B fails them, A finds them not
-//   trained) and are repaired right after the link is up again. A's lanes are locked on B's
-//   lane-off blocks all along, so 4096 cycles (the unit's return time) after A's up state A
-//   retrains (cause RETURN) and both ends take the lanes in (B's own count is past half):
-//   full width on all lanes, no failed lane. Then p and q die again and are repaired: no
-//   further retrain for three return times (a lane returns once until a link reset or a
-//   software clear).
+// * M_RETURN: lanes p and q from A to B die (degraded width; B fails them, lock lost, A finds
+//   them not trained) and are repaired right after the link is up again. B counts its own
+//   wires from their lock on A's lane-off blocks: 4096 cycles (the unit's return time) after
+//   the repair B retrains (cause RETURN) and takes them in, A takes them back on B's TS1
+//   (cause FAR_TS1; A's lock on B's lane-off blocks counts for nothing): full width on all
+//   lanes, no failed lane. Then p and q die again and are repaired: the second return comes
+//   twice the return time after the repair (the hold-off halves the count's rate per return).
 // Every fail report is checked against the failures the model predicts (far end's transmit
 // lane on the wire: the same lane number, wiring being straight).
 class lane_test_ctl extends lane_test;
@@ -39,6 +39,9 @@ class lane_test_ctl extends lane_test;
   } mode_e;
 
   localparam int unsigned RETURN_CYCLES = 4096;
+  // Lane cycles the PCS may take to regain block lock on a lane that comes back, with the
+  // elastic buffer's restart and the count's prescaler phase, before the return count starts.
+  localparam int unsigned LOCK_ALLOW = 300;
 
   mode_e            m;
   bit    [MAXP-1:0] en;
@@ -201,6 +204,33 @@ class lane_test_ctl extends lane_test;
     traffic_check("degraded width", 2000);
   endtask
 
+  // The lanes that came back at n0 / n1 retrains: B, whose receive wires they are, returns
+  // them (cause RETURN) t to t + LOCK_ALLOW cycles after they came back and not before; A takes
+  // them back on B's training sequences (cause FAR_TS1).
+  task wait_return(int unsigned t, int unsigned n0, int unsigned n1, string what);
+    int unsigned d;
+    lane_log::phase = "return to width";
+    d = 0;
+    while (env.cnt[1].retrain == n1) begin
+      cycles(1);
+      d++;
+      if (env.cnt[0].retrain != n0) begin
+        lane_log::fail($sformatf("A retrained %0d cycles after the lanes came back, before B", d));
+      end
+      if (d > t + LOCK_ALLOW) begin
+        lane_log::fail($sformatf("no return %0d cycles after the lanes came back", d));
+      end
+    end
+    lane_log::measured(what, longint'(d), "cycles", $sformatf("%0d to %0d", t, t + LOCK_ALLOW));
+    if (d < t) begin
+      lane_log::fail($sformatf("B returned %0d cycles after the lanes came back, before %0d", d, t
+                     ));
+    end
+    check_cause(1, RC_RETURN);
+    wait_retrain(0, n0, 2000, "B's return");
+    check_cause(0, RC_FAR_TS1);
+  endtask
+
   virtual task run();
     int unsigned s;
     int unsigned p;
@@ -327,73 +357,41 @@ class lane_test_ctl extends lane_test;
         traffic_check("after the repair", 2000);
       end
       M_RETURN: begin
-        longint unsigned up_t;
-        int unsigned d;
         // Two lanes fail and are repaired. At TESTCHIP the second is the spare, so that one
         // lane A uses stays: B's training sequences on it restart A (with every used lane off
         // at B, A would see no alignment marker and no TS on its used lanes).
         p = used_lane(-1);
         if (env.nlanes == 2) q = spare_lane();
         else q = used_lane(int'(p));
-        lane_log::phase = "two lanes die";
-        lane_log::note($sformatf("lanes %0d and %0d from A to B die", p, q));
-        env.chan[0][p].dead = 1;
-        env.chan[0][q].dead = 1;
-        wait_failed(1, p, 2000);
-        follow_map(en & ~(MAXP'(1) << p) & ~(MAXP'(1) << q));
-        // A's up state, seen one cycle late on o_lanes_up, starts its return count: both
-        // lanes are failed at A (not trained) and locked on B's lane-off blocks.
-        while (!env.out[0].lanes_up) cycles(1);
-        up_t = lane_log::cyc;
-        wait_up(up_timeout);
-        check_trained(en & ~(MAXP'(1) << p) & ~(MAXP'(1) << q));
-        ra[p] = R_NO_TRAIN;
-        ra[q] = R_NO_TRAIN;
-        check_set(0, ra);
-        ra[p] = R_NONE;
-        ra[q] = R_NONE;
-        env.chan[0][p].dead = 0;
-        env.chan[0][q].dead = 0;
-        n0 = env.cnt[0].retrain;
-        lane_log::phase = "return to width";
-        while (env.cnt[0].retrain == n0) begin
-          cycles(1);
-          if (lane_log::cyc - up_t > 2 * RETURN_CYCLES) begin
-            lane_log::fail("no return to full width");
-            break;
-          end
+        for (int k = 0; k < 2; k++) begin
+          lane_log::phase = (k == 0) ? "two lanes die" : "second failure";
+          lane_log::note($sformatf("lanes %0d and %0d from A to B die", p, q));
+          env.chan[0][p].dead = 1;
+          env.chan[0][q].dead = 1;
+          wait_failed(1, p, 2000);
+          follow_map(en & ~(MAXP'(1) << p) & ~(MAXP'(1) << q));
+          wait_up(up_timeout);
+          check_trained(en & ~(MAXP'(1) << p) & ~(MAXP'(1) << q));
+          ra[p] = R_NO_TRAIN;
+          ra[q] = R_NO_TRAIN;
+          check_set(0, ra);
+          ra[p] = R_NONE;
+          ra[q] = R_NONE;
+          // The wires heal while both ends are up: B counts from its lock on A's lane-off
+          // blocks, at half the rate the second time (one return of each lane before).
+          n0 = env.cnt[0].retrain;
+          n1 = env.cnt[1].retrain;
+          env.chan[0][p].dead = 0;
+          env.chan[0][q].dead = 0;
+          wait_return(k == 0 ? RETURN_CYCLES : 2 * RETURN_CYCLES, n0, n1,
+                      (k == 0) ? "return_after_heal" : "second_return_after_heal");
+          follow_map(en);
+          wait_up(up_timeout);
+          check_trained(en);
+          check_set(0, ra);
+          check_set(1, ra);
+          traffic_check("full width again", 1000);
         end
-        d = int'(lane_log::cyc - up_t);
-        lane_log::measured("return_after_up", longint'(d), "cycles", $sformatf(
-                           "%0d, the return time", RETURN_CYCLES));
-        if (d < RETURN_CYCLES - 2 || d > RETURN_CYCLES + 2) begin
-          lane_log::fail($sformatf(
-                         "A returned %0d cycles after its up state, expected %0d", d, RETURN_CYCLES
-                         ));
-        end
-        check_cause(0, RC_RETURN);
-        follow_map(en);
-        wait_up(up_timeout);
-        check_trained(en);
-        check_set(0, ra);
-        check_set(1, ra);
-        traffic_check("full width again", 1000);
-        // The same lanes fail again: they do not come back a second time.
-        lane_log::phase = "second failure";
-        env.chan[0][p].dead = 1;
-        env.chan[0][q].dead = 1;
-        wait_failed(1, p, 2000);
-        follow_map(en & ~(MAXP'(1) << p) & ~(MAXP'(1) << q));
-        wait_up(up_timeout);
-        env.chan[0][p].dead = 0;
-        env.chan[0][q].dead = 0;
-        n0 = env.cnt[0].retrain;
-        n1 = env.cnt[1].retrain;
-        cycles(3 * RETURN_CYCLES);
-        if (env.cnt[0].retrain != n0 || env.cnt[1].retrain != n1) begin
-          lane_log::fail("a lane that failed again after its return retrained the link");
-        end
-        traffic_check("hold-off", 1000);
       end
       default: lane_log::fail("unknown mode");
     endcase

@@ -10,8 +10,10 @@
 //   not trained and reports it again; the link comes up without p.
 // * B_ONE_WAY: as B_CLEAR_ONE, with the wire of p from B to A dead before the clear. B takes
 //   s and p back; A finds p without lock at its hold end (NO_LOCK), B then finds it not trained
-//   (NO_TRAIN); both report it; the link comes up without p. A clears a second time: B has
-//   already returned p once and keeps it failed (the hold-off), A fails it again (NO_LOCK).
+//   (NO_TRAIN); both report it; the link comes up without p. A clears a second time: B takes
+//   p back again (a far-end return follows every change of A's generation), A fails it again
+//   (NO_LOCK), B finds it not trained again; both report it again, and the link comes up
+//   without p.
 class lane_test_far_back extends lane_test_ctl;
 
   typedef enum int {
@@ -125,7 +127,7 @@ class lane_test_far_back extends lane_test_ctl;
         check_set(0, ra);
         check_set(1, rb);
         check_reports(0, MAXP'(1) << p);
-        check_reports(1, '0);
+        check_reports(1, MAXP'(1) << p);
         traffic_check("still without the lane", 2000);
       end
       default: lane_log::fail("unknown mode");

@@ -1,8 +1,8 @@
 // lane_test_gen: several lane-state changes at one end between two of its TS (unit page train,
 // Far-end return, Lane-state generation). All lanes enabled at both ends, traffic both ways
 // (lossy from the first control on). Five rounds; in round k (1 to 5):
-// * B's software clears, so that B may return lanes again (one return per lane until a clear
-//   or link reset); then A's software fails the unused spare s and a used lane p: B finds both
+// * B's software clears, so that every round starts with no lane failed and with this round's
+//   generations; then A's software fails the unused spare s and a used lane p: B finds both
 //   not trained (NO_TRAIN), with A's generation of A's last TS recorded for them.
 // * A's software clears k times, CLEAR_GAP cycles apart: the first while A is up, the others
 //   in the drain that follows. A is in data mode from before the first clear to after the

@@ -68,7 +68,8 @@ module tb_lane #(
   // The two ends
   // ---------------------------------------------------------------------------------------
   // Each end's lane-state generation: a far-end repair request of the bench carries the
-  // requesting end's current one, as the sideband would.
+  // requesting end's current one, or the one a test gives it (a report carried late, as the
+  // sideband would).
   gys_pkg::lsg_t end_lsg[2];
 
   for (genvar e = 0; e < 2; e++) begin : g_end
@@ -81,6 +82,7 @@ module tb_lane #(
     logic                                                 link_disable;
     logic                                                 far_fail_valid;
     logic                    [                 3:0]       far_fail_lane;
+    gys_pkg::lsg_t                                        far_fail_lsg;
     logic                    [         NUM_PHY-1:0]       inj_bit_flip;
     logic                    [                 6:0]       inj_bit_idx;
     logic                    [         NUM_PHY-1:0]       evt_inj_bit_flip;
@@ -115,6 +117,7 @@ module tb_lane #(
     gys_pkg::retrain_cause_e                              retrain_cause;
     logic                                                 fail_report_valid;
     logic                    [                 3:0]       fail_report_lane;
+    gys_pkg::lsg_t                                        fail_report_lsg;
     logic                                                 tx_ready_drop_sticky;
     logic                                                 link_down_sticky;
     logic                                                 evt_retrain;
@@ -171,7 +174,7 @@ module tb_lane #(
         .i_link_disable        (link_disable),
         .i_far_fail_valid      (far_fail_valid),
         .i_far_fail_lane       (far_fail_lane),
-        .i_far_fail_lsg        (end_lsg[1-e]),
+        .i_far_fail_lsg        (far_fail_lsg),
         .i_phy_tx_ready        (phy_tx_ready),
         .i_phy_sig_det         (sig_det),
         .i_rx_locked           (rx_locked),
@@ -212,7 +215,7 @@ module tb_lane #(
         .o_retrain_cause       (retrain_cause),
         .o_fail_report_valid   (fail_report_valid),
         .o_fail_report_lane    (fail_report_lane),
-        .o_fail_report_lsg     (),
+        .o_fail_report_lsg     (fail_report_lsg),
         .i_fail_report_ready   (1'b1),
         .o_tx_ready_drop_sticky(tx_ready_drop_sticky),
         .o_link_down_sticky    (link_down_sticky),
@@ -353,6 +356,8 @@ module tb_lane #(
         s.retrain_cause = retrain_cause;
         s.fail_report_valid = fail_report_valid;
         s.fail_report_lane = fail_report_lane;
+        s.fail_report_lsg = fail_report_lsg;
+        s.lsg = end_lsg[e];
         s.fec_offer = fec_offer;
         s.fec_mode = fec_mode;
         s.fec_far_offer = fec_far_offer;
@@ -400,6 +405,7 @@ module tb_lane #(
         env.inp[e].force_fail = '0;
         env.inp[e].clear_failed = 1'b0;
         env.inp[e].far_fail_valid = 1'b0;
+        env.inp[e].far_fail_lsg_set = 1'b0;
         env.inp[e].inj_bit_flip = '0;
         rst_n <= in.rst_n;
         cfg <= in.cfg;
@@ -409,6 +415,7 @@ module tb_lane #(
         link_disable <= in.link_disable;
         far_fail_valid <= in.far_fail_valid;
         far_fail_lane <= in.far_fail_lane;
+        far_fail_lsg <= in.far_fail_lsg_set ? in.far_fail_lsg : end_lsg[1-e];
         inj_bit_flip <= in.inj_bit_flip[NUM_PHY-1:0];
         inj_bit_idx <= in.inj_bit_idx;
         phy_tx_ready <= in.phy_tx_ready[NUM_PHY-1:0];
@@ -427,6 +434,7 @@ module tb_lane #(
         link_disable <= 1'b0;
         far_fail_valid <= 1'b0;
         far_fail_lane <= '0;
+        far_fail_lsg <= '0;
         inj_bit_flip <= '0;
         inj_bit_idx <= '0;
         phy_tx_ready <= '1;
@@ -536,6 +544,11 @@ module tb_lane #(
       t = lane_test_far_back::new(env, clk_if, name, lane_test_far_back::B_ONE_WAY);
       "reset": t = lane_test_reset::new(env, clk_if, name);
       "gen_clears": t = lane_test_gen::new(env, clk_if, name);
+      "req_after_clear":
+      t = lane_test_repair::new(env, clk_if, name, lane_test_repair::P_STALE_REQ);
+      "come_back": t = lane_test_repair::new(env, clk_if, name, lane_test_repair::P_COME_BACK);
+      "clear_twice": t = lane_test_repair::new(env, clk_if, name, lane_test_repair::P_CLEAR_TWICE);
+      "far_sw_held": t = lane_test_repair::new(env, clk_if, name, lane_test_repair::P_FAR_SW);
       "fec_both": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_BOTH);
       "fec_one": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_ONE);
       "fec_hold": t = lane_test_fec::new(env, clk_if, name, lane_test_fec::F_HOLD);
