@@ -75,7 +75,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 # Clock insertion delays after the clock tree, per corner: the unit SDC's hold budget at the
-# ports between units assumes every unit's shortest insertion is at least its hold_ins.
+# ports between units takes the insertion at a register of the unit as the neighbour's (gys_ref).
 puts "GYS_PNR_SECTION latency"
 foreach corner $::env(CORNERS) {
   report_clock_latency -scenes $corner -digits 1

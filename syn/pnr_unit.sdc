@@ -164,49 +164,63 @@ set io_req_out 0.65
 set io_evt_out 0.3
 set io_evt_in 0.7
 
-# Hold at the ports. Between two units both sides' registers sit on one clock tree, which the
-# top level balances, so a neighbour's register launches no earlier than the clock insertion
-# delay of the tree: each unit input gets that as its minimum input delay, and each unit output
-# must not change before it (minimum output delay of minus that). The two add up to the joined
-# path's hold check (launch insertion + clock-to-output + both sides' wire and logic against the
-# capture insertion + hold), so a path across a boundary that meets both minimums meets hold.
-# hold_ins is a lower bound of the units' clock insertion delays after their clock trees (the
-# report of syn/pnr_sta.tcl gives each unit's); a unit with a longer tree gets the difference
-# as hold margin at its inputs. At a port of the block the other side is a register of another
-# block on its own tree, given at the pin: its clock-to-output and wire, 5 % of the period, is
-# the minimum input delay, and 5 % of the period is the hold the far register needs after the
-# edge at the pin (minimum output delay of minus that).
-set hold_ins 100.0
+# Clock insertion and hold at the ports. Between two units both sides' registers sit on one
+# clock tree, which the top level balances, so the neighbour's registers are clocked when this
+# unit's are: every delay of a port between units, maximum and minimum, is taken from the
+# clock's arrival at a register of this unit (-reference_pin, gys_ref: the propagated insertion
+# delay at each corner after the clock tree, zero before it). The insertion delay then counts
+# once on each side of a joined path, as it does in the block, and the shares above add up to
+# the period whatever the insertion. The minimum delays: an input changes no earlier than a
+# register's clock-to-output after the clock's arrival (hold_cq, a lower bound at the fast
+# corner, where a DFFHQx4 takes about 50 ps), and an output must not change before the
+# neighbour's clock has arrived plus the uncertainty (zero); the two add up to the joined path's
+# hold check (launch insertion + clock-to-output + both sides' wire and logic against the
+# capture insertion + hold), with the uncertainty counted on both sides, less hold_cq. At a
+# port of the block the other side is a register of another block on its own tree, given at the pin: its
+# clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of the period
+# is the hold the far register needs after the edge at the pin (minimum output delay of minus
+# that).
 set hold_blk 0.05
-# Clock insertion delay of gys_credit after its clock tree (its layout's timing), used by the
-# credit loop's shares of both gys_credit and gys_tx_qos (below).
-set credit_ins_ps 154.0
+set hold_cq 30.0
 
 proc gys_period {clk} {
   return [get_property [get_clocks $clk] period]
+}
+# A clock pin of a register of this unit on clock clk: the reference of the hold budget.
+proc gys_ref {clk} {
+  set pins [all_registers -clock [get_clocks $clk] -clock_pins]
+  if {[llength $pins] == 0} {
+    error "pnr_unit.sdc: no register on $clk in $::env(DESIGN_NAME)"
+  }
+  return [lindex $pins 0]
+}
+# Delays of ports between units against clock clk: maximum d, minimum hold_cq at inputs and
+# zero at outputs, all from the clock's arrival at the reference register (above).
+proc gys_delay_unit {clk d ports} {
+  set ins {}
+  set outs {}
+  foreach port $ports {
+    if {[get_property $port direction] == "input"} {
+      lappend ins $port
+    } else {
+      lappend outs $port
+    }
+  }
+  set ref [gys_ref $clk]
+  if {[llength $ins] > 0} {
+    set_input_delay -max $d -clock $clk -reference_pin $ref $ins
+    set_input_delay -min $::hold_cq -clock $clk -reference_pin $ref $ins
+  }
+  if {[llength $outs] > 0} {
+    set_output_delay -max $d -clock $clk -reference_pin $ref $outs
+    set_output_delay -min 0.0 -clock $clk -reference_pin $ref $outs
+  }
 }
 # Input and output delays of the ports matching the patterns, against clock clk, fraction frac.
 proc gys_io {clk frac pats} {
   set d [expr {$frac * [gys_period $clk]}]
   foreach p $pats {
-    set ports [gys_ports $p]
-    set ins {}
-    set outs {}
-    foreach port $ports {
-      if {[get_property $port direction] == "input"} {
-        lappend ins $port
-      } else {
-        lappend outs $port
-      }
-    }
-    if {[llength $ins] > 0} {
-      set_input_delay $d -clock $clk $ins
-      set_input_delay -min $::hold_ins -clock $clk $ins
-    }
-    if {[llength $outs] > 0} {
-      set_output_delay $d -clock $clk $outs
-      set_output_delay -min [expr {-$::hold_ins}] -clock $clk $outs
-    }
+    gys_delay_unit $clk $d [gys_ports $p]
   }
 }
 # The same for the ports of the block: the block's share (io_block), its hold (hold_blk).
@@ -264,12 +278,7 @@ switch $unit {
     lappend other_ports {*}[get_ports i_cfg*]
     # Credit loop with gys_credit (above): the available credit from its register, the
     # consumption from the hand-over.
-    # The available credit's launch comes one clock insertion delay of gys_credit late (see
-    # gys_credit below, which takes that delay off its output delay): this side's input delay
-    # grows by the same amount, so that the two shares still add up to the period.
-    set d [expr {$io_reg_in * [gys_period clk_core] + $credit_ins_ps}]
-    set_input_delay $d -clock clk_core [gys_ports i_credit_avail*]
-    set_input_delay -min $hold_ins -clock clk_core [gys_ports i_credit_avail*]
+    gys_io clk_core $io_reg_in {i_credit_avail*}
     gys_io clk_core 0.275 {o_credit_consume*}
     lappend other_ports {*}[get_ports i_credit_avail*] {*}[get_ports o_credit_consume*]
     # The packer's message ready, straight from its register (above).
@@ -301,17 +310,9 @@ switch $unit {
     }
   }
   gys_credit {
-    # Credit loop with gys_tx_qos (above): the available credit straight from its register,
-    # the consumption into the carry-select subtract. The register's launch sees this unit's
-    # clock insertion delay after its clock tree (credit_ins_ps), while the port's external
-    # capture is ideal. The output delay of o_avail is taken down by that insertion delay and
-    # gys_tx_qos's input delay at i_credit_avail grows by it (above), so that the two shares of
-    # the joined path add up to the period: the register keeps 15 % of the period after its
-    # clock edge, gys_tx_qos 85 % less that insertion delay, which its own propagated capture
-    # clock gives back.
-    set d [expr {$io_reg_out * [gys_period clk_core] - $credit_ins_ps}]
-    set_output_delay $d -clock clk_core [gys_ports o_avail*]
-    set_output_delay -min [expr {-$hold_ins}] -clock clk_core [gys_ports o_avail*]
+    # Credit loop with gys_tx_qos (above): the available credit straight from its register
+    # (15 % here, 85 % in gys_tx_qos), the consumption into the carry-select subtract.
+    gys_io clk_core $io_reg_out {o_avail*}
     gys_io clk_core 0.725 {i_consume*}
     lappend other_ports {*}[get_ports o_avail*] {*}[get_ports i_consume*]
   }
@@ -468,16 +469,13 @@ foreach port $rest_out {
 }
 set d [expr {$io_unit * [gys_period $main_clk]}]
 if {[llength $rest_in] > 0} {
-  set_input_delay $d -clock $main_clk $rest_in
-  set_input_delay -min $hold_ins -clock $main_clk $rest_in
+  gys_delay_unit $main_clk $d $rest_in
 }
 if {[llength $rest_other] > 0} {
-  set_output_delay $d -clock $main_clk $rest_other
-  set_output_delay -min [expr {-$hold_ins}] -clock $main_clk $rest_other
+  gys_delay_unit $main_clk $d $rest_other
 }
 if {[llength $rest_evt] > 0} {
-  set_output_delay [expr {$io_evt_out * [gys_period $main_clk]}] -clock $main_clk $rest_evt
-  set_output_delay -min [expr {-$hold_ins}] -clock $main_clk $rest_evt
+  gys_delay_unit $main_clk [expr {$io_evt_out * [gys_period $main_clk]}] $rest_evt
 }
 
 # Drive and load at the ports: a mid-size buffer in, the input of a few gates out.
