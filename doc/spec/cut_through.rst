@@ -28,7 +28,13 @@ Each lane-to-core FIFO entry carries, beside its slot positions and tags, an
 ``gys_pkg::entry_ctl_t``: ``tentative``, ``verdict``, ``good`` and ``flit_tgl``. In
 store-and-forward all four are zero.
 
-In cut-through, for every data flit (header TYPE 1 or more; control flits give no entry):
+In cut-through a flit *streams* when it is a data flit (header TYPE 1 or more) whose header SEQ,
+as received in row 0, is E = L+1 of the receiver at the flit's decision. Every other flit is
+discarded whatever its CRC and gives no entry at all, neither tentative nor verdict: control
+flits, duplicates, sequence gaps, and so every flit of an error episode but the one with SEQ =
+E. A flit whose SEQ a bit error turned into E streams and is rolled back by its verdict 0; one
+whose SEQ a bit error turned away from E gives nothing, its CRC failing as well. Before
+``i_init_done`` L keeps its link-reset value (E = 0). For every flit that streams:
 
 * Entry *e* (slot positions ``SLOTS_PER_ROW*e`` onward, flit bits ``ROW_W*e+96`` up, as in
   store-and-forward) is sent as soon as rows *e* and *e+1* are in, for *e* = 0 to
@@ -36,14 +42,15 @@ In cut-through, for every data flit (header TYPE 1 or more; control flits give n
   (row 0) alone. Every such entry is ``tentative``.
 * Entry ``ROWS_PER_FLIT-1`` is always sent, after the flit's decision, with ``tentative`` and
   ``verdict`` set, whether or not it holds a valid slot. ``good`` is the flit's verdict:
-  1 when the flit is accepted in order with its slots (CRC good, SEQ = E, link initialized, no
-  bad slot code; in FEC mode a good or corrected final copy), 0 otherwise (CRC failure, sequence
-  gap, duplicate, bad slot code, before ``i_init_done``, a FEC *drop* or *uncorrectable* copy).
-  A verdict of 0 covers the entry's own slots too.
+  1 when the flit is accepted in order with its slots (CRC good, link initialized, no bad slot
+  code; in FEC mode a good or corrected final copy), 0 otherwise (CRC failure, bad slot code,
+  before ``i_init_done``, a FEC *drop* or *uncorrectable* copy). A verdict of 0 covers the
+  entry's own slots too.
 * A tentative entry's tags never name a VC at or above ``NUM_VCS``: a slot code that does (a
   bad slot code, so the flit's verdict is 0) leaves its position without a valid tag.
 * ``flit_tgl`` is the same on all entries of one flit and alternates from flit to flit (the
-  flits that send entries).
+  flits that stream). The receive buffer takes a tentative entry with no flit open whatever its
+  ``flit_tgl``, so the flits that stream nothing between two that do change nothing there.
 * A flit cut short after it sent an entry (a first row inside the open flit, or the lanes going
   down) gets a verdict entry with ``good`` 0 and no valid slot.
 * Sequence and duplicate decisions, ACK, credit fields, NACK episodes and events are those of
@@ -53,13 +60,57 @@ In cut-through, for every data flit (header TYPE 1 or more; control flits give n
   cycles after the flit's last row). So at most one entry per lane cycle leaves, flits back to
   back at x8 included.
 * ``i_slot_ready`` low when an entry is offered is an overflow, as in store-and-forward (counted,
-  the entry lost; the FIFO is sized so that it does not happen): the flit of a lost tentative
-  entry gets the verdict 0. A lost verdict entry is found by the receive buffer from the next
-  tentative entry's ``flit_tgl``.
+  the entry lost; the FIFO is sized so that it does not happen, section "Sizing of the
+  lane-to-core FIFO"): the flit of a lost tentative entry gets the verdict 0. A lost verdict
+  entry is found by the receive buffer from the next tentative entry's ``flit_tgl``.
 
-In FEC mode a flit that needs correction first comes as a *drop* copy: its entries leave
-tentatively and its verdict is 0 with no NACK; the corrected copy follows as a new flit (the
-other ``flit_tgl``) and takes the place of the rolled-back slots with no replay.
+In FEC mode a flit that needs correction first comes as a *drop* copy: if it streams, its
+entries leave tentatively and its verdict is 0 with no NACK; the corrected copy follows as a new
+flit (the other ``flit_tgl``) and takes the place of the rolled-back slots with no replay.
+
+Sizing of the lane-to-core FIFO
+-------------------------------
+
+The FIFO (``gys_async_fifo`` in ``gys_c2c``: 16 entries, each pointer crossing through two
+flops of the other clock) is written in the lane clock (2.56 ns) and read in the core clock
+(2.0 ns) by the receive buffer, one entry per core cycle while its ``o_slot_ready`` is high. An
+entry counts in the write side's level from its push until its pop is seen back there: the read
+side sees the push at the third core edge after it and pops it then if the buffer is ready, and
+the write side sees the pop at the second lane edge after it, so an entry counts for at most
+3 x 2.0 + 2 x 2.56 = 11.12 ns, plus the core cycles the buffer is not ready before its pop.
+
+* **Input rate.** At most one entry per lane cycle leaves gys_rx_check, flits back to back at
+  x8 included (the four entries of a flit every 4 lane cycles at SOCKET, sixteen every 16 at
+  TESTCHIP); store-and-forward is the same bound.
+* **Clean stream.** At one entry per lane cycle and the buffer always ready, an entry counts for
+  at most 11.12 ns, so the write-side level is at most 1 + floor(11.12 / 2.56) = **5**.
+* **Rollback.** A verdict 0 of a flit that sent tentative entries (or a lost verdict) holds
+  ``o_slot_ready`` low for ``2 + max(n, 1)`` core cycles, *n* the pages the flit filled, at
+  most ``NUM_PAGES_FLIT + 2`` (12 at SOCKET, 17 at TESTCHIP: receive buffer unit page,
+  "Rollback sequence"); a verdict 0 of a flit with no tentative entry costs nothing. Entries
+  pushed behind the verdict entry wait that much longer: with *D* core cycles not ready and
+  one entry per lane cycle behind it, the level is at most 1 + floor((11.12 + 2.0 D) / 2.56).
+* **Error episode.** Only the flit with SEQ = E streams, so behind a flit with a bad verdict
+  the next entries come from the next copy of SEQ E the far end sends: after a CRC failure
+  opens an episode, the replay that its NACK starts, a NACK round trip later (the flits in
+  between stream nothing); in the same way for a bad flit of a replay, whose NACK reaches the
+  far end while it is still replaying. The NACK round trip is longer than the rollback (at zero
+  channel delay the NACK alone takes a flit time to leave, and the rollback lasts at most 24 ns
+  at SOCKET, 34 ns at TESTCHIP), and the entries in the FIFO ahead of the verdict entry are
+  popped before it. So through an error episode, its bad flit's rollback and a NACK during the
+  replay included, the level stays within that of a clean stream, **5** of 16 at SOCKET x8 and
+  at TESTCHIP.
+* **FEC drop copy.** Its corrected copy's first row leaves the decoder 13 lane cycles (33.3 ns)
+  after the drop copy's last row (FEC page, decoder pipeline), so its first entry is pushed
+  33.3 ns after the drop copy's verdict entry: at SOCKET the rollback is over by then (6 + 24
+  ns) and the level stays at 5; at TESTCHIP (6 + 34 ns) the entries behind wait at most 6.7 ns
+  more, a level of at most 1 + floor((11.12 + 6.72) / 2.56) = 7.
+* **Worst case.** A flit that streams right behind a bad one (the far end resending E at once,
+  which needs a second fault within a round trip: an error of the original E and a NACK or a
+  timer expiry, received just after E was sent, of an episode that another bad flit opened)
+  meets the full rollback: at SOCKET D <= 12 gives at most 14 of 16, so the FIFO never fills
+  there; at TESTCHIP D <= 14 (a flit that filled at most 12 pages) gives at most 16, but a
+  rollback of 13 to 15 pages (D 15 to 17) with a flit streaming right behind it would fill it.
 
 Receive buffer in cut-through
 -----------------------------

@@ -76,6 +76,21 @@ credit, NACK, event and sequence decision is that of store-and-forward; ``d_fwd`
 order with slots: CRC good, SEQ = E, ``i_init_done``, no bad slot code, in FEC mode neither a
 drop nor an uncorrectable copy) does not start the sequencer but becomes the flit's verdict.
 
+*Stream decision.* Only a data flit whose SEQ is E at its decision can be accepted, so only such
+a flit streams (``str_r``); any other is discarded whatever its CRC and gives no entry, which
+spares the receive buffer a rollback for each flit of an error episode. The decision is taken
+from row 0 at the input: at most one earlier flit *P* is still undecided then (complete flits
+are at least ``ROWS_PER_FLIT`` >= 4 rows apart, and a flit is decided 2 cycles after its last
+row), and accepting it moves E by one. Row 0 compares its SEQ with L+1 and L+2; ``str_r`` takes
+the L+2 result if *P* is accepted in that cycle (``d_accept``), else the L+1 result, and
+``str2_r`` keeps the L+2 result for *P*'s acceptance in a later cycle, which is then the cycle
+of row 1. So ``str_r`` is final from the cycle after row 1, and it is the open flit's until the
+end of the cycle after its last row (the next flit's row 0 replaces it at that edge). Asserted
+exact: in C1 a data flit's ``str_r`` equals its SEQ check against the final L
+(``a_stream_exact``), so no flit that can be accepted is left without its entries. A flit whose
+SEQ a bit error made E streams and gets the verdict 0 from its CRC; a flit with a damaged TYPE
+streams or not by its received TYPE, and its CRC fails either way.
+
 The entries are built in ``gys_rx_check_hold`` from the rows as they arrive, bypassing the hold
 buffers. Let *a* be the cycle of row *e+1* at ``i_row_*`` and *t* that of the flit's last row.
 
@@ -87,23 +102,27 @@ a           capture, entry *e* = *a*'s row index - 1: ``{row[95:0], prev_hi_r}``
             ``ct_data_r`` (no multiplexer on the row), the entry's ``SLOTS_PER_ROW`` tags from
             the registered header (``hdr_r`` through ``gys_rx_check_hdr``, selected by the row
             index) into ``ct_tag_r``; only when the entry's first position holds a slot
-            (``SLOTS_PER_ROW*e`` < TYPE)
-a+1         stage B: slots without a valid tag zeroed, entry control ``tentative``,
-            ``flit_tgl``, into the output registers (shared with store-and-forward through a
-            multiplexer selected by the static mode)
+            (``SLOTS_PER_ROW*e`` < TYPE); the flit's stream decision may still change in this
+            cycle (row 1), so the capture does not wait for it
+a+1         stage B: dropped unless the flit streams (``str_r``, final now); slots without a
+            valid tag zeroed, entry control ``tentative``, ``flit_tgl``, into the output
+            registers (shared with store-and-forward through a multiplexer selected by the
+            static mode)
 a+2         entry *e* at ``o_slot_*``, tentative
 t+1         capture of the verdict entry (entry ``ROWS_PER_FLIT-1``) of a data flit (C1, TYPE
-            1 or more): ``prev_hi_r`` still holds the last row's upper part and ``hdr_r`` the
-            flit's header (the next flit's row 0, if any, replaces both at the end of t+1)
+            1 or more) that streams: ``prev_hi_r`` still holds the last row's upper part and
+            ``hdr_r`` the flit's header (the next flit's row 0, if any, replaces both at the end
+            of t+1)
 t+2         stage B with the decision: ``good`` = ``d_fwd`` and no tentative entry of the flit
             lost (``ovf_flit_r``, and the entry at the output in this cycle)
 t+3         the verdict entry at ``o_slot_*``, with ``tentative``, ``verdict``, ``good``
 ==========  ================================================================================
 
 A flit cut short (``row_cut``: a first row inside the open flit, or ``i_lanes_up`` low with a
-flit open) that had sent an entry (``sent_r``) captures a verdict entry in the cycle of the cut,
-with no valid tag: it leaves 2 cycles after the cut with ``good`` 0 and no slot. A cut flit
-that sent nothing gives nothing.
+flit open) that streams and had sent an entry (``sent_r``, ``str_r`` final by the cut, which
+comes after an entry's row) captures a verdict entry in the cycle of the cut, with no valid
+tag: it leaves 2 cycles after the cut with ``good`` 0 and no slot. A cut flit that sent nothing
+gives nothing.
 
 Latencies in lane cycles, the same at every ``ROW_W``:
 
@@ -122,7 +141,10 @@ a cut flit's verdict in the cycle of the cut, whose row, if any, is a first row.
 captures exclude each other (asserted), so flits back to back at x8 give entries 0 to R-2 in
 t-R+4 to t+2 (R = ``ROWS_PER_FLIT``), the verdict in t+3 and the next flit's entry 0 in t+4 at
 the earliest, with no entry delayed. Rows with gaps (narrower widths) only space the entries
-further.
+further. These two properties, at most one entry per lane cycle and nothing from a flit that
+does not stream, are what the sizing of the lane-to-core FIFO rests on (cut-through page,
+"Sizing of the lane-to-core FIFO": at most 5 of its 16 entries through an error episode at
+x8).
 
 ``flit_tgl`` toggles when a verdict entry (either kind) is loaded: every entry of a flit is
 loaded before its verdict and every entry of the next flit after it. ``ovf_flit_r`` is set by a
@@ -137,25 +159,31 @@ Timing (390.625 MHz lane clock, 2.56 ns): every new path starts at a flop or at
 the tag-valid bit); the tags come from ``hdr_r`` (TYPE compare per position, a
 ``ROWS_PER_FLIT``-way select by the registered row count); stage B is one AND per data bit, the
 2:1 mode multiplexer and, for ``good``, ``d_fwd`` (already the store-and-forward start signal)
-and ``i_slot_ready`` through two gates. The outputs are registered. The store-and-forward load
+and ``i_slot_ready`` through two gates; its load enable is one AND with ``str_r`` (a flop). The
+stream decision is two 10-bit compares of the input row's SEQ with L+1 and L+2 (from the ``l_r``
+flops) and a 2:1 select by ``d_accept`` into one flop, beside the ``l_r`` update that
+``d_accept`` already selects. The outputs are registered. The mode adds no cycle: every entry
+leaves in the cycle given above. The store-and-forward load
 path (hold buffer, entry select, slot mask) gains the 2:1 multiplexer in front of the shared
 output registers, one gate level. Flops added, counted from the RTL: ``prev_hi_r``
-(``ROW_W``-96), ``ct_data_r`` (``ROW_W``), ``ct_tag_r`` and a few control bits, about 960 at
+(``ROW_W``-96), ``ct_data_r`` (``ROW_W``), ``ct_tag_r`` and a few control bits (``str_r`` and
+``str2_r`` among them), about 960 at
 ``ROW_W`` 512 beside the 4,096 of the hold buffers; the output registers are shared with
 store-and-forward. Not synthesized yet (no timing figure).
 
 Choices where the cut-through page is silent:
 
-* Tentative entries are sent for every data flit as its rows arrive, before anything of its
-  header is checked: also before ``i_init_done``, for duplicates, during an error episode and
-  for a flit with a bad slot code (whose tags then carry its codes as received, a VC up to 7 at
-  TESTCHIP too). Each of these gets the verdict 0. The sequence decision needs L, which the
-  previous flit may still change in the cycle of this flit's row 1.
+* A flit streams on its SEQ alone (above). Before ``i_init_done`` a data flit whose SEQ is E
+  (with L at its link-reset value, E = 0) streams and gets the verdict 0; so does a flit with a
+  bad slot code and SEQ = E (whose tags then carry its codes as received, a VC up to 7 at
+  TESTCHIP too, but for the VC range rule below): its slots would be dropped either way, and
+  the slot-code check is the decision's.
 * The verdict entry of a complete data flit carries the tags and slots of its entry whatever
   the verdict (``good`` alone tells); a cut flit's verdict entry has no valid slot and zero
   data.
-* A FEC drop copy is a data flit like another: its entries leave, its verdict is 0; the final
-  copy is the next flit (the other ``flit_tgl``).
+* A FEC drop copy is a data flit like another: if it streams, its entries leave and its
+  verdict is 0; the final copy is the next flit (the other ``flit_tgl``), which streams too
+  (the drop copy is not decided, so E does not move).
 * ``ROW_W`` 1024 (two rows, eight slots per entry): ``gys_rx_check_hold`` and
   ``gys_rx_check_hdr`` take it (entry 0 from rows 0 and 1 in t+2, the verdict entry in t+3);
   ``gys_rx_check`` itself does not, since ``gys_cfg_pkg::params_ok`` allows at most
@@ -193,10 +221,14 @@ before the mode existed. The FEC logic does not depend on ``ROW_W``; the unit as
 ``ROW_W`` 128 to 512 (``MAX_ROW_W`` of gys_pkg), not the 1024 of gys_fec's third width (section
 Cut-through, last choice).
 
-Assertions of the mode: a verdict only in the cycle after a complete copy; in FEC mode every
-complete copy gets one while the lanes are up (gys_fec gives a verdict to every copy it sends;
-a copy whose verdict was lost with the lanes going down is decided by its CRC); never drop and
-uncorrectable together; a drop copy gives no field, decision or CRC result.
+Assertions of the mode: a verdict only in the cycle after a copy's last row, that of a complete
+copy or one that arrived with ``i_lanes_up`` low (``a_vrd_flit``: such a row is dropped here
+with its flit, while gys_fec still gives that copy its verdict one cycle after the row, FEC
+page, "Stream and verdicts"; the verdict is then ignored, since the decision registers load
+only with a copy in C1); in FEC mode every complete copy gets one while the lanes are up
+(gys_fec gives a verdict to every copy it sends; a copy whose verdict was lost with the lanes
+going down is decided by its CRC); never drop and uncorrectable together; a drop copy gives no
+field, decision or CRC result.
 
 Receiver rules at the decision
 ------------------------------
@@ -236,7 +268,9 @@ Choices where the specification is silent
   rule ends a message broken by dropped slots).
 * ``o_evt_rx_ctrl`` counts CRC-good, well-formed non-null control flits.
 * A row without ``i_row_first`` outside an open flit (the rest of a flit cut by a retrain) is
-  dropped; the lanes going down drops the open flit. L, the episode and the credits are kept.
+  dropped; the lanes going down drops the open flit, also a last row that arrives with
+  ``i_lanes_up`` low (and its FEC verdict in the next cycle). L, the episode and the credits
+  are kept.
 * ``o_evt_slot_overflow`` is one cycle after the lost entry.
 * FEC mode, a complete copy without a verdict (only when the lanes go down in the verdict
   cycle): decided by its CRC, as a good or corrected copy. Treating it as a drop copy could
@@ -254,11 +288,12 @@ with a failed CRC; rows known when valid; the FEC-mode assertions above. In
 ``gys_rx_check_hold``: a flit's entries never overlap the previous flit's; entry count in range;
 no row overwritten before its entry is out; every entry sent has a valid slot (but a
 cut-through verdict entry). Cut-through, in ``gys_rx_check_hold`` (the expected entries from
-the intake alone, with their own flags): at most one entry per cycle (the three captures and
-the two modes exclusive); a tentative entry exactly 2 cycles after a row *e+1* whose entry
-holds a slot; exactly one verdict entry per data flit, 3 cycles after its last row or 2 after
-the cut of one that had its row 1, a cut flit's with ``good`` 0 and no slot; ``good`` only with
+the intake and the stream flag alone, with their own flags): at most one entry per cycle (the
+three captures and the two modes exclusive); for a flit that streams, a tentative entry exactly
+2 cycles after a row *e+1* whose entry holds a slot; exactly one verdict entry per data flit
+that streams, 3 cycles after its last row or 2 after the cut of one that had its row 1, a cut
+flit's with ``good`` 0 and no slot; no entry of a flit that does not stream; ``good`` only with
 the verdict, for a flit accepted with its slots (``d_fwd`` the cycle before) and with no
 tentative entry lost; ``flit_tgl`` constant within a flit and the other value after a verdict;
 ``o_slot_ctl`` zero in store-and-forward. In ``gys_rx_check``: the mode changes only with no
-flit in the unit.
+flit in the unit; the stream decision of a data flit equals its SEQ check (``a_stream_exact``).

@@ -9,6 +9,7 @@
 //             flit that is not a bad control flit; o_fe_credit moves forward only. FEC mode:
 //             the decoder's verdict of a copy (t+1) goes with it to the decision: a drop copy
 //             is discarded unseen, an uncorrectable copy is a CRC failure, TYPE 15 a bad slot.
+//             Cut-through: only a data flit whose SEQ is E streams entries (decided from row 0).
 // Latency:    last row of a flit in cycle t: verdict in t+1, classification in t+2 (with the
 //             CRC), o_nack_req, o_rx_*, o_local_* and the first slot entry in t+3; events in
 //             t+3. FEC mode adds no cycle.
@@ -217,6 +218,14 @@ module gys_rx_check #(
 
   // Slot entries
   logic                         row_cut;  // the open flit is abandoned
+  seq_t                         row_seq;  // SEQ and TYPE of a first row at the input
+  ftype_t                       row_ftype;
+  logic                         row_e1;  // its SEQ is L+1
+  logic                         row_e2;  // its SEQ is L+2
+  logic                         str_r;  // cut-through: the open flit streams its entries
+  logic                         str_nxt;
+  logic                         str2_r;  // the same should the flit before it be accepted
+  logic                         str2_nxt;
   logic                         c1_data;  // a data flit's last row came in the cycle before
 
   // Registered outputs
@@ -503,6 +512,41 @@ module gys_rx_check #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Cut-through stream decision: only a data flit whose SEQ is E at its decision can be
+  // accepted; any other flit is discarded whatever its CRC, so it streams no entry and costs
+  // the receive buffer no rollback. E is known from row 0's header: at most one earlier flit is
+  // still undecided then (complete flits are ROWS_PER_FLIT >= 4 rows apart, and a flit is
+  // decided 2 cycles after its last row), and its acceptance moves E by one. Its decision comes
+  // in the cycle of row 0 (taken at once) or of row 1 (str2_r); so str_r is final from the
+  // cycle after row 1 and stays the open flit's until the end of the cycle after its last row.
+  // ---------------------------------------------------------------------------------------
+  assign row_seq   = i_row_data[SEQ_LSB+:SEQ_W];
+  assign row_ftype = i_row_data[TYPE_LSB+:TYPE_W];
+  assign row_e1    = (row_seq == l_r + seq_t'(1));
+  assign row_e2    = (row_seq == l_r + seq_t'(2));
+
+  always_comb begin : c_stream
+    str_nxt  = str_r;
+    str2_nxt = str2_r;
+    if (row_acc && i_row_first) begin
+      str_nxt  = (row_ftype != FTYPE_CTRL) && (d_accept ? row_e2 : row_e1);
+      str2_nxt = (row_ftype != FTYPE_CTRL) && row_e2;
+    end else if (d_accept) begin
+      str_nxt = str2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      str_r  <= 1'b0;
+      str2_r <= 1'b0;
+    end else begin
+      str_r  <= str_nxt;
+      str2_r <= str2_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Hold buffers and slot entries
   // ---------------------------------------------------------------------------------------
   // Store-and-forward: d_fwd starts the flit's entries. Cut-through: the entries leave as the
@@ -528,6 +572,7 @@ module gys_rx_check #(
       .i_poison      (hdr_r.poison),
       .i_slot_code   (hdr_r.slot_code),
       .i_cut         (row_cut),
+      .i_stream      (str_r),
       .i_low_buf     (c1_buf_r),
       .o_low_data    (c1_low),
       .i_done        (c1_data),
@@ -632,10 +677,32 @@ module gys_rx_check #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (d_fwd || take_fields) |-> crc_ok)
   else $error("gys_rx_check: fields taken from a flit with a failed CRC");
 
-  // FEC verdicts: one per complete copy, in the cycle after its last row (while the lanes
-  // are up); drop and uncorrectable exclusive.
+  // Cut-through: a data flit streams exactly when its SEQ is E at its decision (C1 reads the
+  // final L), so no flit that can be accepted is left without its entries.
+  a_stream_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c1_valid_r && !c1_ctrl |-> (str_r == (c1_dist == '0)))
+  else $error("gys_rx_check: stream decision of a data flit differs from its SEQ check");
+
+  // The open flit's last row arrived with the lanes down: the row is dropped here, but gys_fec
+  // still gives that copy its verdict in the next cycle (FEC page, stream and verdicts).
+  logic a_last_down_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_last_down_r <= 1'b0;
+    end else begin
+      a_last_down_r <= i_row_valid && !i_lanes_up && in_flit_r && !i_row_first &&
+          (rcnt_r == ROW_LAST);
+    end
+  end
+
+  // FEC verdicts: one per copy whose last row came the cycle before, complete here or dropped
+  // with the lanes down (while the lanes are up every complete copy has one); drop and
+  // uncorrectable exclusive.
   a_vrd_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fec_mode && i_vrd_valid |-> c1_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fec_mode && i_vrd_valid |-> c1_valid_r || a_last_down_r)
   else $error("gys_rx_check: FEC verdict without a copy whose last row came the cycle before");
 
   a_vrd_every :

@@ -10,6 +10,7 @@
 //             ROWS_PER_FLIT-2 when holding a valid slot, tentative, tags from the header; entry
 //             ROWS_PER_FLIT-1 always, with the verdict (good: i_start and no tentative entry
 //             lost); a flit cut short after an entry gets a verdict entry, good 0, no slot.
+//             All of this only for a flit that streams (i_stream); any other flit gives none.
 // Latency:    store-and-forward: first entry one cycle after i_start, then one per cycle.
 //             Cut-through: entry e 2 cycles after row e+1; the verdict entry one cycle after
 //             the decision (3 after the last row); a cut flit's 2 cycles after the cut.
@@ -39,6 +40,9 @@ module gys_rx_check_hold #(
     input logic i_poison,
     input gys_pkg::slot_code_t [gys_pkg::SLOTS_PER_FLIT-1:0] i_slot_code,
     input logic i_cut,
+    // The open flit streams its entries: final from the cycle after its row 1, held until the
+    // end of the cycle after its last row
+    input logic i_stream,
     // Low bits of a buffer (flit bits 0 to LOW_W-1)
     input logic i_low_buf,
     output logic [LOW_W-1:0] o_low_data,
@@ -144,6 +148,7 @@ module gys_rx_check_hold #(
   logic ct_cut_r;
   ent_tag_t ct_tag_r;
   logic [ROW_W-1:0] ct_data_r;
+  logic ct_ld;  // the captured entry goes to the output registers
   logic ct_close;  // the entry ends its flit
   logic ovf_now;  // a tentative entry lost in this cycle
   logic ovf_flit_r;  // a tentative entry of the open flit lost
@@ -291,9 +296,13 @@ module gys_rx_check_hold #(
   end
 
   // Slots are positions 0 to TYPE-1: an entry holds a valid slot when its first one is valid.
+  // The verdict and the cut verdict are captured only for a flit that streams (i_stream is
+  // final by then); a tentative entry is captured from the rows alone and dropped in stage B
+  // if its flit does not stream, since the decision of the flit before may come in the
+  // cycle of row 1.
   assign cap_tent = ct && i_wr && !i_wr_first && cap_tag[0].valid;
-  assign cap_vd   = ct && i_done;
-  assign cap_cut  = ct && i_cut && sent_r;
+  assign cap_vd   = ct && i_done && i_stream;
+  assign cap_cut  = ct && i_cut && sent_r && i_stream;
   assign cap_any  = cap_tent || cap_vd || cap_cut;
 
   always_comb begin : c_sent
@@ -340,7 +349,10 @@ module gys_rx_check_hold #(
   // Cut-through stage B: verdict, flit toggle, slot mask
   // ---------------------------------------------------------------------------------------
   // The verdict entry is loaded in the decision cycle (t+2), when the flit's last tentative
-  // entry may be at the output: its loss counts for the flit in that same cycle.
+  // entry may be at the output: its loss counts for the flit in that same cycle. A tentative
+  // entry in stage B (the cycle after its row e+1, no later than the cycle after the last
+  // row) still sees its own flit's i_stream, now final.
+  assign ct_ld    = ct_valid_r && (ct_vd_r || ct_cut_r || i_stream);
   assign ct_close = ct_valid_r && (ct_vd_r || ct_cut_r);
   assign ovf_now  = out_valid_r && out_ctl_r.tentative && !out_ctl_r.verdict && !i_slot_ready;
 
@@ -375,7 +387,7 @@ module gys_rx_check_hold #(
   // Output registers: the store-and-forward sequencer or the cut-through stage B (the mode is
   // static while the link is up, so its select is off the timing paths)
   // ---------------------------------------------------------------------------------------
-  assign out_ld = ld || ct_valid_r;
+  assign out_ld = ld || ct_ld;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -435,10 +447,11 @@ module gys_rx_check_hold #(
       o_slot_valid && ct |-> (o_slot_tag[0].valid == 1'b0) || (32'(o_slot_tag[0].vc) < NUM_VCS))
   else $error("gys_rx_check_hold: cut-through entry with a valid slot of a VC out of range");
 
-  // Cut-through. Expected entries, from the intake alone: a tentative entry 2 cycles after a
-  // row e+1 of a data flit whose entry e holds a slot (SLOTS_PER_ROW*e < TYPE); a verdict entry
-  // 3 cycles after a data flit's last row, and 2 after the cut of a data flit that had its row
-  // 1 (its entry 0 holds slot 0).
+  // Cut-through. Expected entries, from the intake and the stream flag alone: for a flit that
+  // streams, a tentative entry 2 cycles after a row e+1 of a data flit whose entry e holds a
+  // slot (SLOTS_PER_ROW*e < TYPE); a verdict entry 3 cycles after a data flit's last row, and 2
+  // after the cut of a data flit that had its row 1 (its entry 0 holds slot 0); nothing for
+  // any other flit.
   logic       a_row1_r;
   logic       a_tent_due;
   logic       a_end_due;
@@ -454,7 +467,7 @@ module gys_rx_check_hold #(
   assign a_tent_due = ct && i_wr && !i_wr_first &&
       ((32'(i_wr_row) - 1) * SLOTS_PER_ROW < 32'(i_ftype));
   assign a_end_due = ct && i_wr_last && (i_ftype != FTYPE_CTRL);
-  assign a_cut_due = ct && i_cut && a_row1_r;
+  assign a_cut_due = ct && i_cut && a_row1_r && i_stream;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,8 +482,8 @@ module gys_rx_check_hold #(
     end else begin
       if (i_cut || i_wr_last || (i_wr && i_wr_first)) a_row1_r <= 1'b0;
       else if (i_wr && (i_ftype != FTYPE_CTRL)) a_row1_r <= 1'b1;
-      a_tent_q <= {a_tent_q[0], a_tent_due};
-      a_end_q  <= {a_end_q[1:0], a_end_due};
+      a_tent_q <= {a_tent_q[0] && i_stream, a_tent_due};
+      a_end_q  <= {a_end_q[1], a_end_q[0] && i_stream, a_end_due};
       a_cut_q  <= {a_cut_q[0], a_cut_due};
       if (o_slot_valid) begin
         a_seen_r     <= 1'b1;
