@@ -32,6 +32,8 @@ link_test_inj.svh      the error-injection sequences
 link_test_rt.svh       the retrain-end sweep (``+test=retrain_end``)
 link_ct_mon.svh        slot stream of one receiving end in cut-through, against its rows and
                        the receiver model
+link_l2c_mon.svh       model of the lane-to-core FIFO and the receive buffer's intake behind
+                       one receiving end: the stream must never fill the FIFO
 link_test_ct.svh       the cut-through sequences (``+test=ct``)
 =====================  ====================================================================
 
@@ -173,7 +175,7 @@ retrain and lanes down); ``o_far_reset`` only
 when initialized; ``o_body_ready`` low while the lanes are down; ``o_outstanding`` at most
 REPLAY_DEPTH; ``o_local_acc`` only when initialized; ``o_rx_init_valid`` and
 ``o_rx_other_valid`` never together, ``o_rx_nack`` only with ``o_rx_ack_valid``; position 0
-of every slot entry valid. The channel fails on ``o_row_valid`` low inside a flit and on a
+of every store-and-forward slot entry valid. The channel fails on ``o_row_valid`` low inside a flit and on a
 wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per sequence.
 
 Sequences
@@ -246,7 +248,11 @@ known (good 2 cycles after its last row, corrected or uncorrectable copies from 
 back to back, with final verdicts, the not-good flit first as its second copy, error-free null
 idle flits removed; back to the pass mode at the first row of a flit that arrives with nothing
 left to send. Every verdict one cycle after its copy's last row (also when the lanes go down
-right after it); lanes down or a reset of the receiving end discards everything not yet sent.
+right after it); lanes down or a reset of the receiving end discards everything not yet sent,
+but the row already at the decoder's output leaves in the first cycle of the lanes down, as
+gys_fec's output register does: if it is a copy's last row, that copy still gets its verdict in
+the next cycle, and, the receive check dropping a row that comes with the lanes down, the copy
+is not delivered to the model.
 The reference model receives what the decoder delivers: good and corrected copies as they are,
 uncorrectable copies as CRC failures (the copy itself may carry a good CRC), drop copies not at
 all; so every receive check and count of the bench applies unchanged. The mode of both ends
@@ -273,6 +279,18 @@ fec_noise       the mode off again, random values on every verdict input each cy
                 no NACK, no replay), no bad slot code
 ==============  ===========================================================================
 
+The lines ``0 1 +test=fec_lanes_down`` and ``1 1 +test=fec_lanes_down`` run the init sequence
+and then sequence ``fec_lanes_down``: FEC on at both ends, traffic both ways, delays 4 to 20;
+six retrains the bench starts itself (the replays of the one before done), each when B's
+decoder stand-in has loaded a data flit's last row in the pass mode: three with the lanes going
+down in the cycle that row reaches B's receive check, three in the cycle after (the verdict's
+cycle). Expected: no assertion of ``gys_rx_check`` (``a_vrd_flit`` allows the verdict of a copy
+whose last row came with the lanes down), exactly three copies whose last row came with the
+lanes down, none of them delivered (every count of the receive check against the model, which
+never saw them; the replay after each retrain brings the flit), six retrains, every body
+delivered once. Against the receive check before ``a_vrd_flit`` took such a copy, the run stops
+at the first retrain (``FEC verdict without a copy whose last row came the cycle before``).
+
 Cut-through sequences
 ---------------------
 
@@ -286,7 +304,11 @@ For an end in cut-through, ``link_ct_mon`` follows the rows at its ``gys_rx_chec
 its entries, both at the bench's sample point (the same cycle numbering in which
 store-and-forward sends a flit's first entry 3 lane cycles after its last row):
 
-* per data flit (TYPE of the received row 0 not zero): entry *e* < ``ROWS_PER_FLIT-1`` when it
+* a data flit (TYPE of the received row 0 not zero) streams when its received SEQ is E of the
+  receiver model at its row 0 (the model has decided every flit complete before it); any other
+  flit gives no entry at all (an entry while such a flit is the oldest open one fails), and the
+  model must not accept it;
+* per data flit that streams: entry *e* < ``ROWS_PER_FLIT-1`` when it
   holds a valid slot by that TYPE, tentative and not a verdict, exactly 2 lane cycles after the
   cycle its row *e+1* arrived; tags from the received header (valid, EOM, VC, poison on the last
   slot of a POISON flit), data from the received rows (skipped, and counted as odd headers, where
@@ -295,7 +317,7 @@ store-and-forward sends a flit's first entry 3 lane cycles after its last row):
   last row, ``good`` exactly when the receiver model accepts the flit (CRC good, SEQ = E,
   initialized), with its own slots checked when good;
 * ``flit_tgl`` the same on every entry of a flit and different from the flit before (the flits
-  that send entries); an entry where none is due, or one missing in its cycle, fails;
+  that stream); an entry where none is due, or one missing in its cycle, fails;
 * a flit cut short after it sent an entry (a first row inside it, or the lanes going down) gets
   a verdict entry with ``good`` 0 and no valid slot, before any entry of the next flit and within
   ``8 + 2 x ROWS_PER_FLIT`` lane cycles of the cut; a flit cut before its first entry gets none;
@@ -307,24 +329,58 @@ store-and-forward sends a flit's first entry 3 lane cycles after its last row):
   entry.
 
 Every other check of the bench runs unchanged (receiver rules, events, ACK and credit fields,
-replays, counts). The assertion that an entry starts at a valid position exempts verdict
-entries.
+replays, counts). The assertion that an entry starts at a valid position applies to
+store-and-forward entries only: in cut-through a verdict entry may hold no slot, and a
+tentative entry of a flit whose damaged header names a VC at or above NUM_VCS has no valid tag
+there (receive check unit page); the monitor checks the tags of every other entry against the
+received header (``regress 1 2 +test=ct`` reached such a header: with the assertion on
+cut-through entries it stopped at the first corrupted flit).
+
+Every end, in either mode, also feeds ``link_l2c_mon``, a model of the lane-to-core FIFO and of
+the receive buffer's intake written from the cut-through page ("Sizing of the lane-to-core
+FIFO") and the receive buffer unit page ("Rollback sequence"): lane clock 2.56 ns and core clock
+2.0 ns at a core phase drawn per run, the FIFO's 16 entries with each pointer crossing through
+two flops of the other clock, one pop per core edge while the buffer is ready, and a rollback
+(a verdict 0 or a lost verdict with a flit open) holding the buffer not ready for ``2 + max(n,
+1)`` core cycles, *n* the pages the open flit filled (per VC from the fill at its first entry,
+at most ``NUM_PAGES_FLIT``). An entry that meets a full FIFO fails, and so does a write-side
+level above the bound a sequence sets (the depth, 16, unless it sets the page's bound for its
+case). The bench itself keeps ``i_slot_ready`` high; the model only judges the stream.
 
 ==============  ===========================================================================
 Sequence        Content and directed expectations
 ==============  ===========================================================================
 ct_directed     B in cut-through, A in store-and-forward; delay 8, A to B at light load,
                 B to A light: A-to-B data flits 5, 12 and 13 after the start corrupted, 25
-                dropped: at least 3 bad verdicts at B, 3 replays at A, 3 error episodes
+                dropped: at least 2 bad verdicts at B (5 and 12; 13 also when it comes
+                after 12's replay, else it is discarded in the episode), at least one
+                data flit streaming nothing (26, after the dropped 25), 3 replays at A, 3
+                error episodes
 ct_random       both ends in cut-through, random delays, pace and alignment-marker slots, 1 %
                 of flits corrupted (null flits included), 0.4 % of data flits and 2 % of
-                ACK, NACK and credit flits dropped, both ways: bad verdicts at both ends
+                ACK, NACK and credit flits dropped, both ways: bad verdicts (at the two
+                ends together: an error must hit a flit that streams), data flits that
+                stream nothing at each end
 ct_cut          both ends in cut-through at full load, delays 4 to 30, six retrains the bench
                 starts 0 to ``ROWS_PER_FLIT-1`` cycles after a first row of A on the wire with
                 a drain of 0 to ``ROWS_PER_FLIT-1`` cycles and 40 to 140 cycles down: the flits
                 on the wire are cut at the receivers, at least one verdict of a cut flit
 ct_back         both ends back in store-and-forward, clean traffic
 ==============  ===========================================================================
+
+The lines ``0 1 +test=ct_episode`` and ``1 1 +test=ct_episode`` run the init sequence and then
+sequence ``ct_episode``: both ends in cut-through, full load both ways, channel delay 50 each way
+(round trip 100); A-to-B data flit 40 (20 at TESTCHIP) after the start corrupted on its first
+sending and the next one on its second, in the replay, whose NACK reaches A while it is still
+replaying at SOCKET (at TESTCHIP the replay, at most the 8 flits of the replay buffer, is over
+by then). Expected: at B exactly two bad verdicts and two rollbacks in the FIFO model (only the
+two corrupted flits stream), at least 20 (5) data flits discarded with no entry, two error
+episodes, two NACKs received at A, at SOCKET one of them during the replay, no timer expiry, no
+bad verdict at A; the FIFO model's write-side level at both ends at most 5 (the page's level of a
+clean stream, ``MEASURED link ct_episode_l2c_level_max_*``). Against the receive check that
+streamed every data flit, the SOCKET run stops at B's first flit after the corrupted one
+(``entry ... of a flit to be discarded``) and, with that check taken out of the monitor, the
+FIFO model fills (one bad verdict and one rollback for each flit of the episode).
 
 Before the mode landed, the sequences were checked against a stand-in of the mode built around
 the store-and-forward unit outside the repository (tentative entries from the rows, the verdict
@@ -358,9 +414,10 @@ Not tested
 * Bad control flits and bad slot codes from the far end (the channel does not forge flits with
   a good CRC), but TYPE 15 in FEC mode; a CFG_ID mismatch.
 * FEC mode: the decoder stand-in does not decode (the bytes it would correct are never wrong on
-  the channel); the FEC mode's own retrain and resets under traffic (the sequences keep the
-  lanes up); a copy whose verdict a real decoder loses (``gys_fec`` page, a known fault); the
-  timing of a real decoder's held mode beyond the page's bounds.
+  the channel); the FEC mode's link resets under traffic, and retrains other than those of
+  ``fec_lanes_down`` (at a pass-mode copy's last row; none in the held mode); a copy whose
+  verdict a real decoder loses (``gys_fec`` page, a known fault); the timing of a real
+  decoder's held mode beyond the page's bounds.
 * Exact ACK coalescing by count; only the timer bound while idle is checked.
 * The exact cycle at which ACK and CREDIT are sampled (a window is used).
 * The timer during a retrain (checks paused until the replay after it).
@@ -368,9 +425,11 @@ Not tested
   flits only after its reset).
 * Two clock domains: both ends run on one lane clock.
 * Cut-through: FEC mode with cut-through (drop copies and their corrected copies), a lost
-  entry (``i_slot_ready`` low) in cut-through, and the tags of tentative entries whose corrupted
-  header names a VC at or above NUM_VCS (the page does not say what such a tag carries; the
-  receive buffer ignores such slots).
+  entry (``i_slot_ready`` low) in cut-through, a flit that streams right behind a bad one (the
+  FIFO's worst case of the cut-through page: the far end resending E at once needs a second
+  fault within a round trip that the channel rules do not aim at), and the tags of tentative
+  entries whose corrupted header names a VC at or above NUM_VCS (the page does not say what
+  such a tag carries; the receive buffer ignores such slots).
 * ``retrain_end``: whether a fall came inside the drain of a cut new flit is not observed (the
   sweep covers every offset of the fall and drain times from zero); new data queued at a
   retrain is a lower bound from the bodies taken, less the flits cut on the wire and the starts

@@ -1,14 +1,18 @@
 // link_ct_mon: the slot stream of one receiving gys_rx_check in cut-through (cut-through page,
 // slot stream in cut-through), checked against the rows that reached it and the reference
-// model's decisions. Per data flit (TYPE of the received row 0 not zero): entry e (0 to
+// model's decisions. Only a data flit (TYPE of the received row 0 not zero) whose received
+// SEQ is E of the receiver model when its row 0 arrives (every earlier flit decided) streams;
+// any other flit (control flits, duplicates, gaps, every flit of an error episode but E) is
+// discarded whatever its CRC and gives no entry, and the model must not accept it. Per
+// streaming flit: entry e (0 to
 // ROWS_PER_FLIT-2) when it holds a valid slot of that TYPE, tentative, in the cycle two lane
 // cycles after the one its row e+1 arrived in, tags from the received header and data from the
 // received rows; then exactly one verdict entry (tentative and verdict), three lane cycles after
 // the last row, good exactly when the model accepted the flit, with the entry's own slots when
-// good; flit_tgl the same on a flit's entries and alternating from flit to flit. A flit cut
-// short after it sent an entry (a first row inside it, or the lanes going down) gets a verdict
-// entry with good 0 and no valid slot before any entry of the next flit (within CUT_BOUND lane
-// cycles); one cut before its first entry gets none. Control flits give no entry. The entries
+// good; flit_tgl the same on a flit's entries and alternating from flit to flit (the flits
+// that stream). A flit cut short after it sent an entry (a first row inside it, or the lanes
+// going down) gets a verdict entry with good 0 and no valid slot before any entry of the next
+// flit (within CUT_BOUND lane cycles); one cut before its first entry gets none. The entries
 // a good verdict commits go to the direction's scoreboard as store-and-forward entries, which
 // compares them with the slots the model accepted (every accepted flit's slots, exactly once,
 // in order). Rows and entries are those of the same lane cycle (the bench's sample point).
@@ -22,6 +26,9 @@ class link_ct_mon;
     bit                      cut;
     longint unsigned         cut_t;
     int unsigned             ty;          // TYPE of the received header
+    bit                      stream;      // a data flit whose SEQ is E at its row 0
+    int unsigned             seq;
+    int unsigned             e_exp;       // E of the model at its row 0
     bit                      hdr_ok;      // every used slot code names a VC below NUM_VCS
     bit                      dlvr_known;
     bit                      good;        // model: accepted in order with its slots
@@ -47,6 +54,7 @@ class link_ct_mon;
   bit last_tgl;
   // Counts
   int unsigned n_data, n_ctrl, n_cut, n_cut_verdict, n_tent, n_good, n_bad, n_odd_hdr;
+  int unsigned n_silent;  // data flits that stream nothing (SEQ not E)
   int unsigned n_commit_ent;
 
   function new(geom_t g_i, string name_i, link_scoreboard sb_i);
@@ -68,6 +76,7 @@ class link_ct_mon;
     n_bad = 0;
     n_odd_hdr = 0;
     n_commit_ent = 0;
+    n_silent = 0;
   endfunction
 
   // Link reset of the receiving end: nothing open, flit_tgl starts afresh.
@@ -95,8 +104,10 @@ class link_ct_mon;
     return g.spr * e < ty;
   endfunction
 
-  // The row at the receiver's input in cycle t (and its lanes).
-  function void row(longint unsigned t, bit valid, row_t data, bit first, bit lanes_up);
+  // The row at the receiver's input in cycle t (and its lanes); l is the receiver model's L,
+  // which every flit complete before this row has already moved.
+  function void row(longint unsigned t, bit valid, row_t data, bit first, bit lanes_up,
+                    int unsigned l);
     int unsigned n;
     n = q.size();
     if (n != 0 && !q[n-1].complete && !q[n-1].cut && (!lanes_up || (valid && first))) begin
@@ -115,6 +126,10 @@ class link_ct_mon;
       x.cut = 1'b0;
       x.cut_t = 0;
       x.ty = f_type(x.f);
+      x.seq = f_seq(x.f);
+      x.e_exp = seq_add(l, 1);
+      x.stream = (x.ty != 0) && (x.seq == x.e_exp);
+      if (x.ty != 0 && !x.stream) n_silent++;
       x.hdr_ok = 1'b1;
       for (int unsigned k = 0; k < x.ty && k < 15; k++)
       if (int'(f_slot_code(x.f, k) & 4'h7) >= int'(g.num_vcs)) x.hdr_ok = 1'b0;
@@ -142,6 +157,14 @@ class link_ct_mon;
         q[n-1].dlvr_known = 1'b1;
         q[n-1].good = dv[0].good;
         void'(dv.pop_front());
+        if (q[n-1].good && !q[n-1].stream)
+          link_log::fail($sformatf(
+                         "%s: model accepted SEQ %0d, E was %0d at its row 0 (cycle %0d)",
+                         name,
+                         q[n-1].seq,
+                         q[n-1].e_exp,
+                         q[n-1].row_t[0]
+                         ));
       end
     end
   endfunction
@@ -158,7 +181,7 @@ class link_ct_mon;
   function int unsigned expect_next(rflit_t x, output int e, output longint unsigned et);
     e  = next_tent(x);
     et = 0;
-    if (x.ty == 0) return x.complete || x.cut ? 3 : 0;
+    if (x.ty == 0 || !x.stream) return x.complete || x.cut ? 3 : 0;
     if (e >= 0 && x.nrows > e + 1) begin
       et = x.row_t[e+1] + 2;
       return 1;
@@ -252,6 +275,19 @@ class link_ct_mon;
     int unsigned     k;
     bit tent, vrd, good, tgl;
     {tent, vrd, good, tgl} = ctl;
+    // A discarded data flit at the front (incomplete, or complete in this cycle: tick() drops it
+    // after): no later flit has a row yet, so the entry can only be one of its own.
+    if (q.size() != 0 && q[0].ty != 0 && !q[0].stream) begin
+      link_log::fail($sformatf(
+                     "%s: entry at cycle %0d of a flit to be discarded (SEQ %0d, E %0d, cycle %0d)",
+                     name,
+                     t,
+                     q[0].seq,
+                     q[0].e_exp,
+                     q[0].row_t[0]
+                     ));
+      return;
+    end
     skip_done();
     if (!tent) begin
       link_log::fail($sformatf("%s: entry not tentative in cut-through (cycle %0d)", name, t));

@@ -6,7 +6,9 @@
 // requests one (i_retrain high, the current flit finishes, lanes down, lanes up again) and a
 // link reset of an end that reports a far-end reset. An end whose ct is set receives in
 // cut-through (i_rx_mode, changed only in a link reset of both ends): its slot stream goes to a
-// cut-through monitor (link_ct_mon), which passes the committed entries to the scoreboard.
+// cut-through monitor (link_ct_mon), which passes the committed entries to the scoreboard;
+// every end's slot stream also goes to a model of the lane-to-core FIFO and the receive
+// buffer's intake (link_l2c_mon), which must never be filled.
 class link_env;
 
   typedef struct {
@@ -32,6 +34,7 @@ class link_env;
   link_ref_model   m               [2];
   link_credit_src  cr              [2];
   link_ct_mon      ctm             [2];  // by receiving end
+  link_l2c_mon     l2c             [2];  // by receiving end
   bit              ct              [2];  // receive mode of each end: 1 cut-through
   end_in_t         in              [2];
   end_out_t        out             [2];
@@ -150,6 +153,7 @@ class link_env;
       clear_end(d);
     end
     for (int y = 0; y < 2; y++) ctm[y] = new(g, y == 0 ? "A rx" : "B rx", sb[1-y]);
+    for (int y = 0; y < 2; y++) l2c[y] = new(g, y == 0 ? "A rx" : "B rx");
     set_win();
     clear_counts();
   endfunction
@@ -237,6 +241,7 @@ class link_env;
       sb[1-x].reset_dst();
       m[1-x].reset_dst(t);
       ctm[x].reset();
+      l2c[x].reset(t);
       cr[x].reset(t + 1);
       cr[1-x].reset_fe();
       last_reset_t[x] = t;
@@ -531,7 +536,8 @@ class link_env;
       void'(nack_pend[y].pop_front());
     end
     if (ct[y])
-      ctm[y].row(t, in[y].rx_row_valid, in[y].rx_row_data, in[y].rx_row_first, in[y].lanes_up);
+      ctm[y].row(t, in[y].rx_row_valid, in[y].rx_row_data, in[y].rx_row_first, in[y].lanes_up, r.L);
+    l2c[y].tick(t, o.slot_valid, o.slot_ctl, o.slot_tag);
     if (o.slot_valid) begin
       if (ct[y]) ctm[y].entry(t, o.slot_tag, o.slot_data, o.slot_ctl);
       else sb[1-y].check_entry(o.slot_tag, o.slot_data, in[y].slot_ready, t);
@@ -749,6 +755,7 @@ class link_env;
     for (int x = 0; x < 2; x++) begin
       if (!in[x].rst_n || rst_cnt[x] > 0) begin
         init_prev[x] = 1'b0;
+        l2c[x].reset(t);
         continue;
       end
       check_rx(x);

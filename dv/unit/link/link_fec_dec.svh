@@ -14,7 +14,10 @@
 //   the pass mode returns at the first row of a flit that arrives with nothing left to send;
 // * every copy's verdict comes one lane cycle after its last row, also when the lanes go down
 //   right after it; lanes down discards everything not yet sent, a reset of the receiving end
-//   everything; a flit cut short gets no verdict.
+//   everything; a flit cut short gets no verdict. The row at the output when the lanes go
+//   down still leaves in that cycle (the decoder's output register): if it is a copy's last
+//   row, that copy gets its verdict in the next cycle, but the receive check, seeing the row
+//   with the lanes down, does not take it (no delivery to the model).
 // Delivered copies go to the bench as the channel's deliveries would: good and corrected
 // copies as they are, uncorrectable ones with their CRC field inverted (gys_rx_check treats them
 // as CRC failures), drop copies not at all. With the mode off the rows pass unchanged with no
@@ -110,6 +113,7 @@ class link_fec_dec;
   int unsigned n_held = 0;  // flits queued in the held mode
   int unsigned n_removed = 0;  // null idle flits removed in the held mode
   int unsigned n_rule_hits = 0;
+  int unsigned n_last_down = 0;  // copies whose last row left with the lanes down
 
   function new(geom_t g_i, string name_i);
     g = g_i;
@@ -250,12 +254,17 @@ class link_fec_dec;
     end
   endfunction
 
-  // A copy's last row leaves for lane cycle c: its verdict follows in c+1.
-  function void copy_end(flit_t f, vrd_e v, longint unsigned c);
+  // A copy's last row leaves for lane cycle c: its verdict follows in c+1. With the lanes down
+  // in c the receiving end drops the row: the copy is not delivered.
+  function void copy_end(flit_t f, vrd_e v, longint unsigned c, bit lanes_up);
     link_channel::fev_t e;
     vn_v = 1'b1;
     vn   = v;
     n_copies++;
+    if (!lanes_up) begin
+      n_last_down++;
+      return;
+    end
     case (v)
       V_GOOD: n_good++;
       V_CORR: n_corr++;
@@ -308,7 +317,7 @@ class link_fec_dec;
     vn_v = 1'b0;
     out_valid = 1'b0;
     out_first = 1'b0;
-    if (dst_reset || !lanes_up) begin
+    if (dst_reset) begin
       flush();
       return;
     end
@@ -320,7 +329,7 @@ class link_fec_dec;
       out_first = p_first;
       if (p_first) p_flit = '0;
       p_flit |= flit_t'(p_data) << (p_row * g.row_w);
-      if (p_last) copy_end(p_flit, p_drop ? V_DROP : V_GOOD, c);
+      if (p_last) copy_end(p_flit, p_drop ? V_DROP : V_GOOD, c, lanes_up);
     end else begin
       if (!o_act && q.size() > 0 && q[0].ready <= c) begin
         o_cur = q.pop_front();
@@ -334,11 +343,15 @@ class link_fec_dec;
         o_row++;
         if (o_row == g.rows) begin
           o_act = 1'b0;
-          copy_end(o_cur.f, o_cur.v, c);
+          copy_end(o_cur.f, o_cur.v, c, lanes_up);
         end
       end
     end
     p_v = 1'b0;
+    if (!lanes_up) begin
+      flush();
+      return;
+    end
     if (ch.out_valid) accept(ch.out_data, ch.out_first, c);
   endfunction
 

@@ -232,6 +232,7 @@ package link_tb_pkg;
   `include "link_fec_dec.svh"
   `include "link_scoreboard.svh"
   `include "link_ct_mon.svh"
+  `include "link_l2c_mon.svh"
   `include "link_ref_model.svh"
   `include "link_credit_src.svh"
   `include "link_env.svh"

@@ -391,6 +391,12 @@ class link_test;
           fec = new(env, this);
           fec.run();
         end
+        "fec_lanes_down": begin
+          // FEC mode, the lanes going down at a copy's last row (link_test_fec).
+          link_test_fec fec;
+          fec = new(env, this);
+          fec.run_lanes_down();
+        end
         "retrain_end": begin
           link_test_rt rt;
           rt = new(env, this);
@@ -401,6 +407,12 @@ class link_test;
           link_test_ct ct;
           ct = new(env, this);
           ct.run();
+        end
+        "ct_episode": begin
+          // Cut-through, error episodes at full load (link_test_ct).
+          link_test_ct ct;
+          ct = new(env, this);
+          ct.run_episode();
         end
         default: link_log::fail($sformatf("unknown test %s", name));
       endcase

@@ -13,11 +13,20 @@
 // * cut: both ends in cut-through at full load, retrains the bench starts with a drain shorter
 //   than a flit, which cut flits in the middle (the verdict of a cut flit).
 // * back: both ends in store-and-forward again, clean traffic.
+// * episode (+test=ct_episode, run alone): both ends in cut-through at full load both ways,
+//   round trip 100: one A-to-B data flit corrupted on its first sending, the next on its
+//   second (in the replay, whose NACK reaches A while it is still replaying at SOCKET). Only
+//   the two corrupted flits stream and get a bad verdict; every flit of the two episodes after
+//   them is discarded and streams nothing; the lane-to-core FIFO model behind B sees exactly
+//   two rollbacks and stays within the cut-through page's bound.
 class link_test_ct;
 
   link_env env;
   link_test t;
   bit socket;
+  // Write-side level of the lane-to-core FIFO during an error episode at full load: that of a
+  // clean stream at one entry per lane cycle (cut-through page, sizing of the FIFO).
+  localparam int unsigned CT_EPISODE_BOUND = 5;
   // Monitor counts at the start of a phase
   int unsigned c0[2][6];
 
@@ -79,11 +88,13 @@ class link_test_ct;
 
   task automatic t_directed();
     int unsigned s0;
+    int unsigned silent0;
     t.begin_phase("ct_directed");
     t.set_delay(8, 8);
     t.set_tuning(1024, 4, 4, 32);
     set_mode(1'b0, 1'b1);
     snap();
+    silent0 = env.ctm[1].n_silent;
     s0 = env.m[0].next_new;
     env.ch[0].add_rule(link_channel::FATE_CORRUPT, FK_DATA, seq_add(s0, 5), 1);
     env.ch[0].add_rule(link_channel::FATE_CORRUPT, FK_DATA, seq_add(s0, 12), 1);
@@ -96,12 +107,17 @@ class link_test_ct;
     for (int x = 0; x < 2; x++) env.cr[x].grow_en = 1'b1;
     t.end_phase();
     check_ct("ct_directed");
-    expect_ge("B bad verdicts", env.ctm[1].n_bad - c0[1][1], 3);
+    // Flits 5 and 12 stream (SEQ = E) and get the verdict 0; so does 13 if it comes after 12's
+    // replay, else it is discarded in 12's episode and streams nothing, as 26 does after the
+    // dropped 25 (SEQ not E).
+    expect_ge("B bad verdicts", env.ctm[1].n_bad - c0[1][1], 2);
+    expect_ge("B data flits streaming nothing", env.ctm[1].n_silent - silent0, 1);
     expect_ge("A replays", env.c[0].replay, 3);
     expect_ge("B error episodes (model)", env.m[0].r_episode, 3);
   endtask
 
   task automatic t_random();
+    int unsigned silent0[2];
     t.begin_phase("ct_random");
     t.set_delay(link_log::range(1, 60), link_log::range(1, 60));
     env.ch[0].pace = (!socket || link_log::chance(500)) ? 1 : 2;
@@ -111,6 +127,7 @@ class link_test_ct;
     t.set_tuning(link_log::range(600, 1200), 4, link_log::range(1, 16), link_log::range(8, 64));
     set_mode(1'b1, 1'b1);
     snap();
+    for (int y = 0; y < 2; y++) silent0[y] = env.ctm[y].n_silent;
     for (int d = 0; d < 2; d++) begin
       env.ch[d].p_corrupt = 10;
       env.ch[d].corrupt_null = 1'b1;
@@ -124,9 +141,13 @@ class link_test_ct;
     env.gen[1].budget = socket ? 300 : 120;
     t.end_phase();
     check_ct("ct_random");
+    // A bad verdict needs a bit error in a flit that streams (SEQ = E): at one end the errors
+    // may all fall on control or null flits or inside episodes, so the count is for both ends.
+    expect_ge("bad verdicts (both ends)", env.ctm[0].n_bad + env.ctm[1].n_bad - c0[0][1] - c0[1][1],
+              1);
     for (int y = 0; y < 2; y++) begin
-      expect_ge("bad verdicts", env.ctm[y].n_bad - c0[y][1], 1);
       expect_ge("tentative entries", env.ctm[y].n_tent - c0[y][2], 1);
+      expect_ge("data flits streaming nothing", env.ctm[y].n_silent - silent0[y], 1);
     end
     env.ch[0].pace = 1;
     env.ch[1].pace = 1;
@@ -187,6 +208,62 @@ class link_test_ct;
       env.cr[d].grow_en  = 1'b1;
     end
     t.end_phase();
+  endtask
+
+  task automatic t_episode();
+    int unsigned s0;
+    int unsigned k;
+    int unsigned silent0;
+    int unsigned rb0;
+    t.begin_phase("ct_episode");
+    t.set_delay(50, 50);
+    t.set_tuning(1024, 4, 4, 32);
+    set_mode(1'b1, 1'b1);
+    snap();
+    silent0 = env.ctm[1].n_silent;
+    rb0 = env.l2c[1].n_rollback;
+    env.l2c[0].clear_counts();
+    env.l2c[1].clear_counts();
+    // The cut-through page's bound for an error episode at full load: the level of a clean
+    // stream, since nothing streams behind a rollback until the replay.
+    env.l2c[0].bound = CT_EPISODE_BOUND;
+    env.l2c[1].bound = CT_EPISODE_BOUND;
+    k = socket ? 40 : 20;
+    s0 = env.m[0].next_new;
+    env.ch[0].add_rule(link_channel::FATE_CORRUPT, FK_DATA, seq_add(s0, k), 1);
+    env.ch[0].add_rule(link_channel::FATE_CORRUPT, FK_DATA, seq_add(s0, k + 1), 2);
+    for (int d = 0; d < 2; d++) begin
+      env.gen[d].full_load = 1'b1;
+      env.gen[d].budget = socket ? 160 : 60;
+      env.cr[d].grow_en = 1'b1;
+    end
+    t.end_phase();
+    check_ct("ct_episode");
+    for (int y = 0; y < 2; y++) begin
+      link_log::measured($sformatf("ct_episode_l2c_level_max_%s", y ? "B" : "A"),
+                         longint'(env.l2c[y].max_level), "entries", $sformatf(
+                         "<= %0d of %0d", CT_EPISODE_BOUND, link_l2c_mon::DEPTH));
+      $display("  %s rx FIFO model: entries %0d, rollbacks %0d (longest %0d core cycles)",
+               y ? "B" : "A", env.l2c[y].n_entries, env.l2c[y].n_rollback, env.l2c[y].max_block);
+    end
+    link_log::measured("ct_episode_silent_flits_B", longint'(env.ctm[1].n_silent - silent0),
+                       "flits", "streaming nothing");
+    expect_eq("B bad verdicts", env.ctm[1].n_bad - c0[1][1], 2);
+    expect_eq("B rollbacks (FIFO model)", env.l2c[1].n_rollback - rb0, 2);
+    expect_eq("A bad verdicts", env.ctm[0].n_bad - c0[0][1], 0);
+    expect_ge("B data flits discarded, streaming nothing", env.ctm[1].n_silent - silent0,
+              socket ? 20 : 5);
+    expect_eq("B error episodes (model)", env.m[0].r_episode, 2);
+    expect_eq("A NACKs received", env.c[0].nack_rcvd, 2);
+    // At TESTCHIP the replay (at most the 8 flits of the replay buffer, 16 lane cycles each) is
+    // over before the second NACK is back.
+    expect_eq("NACKs received during a replay", env.m[0].s_nack_in_replay, socket ? 1 : 0);
+    expect_eq("A timer expiries", env.c[0].timer, 0);
+    for (int y = 0; y < 2; y++) env.l2c[y].bound = link_l2c_mon::DEPTH;
+  endtask
+
+  task automatic run_episode();
+    t_episode();
   endtask
 
   task automatic run();

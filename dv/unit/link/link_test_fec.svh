@@ -15,6 +15,13 @@
 //   against the model, and each kind of verdict seen.
 // * noise: the mode off with random values on the verdict inputs, TYPE 15 bodies: the verdicts
 //   are ignored (every flit accepted once) and TYPE 15 is legal (no bad slot code).
+// * lanes_down (+test=fec_lanes_down, run alone): A to B under load, retrains the bench starts
+//   so that the lanes go down in the cycle in which a data flit's last row reaches B's receive
+//   check (the row is dropped there, its verdict still comes one cycle later) or in the cycle
+//   after it (the verdict comes with the lanes down): no assertion of the receive check, no
+//   flit delivered from a copy whose last row came with the lanes down (the model does not
+//   see it, so every receive count, the accepted flits and the scoreboard check that), and
+//   every body delivered once after the replays.
 class link_test_fec;
 
   link_env env;
@@ -167,6 +174,61 @@ class link_test_fec;
       expect_eq("replays with the mode off", env.c[x].replay, 0);
     end
     for (int d = 0; d < 2; d++) env.fec[d].noise = 1'b0;
+  endtask
+
+  // Waits (after the replays of the last retrain) until B's decoder stand-in holds a data
+  // flit's last row that reaches B's receive check two cycles on (its pass-mode row register,
+  // loaded in this cycle), then starts a retrain with the lanes going down in that cycle (late
+  // 0) or in the one after (late 1).
+  task automatic down_at_last_row(int unsigned late);
+    longint unsigned t0;
+    t0 = env.t;
+    forever begin
+      @(env.tick_ev);
+      if (env.t > t0 + t.phase_limit) link_log::fail("fec_lanes_down: no data flit arrived");
+      if (env.rt_state != link_env::RT_IDLE || !env.lanes_up || env.retrain) continue;
+      // The replays of the last retrain done first (both directions).
+      if (env.t < env.rt_end_t + 300) continue;
+      if (env.m[0].in_run || env.m[0].pend_resync || env.m[1].in_run || env.m[1].pend_resync)
+        continue;
+      if (env.fec[0].held || !env.fec[0].p_v || !env.fec[0].p_last) continue;
+      if (link_channel::classify(env.fec[0].in_f) != FK_DATA) continue;
+      break;
+    end
+    env.train_time = 40 + link_log::range(0, 60);
+    env.start_retrain(1'b1, int'(late));
+    while (env.rt_state != link_env::RT_IDLE) @(env.tick_ev);
+  endtask
+
+  task automatic t_lanes_down();
+    int unsigned n0;
+    int unsigned n_rep;
+    t.begin_phase("fec_lanes_down");
+    t.set_delay(link_log::range(4, 20), link_log::range(4, 20));
+    t.set_tuning(1024, 4, 4, 32);
+    set_mode(1'b1, 1'b0);
+    snap();
+    n0 = env.fec[0].n_last_down;
+    n_rep = 3;
+    // Traffic until the last retrain, then a few more bodies each way.
+    for (int d = 0; d < 2; d++) begin
+      env.gen[d].budget  = 1000000;
+      env.gen[d].p_start = 700;
+      env.cr[d].grow_en  = 1'b1;
+    end
+    for (int i = 0; i < 2 * n_rep; i++) down_at_last_row(i % 2);
+    for (int d = 0; d < 2; d++) env.gen[d].budget = 20;
+    t.end_phase();
+    env.train_time = 200;
+    report("fec_lanes_down");
+    expect_eq("retrains", env.n_retrains, 2 * n_rep);
+    expect_eq("A>B copies whose last row came with the lanes down", env.fec[0].n_last_down - n0,
+              n_rep);
+  endtask
+
+  task automatic run_lanes_down();
+    t_lanes_down();
+    t.set_tuning(1024, 4, 4, 32);
   endtask
 
   task automatic run();

@@ -356,11 +356,13 @@ module tb_link #(
     assert property (@(posedge clk) disable iff (!rst_n[e])
         !(rx_init_valid[e] && rx_other_valid[e]) && (!rx_nack[e] || rx_ack_valid[e]))
     else $fatal(1, "FAIL end %0d: o_rx_init_valid with o_rx_other_valid, or a lone NACK", e);
-    // An entry starts at a valid position (slots of a flit are contiguous from slot 0); in
-    // cut-through a verdict entry may hold no slot.
+    // A store-and-forward entry starts at a valid position (slots of a flit are contiguous
+    // from slot 0). In cut-through a verdict entry may hold no slot, and a tentative entry of a
+    // flit whose damaged header names a VC at or above NUM_VCS has no valid tag there; the
+    // cut-through monitor checks every such entry's tags against the received header.
     a_slot_first :
     assert property (@(posedge clk) disable iff (!rst_n[e])
-        slot_valid[e] && !slot_ctl[e].verdict |-> slot_tag[e][0].valid)
+        slot_valid[e] && (rx_mode[e] == gys_pkg::RXM_STORE_FWD) |-> slot_tag[e][0].valid)
     else $fatal(1, "FAIL end %0d: slot entry with position 0 empty", e);
   end
 `endif
