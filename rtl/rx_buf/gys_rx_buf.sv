@@ -9,6 +9,9 @@
 //             beat once its end is committed; a bad or lost verdict or a link reset with the flit
 //             open rolls every VC back (sequencer and page log, at most NUM_PAGES_FLIT + 2
 //             cycles), with the abort beat where a message had begun; slots freed at TLAST.
+//             After every link reset (both modes) the cut removes each VC's open message, whose
+//             rest the link reset lost: its slots and pages are dropped and freed, or, begun in
+//             cut-through, it ends with the abort beat.
 // Latency:    accepting edge to o_m_tvalid: 5 cycles (end in the tail page, staging copy), 8 to
 //             9 (one page read). Cut-through: good verdict entry accepted to the TVALID of a
 //             TLAST beat waiting for it: 2 cycles.
@@ -16,8 +19,10 @@
 //             entry). o_slot_ready falls while a full pending queue would take a page, or while
 //             a rollback is due or runs; it comes from flops through a few gates. AXI4-Stream
 //             masters per VC, independent. o_rcvd_slots, o_freed_slots and the events are
-//             registered pulses. The link reset clears the grant counts; the buffer keeps what
-//             it holds but entries offered in it and one held in the router through all of it.
+//             registered pulses. The link reset clears the grant counts; the buffer keeps the
+//             whole messages it holds, but not entries offered in it, one held in the router
+//             through all of it, or the open messages; o_slot_ready is low from its end until
+//             the cut is done (3 cycles, at most NUM_VCS x NPM + 3 with pages to drop).
 module gys_rx_buf #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,
@@ -66,9 +71,14 @@ module gys_rx_buf #(
   // Most pages one flit can fill (cut-through page): the page log depth and rollback bound.
   localparam int unsigned NUM_PAGES_FLIT = (gys_pkg::SLOTS_PER_FLIT + NUM_VCS * (SPR - 1) +
       SPR - 1) / SPR;
-  // Pages returned in a cycle: reads and bypasses, or a rollback's tentative pages.
-  localparam int unsigned FREE_MAX = (NUM_BANKS + NUM_VCS > NUM_PAGES_FLIT) ?
+  // Most pushed pages holding slots of one VC's open message (at most four slots after an end).
+  localparam int unsigned NPM = (SPR + gys_pkg::MSG_MAX_SLOTS - 2) / SPR;
+  localparam int unsigned NP_W = $clog2(NPM + 1);
+  // Pages returned in a cycle: reads and bypasses, a rollback's tentative pages, or the open
+  // messages' pages at a link-reset cut.
+  localparam int unsigned FREE_MAX0 = (NUM_BANKS + NUM_VCS > NUM_PAGES_FLIT) ?
       NUM_BANKS + NUM_VCS : NUM_PAGES_FLIT;
+  localparam int unsigned FREE_MAX = (FREE_MAX0 > NUM_VCS * NPM) ? FREE_MAX0 : NUM_VCS * NPM;
   localparam int unsigned FREE_W = $clog2(FREE_MAX + 1);
   localparam int unsigned DROP_W = $clog2(NUM_PAGES_FLIT + 1);
   localparam int unsigned TOT_W = $clog2(NUM_PAGES + 1);
@@ -78,8 +88,10 @@ module gys_rx_buf #(
   localparam int unsigned SREC_W = SLOT_W + 2;
   localparam int unsigned PREC_W = SPR * SREC_W;
   localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1;
+  localparam int unsigned LEN_W = gys_pkg::MSG_SLOTS_W;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned FR_W = $clog2(
-      ((SPR > gys_pkg::MSG_MAX_SLOTS) ? SPR : gys_pkg::MSG_MAX_SLOTS) + 1
+      ((SPR > gys_pkg::MSG_MAX_SLOTS) ? SPR : gys_pkg::MSG_MAX_SLOTS) + gys_pkg::MSG_MAX_SLOTS
   );
 
   typedef logic [NUM_VCS-1:0] vvec_t;
@@ -92,7 +104,8 @@ module gys_rx_buf #(
   localparam bit CFG_OK = gys_cfg_pkg::params_ok(
       ROW_W / 64, NUM_VCS, ROW_W, 64, RXBUF_BYTES, 64, 8, 16
   );
-  localparam bit PARAMS_OK = CFG_OK && (NUM_PAGES >= 8 * NUM_BANKS);
+  // The egress freed count (a message or beat and a cut's open message) has the report's width.
+  localparam bit PARAMS_OK = CFG_OK && (NUM_PAGES >= 8 * NUM_BANKS) && (FR_W == gys_pkg::RX_CNT_W);
 
   if (!PARAMS_OK) begin : g_bad_param
     $error("gys_rx_buf: NUM_VCS, ROW_W or RXBUF_BYTES out of range");
@@ -172,15 +185,38 @@ module gys_rx_buf #(
   logic [NUM_VCS-1:0][PAGE_W-1:0] rd_page;
   vvec_t rd_gnt;
   logic [NUM_BANKS-1:0][PREC_W-1:0] rdata;
+  logic freeze;  // rollback or cut: writer, fetchers and page-list moves stopped
+  logic cut_due;
+  logic cut_hold;
+  logic cut_busy;
+  logic cut_trunc;
+  logic [NUM_VCS-1:0][DROP_W-1:0] cut_drop;
+  logic [FREE_W-1:0] cut_ret;
+  logic cut_free;
+  logic [PAGE_W-1:0] cut_free_page;
+  logic bk_rd;
+  logic [PAGE_W-1:0] bk_rd_page;
+  vvec_t rbk_ld;
+  logic [BANK_W-1:0] rbk_bank;
+  logic [NUM_VCS-1:0][SEQ_W-1:0] cut_seq;
+  logic [NUM_VCS-1:0][FILL_W-1:0] cut_fill;
+  logic [NUM_VCS-1:0][LEN_W-1:0] cut_len;
+  logic [NUM_VCS-1:0][NP_W-1:0] cut_npw;
+  vvec_t cut_rbk;
+  logic [NUM_VCS-1:0][1:0] cut_npp;
+  logic [NUM_VCS-1:0][PAGE_W-1:0] pl_tail;
+  logic [NUM_VCS-1:0][NPM-1:0][PAGE_W-1:0] pl_prev;
 
   // ---------------------------------------------------------------------------------------
   // Ingress pipeline control: the whole pipeline holds while a VC that fills a page in stage
   // 2 has a full pending queue (the page has nowhere to go). In cut-through stage 1 and the
   // input also hold while a rollback is due or runs; stage 2 then empties, and the rollback
-  // starts in the cycle it does (so every entry of the open flit is staged).
+  // starts in the cycle it does (so every entry of the open flit is staged). After a link reset
+  // the input and stage 1 also hold until the cut of the open messages is done.
   // ---------------------------------------------------------------------------------------
   assign stall        = s2_valid && ((s2_cmp & pend_full) != '0);
-  assign adv          = !stall && !hold;
+  assign adv          = !stall && !hold && !cut_hold;
+  assign freeze       = rb_busy || cut_busy;
   assign o_slot_ready = adv;
   assign s2_fire      = s2_valid && !stall && !rb_busy;
   assign rb_start     = rb_req && !stall;
@@ -258,6 +294,9 @@ module gys_rx_buf #(
       .o_hold       (hold),
       .i_rb_busy    (rb_busy),
       .i_rb_trunc   (rb_trunc),
+      .i_cut_due    (cut_due),
+      .i_cut        (cut_trunc),
+      .i_cut_fill   (cut_fill),
       .i_freed_pages(freed_pages),
       .o_drop       (in_drop),
       .o_valid      (s2_valid),
@@ -307,6 +346,15 @@ module gys_rx_buf #(
         .i_ck_en      (i_cut_thru && !open2_r),
         .i_commit     (s2_commit),
         .i_trunc      (rb_trunc),
+        .i_cut        (cut_trunc),
+        .i_rbk_ld     (rbk_ld[v]),
+        .i_rbk_data   (rdata[rbk_bank]),
+        .o_cut_seq    (cut_seq[v]),
+        .o_cut_fill   (cut_fill[v]),
+        .o_cut_len    (cut_len[v]),
+        .o_cut_npw    (cut_npw[v]),
+        .o_cut_rbk    (cut_rbk[v]),
+        .o_cut_npp    (cut_npp[v]),
         .o_stg        (stg[v]),
         .o_fill       (fill[v]),
         .o_pend_valid (pend_valid[v]),
@@ -353,9 +401,11 @@ module gys_rx_buf #(
       .o_rd_gnt      (rd_gnt),
       .o_rdata       (rdata),
       .o_freed_pages (bank_freed),
-      .i_freeze      (rb_busy),
-      .i_rb_free     (rb_free),
-      .i_rb_free_page(rb_free_page)
+      .i_freeze      (freeze),
+      .i_rb_free     (rb_free || cut_free),
+      .i_rb_free_page(cut_free ? cut_free_page : rb_free_page),
+      .i_bk_rd       (bk_rd),
+      .i_bk_rd_page  (bk_rd_page)
   );
 
   // A pending page copied by its egress is popped without a write; its committed page is
@@ -380,7 +430,7 @@ module gys_rx_buf #(
     rb_ret_all = FREE_W'(t);
   end
 
-  assign freed_pages = rb_trunc ? rb_ret_all : (bank_freed + take_cnt);
+  assign freed_pages = rb_trunc ? rb_ret_all : (cut_trunc ? cut_ret : (bank_freed + take_cnt));
 
   // ---------------------------------------------------------------------------------------
   // Rollback sequencer and page log
@@ -409,12 +459,50 @@ module gys_rx_buf #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Link-reset cut of the open messages
+  // ---------------------------------------------------------------------------------------
+  gys_rx_buf_cut #(
+      .NUM_VCS  (NUM_VCS),
+      .NUM_PAGES(NUM_PAGES),
+      .NUM_BANKS(NUM_BANKS),
+      .NPM      (NPM),
+      .DROP_W   (DROP_W),
+      .FREE_W   (FREE_W)
+  ) u_cut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_rst_n(i_link_rst_n),
+      .i_s2_valid  (s2_valid),
+      .i_rb_hold   (hold),
+      .i_open2     (open2_r),
+      .i_npw       (cut_npw),
+      .i_rbk       (cut_rbk),
+      .i_npp       (cut_npp),
+      .i_total     (pl_total),
+      .i_tail      (pl_tail),
+      .i_prev      (pl_prev),
+      .o_due       (cut_due),
+      .o_hold      (cut_hold),
+      .o_busy      (cut_busy),
+      .o_trunc     (cut_trunc),
+      .o_drop      (cut_drop),
+      .o_ret       (cut_ret),
+      .o_free_valid(cut_free),
+      .o_free_page (cut_free_page),
+      .o_bk_rd     (bk_rd),
+      .o_bk_rd_page(bk_rd_page),
+      .o_rbk_ld    (rbk_ld),
+      .o_rbk_bank  (rbk_bank)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Page lists
   // ---------------------------------------------------------------------------------------
   gys_rx_buf_plist #(
       .NUM_VCS  (NUM_VCS),
       .NUM_PAGES(NUM_PAGES),
-      .DROP_W   (DROP_W)
+      .DROP_W   (DROP_W),
+      .NPM      (NPM)
   ) u_plist (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -425,11 +513,15 @@ module gys_rx_buf #(
       .o_hq_page  (hq_page),
       .i_hq_pop   (hq_pop),
       .o_empty    (list_empty),
-      .i_freeze   (rb_busy),
+      .i_freeze   (freeze),
       .i_trunc    (rb_trunc),
       .i_drop     (rb_drop),
       .i_tent_any (tent_any),
-      .o_total    (pl_total)
+      .o_total    (pl_total),
+      .i_cut      (cut_trunc),
+      .i_cut_drop (cut_drop),
+      .o_tail     (pl_tail),
+      .o_prev     (pl_prev)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -461,12 +553,16 @@ module gys_rx_buf #(
         .i_ends_tent  (ends_tent[v]),
         .i_cut_thru   (i_cut_thru),
         .i_commit     (s2_commit),
-        .i_freeze     (rb_busy),
+        .i_freeze     (freeze),
         .i_trunc      (rb_trunc),
         .i_cp_seq     (cp_seq[v]),
         .i_cp_fill    (cp_fill[v]),
         .i_vt         (vt[v]),
         .i_seq        (st_seq[v]),
+        .i_cut        (cut_trunc),
+        .i_cut_seq    (cut_seq[v]),
+        .i_cut_fill   (cut_fill[v]),
+        .i_cut_len    (cut_len[v]),
         .o_tvalid     (o_m_tvalid[v]),
         .i_tready     (i_m_tready[v]),
         .o_tdata      (o_m_tdata[v]),
@@ -481,11 +577,11 @@ module gys_rx_buf #(
 
   assign o_evt_overrun = overrun_r;
 
-  // Slot counts to gys_credit at the width of the cut-through commit report.
+  // Slot counts to gys_credit (the width of the cut-through commit report).
   always_comb begin : c_slot_counts
     for (int v = 0; v < NUM_VCS; v++) begin
       o_rcvd_slots[v]  = rcvd_row[v];
-      o_freed_slots[v] = gys_pkg::RX_CNT_W'(freed_beat[v]);
+      o_freed_slots[v] = freed_beat[v];
     end
   end
 
@@ -528,15 +624,17 @@ module gys_rx_buf #(
   int out_r[NUM_VCS];
   int p0_r[NUM_VCS];
   logic rb_busy_q;
+  logic cut_busy_q;
   vvec_t vfree;
   assign vfree = hq_pop | pend_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fc_r      <= int'(NUM_PAGES);
-      fc0_r     <= 0;
-      eg_r      <= 0;
-      rb_busy_q <= 1'b0;
+      fc_r       <= int'(NUM_PAGES);
+      fc0_r      <= 0;
+      eg_r       <= 0;
+      rb_busy_q  <= 1'b0;
+      cut_busy_q <= 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
         out_r[v] <= 0;
         p0_r[v]  <= 0;
@@ -546,7 +644,8 @@ module gys_rx_buf #(
       int e;
       f = fc_r;
       e = eg_r;
-      rb_busy_q <= rb_busy;
+      rb_busy_q  <= rb_busy;
+      cut_busy_q <= cut_busy;
       for (int v = 0; v < NUM_VCS; v++) begin
         int o;
         o = out_r[v];
@@ -561,6 +660,10 @@ module gys_rx_buf #(
         if (rb_trunc) begin
           o = o - int'(rb_drop[v]) - int'(pend_tcnt[v]);
           f = f + int'(rb_drop[v]) + int'(pend_tcnt[v]);
+        end
+        if (cut_trunc) begin
+          o = o - int'(cut_drop[v]) - int'(cut_npp[v]);
+          f = f + int'(cut_drop[v]) + int'(cut_npp[v]);
         end
         out_r[v] <= o;
         if (s2_fire && s2_tent && !open2_r) begin
@@ -600,6 +703,21 @@ module gys_rx_buf #(
         int'(u_route.um_r) + MAX_CMT,
         fc_r
     );
+
+  // After a cut the router's count of uncommitted pages agrees with the pages not committed.
+  a_cut_um :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_busy_q && !cut_busy |-> (int'(u_route.um_r) + MAX_CMT == fc_r))
+  else
+    $error(
+        "gys_rx_buf: router's free page count %0d after a cut, %0d expected",
+        int'(u_route.um_r) + MAX_CMT,
+        fc_r
+    );
+
+  a_cut_excl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_busy && rb_busy))
+  else $error("gys_rx_buf: cut and rollback at once");
 `endif
 
 endmodule

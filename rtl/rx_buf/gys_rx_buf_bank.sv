@@ -13,7 +13,8 @@
 //             write waited, it takes its bank regardless of readers, whose reads wait one cycle.
 //             Cut-through: i_freeze stops the writer during a rollback, whose page walk returns
 //             the open flit's unread pages through i_rb_free (no read is made meanwhile);
-//             o_app_tent marks a written page that holds tentative slots.
+//             o_app_tent marks a written page that holds tentative slots. The link-reset cut reads
+//             a page back (i_bk_rd, banks idle; its data on o_rdata the next cycle, no free).
 // Latency:    read data on o_rdata[bank] the cycle after the grant (held until the next read of
 //             that bank); a written page is appended to its list at the write edge.
 // Handshakes: i_rd_req/o_rd_gnt per VC (request held until granted); o_pend_pop pops a VC's
@@ -55,7 +56,10 @@ module gys_rx_buf_bank #(
     // Rollback (cut-through): writer stopped, page returned by the page walk
     input  logic                             i_freeze,
     input  logic                             i_rb_free,
-    input  logic [   PAGE_W-1:0]             i_rb_free_page
+    input  logic [   PAGE_W-1:0]             i_rb_free_page,
+    // Link-reset cut: read-back of a page (writer and readers stopped)
+    input  logic                             i_bk_rd,
+    input  logic [   PAGE_W-1:0]             i_bk_rd_page
 );
 
   // ---------------------------------------------------------------------------------------
@@ -213,9 +217,11 @@ module gys_rx_buf_bank #(
   // ---------------------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic wr_here;
+    logic bk_here;
     idx_t addr;
 
     assign wr_here = wr_fire && wb_gnt[b];
+    assign bk_here = i_bk_rd && (i_bk_rd_page[BANK_W-1:0] == bank_t'(b));
 
     gys_rr_arb #(
         .N(NUM_VCS)
@@ -233,14 +239,14 @@ module gys_rx_buf_bank #(
 
     assign rd_idx[b] = i_rd_page[rb_idx[b]][PAGE_W-1:BANK_W];
 
-    assign addr = wr_here ? free_idx[b] : rd_idx[b];
+    assign addr = wr_here ? free_idx[b] : (bk_here ? i_bk_rd_page[PAGE_W-1:BANK_W] : rd_idx[b]);
 
     gys_ram_sp #(
         .WIDTH(PREC_W),
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_req  (wr_here || rd_fire[b]),
+        .i_req  (wr_here || rd_fire[b] || bk_here),
         .i_we   (wr_here),
         .i_addr (addr),
         .i_wdata(wr_data),
@@ -290,6 +296,10 @@ module gys_rx_buf_bank #(
   a_freeze_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |-> !wr_fire && (rd_fire == '0))
   else $error("gys_rx_buf_bank: write or read during a rollback");
+
+  a_bk_rd_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bk_rd |-> i_freeze)
+  else $error("gys_rx_buf_bank: read-back with the writer or readers running");
 
   // The writer waits at most one cycle in a row for a bank while a page is free somewhere.
   a_wr_progress :

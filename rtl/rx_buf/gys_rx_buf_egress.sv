@@ -20,6 +20,10 @@
 //             whose first beat is loaded, the queue is rewound to that message's first slot and
 //             the abort beat (TLAST, TUSER, TKEEP and TDATA zero) follows the beat in the
 //             register. i_freeze stops every fetch during the rollback.
+//             Link-reset cut (i_cut, both modes): the queue is cut back at the VC's last message
+//             end (i_cut_seq) in the same way; a begun message (cut-through) takes the abort beat
+//             and is not sent again (its kept slots go too), and the open message's slots
+//             (i_cut_len) are reported freed.
 // Latency:    page read granted in cycle t: slots in the queue at t+2, beat valid at t+3.
 //             Pending or staging copy in cycle t: beat valid at t+2. Cut-through: a TLAST beat
 //             waiting for its commit is loaded at the edge of i_commit.
@@ -39,8 +43,10 @@ module gys_rx_buf_egress #(
     localparam int unsigned SREC_W = gys_pkg::SLOT_W + 2,
     localparam int unsigned PREC_W = SPR * SREC_W,
     parameter int unsigned SEQ_W = 13,
+    localparam int unsigned LEN_W = gys_pkg::MSG_SLOTS_W,
+    // Slots freed in a cycle: a beat or a message, and an open message cut (four slots)
     localparam int unsigned FR_W = $clog2(
-        ((SPR > gys_pkg::MSG_MAX_SLOTS) ? SPR : gys_pkg::MSG_MAX_SLOTS) + 1
+        ((SPR > gys_pkg::MSG_MAX_SLOTS) ? SPR : gys_pkg::MSG_MAX_SLOTS) + gys_pkg::MSG_MAX_SLOTS
     )
 ) (
     // Clock and reset
@@ -75,6 +81,12 @@ module gys_rx_buf_egress #(
     input  logic [   FILL_W-1:0]             i_cp_fill,
     input  logic                             i_vt,
     input  logic [    SEQ_W-1:0]             i_seq,
+    // Link-reset cut: truncation edge, slot count and fill at the VC's last message end, slots
+    // of the open message removed
+    input  logic                             i_cut,
+    input  logic [    SEQ_W-1:0]             i_cut_seq,
+    input  logic [   FILL_W-1:0]             i_cut_fill,
+    input  logic [    LEN_W-1:0]             i_cut_len,
     // AXI4-Stream master
     output logic                             o_tvalid,
     input  logic                             i_tready,
@@ -182,6 +194,9 @@ module gys_rx_buf_egress #(
   logic abort_r;  // the abort beat is due
   logic abort_nxt;
   logic ab_now;  // the truncation removes slots of a begun message
+  logic trunc;  // rollback truncation or link-reset cut
+  seq_t tseq;  // slot count the queue is cut back to
+  fill_t tfill;  // fill of the restored tail page
   int excess;  // tentative slots in the queue at the truncation
   int ex_pos;
   int catch_up;  // slots of the restored tail page already held
@@ -240,20 +255,26 @@ module gys_rx_buf_egress #(
   // the message whose first beat is loaded (its end not committed), the read pointer goes
   // back to that message's first slot and the abort beat is due.
   // ---------------------------------------------------------------------------------------
+  // The link-reset cut does the same at the last message end: the message being delivered
+  // (begun, no whole message before it) is the open one, so its kept slots are above that end
+  // and go with the rest, after the abort beat, instead of being sent again.
   always_comb begin : c_trunc
     seq_t d;
     seq_t c;
-    d        = wseq_r + seq_t'(push_cnt) - i_cp_seq;
+    trunc    = i_trunc || i_cut;
+    tseq     = i_cut ? i_cut_seq : i_cp_seq;
+    tfill    = i_cut ? i_cut_fill : i_cp_fill;
+    d        = wseq_r + seq_t'(push_cnt) - tseq;
     excess   = int'($signed(d));
     ex_pos   = (excess > 0) ? excess : 0;
-    c        = wseq_r + seq_t'(push_cnt) - seq_t'(ex_pos) - (i_cp_seq - seq_t'(i_cp_fill));
+    c        = wseq_r + seq_t'(push_cnt) - seq_t'(ex_pos) - (tseq - seq_t'(tfill));
     catch_up = int'($signed(c));
-    ab_now   = i_trunc && begun_r && !abort_r && (msgs_r == '0) && i_vt;
+    ab_now   = begun_r && !abort_r && (msgs_r == '0) && ((i_trunc && i_vt) || i_cut);
   end
 
   always_comb begin : c_foff
     foff_nxt = foff_r;
-    if (i_trunc) begin
+    if (trunc) begin
       if (catch_up >= 0) begin
         foff_nxt = fill_t'(catch_up);
       end
@@ -351,8 +372,8 @@ module gys_rx_buf_egress #(
         end_poison = win[i].poison;
       end
     end
-    beat_ok_sf = (msgs_r != '0) && (has_end || (int'(occ_r) >= SPR));
-    beat_ok_ct = !abort_r && !i_trunc && (has_end ? ends_ok : (int'(occ_r) >= SPR));
+    beat_ok_sf = (msgs_r != '0) && (has_end || (int'(occ_r) >= SPR)) && !i_cut;
+    beat_ok_ct = !abort_r && !trunc && (has_end ? ends_ok : (int'(occ_r) >= SPR));
     beat_ok    = i_cut_thru ? beat_ok_ct : beat_ok_sf;
     free_reg   = !tvalid_r || i_tready;
     ab_load    = abort_r && free_reg;
@@ -378,7 +399,7 @@ module gys_rx_buf_egress #(
       abort_nxt = 1'b0;
       begun_nxt = 1'b0;
     end
-    if (i_trunc) begin
+    if (trunc) begin
       wp_nxt   = wp_r + ptr_t'(push_cnt) - ptr_t'(ex_pos);
       wseq_nxt = wseq_r + seq_t'(push_cnt) - seq_t'(ex_pos);
       if (ab_now) begin
@@ -431,11 +452,14 @@ module gys_rx_buf_egress #(
       beat_keep[i*GRP_BYTES+:GRP_BYTES]             = (i < int'(len)) ? '1 : '0;
     end
     // Store-and-forward frees each beat's slots; cut-through a message's slots at its good
-    // TLAST beat; the abort beat frees nothing.
+    // TLAST beat; the abort beat frees nothing; a cut frees the open message's slots.
     if (i_cut_thru) begin
       freed_nxt = (xfer && tlast_r && !tabort_r) ? tmsg_r : '0;
     end else begin
       freed_nxt = xfer ? fr_t'(tlen_r) : '0;
+    end
+    if (i_cut) begin
+      freed_nxt = freed_nxt + fr_t'(i_cut_len);
     end
     msg_out_nxt   = xfer && tlast_r && !tabort_r;
     abort_evt_nxt = xfer && tabort_r;
@@ -598,19 +622,31 @@ module gys_rx_buf_egress #(
   // at a good TLAST transfer, and the queue never overwrites a kept slot (a_occ_range).
   a_ct_freed_tlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cut_thru && (freed_nxt != '0) |-> xfer && tlast_r && !tabort_r)
+      i_cut_thru && (freed_nxt != '0) |-> (xfer && tlast_r && !tabort_r) || i_cut)
   else $error("gys_rx_buf_egress: slots freed before their message's good TLAST beat");
+
+  // A cut comes with no rollback and no tentative slot; a begun message it finds is the open one.
+  a_cut_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cut |-> !i_trunc && !i_vt && !(begun_r && !abort_r && (msgs_r == '0) && (i_cut_len == '0)))
+  else $error("gys_rx_buf_egress: cut with a rollback, or a begun message and no open one");
 
   // The truncation never removes a popped slot but of a begun message, and the staging slots
   // the queue holds never exceed the restored fill.
   a_ct_trunc_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_trunc && !ab_now |-> ex_pos <= int'(occ_r) + int'(push_cnt))
+      trunc && !ab_now |-> ex_pos <= int'(occ_r) + int'(push_cnt))
   else $error("gys_rx_buf_egress: rollback removes slots already in a beat");
 
   a_ct_trunc_foff :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trunc |-> catch_up <= int'(i_cp_fill))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trunc |-> catch_up <= int'(tfill))
   else $error("gys_rx_buf_egress: fetch offset beyond the restored tail page");
+
+  // A cut removes exactly the open message: its slots in the queue (kept ones included) and
+  // those still to come, and never a slot of a whole message.
+  a_cut_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> ex_pos <= int'(i_cut_len))
+  else $error("gys_rx_buf_egress: cut removes more slots than the open message holds");
 
   a_ct_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,10 @@
 //             (i_trunc) removes the i_drop youngest pages of each VC (the open flit's pages
 //             not yet read), first from the chain, whose tail goes back to the last page
 //             appended before the flit's first tentative page, then from the head queue.
+//             Link-reset cut (i_cut): the same removal of the i_cut_drop youngest pages, the
+//             tail going back to the page appended before them (a history of the last NPM
+//             tails per VC, NPM the most pages an open message fills; o_tail and o_prev name the
+//             pages removed).
 // Latency:    a page appended in cycle t can be in the queue at t+1 and popped from t+2.
 // Handshakes: one append per cycle (i_app_valid); o_hq_valid/i_hq_pop is a first-word
 //             fall-through queue per VC. o_empty: the VC has no written page not yet popped.
@@ -20,29 +24,36 @@ module gys_rx_buf_plist #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned NUM_PAGES = 512,
     parameter int unsigned DROP_W = 4,
+    parameter int unsigned NPM = 1,
     localparam int unsigned PAGE_W = $clog2(NUM_PAGES),
     localparam int unsigned TOT_W = $clog2(NUM_PAGES + 1),
     localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1
 ) (
     // Clock and reset
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // Append of a written page
-    input  logic                           i_app_valid,
-    input  logic [  VCI_W-1:0]             i_app_vc,
-    input  logic [ PAGE_W-1:0]             i_app_page,
+    input  logic                                       i_app_valid,
+    input  logic [  VCI_W-1:0]                         i_app_vc,
+    input  logic [ PAGE_W-1:0]                         i_app_page,
     // Head queues to the egress fetchers
-    output logic [NUM_VCS-1:0]             o_hq_valid,
-    output logic [NUM_VCS-1:0][PAGE_W-1:0] o_hq_page,
-    input  logic [NUM_VCS-1:0]             i_hq_pop,
-    output logic [NUM_VCS-1:0]             o_empty,
+    output logic [NUM_VCS-1:0]                         o_hq_valid,
+    output logic [NUM_VCS-1:0][PAGE_W-1:0]             o_hq_page,
+    input  logic [NUM_VCS-1:0]                         i_hq_pop,
+    output logic [NUM_VCS-1:0]                         o_empty,
     // Rollback (cut-through): moves stopped, truncation edge, pages to remove, the VC has
     // tentative pages appended (tail checkpoint held), pages held per VC
-    input  logic                           i_freeze,
-    input  logic                           i_trunc,
-    input  logic [NUM_VCS-1:0][DROP_W-1:0] i_drop,
-    input  logic [NUM_VCS-1:0]             i_tent_any,
-    output logic [NUM_VCS-1:0][ TOT_W-1:0] o_total
+    input  logic                                       i_freeze,
+    input  logic                                       i_trunc,
+    input  logic [NUM_VCS-1:0][DROP_W-1:0]             i_drop,
+    input  logic [NUM_VCS-1:0]                         i_tent_any,
+    output logic [NUM_VCS-1:0][ TOT_W-1:0]             o_total,
+    // Link-reset cut: truncation edge, pages to remove; the last page appended per VC and the
+    // NPM pages appended before it, youngest first
+    input  logic                                       i_cut,
+    input  logic [NUM_VCS-1:0][DROP_W-1:0]             i_cut_drop,
+    output logic [NUM_VCS-1:0][PAGE_W-1:0]             o_tail,
+    output logic [NUM_VCS-1:0][   NPM-1:0][PAGE_W-1:0] o_prev
 );
 
   // ---------------------------------------------------------------------------------------
@@ -99,8 +110,19 @@ module gys_rx_buf_plist #(
   page_t lwr_addr;
   hlvl_t [NUM_VCS-1:0] hq_level;
   page_t [NUM_VCS-1:0] tail_ck_r;  // last page appended before the open flit's first tentative
+  page_t [NUM_VCS-1:0][NPM-1:0] prev_r;  // tails before the last appends, youngest first
+  page_t [NUM_VCS-1:0][NPM-1:0] prev_ck_r;
+  page_t [NUM_VCS-1:0][NPM-1:0] prev_nxt;
+  vvec_t prev_we;
+  logic trunc;  // rollback truncation or link-reset cut
+  logic [NUM_VCS-1:0][DROP_W-1:0] drop;
   cnt_t [NUM_VCS-1:0] drop_ch;  // pages removed from the chain at the truncation
   hlvl_t [NUM_VCS-1:0] drop_hq;  // ... and from the head queue
+
+  // History entry of the tail before the d youngest pages (d from 1 to NPM).
+  function automatic int unsigned prev_idx(logic [DROP_W-1:0] d);
+    return (d > 1 && int'(d) <= NPM) ? int'(d) - 1 : 0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Moves from the chain to the head queue
@@ -162,32 +184,73 @@ module gys_rx_buf_plist #(
         end
       end
       // Truncation: no move or append comes with it. The head stays (it is older than every
-      // page removed); the tail goes back to the checkpoint.
-      if (i_trunc && (drop_ch[v] != '0)) begin
+      // page removed); the tail goes back to the checkpoint (rollback) or to the page appended
+      // before the removed ones (cut; meaningless when the chain empties).
+      if (trunc && (drop_ch[v] != '0)) begin
         cnt_nxt[v]  = cnt_r[v] - drop_ch[v];
-        tail_nxt[v] = tail_ck_r[v];
+        tail_nxt[v] = i_cut ? prev_r[v][prev_idx(drop[v])] : tail_ck_r[v];
         tail_we[v]  = 1'b1;
       end
     end
   end
 
+  // Tail history: shifts at each append; the rollback restores its checkpoint, the cut moves it
+  // by the pages removed (the entries shifted in from beyond NPM are never used: a later cut
+  // removes only pages appended after this one).
+  always_comb begin : c_prev
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      prev_nxt[v] = prev_r[v];
+      prev_we[v]  = 1'b0;
+      if (i_app_valid && (i_app_vc == VCI_W'(v))) begin
+        prev_nxt[v][0] = tail_r[v];
+        for (int unsigned j = 1; j < NPM; j++) prev_nxt[v][j] = prev_r[v][j-1];
+        prev_we[v] = 1'b1;
+      end
+      if (i_trunc) begin
+        prev_nxt[v] = prev_ck_r[v];
+        prev_we[v]  = 1'b1;
+      end else if (i_cut && (drop[v] != '0)) begin
+        for (int unsigned j = 0; j < NPM; j++) begin
+          if (j + int'(drop[v]) < NPM) prev_nxt[v][j] = prev_r[v][j+int'(drop[v])];
+        end
+        prev_we[v] = 1'b1;
+      end
+    end
+  end
+
+  assign trunc = i_trunc || i_cut;
+  assign drop  = i_cut ? i_cut_drop : i_drop;
+
   always_comb begin : c_drop
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       cnt_t d;
-      d = cnt_t'(i_drop[v]);
+      d = cnt_t'(drop[v]);
       drop_ch[v] = (d > cnt_r[v]) ? cnt_r[v] : d;
       drop_hq[v] = hlvl_t'(d - drop_ch[v]);
       o_total[v] = TOT_W'(cnt_r[v]) + TOT_W'(hq_level[v]);
     end
   end
 
-  // Tail checkpoint: follows the tail while the VC has no tentative page appended, so at the
-  // first one it holds the tail before it.
+  // Tail checkpoint: follows the tail (and its history) while the VC has no tentative page
+  // appended, so at the first one it holds the tail before it.
   always_ff @(posedge i_clk) begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (!i_tent_any[v]) tail_ck_r[v] <= tail_r[v];
+      if (!i_tent_any[v]) begin
+        tail_ck_r[v] <= tail_r[v];
+        prev_ck_r[v] <= prev_r[v];
+      end
     end
   end
+
+  // Tail history: datapath like the tail, meaningful for the pages the chain counts.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (prev_we[v]) prev_r[v] <= prev_nxt[v];
+    end
+  end
+
+  assign o_tail = tail_r;
+  assign o_prev = prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,7 +312,7 @@ module gys_rx_buf_plist #(
 
     always_comb begin : c_hq_lvl
       hq_lvl_nxt = hq_lvl_r + hlvl_t'(hq_push) - hlvl_t'(hq_pop);
-      if (i_trunc) begin
+      if (trunc) begin
         hq_lvl_nxt = hq_lvl_r - drop_hq[v];
       end
     end
@@ -301,7 +364,7 @@ module gys_rx_buf_plist #(
 
   a_trunc_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_trunc |-> !i_app_valid && (move == '0) && (i_hq_pop == '0))
+      trunc |-> !i_app_valid && (move == '0) && (i_hq_pop == '0) && !(i_trunc && i_cut))
   else $error("gys_rx_buf_plist: truncation with an append, a move or a pop");
 
   // A head that is not held in the register is always coming back from the link RAM.
@@ -312,7 +375,7 @@ module gys_rx_buf_plist #(
 
     a_drop_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_trunc |-> int'(i_drop[v]) <= int'(o_total[v]))
+        trunc |-> int'(drop[v]) <= int'(o_total[v]) && (!i_cut || int'(drop[v]) <= NPM))
     else $error("gys_rx_buf_plist: VC %0d truncated by more pages than it holds", v);
 
     a_head_known :

@@ -18,7 +18,9 @@
 //             a rollback (o_rb_req) and holds the entry here (o_hold); the rollback's truncation
 //             edge (i_rb_trunc) restores the fills and the remaining grants of the open flit's
 //             first entry. A bad verdict entry, and a tentative one during a link reset, leave
-//             without advancing (their slots are never admitted).
+//             without advancing (their slots are never admitted). After a link reset, until the
+//             buffer's cut of the open messages (i_cut_due), an open flit is rolled back too;
+//             the cut (i_cut) sets every VC's fill to its cut point.
 // Latency:    one cycle: outputs are registered at the edge where the entry advances, o_rcvd
 //             counts the slots stored at that edge (cut-through: the flit's slots at its good
 //             verdict entry). The check of an entry uses the grant of the cycle the entry was
@@ -57,6 +59,11 @@ module gys_rx_buf_route #(
     output logic                                          o_hold,
     input  logic                                          i_rb_busy,
     input  logic                                          i_rb_trunc,
+    // Link-reset cut: due (a link reset has been applied since the last cut), truncation edge
+    // and the fill of each VC at its cut point
+    input  logic                                          i_cut_due,
+    input  logic                                          i_cut,
+    input  logic                [NUM_VCS-1:0][FILL_W-1:0] i_cut_fill,
     // Pages returned to the free list this cycle
     input  logic                [ FREE_W-1:0]             i_freed_pages,
     // The stage-1 entry is dropped at the end of a link reset (the caller clears its valid)
@@ -180,16 +187,16 @@ module gys_rx_buf_route #(
   // ---------------------------------------------------------------------------------------
   // Cut-through flit state and rollback requests. The entry's control is read only in
   // cut-through. A bad verdict or a lost one (a tentative entry of the other flit_tgl) with
-  // the flit open, or a link reset with the flit open but for its own good verdict entry
-  // here, needs a rollback: the entry holds here until the rollback has run. A bad verdict
-  // entry then leaves with nothing admitted, as does a tentative entry during a link reset
-  // (its flit can no longer get a verdict).
+  // the flit open, or a link reset (applied, or not yet followed by the cut) with the flit open
+  // but for its own good verdict entry here, needs a rollback: the entry holds here until the
+  // rollback has run. A bad verdict entry then leaves with nothing admitted, as does a tentative
+  // entry during a link reset (its flit can no longer get a verdict).
   // ---------------------------------------------------------------------------------------
   assign ctl = i_cut_thru ? i_ctl : '0;
   assign bad = i_valid && ctl.tentative && ctl.verdict && !ctl.good;
   assign lost = i_valid && ctl.tentative && open_r && (ctl.flit_tgl != tgl_r);
   assign good_own = i_valid && ctl.tentative && ctl.verdict && ctl.good && !lost;
-  assign rb_need = open_r && (bad || lost || (!i_link_rst_n && !good_own));
+  assign rb_need = open_r && (bad || lost || ((!i_link_rst_n || i_cut_due) && !good_own));
   assign drop_ct = !rb_need && !i_rb_busy &&
       (bad || (!i_link_rst_n && i_valid && ctl.tentative && !ctl.verdict));
   assign o_rb_req = rb_need && !i_rb_busy;
@@ -432,6 +439,8 @@ module gys_rx_buf_route #(
       fill_r <= '0;
     end else if (i_rb_trunc) begin
       fill_r <= fill_ck_r;
+    end else if (i_cut) begin
+      fill_r <= i_cut_fill;
     end else if (fire) begin
       fill_r <= fill_nxt;
     end
@@ -552,6 +561,11 @@ module gys_rx_buf_route #(
   a_hold_no_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> !fire)
   else $error("gys_rx_buf_route: entry advanced while a rollback is due");
+
+  a_cut_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cut |-> !fire && !i_rb_trunc && !open_r)
+  else $error("gys_rx_buf_route: cut with an entry advancing or a flit open");
 
   a_sf_no_tent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,12 +12,20 @@
 //             fill, open-message length and slot count; the tentative pages pushed in the open
 //             flit are counted in the pending queue (they are its youngest). i_commit (the good
 //             verdict entry fires) makes every slot committed; i_trunc (rollback) restores the
-//             checkpoint and removes the tentative pending pages.
+//             checkpoint and removes the tentative pending pages. A length error of tentative
+//             slots is held until the commit and forgotten at a rollback.
+//             Link-reset cut (i_cut): the open message (slots after the last end) is removed:
+//             the fill and slot count go back to the cut point (o_cut_*), the pending pages
+//             holding its slots are dropped, and the staging row takes the boundary page from
+//             the pending queue, or later from a RAM read-back (i_rbk_ld) when it was written.
 // Latency:    staging and pending queue update at the edge of i_fire; o_ends and o_evt_len_err
-//             are registered and pulse the cycle after (o_ends_tent: the ends were tentative).
+//             are registered and pulse the cycle after (o_ends_tent: the ends were tentative;
+//             committed length errors of one commit pulse in consecutive cycles).
 // Handshakes: i_fire must not push a page while the pending queue is full (the caller stalls
 //             the entry, see o_pend_full); o_pend_valid/i_pend_pop is a first-word fall-through
-//             queue read by the bank writer. i_trunc never comes with i_fire or i_pend_pop.
+//             queue read by the bank writer. i_trunc and i_cut never come with i_fire or
+//             i_pend_pop; o_cut_seq, o_cut_fill, o_cut_len and o_cut_np are one cycle old, so
+//             i_cut must follow a cycle without i_fire.
 module gys_rx_buf_stage #(
     parameter int unsigned ROW_W = 512,
     localparam int unsigned SPR = ROW_W / gys_pkg::SLOT_W,
@@ -25,6 +33,10 @@ module gys_rx_buf_stage #(
     localparam int unsigned CNT_W = $clog2(SPR + 1),
     localparam int unsigned SREC_W = gys_pkg::SLOT_W + 2,
     localparam int unsigned PREC_W = SPR * SREC_W,
+    localparam int unsigned LEN_W = gys_pkg::MSG_SLOTS_W,
+    // Most pushed pages that hold slots of an open message (at most four slots after an end)
+    localparam int unsigned NPM = (SPR + gys_pkg::MSG_MAX_SLOTS - 2) / SPR,
+    localparam int unsigned NP_W = $clog2(NPM + 1),
     parameter int unsigned SEQ_W = 13
 ) (
     // Clock and reset
@@ -46,6 +58,19 @@ module gys_rx_buf_stage #(
     input  logic                                   i_ck_en,
     input  logic                                   i_commit,
     input  logic                                   i_trunc,
+    // Link-reset cut: truncation edge; boundary page read back from the RAM (cycle after read)
+    input  logic                                   i_cut,
+    input  logic                                   i_rbk_ld,
+    input  logic [PREC_W-1:0]                      i_rbk_data,
+    // Cut point: slot count, fill and length of the open message (one cycle old); at i_cut the
+    // open pages not in the pending queue (written or copied) and whether the boundary page
+    // among them must be read back (it holds slots before the open message)
+    output logic [ SEQ_W-1:0]                      o_cut_seq,
+    output logic [FILL_W-1:0]                      o_cut_fill,
+    output logic [ LEN_W-1:0]                      o_cut_len,
+    output logic [  NP_W-1:0]                      o_cut_npw,
+    output logic                                   o_cut_rbk,
+    output logic [       1:0]                      o_cut_npp,
     // Partial tail page, read by the egress fetcher
     output logic [   SPR-1:0][         SREC_W-1:0] o_stg,
     output logic [FILL_W-1:0]                      o_fill,
@@ -72,7 +97,8 @@ module gys_rx_buf_stage #(
   // Types and constants
   // ---------------------------------------------------------------------------------------
   localparam int unsigned PEND_DEPTH = 2;  // full pages waiting for the bank writer
-  localparam int unsigned LEN_W = gys_pkg::MSG_SLOTS_W;
+  localparam int unsigned SPR_SH = (SPR > 1) ? $clog2(SPR) : 0;
+  localparam int unsigned LEQ_W = 3;  // length errors waiting (tentative ones, committed ones)
   localparam int unsigned LAST_POS = gys_pkg::MSG_MAX_SLOTS - 1;  // fifth slot ends a message
 
   typedef struct packed {
@@ -86,14 +112,18 @@ module gys_rx_buf_stage #(
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [1:0] lvl_t;
+  typedef logic [NP_W-1:0] np_t;
+  typedef logic [LEQ_W-1:0] leq_t;
 
   localparam len_t LEN_LAST = len_t'(LAST_POS);
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
-  if (!((SPR >= 1) && (SPR <= 8) && (SPR * gys_pkg::SLOT_W == ROW_W))) begin : g_bad_param
-    $error("gys_rx_buf_stage: ROW_W must be a multiple of 128 up to 1024");
+  if (!((SPR >= 1) && (SPR <= 8) && (SPR * gys_pkg::SLOT_W == ROW_W) && gys_cfg_pkg::is_pow2(
+          SPR
+      ))) begin : g_bad_param
+    $error("gys_rx_buf_stage: ROW_W must be 128 times a power of two up to 1024");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -109,9 +139,11 @@ module gys_rx_buf_stage #(
   cnt_t                            ends;
   logic                            len_err;
   cnt_t                            ends_r;
-  logic                            len_err_r;
   cnt_t                            ends_nxt;
-  logic                            len_err_nxt;
+  leq_t                            le_tent_r;  // length errors of tentative slots staged
+  leq_t                            le_tent_nxt;
+  leq_t                            le_out_r;  // committed length errors not yet pulsed
+  leq_t                            le_out_nxt;
   logic                            pend_wr_ready;
   logic                            pend_rd_valid;
   lvl_t                            pend_level;
@@ -130,6 +162,14 @@ module gys_rx_buf_stage #(
   logic                            vt_r;  // tentative slots staged in the open flit
   logic                            ends_tent_r;
   logic  [     CNT_W-1:0]          mask_cnt_c;
+  seq_t                            cut_seq_nxt;
+  seq_t                            cut_seq_r;  // cut point: slot count at the last end
+  fill_t                           cut_fill_r;
+  len_t                            cut_len_r;
+  np_t                             cut_np_r;  // pushed pages holding open slots
+  np_t                             cut_npp;  // ... of them still pending
+  logic                            cut_stg;  // the boundary page is pending: restore from it
+  logic                            cut_idx;  // its pending entry
 
   // Staging position of a slot of rank k behind fill f: (f + k) mod SPR.
   function automatic fill_t stg_pos(fill_t f, fill_t k);
@@ -137,6 +177,14 @@ module gys_rx_buf_stage #(
     t = int'(f) + int'(k);
     if (t >= SPR) t = t - SPR;
     return fill_t'(t);
+  endfunction
+
+  // Pushed pages holding slots of an open message of l slots behind fill f (SPR a power of
+  // two: the division is a shift).
+  function automatic np_t cut_pages(fill_t f, len_t l);
+    int unsigned t;
+    t = (int'(l) > int'(f)) ? ((int'(l) - int'(f) + SPR - 1) >> SPR_SH) : 0;
+    return (t > NPM) ? np_t'(NPM) : np_t'(t);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -208,6 +256,10 @@ module gys_rx_buf_stage #(
       fill_r <= fill_ck_r;
       len_r  <= len_ck_r;
       seq_r  <= seq_ck_r;
+    end else if (i_cut) begin
+      fill_r <= cut_fill_r;
+      len_r  <= '0;
+      seq_r  <= cut_seq_r;
     end else if (i_fire) begin
       fill_r <= i_fill_nxt;
       len_r  <= len_nxt;
@@ -215,14 +267,47 @@ module gys_rx_buf_stage #(
     end
   end
 
-  // Staged slot data: datapath, no reset (positions at or above the fill are unused).
+  // Staged slot data: datapath, no reset (positions at or above the fill are unused). At a cut
+  // whose boundary page is no longer pending, its slots below the cut fill come from the
+  // read-back, or egress already holds them (then the row is not read again).
   always_ff @(posedge i_clk) begin
     if (i_trunc) begin
       stg_r <= stg_ck_r;
+    end else if (i_cut && cut_stg) begin
+      stg_r <= pend_mem_r[cut_idx];
+    end else if (i_rbk_ld) begin
+      stg_r <= i_rbk_data;
     end else if (i_fire) begin
       stg_r <= stg_nxt;
     end
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Link-reset cut point: the slot count and fill at the VC's last message end, registered in
+  // every cycle (the cut follows a cycle without an entry, so they are current at the cut).
+  // The fill is the slot count modulo SPR (both move by the slots staged and are restored
+  // together), so the cut fill is the low bits of the cut count. The open pages are the
+  // youngest pushed ones; those still pending are the pending queue's youngest entries.
+  // ---------------------------------------------------------------------------------------
+  assign cut_seq_nxt = seq_r - seq_t'(len_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_seq_r  <= '0;
+      cut_fill_r <= '0;
+      cut_len_r  <= '0;
+      cut_np_r   <= '0;
+    end else begin
+      cut_seq_r  <= cut_seq_nxt;
+      cut_fill_r <= (SPR > 1) ? cut_seq_nxt[FILL_W-1:0] : '0;
+      cut_len_r  <= len_r;
+      cut_np_r   <= cut_pages(fill_r, len_r);
+    end
+  end
+
+  assign cut_npp = (int'(cut_np_r) > int'(pend_level)) ? np_t'(pend_level) : cut_np_r;
+  assign cut_stg = (cut_fill_r != '0) && (cut_np_r != '0) && (cut_npp == cut_np_r);
+  assign cut_idx = pend_hd_r ^ (int'(pend_level) > int'(cut_np_r));
 
   // Checkpoint (cut-through): follows the staging state while no flit is open, so at the open
   // flit's first entry it holds the state before that entry.
@@ -255,18 +340,40 @@ module gys_rx_buf_stage #(
   end
 
   // Counts of this entry, zero when no entry fires.
-  assign ends_nxt    = i_fire ? ends : '0;
-  assign len_err_nxt = i_fire && len_err;
+  assign ends_nxt = i_fire ? ends : '0;
+
+  // Length errors: a committed one (store-and-forward, or a verdict entry's own slots) waits in
+  // le_out_r and pulses o_evt_len_err in the next cycle; one of tentative slots waits in
+  // le_tent_r for the commit (then in le_out_r, one pulse per cycle) and is forgotten by the
+  // rollback that removes its slots. At most three per flit and VC (fifteen slots).
+  always_comb begin : c_len_err
+    le_tent_nxt = le_tent_r;
+    le_out_nxt  = le_out_r - leq_t'(le_out_r != '0);
+    if (i_fire && len_err && i_tent) begin
+      le_tent_nxt = le_tent_nxt + leq_t'(1);
+    end
+    if (i_fire && len_err && !i_tent) begin
+      le_out_nxt = le_out_nxt + leq_t'(1);
+    end
+    if (i_commit) begin
+      le_out_nxt  = le_out_nxt + le_tent_r;
+      le_tent_nxt = '0;
+    end else if (i_trunc) begin
+      le_tent_nxt = '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ends_r      <= '0;
       ends_tent_r <= 1'b0;
-      len_err_r   <= 1'b0;
+      le_tent_r   <= '0;
+      le_out_r    <= '0;
     end else begin
       ends_r      <= ends_nxt;
       ends_tent_r <= i_fire && i_tent;
-      len_err_r   <= len_err_nxt;
+      le_tent_r   <= le_tent_nxt;
+      le_out_r    <= le_out_nxt;
     end
   end
 
@@ -294,6 +401,8 @@ module gys_rx_buf_stage #(
     if (i_trunc) begin
       pend_level_nxt = pend_level - pend_tcnt_r;
       pend_tcnt_nxt  = '0;
+    end else if (i_cut) begin
+      pend_level_nxt = pend_level - lvl_t'(cut_npp);
     end
   end
 
@@ -332,7 +441,13 @@ module gys_rx_buf_stage #(
   assign o_stg         = stg_r;
   assign o_fill        = fill_r;
   assign o_ends        = ends_r;
-  assign o_evt_len_err = len_err_r;
+  assign o_evt_len_err = (le_out_r != '0);
+  assign o_cut_seq     = cut_seq_r;
+  assign o_cut_fill    = cut_fill_r;
+  assign o_cut_len     = cut_len_r;
+  assign o_cut_npw     = cut_np_r - cut_npp;
+  assign o_cut_rbk     = (cut_fill_r != '0) && (cut_np_r != cut_npp);
+  assign o_cut_npp     = lvl_t'(cut_npp);
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -371,8 +486,29 @@ module gys_rx_buf_stage #(
   else $error("gys_rx_buf_stage: more tentative pending pages than pending pages");
 
   a_trunc_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trunc |-> !i_fire && !i_pend_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_trunc || i_cut || i_rbk_ld) |-> !i_fire && !i_pend_pop)
   else $error("gys_rx_buf_stage: truncation with an entry or a pop");
+
+  // The cut point is current at the cut (no entry in the cycle before), comes with no flit open
+  // and no rollback, and an open message spans at most NPM pushed pages.
+  a_cut_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> !$past(i_fire) && !vt_r)
+  else $error("gys_rx_buf_stage: cut with an entry before it or tentative slots staged");
+
+  a_fill_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (SPR == 1) ? (fill_r == '0) : (fill_r == seq_r[FILL_W-1:0]))
+  else $error("gys_rx_buf_stage: fill differs from the slot count modulo SPR");
+
+  a_cut_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cut_np_r) <= NPM)
+  else $error("gys_rx_buf_stage: open message over more pages than it can fill");
+
+  a_le_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(le_out_r) + int'(le_tent_r) <= 2 ** LEQ_W - 2)
+  else $error("gys_rx_buf_stage: length errors waiting beyond the count");
 
   // Tentative pages exist only while tentative slots are staged in the open flit.
   a_tent_pages :
