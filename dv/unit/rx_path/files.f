@@ -19,6 +19,7 @@ rtl/rx_buf/gys_rx_buf_free.sv
 rtl/rx_buf/gys_rx_buf_bank.sv
 rtl/rx_buf/gys_rx_buf_plist.sv
 rtl/rx_buf/gys_rx_buf_rb.sv
+rtl/rx_buf/gys_rx_buf_cut.sv
 rtl/rx_buf/gys_rx_buf_egress.sv
 rtl/rx_buf/gys_rx_buf.sv
 rtl/credit/gys_credit_tx.sv

@@ -6,7 +6,8 @@
 // end-of-test checks and enforces the cycle watchdog. Any failed check ends the run with
 // "TEST FAILED". With ct the buffer runs in cut-through (i_cut_thru, set only under the block
 // reset here): the slots freed never exceed the slots of the messages delivered (freed at the
-// good TLAST beat), and o_evt_abort counts the abort beats.
+// good TLAST beat) and of the open messages a link reset cut (freed by the cut), and
+// o_evt_abort counts the abort beats.
 class rx_env;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
 
@@ -174,12 +175,14 @@ class rx_env;
     end else ready_low_run = 0;
     if (ct && rst_n) begin
       for (int unsigned v = 0; v < num_vcs; v++) begin
-        if (cc.freed_all[v] > sb.slots_out[v])
+        if (cc.freed_all[v] > sb.slots_out[v] + ref_m.n_cut_slots[v])
           fail($sformatf(
-               "VC %0d: %0d slots freed, delivered messages hold %0d (cut-through frees at TLAST)",
+               "VC %0d: %0d slots freed, delivered messages hold %0d, cut ones %0d %s",
                v,
                cc.freed_all[v],
-               sb.slots_out[v]
+               sb.slots_out[v],
+               ref_m.n_cut_slots[v],
+               "(cut-through frees at TLAST)"
                ));
       end
     end
@@ -283,10 +286,9 @@ class rx_env;
       if (sb.n_out[v] != ref_m.n_exp[v])
         fail($sformatf(
              "VC %0d: %0d messages delivered, %0d expected", v, sb.n_out[v], ref_m.n_exp[v]));
-      // In cut-through the length rule also meets tentative slots that are rolled back later
-      // (the slots after a bad flit follow the VC's committed ones), and the page does not say
-      // whether their events count: only the committed length errors are required.
-      if (ct ? cc.n_len_err[v] < ref_m.n_len_err[v] : cc.n_len_err[v] != ref_m.n_len_err[v])
+      // In cut-through only committed slots count (events page, RXB_LEN_ERR: a received
+      // message; a rollback removes its slots' length errors with them).
+      if (cc.n_len_err[v] != ref_m.n_len_err[v])
         fail($sformatf(
              "VC %0d: o_evt_len_err counted %0d, expected %0d",
              v,

@@ -2,10 +2,13 @@
 // specification (interfaces page, gys_rx_buf; flit page, receiver checks). It takes every slot
 // entry the buffer accepts, in order, and predicts the messages of each VC: a message is the
 // VC's slots up to its EOM slot, delivered with the poison of that slot; a fifth slot without
-// EOM ends the message, which is then delivered poisoned and counted as a length error. The
-// buffer is not cleared by a link reset, so only a block reset clears the model. In cut-through
-// it is fed only the committed slots (the entries of a flit with a good verdict, at the verdict),
-// so that its queues are the messages the buffer must complete.
+// EOM ends the message, which is then delivered poisoned and counted as a length error. A link
+// reset loses the rest of every VC's open message (protocol page, link reset; messages and
+// framing: two messages are never delivered as one), so the model drops each VC's open message
+// once the entries taken before the reset are in (cut_open): it is never delivered as good, and
+// the VC's next slot starts a new message. The whole messages stay, so only a block reset clears
+// the queues. In cut-through it is fed only the committed slots (the entries of a flit with a
+// good verdict, at the verdict), so that its queues are the messages the buffer must complete.
 class rx_ref_model;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned SPRM = gys_pkg::MAX_ROW_W / gys_pkg::SLOT_W;
@@ -17,6 +20,8 @@ class rx_ref_model;
   longint n_exp[NV];  // messages predicted since the last block reset
   longint n_len_err[NV];  // length errors predicted
   longint n_slots_in[NV];  // slots accepted by the buffer
+  longint n_cut[NV];  // open messages dropped at a link reset
+  longint n_cut_slots[NV];  // ... and their slots
   longint next_id;
   longint now;  // cycle of the entry being taken, stamped on the messages it completes
   string mutate;  // bench self-test: data, poison or drop corrupts one prediction
@@ -43,7 +48,23 @@ class rx_ref_model;
       n_exp[v] = 0;
       n_len_err[v] = 0;
       n_slots_in[v] = 0;
+      n_cut[v] = 0;
+      n_cut_slots[v] = 0;
     end
+  endfunction
+
+  // A link reset: every VC's open message is lost; returns the VCs that had one.
+  function logic [NV-1:0] cut_open();
+    logic [NV-1:0] hit;
+    hit = '0;
+    for (int v = 0; v < NV; v++) begin
+      if (cur[v] == null) continue;
+      hit[v] = 1'b1;
+      n_cut[v]++;
+      n_cut_slots[v] += cur[v].nslots();
+      cur[v] = null;
+    end
+    return hit;
   endfunction
 
   // One entry accepted by the buffer (valid and ready at the same edge).

@@ -15,7 +15,13 @@
 // and every later one again, as go-back-N resends; a lost verdict (no verdict entry) likewise.
 // The port-side record commits the open flit's entries at a good verdict (to the reference model,
 // counted as taken) and rolls them back at a bad or lost verdict or a link reset, recording the
-// rollback per VC whose slots it removed (the scoreboard's abort check).
+// rollback per VC whose slots it removed (the scoreboard's abort check). At the first cycle after
+// a link reset the reference model drops every VC's open message (in cut-through recorded as a
+// rollback of its VC too: a begun one ends with an abort beat).
+// Directed flits (direct_flit) carry given slots, open messages and damaged slot codes
+// included: damage_next sends the next transmission with every EOM cleared (a damaged header,
+// so its verdict is bad) and replays the flit intact. hold and tx_left also stop the packer in
+// store-and-forward.
 class rx_sender;
   localparam int unsigned NV = gys_cfg_pkg::MAX_VCS;
   localparam int unsigned SPRM = gys_pkg::MAX_ROW_W / gys_pkg::SLOT_W;
@@ -78,6 +84,7 @@ class rx_sender;
   int unsigned verdict_delay;  // extra cycles of the verdict entry behind the flit's entries
   bit hold;  // no transmission starts
   bit cut_next;  // the next transmission ends before its verdict entry, then hold is set
+  bit damage_next;  // the next transmission goes without EOM, with a bad verdict
   int tx_left;  // transmissions before hold is set (-1: no limit)
   int unsigned plan_v[$];  // directed verdicts of the next transmissions (before the random)
   int unsigned plan_gbn[$];  // with a bad or lost one: the flits sent after it before the replay
@@ -126,6 +133,8 @@ class rx_sender;
   longint n_old_drop;  // entries that waited through a whole link reset, dropped
   longint last_acc_cyc;  // sample cycle of the last entry taken
   bit last_acc_eom;  // that entry held an EOM slot
+  bit link_up_q;  // the link was up at the last sample
+  longint n_cut_rst;  // link resets that cut an open message in the model
 
   function new(virtual rx_path_if vif_, rx_ref_model ref_m_, int unsigned num_vcs_,
                int unsigned spr_);
@@ -151,7 +160,10 @@ class rx_sender;
     verdict_delay = 0;
     hold = 1'b0;
     cut_next = 1'b0;
+    damage_next = 1'b0;
     tx_left = -1;
+    link_up_q = 1'b0;
+    n_cut_rst = 0;
     tgl = 1'b0;
     now = 0;
     open = 1'b0;
@@ -379,7 +391,10 @@ class rx_sender;
       push_entry(cyc + longint'(data_delay), t, d, '0);
       nent++;
     end
-    if (!ct) return nent;
+    if (!ct) begin
+      count_tx();
+      return nent;
+    end
     fl_tag.push_back(ft);
     fl_data.push_back(fd);
     return ct_send(cyc);
@@ -402,6 +417,47 @@ class rx_sender;
     return V_GOOD;
   endfunction
 
+  // A transmission (a flit's entries queued): counted, and the sender holds after tx_left of them.
+  function void count_tx();
+    n_tx++;
+    if (tx_left > 0) begin
+      tx_left--;
+      if (tx_left == 0) hold = 1'b1;
+    end
+  endfunction
+
+  // A directed flit of the slots given in order (at most SLOTS_PER_FLIT; message framing as the
+  // caller builds it, so open messages and missing EOMs are possible), its slots consumed from
+  // the VCs' credit. Store-and-forward: its entries are queued at once; cut-through: it joins
+  // the flits not yet committed and goes out with the next transmissions (ct_step).
+  function void direct_flit(gys_pkg::slot_tag_t t[$], logic [gys_pkg::SLOT_W-1:0] d[$]);
+    ftag_t ft;
+    fdat_t fd;
+    ft = '0;
+    fd = '0;
+    foreach (t[i]) begin
+      ft[i/spr][i%spr] = t[i];
+      fd[i/spr][i%spr] = d[i];
+      if (t[i].valid) begin
+        sent_sr[t[i].vc]++;
+        sent_all[t[i].vc]++;
+      end
+    end
+    n_flits++;
+    if (ct) begin
+      fl_tag.push_back(ft);
+      fl_data.push_back(fd);
+      return;
+    end
+    for (int unsigned e = 0; e < ent_per_flit; e++) begin
+      bit any;
+      any = 1'b0;
+      for (int unsigned p = 0; p < spr; p++) any |= ft[e][p].valid;
+      if (any) push_entry(now, ft[e], fd[e], '0);
+    end
+    count_tx();
+  endfunction
+
   // Transmits flit fl_*[tx_next] in cut-through: its tentative entries, then its verdict entry
   // (none when lost or cut). Returns the entries queued.
   function int unsigned ct_send(longint cyc);
@@ -410,8 +466,22 @@ class rx_sender;
     int unsigned nent;
     bit pend0;
     gys_pkg::entry_ctl_t c;
+    ftag_t ft;
+    bit dmg;
     pend0 = gbn_pend;
     v = pick_verdict(gbn);
+    dmg = damage_next;
+    damage_next = 1'b0;
+    if (dmg) v = V_BAD;
+    ft = fl_tag[tx_next];
+    if (dmg) begin
+      for (int unsigned e = 0; e < ent_per_flit; e++) begin
+        for (int unsigned p = 0; p < spr; p++) begin
+          ft[e][p].eom = 1'b0;
+          ft[e][p].poison = 1'b0;
+        end
+      end
+    end
     nent = 0;
     c = '0;
     c.tentative = 1'b1;
@@ -419,9 +489,9 @@ class rx_sender;
     for (int unsigned e = 0; e + 1 < ent_per_flit; e++) begin
       bit any;
       any = 1'b0;
-      for (int unsigned p = 0; p < spr; p++) any |= fl_tag[tx_next][e][p].valid;
+      for (int unsigned p = 0; p < spr; p++) any |= ft[e][p].valid;
       if (!any) continue;
-      push_entry(cyc + longint'(data_delay), fl_tag[tx_next][e], fl_data[tx_next][e], c);
+      push_entry(cyc + longint'(data_delay), ft[e], fl_data[tx_next][e], c);
       nent++;
     end
     if (cut_next) begin
@@ -431,16 +501,12 @@ class rx_sender;
     end else if (v != V_LOST) begin
       c.verdict = 1'b1;
       c.good = (v == V_GOOD);
-      push_entry(cyc + longint'(data_delay + verdict_delay), fl_tag[tx_next][ent_per_flit-1],
+      push_entry(cyc + longint'(data_delay + verdict_delay), ft[ent_per_flit-1],
                  fl_data[tx_next][ent_per_flit-1], c);
       nent++;
     end
     tgl = ~tgl;
-    n_tx++;
-    if (tx_left > 0) begin
-      tx_left--;
-      if (tx_left == 0) hold = 1'b1;
-    end
+    count_tx();
     if (v == V_GOOD) begin
       // Every flit before this one is committed, so it is the oldest.
       n_tx_good++;
@@ -490,12 +556,12 @@ class rx_sender;
     if (pace_line) begin
       acc += 100;
       if (acc > 2 * cost) acc = 2 * cost;
-      if (acc >= cost) begin
+      if (acc >= cost && (ct || !hold)) begin
         if ((ct ? ct_step(cyc) : build_flit(cyc)) != 0) acc -= cost;
       end
     end else if (ch_cyc.size() < 2 * ent_per_flit) begin
       if (ct) void'(ct_step(cyc));
-      else void'(build_flit(cyc));
+      else if (!hold) void'(build_flit(cyc));
     end
   endfunction
 
@@ -603,6 +669,14 @@ class rx_sender;
   function void sample (longint cyc, bit link_up);
     now = cyc;
     input_reg(link_up);
+    // First cycle after a link reset: every entry taken before it has reached the model.
+    if (link_up && !link_up_q) begin
+      logic [NV-1:0] hit;
+      hit = ref_m.cut_open();
+      if (hit != '0) n_cut_rst++;
+      if (ct) for (int v = 0; v < NV; v++) if (hit[v]) rb_cyc[v].push_back(cyc);
+    end
+    link_up_q = link_up;
     if (vif.slot_valid) begin
       n_valid_cyc++;
       if (vif.slot_ready) begin

@@ -115,6 +115,7 @@ class rx_test;
       "vc_alone": t_vc_alone();
       "reserve": t_reserve();
       "latency": t_latency();
+      "link_reset_open": t_link_reset_open();
       default: t_other();
     endcase
     env.final_checks();
@@ -295,10 +296,10 @@ class rx_test;
     if (env.sb.n_out_loose[ov] == 0) env.fail($sformatf("VC %0d delivered nothing", ov));
   endtask
 
-  // Link resets under traffic: the credit unit clears its counts, the buffer keeps what it holds
-  // and delivers it, the new grants still fit the buffer. Clean resets wait until nothing is on
-  // the way; the others cut entries on the way and a message in the middle (the slots taken
-  // before the reset stay in the buffer and the model follows them).
+  // Link resets under traffic: the credit unit clears its counts, the buffer keeps the whole
+  // messages it holds and delivers them, the new grants still fit the buffer. Clean resets wait
+  // until nothing is on the way; the others cut entries on the way and a message in the middle
+  // (its slots taken before the reset are an open message, which the model drops).
   task t_link_reset();
     for (int r = 0; r < 40; r++) begin
       bit clean;
@@ -322,6 +323,192 @@ class rx_test;
       env.drain(200000);
     end
   endtask
+
+  // Open messages cut by a link reset (protocol page: a message lost with a link reset may be lost
+  // whole, two messages are never delivered as one; cut-through page: every message completes
+  // exactly once and in order). Each round sends directed flits: on every VC (on the round's VC
+  // always, on the others in three rounds of four) whole messages of 1 to 5 slots and then the
+  // first 1 to 4 slots of a message whose EOM never comes, the VCs' slots interleaved; some VCs'
+  // TREADY is held, with more whole messages before the open one, so that whole messages wait in
+  // the buffer through the reset and the open message's pages are still in the page list. In
+  // cut-through the flits commit, and in half of the rounds a further flit with the rest of the
+  // open messages (their EOM slots) is taken without its verdict. Then a link reset of 1 to 3 or of
+  // 16 and more cycles, new messages on every VC, and the drain: the scoreboard compares every
+  // delivered message with the model, which drops each open message at the reset, so a cut
+  // message delivered as good, alone or merged with the VC's next one, fails; in cut-through a
+  // begun one ends with an abort beat checked against the reset. Counts: the cut messages the
+  // model saw, the messages and slots delivered, received and freed (final_checks).
+  task t_link_reset_open();
+    int unsigned rounds;
+    longint n_cut;
+    longint n_cut_slots;
+    rounds = 2 * num_vcs + 6;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      gys_pkg::slot_tag_t t[$];
+      logic [gys_pkg::SLOT_W-1:0] d[$];
+      gys_pkg::slot_tag_t seq_t[NV][$];
+      logic [gys_pkg::SLOT_W-1:0] seq_d[NV][$];
+      int unsigned need_c[NV];
+      int unsigned left;
+      int unsigned nfl;
+      bit tail;
+      longint t0;
+      env.snd.pace_line = 1'b0;
+      env.snd.grant_delay = urand(3) == 0 ? urand(40) : 0;
+      env.snd.data_delay = 0;
+      env.snd.interleave_pct = 0;
+      env.snd.partial_pct = 0;
+      env.snd.bad_pm = 0;
+      env.snd.lost_pm = 0;
+      env.snd.gbn_max = 0;
+      env.stall_pct = 0;
+      random_tready(50);
+      for (int v = 0; v < NV; v++) env.freeze[v] = (urand(4) == 0);
+      // Per VC: whole messages, then the open part.
+      left = 0;
+      for (int unsigned v = 0; v < num_vcs; v++) begin
+        int unsigned nw;
+        seq_t[v].delete();
+        seq_d[v].delete();
+        need_c[v] = 0;
+        if (v != r % num_vcs && urand(4) == 0) continue;
+        // A VC held without TREADY gets more whole messages, so that its egress queue is full
+        // and the open message's pages stay in its page list.
+        nw = env.freeze[v] ? 3 + urand(5) : urand(3);
+        for (int unsigned m = 0; m <= nw; m++) begin
+          rx_msg x;
+          int unsigned n;
+          bit open;
+          open = (m == nw);
+          n = open ? 1 + urand(gys_pkg::MSG_MAX_SLOTS - 1) : 1 + urand(gys_pkg::MSG_MAX_SLOTS);
+          x = new(v, !open && urand(10) == 0, env.snd.next_id);
+          env.snd.next_id++;
+          x.fill(n);
+          for (int unsigned i = 0; i < n; i++) begin
+            gys_pkg::slot_tag_t g;
+            g = '0;
+            g.valid = 1'b1;
+            g.vc = gys_pkg::vc_t'(v);
+            g.eom = !open && (i == n - 1);
+            g.poison = g.eom && x.poison;
+            seq_t[v].push_back(g);
+            seq_d[v].push_back(x.data[i]);
+          end
+        end
+        need_c[v] = seq_t[v].size();
+        left += seq_t[v].size();
+      end
+      // Credit for all of it (and the ends of the last flit), then the slots interleaved over
+      // the VCs in flits of 15.
+      t0 = env.cyc;
+      for (int unsigned v = 0; v < num_vcs; v++) begin
+        while (env.snd.avail_far(
+            v
+        ) < gys_pkg::credit_t'(need_c[v] + 2)) begin
+          env.run(1);
+          if (env.cyc - t0 > 20000) env.fail("link_reset_open: no credit for the directed flits");
+        end
+      end
+      t.delete();
+      d.delete();
+      nfl = 0;
+      while (left != 0) begin
+        int unsigned v;
+        v = urand(num_vcs);
+        if (seq_t[v].size() == 0) continue;
+        t.push_back(seq_t[v].pop_front());
+        d.push_back(seq_d[v].pop_front());
+        left--;
+        if (t.size() == gys_pkg::SLOTS_PER_FLIT || left == 0) begin
+          if (env.ct) plan_verdict(env.snd.V_GOOD);
+          env.snd.direct_flit(t, d);
+          t.delete();
+          d.delete();
+          nfl++;
+        end
+      end
+      // Cut-through: the flits go out and commit; in half of the rounds a last flit with an end
+      // of one or two slots on every VC loses its verdict entry, so that the link reset finds it
+      // open and rolls it back.
+      tail = env.ct && (r % 2 == 1);
+      if (tail) begin
+        for (int unsigned v = 0; v < num_vcs; v++) begin
+          rx_msg x;
+          x = new(v, 1'b0, env.snd.next_id);
+          env.snd.next_id++;
+          x.fill(1 + urand(2));
+          foreach (x.data[i]) begin
+            gys_pkg::slot_tag_t g;
+            g = '0;
+            g.valid = 1'b1;
+            g.vc = gys_pkg::vc_t'(v);
+            g.eom = (i == x.nslots() - 1);
+            t.push_back(g);
+            d.push_back(x.data[i]);
+          end
+        end
+        plan_verdict(env.snd.V_LOST);
+        env.snd.direct_flit(t, d);
+        t.delete();
+        d.delete();
+        nfl++;
+      end
+      t0 = env.cyc;
+      if (env.ct) begin
+        env.snd.hold = 1'b0;
+        env.snd.tx_left = int'(nfl);
+        while (!(env.snd.hold && env.snd.ch_cyc.size() == 0)) begin
+          env.run(1);
+          if (env.cyc - t0 > 20000) env.fail("link_reset_open: the directed flits were not sent");
+        end
+      end else begin
+        while (env.snd.ch_cyc.size() != 0) begin
+          env.run(1);
+          if (env.cyc - t0 > 20000) env.fail("link_reset_open: the directed entries not taken");
+        end
+      end
+      env.run(urand(3) == 0 ? 0 : urand(12));
+      if (env.ct && (tail != env.snd.open)) env.fail("link_reset_open: open flit not as planned");
+      env.link_reset((urand(3) == 0) ? 1 + urand(3) : 16 + urand(20));
+      env.snd.hold = 1'b0;
+      env.snd.tx_left = -1;
+      queue_msgs(num_vcs * 8, all_vcs());
+      env.run(200 + urand(600));
+      for (int v = 0; v < NV; v++) env.freeze[v] = 1'b0;
+      env.drain(200000);
+    end
+    n_cut = 0;
+    n_cut_slots = 0;
+    for (int unsigned v = 0; v < num_vcs; v++) begin
+      n_cut += env.ref_m.n_cut[v];
+      n_cut_slots += env.ref_m.n_cut_slots[v];
+    end
+    $display("rx_path: link_reset_open: %0d rounds, %0d open messages (%0d slots) cut, %0d %s",
+             rounds, n_cut, n_cut_slots, env.sb.out_all(), "messages delivered");
+    for (int unsigned v = 0; v < num_vcs; v++) begin
+      $display("rx_path: link_reset_open: VC %0d: %0d messages cut, %0d delivered, %0d aborts", v,
+               env.ref_m.n_cut[v], env.sb.n_out[v], env.sb.n_abort[v]);
+      // Every VC has an open message in at least the rounds it is the round's VC.
+      if (env.ref_m.n_cut[v] < longint'(rounds / num_vcs))
+        env.fail($sformatf(
+                 "link_reset_open: VC %0d: %0d open messages cut, at least %0d sent",
+                 v,
+                 env.ref_m.n_cut[v],
+                 rounds / num_vcs
+                 ));
+    end
+    if (env.snd.n_cut_rst < longint'(rounds))
+      env.fail(
+          $sformatf(
+          "link_reset_open: %0d of %0d link resets found an open message", env.snd.n_cut_rst, rounds
+          ));
+  endtask
+
+  // The verdict of the sender's next cut-through transmission.
+  function void plan_verdict(int unsigned verdict);
+    env.snd.plan_v.push_back(verdict);
+    env.snd.plan_gbn.push_back(0);
+  endfunction
 
   // Block resets under traffic: everything clears, then traffic restarts and is checked from
   // scratch.

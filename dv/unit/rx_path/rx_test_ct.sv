@@ -14,6 +14,10 @@
 // ct_link_reset    link resets with a flit open (tentative entries, no verdict)
 // ct_latency  cycles from the good verdict entry's acceptance to the TLAST beat
 // ct_rate     input and egress rates in cut-through with no bad verdict
+// ct_link_reset_open  open messages cut by a link reset (rx_test link_reset_open in cut-through):
+//             dropped, or ended by an abort beat when begun; never delivered as good
+// ct_len_rollback  slot codes without EOM over five slots of a VC in a bad flit (a damaged
+//             header): no length event; a committed over-long message: one
 class rx_test_ct extends rx_test;
   localparam int unsigned CT_LAT_TARGET = 3;  // verdict entry taken to TLAST, core cycles
   localparam int unsigned VERDICT_LAG = 24;  // verdict entry held back in ct_latency, cycles
@@ -36,6 +40,8 @@ class rx_test_ct extends rx_test;
       "ct_link_reset": t_ct_link_reset();
       "ct_latency": t_ct_latency();
       "ct_rate": t_ct_rate();
+      "ct_link_reset_open": t_ct_link_reset_open();
+      "ct_len_rollback": t_ct_len_rollback();
       default: super.t_other();
     endcase
   endtask
@@ -326,6 +332,61 @@ class rx_test_ct extends rx_test;
     end
     ct_report();
     need("link resets with a flit open", env.snd.n_rb_reset, 30);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  task t_ct_link_reset_open();
+    t_link_reset_open();
+    ct_report();
+    need("link resets with a flit open", env.snd.n_rb_reset, 1);
+    need("abort beats", aborts_all(), 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Length rule and rollback (events page, RXB_LEN_ERR: a received message longer than five
+  // slots). Per round on one VC: whole messages of 5, 5 and 1 slots and the first four slots of
+  // a split message D committed (split_first's flit, so the VC's open message has four slots),
+  // then the flit with D's end and two more messages sent with every EOM cleared (a damaged
+  // header: the length rule meets a fifth slot without EOM) and a bad verdict, then its replay
+  // intact: no length event may come. Then over-long messages (seven slots, one EOM) in good
+  // flits: one event each, as the model predicts (final_checks compares the counts exactly).
+  task t_ct_len_rollback();
+    longint n_bad;
+    for (int unsigned r = 0; r < 2 * num_vcs; r++) begin
+      int unsigned v;
+      v = r % num_vcs;
+      split_first(v, 1'b0, 1'b0);
+      for (int i = 0; i < 2; i++) env.snd.add_msg(v, 3, 1'b0);
+      env.snd.damage_next = 1'b1;
+      plan(env.snd.V_BAD);
+      plan(env.snd.V_GOOD);
+      env.snd.hold = 1'b0;
+      env.snd.tx_left = -1;
+      env.drain(100000);
+      for (int unsigned w = 0; w < num_vcs; w++) begin
+        if (env.cc.n_len_err[w] != 0)
+          env.fail($sformatf(
+                   "VC %0d: %0d length events for slots that a rollback removed (round %0d)",
+                   w,
+                   env.cc.n_len_err[w],
+                   r
+                   ));
+      end
+    end
+    n_bad = env.snd.n_tx_bad;
+    $display("rx_path: ct_len_rollback: %0d damaged flits rolled back, no length event", n_bad);
+    need("damaged flits with a bad verdict", n_bad, 2 * num_vcs);
+    directed_setup();
+    for (int unsigned r = 0; r < 2 * num_vcs; r++) begin
+      env.snd.add_msg(r % num_vcs, gys_pkg::MSG_MAX_SLOTS + 2, 1'b0, 1'b1);
+      env.snd.add_msg(r % num_vcs, 2, 1'b0);
+    end
+    env.drain(100000);
+    for (int unsigned v = 0; v < num_vcs; v++) begin
+      $display("rx_path: ct_len_rollback: VC %0d: %0d length events, %0d predicted", v,
+               env.cc.n_len_err[v], env.ref_m.n_len_err[v]);
+      need("length errors of committed slots", env.ref_m.n_len_err[v], 2);
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------

@@ -6,15 +6,17 @@
 // rx_credit_check (ent_bound = (E - 1) * SPR), beside the page sum of all VCs within the buffer.
 // Each round runs traffic as fast as the buffer takes it, waits for an entry in the input register
 // (in a third of the rounds the link reset starts in the cycle of a pipeline stall, sought after a
-// release of every egress at once), may stop every egress port so that no free hides an excess, and
-// applies a link reset of 1 to 3 cycles or of 16 and more; the first grants after it are then
-// checked against the slots the buffer still holds. The sender's model of the input register
-// predicts which entries are kept and which are dropped (unit page of gys_rx_buf, Link reset), so
-// the scoreboard and the counts hold.
+// release of every egress at once, at SOCKET up to three times), may stop every egress port so that
+// no free hides an excess, and applies a link reset of 1 to 3 cycles or of 16 and more; the first
+// grants after it are then checked against the slots the buffer still holds. The sender's model of
+// the input register predicts which entries are kept and which are dropped (unit page of
+// gys_rx_buf, Link reset), so the scoreboard and the counts hold.
 class rx_test_reset_entry extends rx_test;
   localparam int unsigned ROUNDS = 120;
   localparam int unsigned HUNT_MAX = 3000;  // cycles to wait for the round's reset condition
   localparam int unsigned STALL_MIN = 5;  // link resets in a stall required at SOCKET
+  // Releases of every egress per round to find a stall (SOCKET; at TESTCHIP none comes)
+  localparam int unsigned STALL_TRIES = 3;
 
   function new(rx_env env_);
     super.new(env_);
@@ -31,6 +33,7 @@ class rx_test_reset_entry extends rx_test;
     int unsigned usable;
     int unsigned n_short;
     int unsigned n_hunt_miss;
+    int unsigned tries;
     max_cmt = (spr < num_vcs) ? spr : num_vcs;
     usable = env.num_pages - 2 * max_cmt - 2 * num_vcs;
     c = gys_pkg::credit_cfg_default(num_vcs, gys_cfg_pkg::RXBUF_BYTES_TAB[cfg_num], 16 * spr);
@@ -46,6 +49,7 @@ class rx_test_reset_entry extends rx_test;
              env.cc.ent_bound[0]);
     n_short = 0;
     n_hunt_miss = 0;
+    tries = (cfg_num == gys_cfg_pkg::CFG_SOCKET) ? STALL_TRIES : 1;
     for (int r = 0; r < ROUNDS; r++) begin
       bit want_stall;
       bit stop_all;
@@ -70,19 +74,9 @@ class rx_test_reset_entry extends rx_test;
       // For a stall every egress is stopped until the VCs hold their entitlements and then
       // released with TREADY high: the fetchers read the banks while entries arrive at one per
       // cycle, so the bank writer falls behind and a VC that fills a page finds its pending
-      // queue full.
+      // queue full. At SOCKET a release that brings no stall is tried again, up to STALL_TRIES
+      // times in the round.
       want_stall = (urand(3) == 0);
-      if (want_stall) begin
-        for (int v = 0; v < NV; v++) env.freeze[v] = 1'b1;
-        for (int unsigned i = 0; i < 300 + n_pre / 2; i++) begin
-          env.run(1);
-          top_up(6, all_vcs());
-        end
-        for (int v = 0; v < NV; v++) begin
-          env.freeze[v] = 1'b0;
-          env.tready_pct[v] = 100;
-        end
-      end
       found = 1'b0;
       stop_all = (urand(4) != 0);
       len = (urand(4) == 0) ? 16 + urand(8) : 1 + urand(3);
@@ -91,12 +85,23 @@ class rx_test_reset_entry extends rx_test;
         longint n0;
         n0 = env.n_stall_rst;
         env.stall_rst_len = len;
-        env.stall_rst_arm = 1'b1;
-        for (int i = 0; i < HUNT_MAX && env.n_stall_rst == n0; i++) begin
-          env.run(1);
-          top_up(6, all_vcs());
+        for (int a = 0; a < tries && env.n_stall_rst == n0; a++) begin
+          for (int v = 0; v < NV; v++) env.freeze[v] = 1'b1;
+          for (int unsigned i = 0; i < 300 + n_pre / 2; i++) begin
+            env.run(1);
+            top_up(6, all_vcs());
+          end
+          for (int v = 0; v < NV; v++) begin
+            env.freeze[v] = 1'b0;
+            env.tready_pct[v] = 100;
+          end
+          env.stall_rst_arm = 1'b1;
+          for (int i = 0; i < HUNT_MAX && env.n_stall_rst == n0; i++) begin
+            env.run(1);
+            top_up(6, all_vcs());
+          end
+          env.stall_rst_arm = 1'b0;
         end
-        env.stall_rst_arm = 1'b0;
         found = (env.n_stall_rst != n0);
         if (found && len <= 3) n_short++;
         if (found && stop_all) for (int v = 0; v < NV; v++) env.freeze[v] = 1'b1;

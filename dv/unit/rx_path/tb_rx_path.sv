@@ -3,8 +3,8 @@
 // i_freed_slots of the credit unit). The classes act as the lane-to-core FIFO feeding slot
 // entries, as the far end whose sending the grants bound, as the arbiter consuming credit on
 // the sender side, as the framer answering the credit-flit request, and as the fabric taking
-// the egress streams. The block reset goes to both units and the link reset to gys_credit
-// only, as at the top level. CONFIG selects the parameter set of gys_cfg_pkg (0 SOCKET,
+// the egress streams. The block reset and the link reset go to both units, as at the top
+// level. CONFIG selects the parameter set of gys_cfg_pkg (0 SOCKET,
 // 1 TESTCHIP). Prints TEST PASSED when the selected test (+test=NAME) has passed; the tests named
 // ct_* run the buffer in cut-through (rx_test_ct), the others in store-and-forward.
 module tb_rx_path #(
