@@ -99,16 +99,25 @@ commit point are *tentative*. Tentative slots always are the youngest slots of e
   first, and the abort beat follows it. A message poisoned at its source still ends with a
   TLAST beat whose TKEEP is not zero, so the fabric tells the two apart by TKEEP. Each abort
   beat pulses ``o_evt_abort[v]``. A message that had not begun egress is rolled back silently.
+* **Link reset.** After a link reset each VC's open message (its committed slots after its last
+  message end, whose rest the link reset lost) is ended: with the abort beat if its first beat
+  has been transferred (a presented beat transfers first), silently otherwise; it is not
+  delivered again, and the VC's next slot starts a new message. The rollback of a flit open at
+  the link reset comes first.
 * **Redelivery.** The slots of the message at the head of a VC's egress stay in the unit until
   its good TLAST beat transfers; pages may be freed when read, as in store-and-forward, since
   the retained slots are in the slot queue, which holds at least five slots beyond one beat
-  (``max(4 * SPR, 8)`` slots). After an abort the message is sent again from its first slot,
-  whole and in order, once the replay has brought its rolled-back slots; a first part that came
-  in an earlier good flit (which go-back-N does not resend) is still there.
+  (``max(4 * SPR, 8)`` slots). After an abort at a rollback the message is sent again from its
+  first slot, whole and in order, once the replay has brought its rolled-back slots; a first
+  part that came in an earlier good flit (which go-back-N does not resend) is still there.
 * **Freed slots.** In cut-through a message's slots are reported in ``o_freed_slots`` when its
   good TLAST beat transfers (all of them, at most five); in store-and-forward per beat, as
-  before. An aborted message's beats free nothing.
-* Every message completes exactly once and in order per VC; the credit balance holds.
+  before. An aborted message's beats free nothing; the slots of a message ended after a link
+  reset are freed then (both modes).
+* Every message completes exactly once and in order per VC, but a message whose rest a link
+  reset lost, which never completes; the credit balance holds.
+* **Length rule.** A fifth slot without EOM counts in ``o_evt_len_err`` once it is committed;
+  no event is counted for slots that a rollback removes.
 
 Store-and-forward in gys_rx_buf is unchanged by this page but for the widths of
 ``o_rcvd_slots`` and ``o_freed_slots``: a beat is formed only when its whole message is stored.

@@ -93,8 +93,9 @@ base   group  name                source      meaning
 0x078  7      RXB_OVERRUN         rx_buf      slots beyond the VC's grants dropped
 0x080  8      RXB_LEN_ERR         rx_buf      received message longer than five slots
 0x088  9      RXB_ABORT           rx_buf      cut-through: message ended by the abort beat (a
-                                              flit holding part of it was bad after its egress
-                                              began; ``o_evt_abort``, cut-through page)
+                                              flit holding part of it was bad, or a link reset
+                                              lost its rest, after its egress began;
+                                              ``o_evt_abort``, cut-through page)
 0x100  0      HDR_ERR             pcs         sync-header error
 0x110  1      LOCK_GAINED         pcs         block lock gained
 0x120  2      LOCK_LOST           pcs         block lock lost

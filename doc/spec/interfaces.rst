@@ -835,7 +835,8 @@ gys_rx_buf (core)
   aggregate.
 * ``o_rcvd_slots[v]`` slots of VC *v* accepted this cycle; ``o_freed_slots[v]`` slots whose space
   was released this cycle. A fifth slot without EOM ends the message, which is delivered with
-  TUSER poison and counted in ``o_evt_len_err``.
+  TUSER poison and counted in ``o_evt_len_err`` (in cut-through once its slots are committed:
+  none for slots a rollback removes).
 * ``i_grant_cum[v]`` is ``G[v]`` of gys_credit (same core clock, cleared by the link reset).
   A slot of VC *v* is accepted only while the slots of VC *v* accepted since the link reset
   stay within ``G[v]``: with ``received[v]`` those slots modulo 2048, the slot is accepted when
@@ -844,8 +845,14 @@ gys_rx_buf (core)
   ``o_evt_overrun[v]`` (one pulse per entry and VC), without harm to other VCs: since
   gys_credit never grants more than the buffer can hold for a VC, a VC that keeps the rule is
   never dropped, whatever another VC sends. The link reset clears ``received[v]`` together
-  with ``G[v]``; slots taken before a link reset are stored and delivered, and not counted
-  against the grants after it. The buffer's contents are kept across the link reset.
+  with ``G[v]``; slots taken before a link reset are not counted against the grants after it.
+  The whole messages the buffer holds are kept across the link reset and delivered. Each VC's
+  open message (its slots after its last message end, whose EOM the link reset lost) is
+  ended after the link reset: dropped, its slots reported in ``o_freed_slots``, or, in
+  cut-through with a beat of it transferred, ended by the abort beat and not delivered again;
+  the VC's next slot starts a new message. Two cases of entries taken around a link reset are
+  dropped (gys_rx_buf unit page, Link reset). ``o_slot_ready`` is low from the end of the link
+  reset until the buffer has done so (a few cycles).
 
 gys_sb (core)
 -------------

@@ -1,16 +1,16 @@
 Core receive path
 =================
 
-Testbench ``tb_rx_path`` (folder ``dv/unit/rx_path``) checks gys_rx_buf and gys_credit connected
-as at the top level: ``o_rcvd_slots`` and ``o_freed_slots`` of gys_rx_buf drive
-``i_rcvd_slots`` and ``i_freed_slots`` of gys_credit. Both units get the block reset; gys_credit
-also gets the link reset, gys_rx_buf does not (Protocol, "Link initialization, link reset,
-retrain": the receive buffer is not cleared by a link reset). The ports used are those of the
-Unit interfaces page. Every expected value comes from models written from the specification:
-Unit interfaces (gys_credit, gys_rx_buf, and gys_rx_check for the slot entries), Protocol
-(Messages and framing, Credits, link reset), Flit format (slot codes, EOM, POISON, receiver
-checks), Errors, Targets, and the architecture's rates and latency budget. The units are black
-boxes; only their ports are observed.
+Testbench ``tb_rx_path`` (folder ``dv/unit/rx_path``) checks gys_rx_buf and gys_credit connected as
+at the top level: ``o_rcvd_slots`` and ``o_freed_slots`` of gys_rx_buf drive ``i_rcvd_slots`` and
+``i_freed_slots`` of gys_credit. Both units get the block reset and the link reset, as at the top
+level (Protocol, "Link initialization, link reset, retrain": the link reset loses the flits on their
+way; the receive buffer keeps the whole messages it holds). The ports used are those of the Unit
+interfaces page. Every expected value comes from models written from the specification: Unit
+interfaces (gys_credit, gys_rx_buf, and gys_rx_check for the slot entries), Protocol (Messages and
+framing, Credits, link reset), Flit format (slot codes, EOM, POISON, receiver checks), Errors,
+Targets, and the architecture's rates and latency budget. The units are black boxes; only their
+ports are observed.
 
 The bench plays four parts around the units: the lane-to-core FIFO feeding slot entries, the far
 end whose sending this end's grants (``o_grant_cum``) bound, the arbiter consuming credit on the
@@ -52,7 +52,8 @@ One class per file:
   message is picked only with credit for all its slots and its credit is consumed at the pick.
   The packer follows the flit format: 15 slots per flit, messages contiguous and crossing flit
   boundaries, a flit closed right after a poisoned message (poison on the EOM slot), partial
-  flits, and optionally whole flits of other VCs between the two parts of a split message. Each
+  flits, and optionally whole flits of other VCs between the two parts of a split message; or
+  directed flits of given slots (open messages, over-long runs without EOM). Each
   flit is cut into entries of ``SLOTS_PER_ROW`` positions as gys_rx_check sends them (16
   positions per flit, only entries with a valid slot). Entries wait out the data half of the
   round trip and are driven under AXI rules. Pacing: one flit per flit time at the line rate (one
@@ -64,8 +65,11 @@ One class per file:
   feeds the reference model and the credit check's count of slots taken.
 * ``rx_ref_model``: reassembly by the rules of gys_rx_buf: a VC's slots up to its EOM slot make
   a message with that slot's poison; a fifth slot without EOM ends the message, poisoned, and
-  counts a length error. Fed with every entry the buffer's router takes; cleared only by a
-  block reset.
+  counts a length error. Fed with every entry the buffer's router takes. A link reset loses the
+  rest of every VC's open message (Protocol: link reset; Messages and framing: two messages are
+  never one), so in the first cycle after it, when every entry taken before it is in, the model
+  drops each VC's open message (counted): it may never be delivered as good, and the VC's next
+  slot starts a new message. The whole messages are cleared only by a block reset.
 * ``rx_scoreboard``: egress monitor and scoreboard (below).
 * ``rx_credit_check``: the receiver-side credit balance (below).
 * ``rx_cflit``: the framer's side of the credit flit and the request rules (below).
@@ -119,10 +123,10 @@ Credit balance, every cycle and VC (Protocol, "Credits"), with G unwrapped from 
 * G is zero during a link reset. Slots the buffer took before a link reset and reports after it
   count as held, not as received against the new grants.
 
-At the end of each test, after a drain: every slot taken reported received and freed; per VC
-``o_evt_msg_out`` equal to the messages delivered, messages delivered equal to messages
-predicted, ``o_evt_len_err`` equal to the predicted length errors; no TVALID left; one
-``o_evt_credit_flit_req`` per rise of the request.
+At the end of each test, after a drain: every slot taken reported received and freed (the slots
+of a cut open message included); per VC ``o_evt_msg_out`` equal to the messages delivered,
+messages delivered equal to messages predicted, ``o_evt_len_err`` equal to the predicted length
+errors; no TVALID left; one ``o_evt_credit_flit_req`` per rise of the request.
 
 Credit-flit request (Protocol, "Credits": requested when a VC's unreturned credit, G minus the
 value carried by the last control flit sent, reaches its threshold, or any credit is unreturned
@@ -176,8 +180,23 @@ Tests
    freed and every slot freed was delivered.
 ``link_reset``
    Forty link resets under traffic, half clean (nothing on the way) and half cutting entries on
-   the way and a message in the middle, with random VCs holding their slots in the buffer across
-   the reset for up to 2,300 cycles; the new grants must fit beside the resident slots.
+   the way and a message in the middle (its slots taken before the reset an open message, which
+   the model drops), with random VCs holding their slots in the buffer across the reset for up
+   to 2,300 cycles; the new grants must fit beside the resident slots.
+``link_reset_open``
+   Open messages cut by a link reset, directed (``2 x NUM_VCS + 6`` rounds: 22 at SOCKET, 10 at
+   TESTCHIP). Each round's flits carry, per VC (the round's VC always, each other VC in three
+   rounds of four), whole messages of 1 to 5 slots (10 % poisoned) and then the first 1 to 4
+   slots of a message whose EOM never comes, the VCs' slots interleaved; a VC held without TREADY
+   (one in four) gets three to seven whole messages first, so that whole messages wait in the
+   buffer through the reset and the open message's pages are still in its page list (the
+   buffer's read-back of a boundary page). After 0 to 11 cycles a link reset of 1 to 3 cycles
+   (one round in three) or 16 to 35, then new messages on every VC and a drain. The scoreboard
+   compares every message with the model, so a cut message delivered as good, alone or with the
+   VC's next message appended, fails; counts as at every end of test (the cut slots freed).
+   Fails unless every VC had an open message cut in at least ``rounds / NUM_VCS`` rounds and
+   every link reset found one. Store-and-forward; ``ct_link_reset_open`` runs it in
+   cut-through.
 ``reset_entry``
    Link resets that land while an entry is in the buffer's router, with each VC's entitlement known:
    the reserves fill the usable pages (``NUM_PAGES - 2 x min(SLOTS_PER_ROW, NUM_VCS) - 2 x
@@ -186,7 +205,8 @@ Tests
    rounds: traffic at one entry per cycle with TREADY 70 to 100 %, then a link reset while an entry
    is in the input register. In a third of the rounds every egress is first stopped until the VCs
    hold their entitlements and then released with TREADY high (the fetchers read the banks while
-   entries arrive, and the bank writer falls behind), and the link reset starts in the first cycle
+   entries arrive, and the bank writer falls behind; at SOCKET up to three times in the round
+   until a stall comes), and the link reset starts in the first cycle
    with ``o_slot_ready`` low and an entry in the input register (seen at the drive point), so the
    router holds an old entry; with a one-cycle reset it is dropped, with a longer one it may move on
    in the reset. In three rounds of four every egress is stopped from the reset on (no free hides an
@@ -335,15 +355,20 @@ Checks added in cut-through, every cycle:
   rollback), not after the abort, and before the completion of the message at the head of the
   model's committed queue, if any (a committed message loses no slot). Each rollback allows one
   abort per VC.
-* Slots freed never above the slots of the messages delivered (freed at the good TLAST beat);
-  ``o_rcvd_slots`` never ahead of the committed slots; the other credit checks unchanged (the
-  grant and page-fit checks count tentative slots as granted and not received).
+* Slots freed never above the slots of the messages delivered (freed at the good TLAST beat)
+  and of the open messages a link reset cut; ``o_rcvd_slots`` never ahead of the committed
+  slots; the other credit checks unchanged (the grant and page-fit checks count tentative slots
+  as granted and not received).
+* A link reset records, for every VC whose committed open message the model drops, a rollback
+  of that VC in the first cycle after the reset, so that the message's abort beat (if its egress
+  had begun) passes the abort check above; the message is then never delivered again (the
+  model does not hold it).
 
 At the end of each test: ``o_evt_abort`` per VC equal to the abort beats, ``o_evt_msg_out``
-equal to the messages delivered (an aborted message is not delivered), ``o_evt_len_err`` at
-least the committed length errors (the length rule also meets tentative slots that are rolled
-back later: after a bad flit the slots of the next flits follow the VC's committed ones), and
-the store-and-forward end-of-test checks (every committed slot received and freed).
+equal to the messages delivered (an aborted message is not delivered), ``o_evt_len_err`` equal
+to the committed length errors (events page: a received message; none for slots a rollback
+removes), and the store-and-forward end-of-test checks (every committed slot received and
+freed).
 
 ``ct_random``
    Twenty-four rounds of random traffic as in ``random`` with 0 to 15 % bad and 0 to 4 % lost
@@ -372,8 +397,22 @@ the store-and-forward end-of-test checks (every committed slot received and free
    taken, no verdict), a third of the VCs held without TREADY, a link reset of 16 to 35 cycles,
    more traffic and a drain. The open flit is rolled back (an abort where its message had
    begun); the flits the far end had not committed are lost with the reset, so a message begun
-   in a committed flit is continued by the VC's next slots (length rule), as the model predicts.
+   in a committed flit is cut (dropped, or ended by an abort beat), as the model predicts.
    Fails unless all 30 resets found a flit open.
+``ct_link_reset_open``
+   ``link_reset_open`` in cut-through: the directed flits commit, and in every other round a
+   further flit with an end of one or two slots on every VC loses its verdict entry, so the link
+   reset finds it open (the rollback of the open messages' ends, then the cut). A cut message
+   that had begun egress ends with an abort beat, checked as above. Fails also unless a link
+   reset found a flit open and an abort beat came.
+``ct_len_rollback``
+   The length rule and rollbacks. Twice per VC: messages of 5, 5 and 1 slots and the first four
+   slots of a 5-slot message D committed (as ``ct_abort``), then the flit with D's end and two
+   3-slot messages sent with every EOM cleared (a damaged header: slot codes without EOM for
+   eleven slots of the VC, five of them the length rule's) and a bad verdict, then its replay
+   intact: no ``o_evt_len_err`` may have come (checked after each round). Then two messages of
+   seven slots with one EOM per VC in good flits: two length errors per VC, as the model
+   predicts (end-of-test count, exact).
 ``ct_latency``
    Idle buffer, one message at a time on every VC (5, 1, ``SLOTS_PER_ROW + 1`` and 2 slots), the
    verdict entry held 24 cycles behind the flit's other entries: ``ct_latency_verdict_to_tlast``,
@@ -403,7 +442,7 @@ reported for a bad flit (received above taken).
 Open points of the page that the tests leave open: whether a first beat presented but not yet
 transferred at a rollback takes the abort beat after it or goes on as the redelivery's first
 beat (both accepted); whether ``o_evt_msg_out`` counts an abort beat's TLAST (the tests expect
-not); whether ``o_evt_len_err`` counts length errors of tentative slots (both accepted); the 3-cycle verdict-to-TLAST figure is not on the Cut-through page (the page has only the
+not); the 3-cycle verdict-to-TLAST figure is not on the Cut-through page (the page has only the
 top-level latency target); ``o_slot_ready`` low is bounded only for the rollback.
 
 Not checked

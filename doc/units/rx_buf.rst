@@ -5,8 +5,10 @@ Ports and handshakes are those of the *Unit interfaces* page, section gys_rx_buf
 rules are those of the *Protocol* page, section "Messages and framing"; slots, EOM, POISON and
 the five-slot length rule are those of the *Flit format* page. Core clock domain. The block reset
 clears everything; the link reset clears the counts of the grant check, and the buffer keeps and
-delivers what it holds but for two cases of entries in its input register (section "Choices
-where the specification is silent", Link reset).
+delivers the whole messages it holds. It drops two cases of entries in its input register and
+router (section "Choices where the specification is silent", Link reset), and after the link
+reset it cuts each VC's open message, whose rest the link reset lost (section "Link-reset
+cut").
 
 Terms: ``SPR = ROW_W / 128`` slots per row (4 at SOCKET, 1 at TESTCHIP); a *page* is one row,
 ``NUM_PAGES = RXBUF_BYTES / ROW_BYTES`` pages (512 at SOCKET, 128 at TESTCHIP).
@@ -25,6 +27,7 @@ Module                       Function
 ``gys_rx_buf_free``          free list of pages, one queue per bank
 ``gys_rx_buf_plist``         per-VC page lists: head/tail registers, link RAM, head queues
 ``gys_rx_buf_rb``            cut-through: rollback sequencer and the open flit's page log
+``gys_rx_buf_cut``           link-reset cut of the open messages: sequencer and page walk
 ``gys_rx_buf_egress``        one per VC: fetcher, slot queue, realigner, AXI4-Stream master
 ===========================  ==================================================================
 
@@ -42,7 +45,13 @@ Structures
   and its fill; a two-page pending queue per VC for full pages waiting for the bank writer.
 * **Per-VC page lists**: head and tail page registers, a chain count, and a next-page link RAM
   (``gys_ram_1r1w``, NUM_PAGES x page-number bits: 512 x 9 at SOCKET). The chain feeds a
-  four-entry head queue of page numbers per VC (flops) that the fetcher reads.
+  four-entry head queue of page numbers per VC (flops) that the fetcher reads. A history of the
+  ``NPM`` tails before the last appends (``NPM = floor((SPR + 3) / SPR)``, the most pages one
+  open message of at most four slots fills: 1 at SOCKET, 4 at TESTCHIP; 9 and 28 flops per VC)
+  and its cut-through checkpoint.
+* **Cut point**, per VC in the stage: the slot count, fill, length and page count of the open
+  message, registered every cycle (13 + 2 + 3 + 1 flops at SOCKET); the length errors waiting
+  (two 3-bit counts).
 * **Per-VC egress**: a slot queue of ``max(4 x SPR, 8)`` slot records (16 at SOCKET, 8 at
   TESTCHIP, flops: 2,080 bits per VC at SOCKET; store-and-forward uses ``4 x SPR`` of them, so
   4 at TESTCHIP as before), the beat register, a count of whole messages stored.
@@ -93,13 +102,16 @@ Ingress pipeline
    above the old fill always belongs to the filling page, one below it to the next page, because
    at most SPR slots arrive. Message framing walks the VC's slots in position order with the
    open-message length: a slot ends its message on EOM or when it is the fifth slot; a fifth
-   slot without EOM is marked poisoned and ``o_evt_len_err[v]`` pulses. The count of message
-   ends stored is a registered pulse of this stage.
+   slot without EOM is marked poisoned and ``o_evt_len_err[v]`` pulses in the next cycle (a
+   tentative one at its commit, section "Cut-through"; several length errors of one commit
+   pulse in consecutive cycles). The count of message ends stored is a registered pulse of this
+   stage.
 4. **Bank writer** (``gys_rx_buf_bank``): one full page per cycle, see the bank schedule.
 5. **Page list append**: the written page is appended to its VC's chain in the same edge.
 
 Pipeline control: the pipeline holds (``o_slot_ready`` low) only in a cycle where a VC that
-fills a page in stage 2 has a full pending queue. ``o_slot_ready`` is driven from the stage-2
+fills a page in stage 2 has a full pending queue, and from the end of a link reset until its
+cut is done (section "Link-reset cut"). ``o_slot_ready`` is driven from the stage-2
 registers and the pending-queue counts through a few gates, not from the writer's choice.
 
 Why the sustained rate is one entry per cycle: at SPR slots per entry at most one page per
@@ -156,6 +168,63 @@ Per VC (``gys_rx_buf_egress``):
 * **Beat register**, loaded when empty or when the current beat transfers: one beat per cycle
   under TREADY, independent of every other VC. ``o_freed_slots[v]`` counts the slots of a beat
   one cycle after its transfer (the space is released when the slot leaves the unit).
+
+Link-reset cut
+--------------
+
+A link reset loses the flits on their way (*Protocol* page, link initialization), so the slots
+after each VC's last message end, the VC's *open message* (at most four slots: the fifth slot
+always ends a message), never get their EOM: kept, they would be appended to the VC's next
+message and delivered as one with it. ``gys_rx_buf_cut`` ends them, in both modes, once after
+every link reset:
+
+* *When.* A link reset sets the cut due. The entries taken before it still move on while it is
+  applied (section "Choices", Link reset); from its first cycle after, the input and stage 1
+  hold (``o_slot_ready`` low). The cut starts (cycle *S*) when stage 2 is empty and no rollback
+  is due or runs and no flit is open: in cut-through the open flit is rolled back first (the
+  router asks for it while the cut is due, as during the link reset). Cycle *S* has no entry,
+  so the cut point registers of the stages are current at *S + 1*.
+* *Cut point.* Per VC the slot count and fill at the last message end (``seq - len``, the fill
+  being the slot count modulo SPR), the open message's length ``len`` and ``np``, the pushed
+  pages that hold its slots (``ceil((len - fill) / SPR)`` when ``len > fill``, at most NPM), the
+  youngest pushed pages of the VC. Those still pending are the pending queue's youngest entries;
+  the others were written (then they are the youngest pages of the VC's list, unless egress has
+  read them) or copied by egress.
+* *S + 1, truncation* (writer, fetchers and page-list moves stopped from this cycle to the end).
+  Each stage sets fill, count and length to the cut point and drops its pending open pages; the
+  router sets its fill mirror; each page list drops ``d = min(np - pending ones, pages held)``
+  youngest pages (chain first, its tail going back to the history entry ``d - 1``, then the head
+  queue), the open pages that egress has not read or copied; each egress cuts its slot queue at
+  the cut point as a rollback does (the read returning in this cycle included), sets its fetch
+  offset to the slots of the restored tail page it holds, and reports the open message's
+  ``len`` slots in ``o_freed_slots`` the next cycle (all of them: egress never frees slots of an
+  incomplete message); the dropped pages (pending and listed) go to the router's free count.
+* *Boundary page.* When the cut fill is not zero, the oldest open page also holds slots before
+  the cut point (of whole messages); they go back into the staging row: from the pending queue
+  at the truncation, or, when that page was written and is dropped from the list, by a read of
+  it in the walk (the banks are idle), the row loaded the cycle after. When egress had read or
+  copied it, egress holds those slots already and the fetch offset skips them.
+* *Walk*, from *S + 2*: one dropped page per cycle, VC by VC (the lowest VC with pages left,
+  youngest page first), returned to its bank's free list, and the read-back with a VC's last
+  (oldest) page; one more cycle for the last read-back's load, or, with no page to walk, one
+  cycle after the truncation (the router's free count is two registers behind the pages
+  returned). At most ``NUM_VCS x NPM`` pages (8 in both configurations).
+* *Cut-through.* A VC whose message being delivered has begun (a beat loaded, no whole message
+  before it, so it is the open message) takes the abort beat after the beat in the register, as
+  at a rollback, but its kept slots are cut too: the message is not sent again (the link reset
+  lost its rest). A message that had not begun is dropped silently. The abort beat pulses
+  ``o_evt_abort[v]`` (RXB_ABORT).
+* *Counts.* The dropped messages are counted by no event but the abort beat's (none of the
+  events page fits a silent drop). gys_credit sees the open message's slots leave its resident
+  count the cycle after the truncation, when their pages are in the router's free count, and
+  the pages are back in the free lists before stage 1 moves again; the first grant after a link
+  reset comes 8 cycles after it and the cut's input hold keeps any slot sent on it out until the
+  walk is done, so no grant counts space the cut has not returned.
+
+``o_slot_ready`` is low from the first cycle after the link reset to the cut's last cycle: 3
+cycles with no listed page to drop (stage 2 empty at once), at most ``NUM_VCS x NPM + 3`` (11 in
+both configurations) plus the cycles stage 2 waits for its pending queue, or the rollback before
+it. No loop or search over the pages: the history names the last pages appended.
 
 Cut-through
 -----------
@@ -227,7 +296,7 @@ rollback starts (cycle *A*); then:
    so each bank takes the free). The walk takes ``max(n, 1)`` cycles for ``n`` logged pages.
 3. The cycle after the walk the router decides again: a bad verdict entry leaves with nothing
    admitted, a lost verdict's entry opens the next flit; a tentative entry in the router during
-   a link reset is dropped.
+   a link reset is dropped. After a link reset the cut follows (section "Link-reset cut").
 
 ``o_slot_ready`` is low from *A* to the walk's last cycle, ``2 + max(n, 1)`` cycles: at most
 ``NUM_PAGES_FLIT + 2`` (12 at SOCKET, 17 at TESTCHIP), plus the cycles stage 2 waits for its
@@ -248,6 +317,11 @@ message being delivered stay in the queue (kept) until its TLAST beat is loaded;
 (``max(4 x SPR, 8)``) holds them and at least one page beside them. Its slots are reported in
 ``o_freed_slots`` the cycle after the good TLAST beat transfers (at most five). Pages are still
 freed when read.
+
+**Length errors.** A fifth slot without EOM among tentative slots is counted per VC in the
+stage; the commit moves the count to the committed length errors, which pulse
+``o_evt_len_err[v]`` one per cycle, and a rollback forgets it, so no event is counted for slots
+that a rollback removes (a damaged header gives slot codes without EOM).
 
 **Abort and redelivery.** At the truncation, a VC whose message being delivered has a beat
 loaded, whose end is not committed and which has tentative slots staged (so the rollback removes
@@ -386,14 +460,19 @@ Choices where the specification is silent
 * **Cut-through, link reset.** A tentative entry in the router while the link reset is applied
   is dropped (its flit can no longer get a verdict); a good verdict entry of the open flit there
   passes and commits (it was taken before the reset); with the flit open otherwise, the rollback
-  runs while the reset is applied. If a link reset cleared ``received`` since the open flit's
-  first entry, the truncation gives nothing back to it.
+  runs while the reset is applied, or after it, before the cut. The cut then ends the committed
+  part of each VC's open message (section "Link-reset cut"). If a link reset cleared
+  ``received`` since the open flit's first entry, the truncation gives nothing back to it.
 * **Cut-through, a first beat presented but not transferred at its message's rollback** is not
   withdrawn and takes the abort beat after its transfer (the page leaves open whether it may go
   on as the redelivery's first beat instead; this unit does not do that).
 * **Cut-through events.** ``o_evt_msg_out`` counts good TLAST beats only (not abort beats);
-  ``o_evt_len_err`` pulses when a fifth slot without EOM is staged, tentative or not, so a
-  length error of slots rolled back later is also counted.
+  ``o_evt_len_err`` counts a fifth slot without EOM once it is committed (events page: a
+  received message), none for slots a rollback removes.
+* **Link-reset cut, the boundary page.** A written boundary page is dropped and read back into
+  the staging row rather than kept with its open slots marked: a page holding slots no message
+  may deliver would need a record until egress reaches it, one per cut and VC, however many
+  link resets come while a VC's egress waits for TREADY.
 * **Cut-through, fetches during a rollback.** Every fetcher, the bank writer and the page-list
   moves stop for the rollback (at most ``NUM_PAGES_FLIT + 1`` cycles); beats already in the slot
   queues keep leaving, but for the truncation cycle.
@@ -408,7 +487,10 @@ Assertions
   rollback state in store-and-forward; after a rollback the free count equals the free count at
   the open flit's first entry plus the pages egress freed since that the flit had not taken
   (``a_rb_free_count``, from a shadow count of pages per VC), and the router's count of
-  uncommitted pages agrees with it (``a_rb_um``).
+  uncommitted pages agrees with it (``a_rb_um``), as after a cut (``a_cut_um``); never a cut and
+  a rollback at once.
+* ``gys_rx_buf_cut``: a walk only with pages left; per VC the open pages within NPM; the cut,
+  its start cycle included, at most ``NUM_VCS x NPM + 3`` cycles.
 * ``gys_rx_buf_route``: slot VC in range; uncommitted pages never above the reset value; at most
   ``min(SPR, NUM_VCS)`` pages fill per entry; an old entry stays until it advances or is
   dropped, and is stored only while the link reset is applied; per VC the
@@ -420,18 +502,20 @@ Assertions
 * ``gys_rx_buf_stage``: no push into a full pending queue; router fill equals the staging fill;
   page completion matches the slot count; open message below five slots; pending pop only when
   valid; level in range; tentative pending pages within the level and only with tentative slots
-  staged; no entry or pop at a truncation.
+  staged; no entry or pop at a truncation, a cut or a read-back load; the fill equals the slot
+  count modulo SPR; a cut only after a cycle without an entry and with no tentative slot; open
+  pages within NPM; the waiting length errors within their count.
 * ``gys_rx_buf_bank``: one write per cycle; pop only of a valid pending page; read grants only to
   requests; never a read and a write of one bank in a cycle; the writer waits at most one cycle
-  in a row while a page is free; no write or read while a rollback runs; a page-walk free never
-  with a read of its bank.
+  in a row while a page is free; no write or read while a rollback or cut runs; a page-walk free
+  never with a read of its bank; a read-back only while frozen.
 * ``gys_rx_buf_free``: allocation only from a bank with a free page; no free into a full queue;
   free pages never above the bank size; a shadow map of pages in use: no double allocation, no
   double free (which also covers the page walk's frees).
 * ``gys_rx_buf_plist``: moves only into a head queue with room; pops only when valid; one link
   read per cycle; chain never longer than the buffer; a head not held in its register is coming
-  back from the link RAM; head-queue level in range; no append, move or pop at a truncation, and
-  no VC truncated by more pages than it holds.
+  back from the link RAM; head-queue level in range; no append, move or pop at a truncation or
+  cut, and no VC truncated by more pages than it holds (at a cut, nor by more than NPM).
 * ``gys_rx_buf_rb``: the log never holds more than ``NUM_PAGES_FLIT`` pages; a rollback starts
   only when none runs; no page written while one runs; the rollback, its start cycle included,
   lasts at most ``NUM_PAGES_FLIT + 2`` cycles (``a_rb_len``); the walk frees exactly the pages
@@ -444,9 +528,10 @@ Assertions
   of an open flit holding tentative slots of the VC (``a_ct_tlast_committed``); the abort beat
   only after a beat of its message has transferred (``a_ct_abort_sent``) and in its fixed form;
   nothing freed but at a good TLAST transfer (``a_ct_freed_tlast``: the slots of an incomplete
-  message are never released); a truncation removes popped slots only of a begun message and
-  never sets the fetch offset beyond the restored fill; no fetch during a rollback; the queue
-  never ahead of the slots staged.
+  message are never released, but by a cut); a truncation removes popped slots only of a begun
+  message and never sets the fetch offset beyond the restored fill; a cut removes at most the
+  open message's slots and comes with no rollback, and a begun message it finds is the open one;
+  no fetch during a rollback or cut; the queue never ahead of the slots staged.
 
 Reset
 -----
@@ -459,11 +544,13 @@ fetcher's offset and read-return state, the slot-queue pointers and occupancy, t
 count, TVALID, TKEEP, TLAST, TUSER and the beat length; in cut-through also the input entry control,
 the open-flit flags, the tentative counts, the fill, length and slot-count checkpoints, the
 tentative pending and page counts, the log count, the rollback state, the egress slot count, kept
-slots, tentative ends, begun and abort flags and the abort-beat flag. ``o_m_tvalid`` is also masked
-by ``i_rst_n`` itself, so it is low in every cycle the reset is asserted, including those before the
-first reset edge. Left without reset (datapath, read only where a reset counter marks it valid):
-slot data and the framing bits stored beside it (staging rows, pending pages, slot queues, RAM
-banks), page numbers in the head and tail registers, head queues, the tail checkpoints, the page log
-and the link RAM, the staging-row checkpoints, the input data register and TDATA. All assertions are
+slots, tentative ends, begun and abort flags and the abort-beat flag; in both modes the cut's due
+flag, state, work mask, page counts and read-back flags, the cut point registers and the
+length-error counts. ``o_m_tvalid`` is also masked by ``i_rst_n`` itself, so it is low in every
+cycle the reset is asserted, including those before the first reset edge. Left without reset
+(datapath, read only where a reset counter marks it valid): slot data and the framing bits stored
+beside it (staging rows, pending pages, slot queues, RAM banks), page numbers in the head and tail
+registers, head queues, the tail checkpoints and histories, the page log, the cut's page latch and
+the link RAM, the staging-row checkpoints, the input data register and TDATA. All assertions are
 disabled while ``i_rst_n`` is low and read no datapath state that a reset counter does not qualify,
 so none fires from the random state before the first reset.
