@@ -414,9 +414,8 @@ At TESTCHIP the input carries at most 15 slots in 16 entries in cut-through (the
 each flit), which bounds the egress there. The last three rows were counted with a temporary
 count in ``gys_rx_buf_rb`` over those runs (not kept in the source); ``a_rb_len`` checks the
 bound in every run. No run at SOCKET filled more than 3 pages in one flit, so the 12-cycle bound
-was not approached there. All 92 lines of the rx_path runs pass but ``reset_entry`` seed 2 at
-SOCKET (a ``regress`` line, store-and-forward), which fails with the same message at the same
-cycle on the version before cut-through (a stimulus case the seed does not reach).
+was not approached there. All 99 lines of the rx_path runs pass on the version with the
+link-reset cut, at both configurations.
 
 Choices where the specification is silent
 -----------------------------------------
