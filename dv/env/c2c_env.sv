@@ -107,13 +107,20 @@ class c2c_env;
 
   // Block reset of both ends, with the PHYs' transmit ready raised after it. The monitors
   // stop at once; the drivers keep their handshakes until the reset has reached the design
-  // (a source drops TVALID only in reset), then drop what they hold.
-  task automatic reset_both(int unsigned cycles = 32);
+  // (a source drops TVALID only in reset), then drop what they hold. With valid_low, every
+  // TVALID falls at the instant i_rst_n falls instead (AXI4-Stream: TVALID low during reset).
+  task automatic reset_both(int unsigned cycles = 32, bit valid_low = 0);
     for (int d = 0; d < 2; d++) mon[d].abort();
     // Away from the lane clock's edge: the reset is asynchronous to every clock of the block.
     #(RST_SKEW_PS);
     ctrl.rst_n_a = 1'b0;
     ctrl.rst_n_b = 1'b0;
+    if (valid_low) begin
+      for (int d = 0; d < 2; d++) begin
+        drv[d].abort();
+        vif[d].s_tvalid = '0;
+      end
+    end
     lane[0].tx_ready = 1'b0;
     lane[1].tx_ready = 1'b0;
     lane_cycles(RST_REACH_CYCLES);

@@ -2,7 +2,8 @@
 // the other's PHY receive ports. Per physical lane: a bit delay (skew) of the 66-bit stream, the
 // receive clock recovered from the far end's transmit lane clock (so the receiving end sees
 // the far end's ppm offset against its own lane clock), pair inversion, random and one-shot bit
-// errors, and lane death (garbage, no signal detect). Words are sent header bit 0 first.
+// errors, bursts of wholly inverted words (every n-th word), and lane death (garbage, no signal
+// detect). Words are sent header bit 0 first.
 // Block-aware faults: each lane's stream is descrambled as it enters (the far end's transmit
 // words are block-aligned), so the model can corrupt every AM of a lane, the data flit of a
 // given SEQ (its original and its replays) or a NACK flit, and it marks the AM and SKIP blocks
@@ -479,6 +480,7 @@ module c2c_lane_channel #(
     bit am_pv;
     logic [gys_pkg::LANE_ID_W-1:0] am_pv_lane;
     longint unsigned cur_key;
+    int unsigned burst_n;  // words of the current inverted-word burst so far
 
     assign out_am[p]   = am_o;
     assign out_skip[p] = skip_o;
@@ -506,6 +508,7 @@ module c2c_lane_channel #(
       cur_key = 0;
       am_pv = 1'b0;
       am_pv_lane = '0;
+      burst_n = 0;
     end
 
     // Recovered clock: the transmit clock, half a period and a lane-dependent phase later, so
@@ -723,6 +726,18 @@ module c2c_lane_channel #(
         // FEC mode: the decoder corrects such a flip, so it is no CRC error the view can count
         if (ctl.fec_on) ctl.faults_untracked++;
         else ctl.data_block_hits++;
+      end
+      if (ctl.burst_left[p] != 0) begin
+        if (burst_n % ctl.burst_every == 0) begin
+          w = ~w;
+          ctl.burst_bits[p] += WORD_W;
+          ctl.bits_flipped[p] += WORD_W;
+          ctl.faults_untracked++;
+        end
+        burst_n++;
+        ctl.burst_left[p]--;
+      end else begin
+        burst_n = 0;
       end
       if (ctl.dead[p]) begin
         w = {$urandom(), $urandom(), 2'($urandom())};

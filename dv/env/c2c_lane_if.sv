@@ -19,6 +19,12 @@ interface c2c_lane_if;
   int unsigned ber_ppm[MAX_PHY];  // random bit errors per million bits
   int unsigned flip_req[MAX_PHY];  // one-shot: flip this many bits next word
   int unsigned flip_data_req[MAX_PHY];  // one-shot: flip one payload bit of the next data block
+  // Burst of whole inverted words: for the next burst_left words of the lane, every
+  // burst_every-th one (the first included) leaves with all 66 bits inverted; burst_bits counts
+  // the wrong bits so placed.
+  int unsigned burst_left[MAX_PHY];
+  int unsigned burst_every;
+  longint unsigned burst_bits[MAX_PHY];
   logic tx_ready;  // the PHY's transmit ready of the far end
   longint unsigned bits_flipped[MAX_PHY];
   // Block-aware faults and observations. The model descrambles each lane's transmit stream as
@@ -432,6 +438,8 @@ interface c2c_lane_if;
       ber_ppm[p] = 0;
       flip_req[p] = 0;
       flip_data_req[p] = 0;
+      burst_left[p] = 0;
+      burst_bits[p] = 0;
       bits_flipped[p] = 0;
       am_corrupted[p] = 0;
       skip_at_am[p] = 0;
@@ -483,6 +491,7 @@ interface c2c_lane_if;
     last_flit_type = 0;
     cycle = 0;
     delay_words = 0;
+    burst_every = 1;
     invert = '0;
     dead = '0;
     tx_ready = 1'b0;

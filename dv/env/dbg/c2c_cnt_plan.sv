@@ -52,7 +52,9 @@ class c2c_cnt_plan;
       return PLAN_CONTROL;
       "lane_death", "degrade", "degrade_status", "width_return", "join_late_within",
           "join_late_beyond", "am_watchdog", "am_watchdog_stuck", "death_in_replay", "clear_race",
-          "sb_repair", "reg_repair", "reg_clear_failed", "dbg_race", "dbg_trace", "am_far":
+          "sb_repair", "reg_repair", "reg_clear_failed", "dbg_race", "dbg_trace", "am_far",
+          "skew_beyond", "skew_depth", "repair_stale", "repair_stale_dead", "lane_return",
+          "lane_return_sw", "clear_twice":
       return PLAN_LANES;
       default: return PLAN_TRAFFIC;
     endcase
@@ -76,7 +78,8 @@ class c2c_cnt_plan;
 
   static function bit per_lane(pred_e p);
     return p inside {P_HDR_ERR, P_LOCK_GAINED, P_LOCK_LOST, P_SKIP_INS, P_SKIP_DEL, P_EB_ERR,
-                     P_PRBS_ERR, P_BAD_BLK, P_INJ_BIT_FLIP, P_AM_BAD, P_BIP_ERR};
+                     P_PRBS_ERR, P_BAD_BLK, P_INJ_BIT_FLIP, P_AM_BAD, P_BIP_ERR,
+                     P_DESKEW_OVF};
   endfunction
 
   // The event's code: singletons, per-VC groups 0x040 + 8 * group + VC, per-lane groups
@@ -103,6 +106,7 @@ class c2c_cnt_plan;
       P_BAD_BLK:       return 9'h170 + 9'(v);
       P_INJ_BIT_FLIP:  return 9'h180 + 9'(v);
       P_BIP_ERR:       return 9'h190 + 9'(v);  // logical lane
+      P_DESKEW_OVF:    return 9'h1A0 + 9'(v);  // logical lane
       P_AM_BAD:        return 9'h1D0 + 9'(v);  // logical lane
       P_PACK_FLIT:     return 9'h001;
       P_PACK_TIMEOUT:  return 9'h002;
@@ -214,6 +218,13 @@ class c2c_cnt_plan;
         // hold its two lanes' and four link-layer events).
         add_lanes(P_AM_BAD, num_phy - 1);
         add_lanes(P_BIP_ERR, num_phy - 1);
+      end
+      "skew_beyond", "skew_depth": begin
+        // The deskew overflows of every logical lane (the test reads them at link up).
+        add_lanes(P_DESKEW_OVF, num_phy - 1);
+      end
+      "ct_len": begin
+        add_vcs(P_RXB_LEN_ERR);
       end
       "linkup": begin
         add_lanes(P_LOCK_GAINED);

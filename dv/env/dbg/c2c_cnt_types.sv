@@ -65,7 +65,8 @@ typedef enum int {
   P_BAD_BLK,
   P_INJ_BIT_FLIP,
   P_AM_BAD,
-  P_BIP_ERR
+  P_BIP_ERR,
+  P_DESKEW_OVF
 } pred_e;
 
 // The last event of the link-layer view, and the first of the tests' own.
