@@ -322,6 +322,15 @@ Test                  What it checks                               Derivation of
                       pattern; ``EVT_INJ_FEC``, ``INJ_COUNT``,     decoder must be the case's
                       the far end's FEC events, ``CRC_ERR``,
                       ``NACK_SENT``, ``REPLAY`` exact
+``fec_lane_fail``     full load, six rounds each ended by          the FEC page: a copy's verdict
+                      CLEAR_FAILED: single wire bit errors 150     comes one lane cycle after its
+                      lane cycles apart per direction until a      last row whatever the lanes do;
+                      lane fails by BIP (reset threshold) and the  the assertions hold for legal
+                      link retrains; no assertion, every message   input
+                      once; the bench's counter check
+``fec_lane_death``    as fec_lane_fail, each round a lane in use   as fec_lane_fail
+                      dying (no bit error), alive again before
+                      the clear
 ====================  ===========================================  ================================
 
 ``fec_burst`` sets ``BIP_THRESH`` to 255 at both ends after the bring-up: a burst flips many BIP-8
@@ -370,10 +379,11 @@ wrong) was enough before.
 Top-level cut-through tests
 ---------------------------
 
-The cut-through receive mode (Cut-through receive with late poison) at the top level: fourteen
+The cut-through receive mode (Cut-through receive with late poison) at the top level: fifteen
 tests in ``dv/env/tests`` (``c2c_test_ct_*``), the bench page's "Cut-through receive" section
-(environment, abort check, placed flit errors, cover). Runs: in ``dv/top/c2c/runs``, seed 1 at
-each configuration per landing (28 runs) and seeds 2 and 3 of each in the regression (56). Each test also runs every test's checks (every
+(environment, abort check, placed flit errors, cover; ``ct_len`` in the section after it).
+Runs: in ``dv/top/c2c/runs``, seed 1 at each configuration per landing (30 runs) and seeds 2
+and 3 of each in the regression (60). Each test also runs every test's checks (every
 message once and in order, counts and data; credit balance; NACK and replay counts from the
 model's episodes; the counter check with the per-VC ``RXB_ABORT`` events; ``LINK_STATUS`` bit 16
 of both ends).
@@ -413,6 +423,11 @@ Test                    Intent, stimulus, checks                   Targets and d
                         errors per lane                            one, none without a cause
 ``ct_clean``            random traffic with backpressure, no       no abort, no replay, no
                         fault                                      duplicate
+``ct_len``              messages of 3 to 5 slots, six header-      events page: RXB_LEN_ERR is a
+                        block bit errors per direction: every      received message over five
+                        message once; RXB_LEN_ERR 0 per VC,        slots; none is sent, and slots
+                        IRQ_ERR_RAW bit 7 clear                    a rollback removes are not
+                                                                   received
 ======================  =========================================  ==================================
 
 The planted double-replay bug runs with ``ct_clean`` too: ``dv/planted/bugs.ct.tsv`` holds its

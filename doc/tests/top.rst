@@ -434,7 +434,9 @@ lanes    RETRAIN, TX_DATA, RX_DATA, REPLAY, REPLAY_FLIT,       lane_death, degra
                                                                am_watchdog*, death_in_replay,
                                                                clear_race, sb_repair,
                                                                reg_repair, reg_clear_failed,
-                                                               dbg_race, dbg_trace, am_far
+                                                               dbg_race, dbg_trace, am_far,
+                                                               skew_*, repair_stale*,
+                                                               lane_return*, clear_twice
 =======  ====================================================  ===============================
 
 Predictions (end e; "its channel" carries what e sends, "the far channel" what it receives;
@@ -918,3 +920,99 @@ finish on the loaded machine), the regression seeds, the planted bug's cut-throu
 at the end of the bit errors is carried again only by a later flit, as the protocol page's
 credit rules give); it now sends clean traffic on every VC after its errors (its
 cut-through run above passes; the store-and-forward run was not repeated).
+
+Lane repair state, deskew, receive length, FEC lane loss, register and reset checks
+-----------------------------------------------------------------------------------
+
+Tests in ``dv/env/tests`` written from the lane format page (Deskew, PRBS), the protocol page
+(training, retrain causes, lane repair), the gys_train unit page (Return to full width,
+Far-end return: the rules a clear, a return and a stale request follow), the events page, the
+FEC page and the registers page (APB4 protocol, WC). ``c2c_test_repair_base`` holds their
+common steps: the sideband off (``SB_CTRL.EN`` 0), a forced failure, a wait until both ends
+read given ``LANE_FAILED`` sets and are up at a given width (registers, polled), and a watch,
+lane cycle by lane cycle, that both ends keep them with no retrain. The lane model gains one
+fault for ``prbs_clear``: a burst that inverts every n-th 66-bit word of a lane wholly, each
+wrong bit counted (``burst_left``, ``burst_every``, ``burst_bits`` of ``c2c_lane_if``).
+``reset_both`` can drop every TVALID at the instant the block reset falls (``valid_low``).
+Each runs once per configuration (seed 1) in ``make test``, seeds 2 and 3 in ``make regress``.
+
+==================  ========================================================  ======================
+Test                Stimulus and checks                                       Figures (MEASURED)
+==================  ========================================================  ======================
+skew_beyond         from reset, clean channel, spare free, WATCHDOG 6000      lane cycles to link
+                    (forced): one lane in use of A to B late by 14 blocks     up; B's DESKEW_OVF
+                    (TESTCHIP, deskew FIFO 4) or 24 (SOCKET, 16): within      per logical lane
+                    20,000 lane cycles both ends up at full width, B's
+                    LANE_FAILED the late lane alone (A's at most it), B's
+                    DESKEW_OVF at least 1 on the late logical lane and more
+                    than on any other (snapshot at link up, unchanged at the
+                    end); traffic after it delivered exactly once
+skew_depth          the same with the lane late by exactly DESKEW_DEPTH       as skew_beyond
+                    blocks
+repair_stale        sideband at its reset settings: A fails its receive       lane cycles until the
+                    lane 0 (FORCE_FAIL), back on the spare, CLEAR_FAILED      clear settled; stable
+                    200 lane cycles later: both ends at full width with no    windows
+                    lane failed, and for 5,000 lane cycles no retrain and no
+                    lane failed at either end (LANE_FAILED 0 / 0 read 2,000
+                    and 5,000 lane cycles after), whatever B's repair
+                    request does after the clear
+repair_stale_dead   A fails the spare, a lane in use of A to B dies (the      as repair_stale
+                    link narrows), 5,000 lane cycles later it is alive and A
+                    clears: full width, no lane failed, stable as above
+lane_return         sideband off, traffic: lanes 0 and 1 of A to B die one    lane cycles to the
+                    after the other (spare, then narrower): for 9,000 lane    return
+                    cycles with lane 0 dead no retrain at either end; lane 0
+                    back clean: within 8,000 lane cycles (RETURN_CYCLES 4096
+                    and a retrain) full width, LANE_FAILED 0x2 at both ends,
+                    stable 2,000 lane cycles
+lane_return_sw      sideband off, traffic: B fails two lanes in use by        --
+                    software, each after a SW_RETRAIN, the link narrows: for
+                    10,000 lane cycles no retrain at either end, the width
+                    and both forced lanes stay
+clear_twice         sideband off, traffic: twice A fails the same receive     --
+                    lane (FORCE_FAIL), back on the spare, CLEAR_FAILED 600
+                    to 1,200 lane cycles later: 6,000 lane cycles after each
+                    clear both ends read LANE_FAILED 0 and are up at full
+                    width in both directions
+ct_len              cut-through at both ends, messages of 3 to 5 slots on     IRQ_ERR_RAW of both
+                    every VC, six single wire bit errors per direction in     ends
+                    the header block of new data flits (every other one
+                    straddled into): every message once, whole and in order
+                    (aborts as specified, ``c2c_ct_check``), RXB_LEN_ERR 0
+                    on every VC at both ends (counters), IRQ_ERR_RAW bit 7
+                    clear at both ends
+fec_lane_fail       ``+fec=1``, full load, six rounds each ended by A's       errors placed,
+                    CLEAR_FAILED: a single wire bit error every 150 lane      retrains
+                    cycles per direction on random lanes at the reset
+                    BIP_THRESH until a lane has failed (by BIP; required),
+                    and the link retrains: no assertion fires, every
+                    message delivered exactly once
+fec_lane_death      ``+fec=1``, full load, no bit error: each round a lane    lane cycles to each
+                    in use of A to B dies and the link retrains without it;   relink
+                    alive again before the clear: as fec_lane_fail
+prbs_clear          PRBS-7 on every lane of both ends; bursts on one lane of  B's PRBS_ERR_CNT at
+                    A to B, every sixth word inverted for 120 lane cycles     each read
+                    (1,320 wrong bits, lock kept): 3,000 lane cycles after
+                    the first, B's count of the lane reads the lane model's
+                    count, the other lanes 0; after the second, a clearing
+                    write 40 lane cycles after its last word: the read right
+                    after it and one 2,000 lane cycles later read 0; then
+                    PRBS off, block reset, traffic
+reg_pstrb           link up and idle: at both ends every RO register of the   RO registers written
+                    register model (every block, every CNT_VAL word) read,    per end
+                    written with PSTRB 0 and the complement, read again: no
+                    PSLVERR, value unchanged (predicted, or for a live one
+                    the same read, but SB_TX_PKTS, SB_RX_PKTS and
+                    REPLAY_STATUS, which the idle link moves)
+reset_valid         both ends LINK_DISABLE: every VC's queue fills (TVALID    lane cycles to link up
+                    high, TREADY low on every VC of both ends), then the      after the reset
+                    block reset with every TVALID low at the same instant:
+                    no assertion fires, the link comes up, traffic delivered
+                    exactly once
+==================  ========================================================  ======================
+
+Counters: ``skew_beyond`` and ``skew_depth`` select DESKEW_OVF of every logical lane as their
+own event (``P_DESKEW_OVF``, code 0x1A0 + lane) and predict at the end the counts they read at
+link up; ``ct_len`` selects RXB_LEN_ERR of every VC (predicted zero, as everywhere). The lane
+tests above take the lanes plan. ``prbs_clear`` checks the counters of its traffic part only
+(its block reset clears them).

@@ -87,6 +87,14 @@ package c2c_env_pkg;
   `include "tests/c2c_test_clear_race.sv"
   `include "tests/c2c_test_far_reset.sv"
   `include "tests/c2c_test_far_reset_stagger.sv"
+  `include "tests/c2c_test_repair_base.sv"
+  `include "tests/c2c_test_skew_beyond.sv"
+  `include "tests/c2c_test_repair_stale.sv"
+  `include "tests/c2c_test_lane_return.sv"
+  `include "tests/c2c_test_clear_twice.sv"
+  `include "tests/c2c_test_prbs_clear.sv"
+  `include "tests/c2c_test_reg_pstrb.sv"
+  `include "tests/c2c_test_reset_valid.sv"
   // ---- end ----
   // ---- FEC mode ----
   `include "tests/c2c_test_fec_base.sv"
@@ -96,6 +104,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_fec_burst.sv"
   `include "tests/c2c_test_fec_neg.sv"
   `include "tests/c2c_test_fec_inj.sv"
+  `include "tests/c2c_test_fec_lane_fail.sv"
   // ---- end FEC mode ----
   // ---- Cut-through receive ----
   `include "tests/c2c_test_ct_base.sv"
@@ -113,5 +122,6 @@ package c2c_env_pkg;
   `include "tests/c2c_test_ct_loss.sv"
   `include "tests/c2c_test_ct_random.sv"
   `include "tests/c2c_test_ct_clean.sv"
+  `include "tests/c2c_test_ct_len.sv"
   // ---- end cut-through receive ----
 endpackage

@@ -483,6 +483,41 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "skew_beyond", "skew_depth": begin
+        c2c_test_skew_beyond t;
+        t = new(env, test_name == "skew_depth");
+        test = t;
+      end
+      "repair_stale", "repair_stale_dead": begin
+        c2c_test_repair_stale t;
+        t = new(env, test_name == "repair_stale_dead");
+        test = t;
+      end
+      "lane_return", "lane_return_sw": begin
+        c2c_test_lane_return t;
+        t = new(env, test_name == "lane_return_sw");
+        test = t;
+      end
+      "clear_twice": begin
+        c2c_test_clear_twice t;
+        t = new(env);
+        test = t;
+      end
+      "prbs_clear": begin
+        c2c_test_prbs_clear t;
+        t = new(env);
+        test = t;
+      end
+      "reg_pstrb": begin
+        c2c_test_reg_pstrb t;
+        t = new(env);
+        test = t;
+      end
+      "reset_valid": begin
+        c2c_test_reset_valid t;
+        t = new(env);
+        test = t;
+      end
       // ---- FEC mode ----
       "fec_tput": begin
         c2c_test_fec_tput t;
@@ -512,6 +547,11 @@ module tb_c2c #(
       "fec_inj": begin
         c2c_test_fec_inj t;
         t = new(env);
+        test = t;
+      end
+      "fec_lane_fail", "fec_lane_death": begin
+        c2c_test_fec_lane_fail t;
+        t = new(env, test_name == "fec_lane_death");
         test = t;
       end
       // ---- end FEC mode ----
@@ -583,6 +623,11 @@ module tb_c2c #(
       end
       "ct_clean": begin
         c2c_test_ct_clean t;
+        t = new(env);
+        test = t;
+      end
+      "ct_len": begin
+        c2c_test_ct_len t;
         t = new(env);
         test = t;
       end
