@@ -66,6 +66,7 @@ module gys_mlane #(
     output logic               [       NUM_LANES-1:0]                         o_evt_bip_err,
     // Errored BIP-8 bits (0 to 8) of the AM checked, per logical lane, with o_evt_bip_err
     output logic               [       NUM_LANES-1:0][                   3:0] o_bip_err_bits,
+    // Logical lanes a deskew FIFO overflow names too late
     output logic               [       NUM_LANES-1:0]                         o_evt_deskew_ovf,
     // Failed AM check per logical lane (damaged AM, or another lane or width), while aligned
     output logic               [       NUM_LANES-1:0]                         o_evt_am_bad,

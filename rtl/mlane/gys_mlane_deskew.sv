@@ -8,10 +8,10 @@
 //           the AM check: per lane BIP-8 compared, failed (damaged AM, or another lane or
 //           width) fires AM_BAD and counts, passed clears the count, the AM_LOSS_CHECKS-th
 //           failure in a row loses alignment; any other mix loses it at once. A write into a
-//           full FIFO flushes the FIFOs; STALL_CYCLES cycles without a pop or
-//           2 x i_am_interval + AM_MARGIN data pops without an AM lose alignment. A lane whose
-//           FIFO is empty offers the arriving block as its head (bypass): the FIFOs absorb
-//           DESKEW_DEPTH - 1 blocks of skew.
+//           full FIFO flushes the FIFOs and names the lanes too late (DESKEW_OVF, kept for the
+//           watchdog while hunting); STALL_CYCLES without a pop or 2 x i_am_interval +
+//           AM_MARGIN data pops without an AM lose alignment. A lane with an empty FIFO offers
+//           the arriving block as its head (bypass): DESKEW_DEPTH - 1 blocks of skew absorbed.
 // Latency:  a block arriving at an empty FIFO pops in the same lane cycle at the earliest; pop
 //           outputs are combinational (o_pop_*). AM_BAD leaves one cycle after the AM pop, the
 //           BIP result two (mismatch register, then popcount register).
@@ -49,7 +49,7 @@ module gys_mlane_deskew #(
     // Physical lanes carrying an active logical lane while aligned
     output logic              [  NUM_LANES:0]                         o_phy_aligned,
     // Physical lanes named at an alignment loss (with o_evt_align_lost), and the active
-    // lanes that have shown no good AM at their head since hunting began (while hunting)
+    // lanes named while hunting: no good AM at the head since hunting began, or too late
     output logic              [  NUM_LANES:0]                         o_align_bad,
     output logic              [  NUM_LANES:0]                         o_align_no_am
 );
@@ -76,6 +76,7 @@ module gys_mlane_deskew #(
   localparam int unsigned STALL_W = $clog2(STALL_CYCLES + 1);
   localparam int unsigned AM_MARGIN = 64;
   localparam int unsigned POPS_W = 18;  // holds 2 x 65535 + AM_MARGIN
+  localparam int unsigned HUNT_W = 15;  // lane cycles of hunting, holds 65535 / 2
 
   typedef logic [BLK_W-1:0] blk_t;
 
@@ -148,7 +149,17 @@ module gys_mlane_deskew #(
   logic       [NUM_LANES-1:0]             bip_err_r;
   logic       [NUM_LANES-1:0][BITS_W-1:0] bip_bits_nxt;
   logic       [NUM_LANES-1:0][BITS_W-1:0] bip_bits_r;
+  logic       [NUM_LANES-1:0]             late;  // lanes too late at an overflow in this cycle
+  logic       [NUM_LANES-1:0]             ovf_nxt;  // DESKEW_OVF: the lanes an overflow names
   logic       [NUM_LANES-1:0]             ovf_r;
+  logic       [NUM_LANES-1:0]             late_nxt;  // named too late since hunting began
+  logic       [NUM_LANES-1:0]             late_r;
+  logic       [   HUNT_W-1:0]             hunt_cnt_nxt;  // hunting cycles since the last flush
+  logic       [   HUNT_W-1:0]             hunt_cnt_r;
+  logic                                   hunt_ovf_nxt;  // an overflow since hunting began
+  logic                                   hunt_ovf_r;
+  logic                                   timed_nxt;  // an overflow now names the late lanes
+  logic                                   timed_r;
   am_blk_t    [NUM_LANES-1:0]             head_am;
   logic       [NUM_LANES-1:0]             sus_nxt;  // lanes behind an alignment loss
   logic       [NUM_LANES-1:0]             sus_r;
@@ -449,6 +460,49 @@ module gys_mlane_deskew #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Lanes too late at an overflow. While hunting the lanes that wait hold their AM in the
+  // FIFO; a FIFO fills DESKEW_DEPTH blocks after its AM arrived, and the active lanes with no
+  // AM held in their FIFO then (data at the head, an empty head, or an AM arriving in this
+  // very cycle through the bypass: skew exactly DESKEW_DEPTH) are too late. After the flush
+  // the late lane's own AM arrives first and fills its FIFO in turn, while the early lanes
+  // wait for their next AM: seen alone, that overflow would name the early lanes. The two
+  // overflows of an AM period are the skew apart one way and the period less the skew the
+  // other, so only an overflow at least half the far end's AM interval after the last flush
+  // or the start of hunting names lanes (with am_interval 0, one AM only: the first overflow
+  // since hunting began). While aligned a FIFO fills when a lane stops delivering: the
+  // lanes with an empty FIFO are named. The named lanes pulse DESKEW_OVF and, while hunting,
+  // stay named until hunting ends, so the watchdog can fail them. The interval compare is
+  // registered (timed_r, from the count one cycle old); the names add an AND-OR beside the
+  // overflow, into registers.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : c_late
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      late[l] = act[l] && !(fifo_v[l] && (ham[l] || (state_r == DSK_ALIGNED)));
+    end
+    ovf_nxt  = '0;
+    late_nxt = '0;
+    if (any_ovf && ((state_r == DSK_ALIGNED) || timed_r)) begin
+      ovf_nxt = late;
+    end
+    if (state_r == DSK_HUNT) begin
+      late_nxt = late_r | ((any_ovf && timed_r) ? late : '0);
+    end
+  end
+
+  always_comb begin : c_hunt_cnt
+    hunt_cnt_nxt = '0;
+    hunt_ovf_nxt = 1'b0;
+    timed_nxt    = 1'b0;
+    if ((state_r == DSK_HUNT) && !flush_r) begin
+      hunt_cnt_nxt = (hunt_cnt_r == '1) ? hunt_cnt_r : hunt_cnt_r + HUNT_W'(1);
+      timed_nxt = (i_am_interval[15:1] != '0) ? (hunt_cnt_r >= i_am_interval[15:1]) : !hunt_ovf_r;
+    end
+    if (state_r == DSK_HUNT) begin
+      hunt_ovf_nxt = hunt_ovf_r || any_ovf;
+    end
+  end
+
   always_comb begin : c_pop_blk
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       o_pop_blk[l] = hd[l][BLK_W-1:0];
@@ -500,6 +554,10 @@ module gys_mlane_deskew #(
       bip_err_r    <= '0;
       bip_bits_r   <= '0;
       ovf_r        <= '0;
+      late_r       <= '0;
+      hunt_cnt_r   <= '0;
+      hunt_ovf_r   <= 1'b0;
+      timed_r      <= 1'b0;
       sus_r        <= '0;
       seen_am_r    <= '0;
       stall_r      <= '0;
@@ -516,7 +574,11 @@ module gys_mlane_deskew #(
       bip_mis_r    <= bip_mis_nxt;
       bip_err_r    <= bip_err_nxt;
       bip_bits_r   <= bip_bits_nxt;
-      ovf_r        <= ovf;
+      ovf_r        <= ovf_nxt;
+      late_r       <= late_nxt;
+      hunt_cnt_r   <= hunt_cnt_nxt;
+      hunt_ovf_r   <= hunt_ovf_nxt;
+      timed_r      <= timed_nxt;
       sus_r        <= sus_nxt;
       seen_am_r    <= seen_am_nxt;
       stall_r      <= stall_nxt;
@@ -543,8 +605,8 @@ module gys_mlane_deskew #(
       o_align_no_am[p] = 1'b0;
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
         o_align_bad[p] |= sus_r[l] && (i_rx_map[l] == LANE_ID_W'(p));
-        o_align_no_am[p] |= act[l] && !seen_am_r[l] && ((seen_am_r & act) != '0) &&
-            (state_r == DSK_HUNT) && (i_rx_map[l] == LANE_ID_W'(p));
+        o_align_no_am[p] |= act[l] && (late_r[l] || (!seen_am_r[l] && ((seen_am_r & act) != '0)))
+            && (state_r == DSK_HUNT) && (i_rx_map[l] == LANE_ID_W'(p));
       end
     end
   end
@@ -631,6 +693,25 @@ module gys_mlane_deskew #(
   a_no_write_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_ovf |=> flush_r)
   else $error("gys_mlane_deskew: overflow without flush");
+
+  // DESKEW_OVF only at an overflow, never while hunting before the interval has passed; the
+  // lanes named too late are active and kept only while hunting; the hunting count restarts
+  // at every flush.
+  a_ovf_evt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ovf_nxt != '0) |-> any_ovf && ((state_r == DSK_ALIGNED) || timed_r))
+  else $error("gys_mlane_deskew: DESKEW_OVF without an overflow that names lanes");
+  a_late_act :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DSK_HUNT) |-> ((late_r & ~act) == '0))
+  else $error("gys_mlane_deskew: inactive lane named too late");
+  a_late_hunt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != DSK_HUNT) |=> (late_r == '0))
+  else $error("gys_mlane_deskew: lanes named too late kept outside hunting");
+  a_hunt_cnt_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r |=> (hunt_cnt_r == '0) && !timed_r)
+  else $error("gys_mlane_deskew: hunting count not restarted by a flush");
 
   // The errored bit count is 0 to 8 and nonzero exactly with its lane's BIP event.
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_bip_chk
