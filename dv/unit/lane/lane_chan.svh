@@ -8,7 +8,7 @@
 // beyond the damaged-AM tolerance (am_drop: the sender marks the words that carry an AM
 // block); wire bit errors in chosen AM words (am_q: one mask per AM word sent, in order); a
 // silent far end: nothing delivered, receive valid low and the words of that time lost (mute),
-// or every word a constant data block (stuck).
+// or every word a constant data block (stuck); a delay grown while running (add_delay).
 class lane_chan;
 
   bit [65:0] q[$];  // words in flight, sender order
@@ -119,6 +119,18 @@ class lane_chan;
       return;
     end
     q.push_back(w);
+  endfunction
+
+  // Delay grown by n whole words while running: n data words (valid sync header, random
+  // payload) go in behind the words in flight, so the lane keeps its block lock and its blocks
+  // arrive n block times later from then on.
+  function void add_delay(int unsigned n);
+    bit [65:0] w;
+    for (int unsigned k = 0; k < n; k++) begin
+      w = {lane_log::next(), H_DATA};
+      if (invert) w = ~w;
+      q.push_back(w);
+    end
   endfunction
 
   // Receiver side: returns 0 when nothing is in flight yet.

@@ -37,6 +37,7 @@ class lane_env;
   int unsigned ts2_seen[2][MAXP];
   int unsigned ts_fec_rx[2];  // TS received of the FEC kind (TS1F, TS2F)
   int unsigned ts_plain_rx[2];  // TS received of the plain kind
+  int unsigned ts_false[2];  // data blocks decoded as inverted TS before alignment
   bit ts_check_phy[2][MAXP];  // physical lane field checked (off in loopback)
   bit prev_inv[2][MAXP];
   int unsigned inv_quiet[2][MAXP];
@@ -105,6 +106,7 @@ class lane_env;
     for (int l = 0; l < MAXL; l++) bip_n[e][l] = 0;
     ts_fec_rx[e]   = 0;
     ts_plain_rx[e] = 0;
+    ts_false[e]    = 0;
   endfunction
 
   function void count(int e, end_out_t s);
@@ -177,6 +179,14 @@ class lane_env;
       else if (inv_quiet[e][p] < 64) inv_quiet[e][p]++;
       prev_inv[e][p] = s.rx_invert[p];
       if (!s.rx_ts_valid[p]) continue;
+      // A data block whose complement happens to match a TS (pattern and type) is reported
+      // inverted while this end is not aligned (gys_mlane unit page: inverted decode stays on
+      // there): counted apart, not checked, on a pair that is not inverted and carries data.
+      if (s.rx_ts_inv[p] && !chan[snd][p].invert && !s.rx_aligned &&
+          out[snd].tx_mode[p] == M_DATA) begin
+        ts_false[e]++;
+        continue;
+      end
       ts_seen[e][p]++;
       if (s.rx_ts_inv[p]) ts_inv_seen[e][p]++;
       if (inv_quiet[e][p] < 32) continue;

@@ -297,5 +297,6 @@ package lane_tb_pkg;
   `include "lane_test_reset.svh"
   `include "lane_test_fec.svh"
   `include "lane_test_am.svh"
+  `include "lane_test_skew.svh"
 
 endpackage

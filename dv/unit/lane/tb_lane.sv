@@ -490,7 +490,9 @@ module tb_lane #(
     for (int e = 0; e < 2; e++) begin
       for (int p = 0; p < NUM_PHY; p++) phase[e][p] = 10.0 + real'(lane_log::rnd(2500));
     end
-    if (name == "latency") begin
+    // Equal receive clock phases: the whole-block lane delays of these tests are then the
+    // skew at the deskew FIFOs.
+    if (name == "latency" || name == "skew_beyond" || name == "skew_late_up") begin
       for (int e = 0; e < 2; e++) begin
         for (int p = 0; p < NUM_PHY; p++) phase[e][p] = 10.0;
       end
@@ -546,6 +548,8 @@ module tb_lane #(
       "am_hdr": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_HDR);
       "am_over": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_OVER);
       "am_loss": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LOSS);
+      "skew_beyond": t = lane_test_skew::new(env, clk_if, name, lane_test_skew::K_RESET);
+      "skew_late_up": t = lane_test_skew::new(env, clk_if, name, lane_test_skew::K_UP);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
