@@ -411,6 +411,7 @@ gys_mlane (lane)
      output logic                                             o_evt_align_lost,
      output logic [NUM_LANES-1:0]                             o_evt_bip_err,
      output logic [NUM_LANES-1:0][3:0]                        o_bip_err_bits,
+     // Logical lanes a deskew FIFO overflow names too late
      output logic [NUM_LANES-1:0]                             o_evt_deskew_ovf,
      // Failed AM check per logical lane, while aligned
      output logic [NUM_LANES-1:0]                             o_evt_am_bad,
@@ -461,7 +462,11 @@ gys_mlane (lane)
   an AM; none on a tie. None at a deskew overflow or a timeout. Zero in every other cycle.
 * ``o_align_no_am``: while hunting, once some active lane has shown a good AM at its head since
   hunting began, the physical lanes of the active lanes that have not (a lane whose AMs all
-  arrive damaged included); zero otherwise.
+  arrive damaged included), and the physical lanes of the active lanes named too late at a
+  deskew overflow since hunting began (lane format page, deskew); zero otherwise.
+* ``o_evt_deskew_ovf[l]``: registered, the cycle after a write into a full deskew FIFO, on the
+  logical lanes that overflow names too late (lane format page, deskew); an overflow that
+  names no lane fires none.
 
 gys_pcs (one per physical lane)
 -------------------------------
@@ -657,8 +662,8 @@ gys_train (lane)
   4     LOCK_LOST     block lock lost while ready in an attempt, while draining, aligning or up
   5     SIG_LOST      NO_LOCK or LOCK_LOST with signal detect low in the cycle the lane failed
   6     ALIGN         named by the deskew (``i_align_bad``) at two alignment losses in a row,
-                      or named as showing no AM while hunting (``i_align_no_am``) at a watchdog
-                      expiry
+                      or named while hunting (``i_align_no_am``: no AM, or too late at a deskew
+                      overflow) at a watchdog expiry
   7     NUM_TIMEOUT   ready, but its far-end numbering (16 identical TS2) not consistent when
                       the numbering wait expired, while other training lanes remain
   8     SW_FORCE      failed by ``i_force_fail``

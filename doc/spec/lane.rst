@@ -125,8 +125,24 @@ Each active logical lane has a deskew FIFO (16 blocks at SOCKET, 4 at TESTCHIP) 
 data blocks and AMs (good and damaged). While hunting, a FIFO stops popping with an AM (good or
 damaged) at its head until every active lane shows an AM at its head; then all pop together, and
 the lanes are aligned when every one of those AMs is good and carries its own logical lane number
-and the width (otherwise hunting goes on at the next AMs). A FIFO that fills before alignment
-marks the skew too large for that lane.
+and the width (otherwise hunting goes on at the next AMs). The FIFOs absorb up to
+``DESKEW_DEPTH`` - 1 blocks (15 at SOCKET, 3 at TESTCHIP) between the earliest and the latest
+lane, counted at the FIFO inputs. A FIFO that fills before alignment marks the skew too large
+for that lane: a write into a full FIFO flushes every FIFO and hunting starts again, and the
+lanes too late are the active lanes that were not waiting with an AM in their FIFO when it
+filled (a lane whose AM arrives in that very block time, exactly ``DESKEW_DEPTH`` blocks late,
+included), not the early lanes that waited. After the flush the late lane's own AM comes first
+and fills its FIFO in turn while the others wait for their next AM; of the two overflows of an
+AM period the one that names lanes is therefore the one at least half the far end's
+``am_interval`` after the previous flush or the start of hunting (the skew is the shorter of
+the two distances); with ``am_interval = 0`` (one AM, on entering data mode) the first overflow
+since hunting began. Each lane named fires ``DESKEW_OVF`` on its logical lane (no other
+overflow fires it) and stays named while hunting goes on; at the alignment watchdog expiry the
+receiver fails the named lanes (reason ALIGN) and retrains without them, so the spare, or a
+narrower width, replaces a late lane. A late lane is named within about one AM period of the
+first AMs that reach the hunting receiver, well inside the watchdog. While aligned, a FIFO
+fills only when a lane stops delivering blocks: the lanes whose FIFO is empty fire
+``DESKEW_OVF`` and the alignment is lost (no lane failed by it).
 
 Aligned, the AM positions are known: every lane shows an AM at its head in the same pop. At that
 pop each active lane's AM is *checked*: the check passes for a good AM that carries the lane's own

@@ -30,7 +30,8 @@ lane_log.svh             cycle count, failure report, one xorshift generator see
 lane_scr_ref.svh         bit-serial x^58 + x^39 + 1 descrambler
 lane_prbs_ref.svh        bit-serial self-seeding PRBS-7 / PRBS-31 checker over 66-bit words
 lane_chan.svh            lane model: whole-block plus bit skew (unaligned 66-bit words),
-                         inverted pair, one-shot or random bit errors, dead lane
+                         inverted pair, one-shot or random bit errors, dead lane, a delay
+                         grown while running with the block lock kept
 lane_ts2_edit.svh        re-encoder of one lane model: descramble, alter TS2, scramble again
 lane_flit_src.svh        row source in place of ``gys_replay``: off, full, random, single
 lane_tx_tap.svh          transmit checks of one end (scrambler, PRBS generator, AM, SKIP,
@@ -72,7 +73,10 @@ Checks common to every test
   lost and corrupted flits instead). After the drain every flit sent must have arrived.
 * Training sequences at each receiver: pattern, type (TS1, TS2, TS1F or TS2F), configuration
   identity, physical lane number, zero reserved fields; TS2 logical lane number and width on
-  the expected map; TS of each kind counted.
+  the expected map; TS of each kind counted. A TS reported inverted on a pair that is not
+  inverted and carries data while the receiver is not aligned is a data block whose
+  complement matches a TS (the mlane unit page: inverted decode stays on there; about one in
+  65,000 blocks per lane): counted apart, not checked.
 * Lane failure reasons (``o_lane_fail_reason``) at every cycle of both ends: nonzero exactly on
   the lanes of ``o_lane_failed``, a defined code (1 to 5), unchanged while the lane stays failed.
   Tests without a lane failure require every reason to be zero (``check_clean`` and
@@ -327,6 +331,32 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        fails; the second time B fails that lane with reason ALIGN (it showed its AM before the
        AM position both times), A fails it with NO_TRAIN, and the link comes up without it. At
        TESTCHIP (x2) as at SOCKET.
+   * - ``skew_beyond``
+     - All lanes, AM every 256 blocks, alignment watchdog 4,096 and attempt timeout 16,000
+       cycles at both ends, equal receive clock phases, random traffic both ways. From a block
+       reset, one used lane from A to B 24 blocks (SOCKET) or 14 (TESTCHIP) later than the
+       other lanes of that direction (no bit offset; ``+skew_blocks=N``); then from another
+       block reset one used lane from B to A exactly DESKEW_DEPTH blocks late.
+     - The skew measured at the receiving end at every AM of the late lane (the kept blocks
+       each other used lane took after its own AM up to that block time) at least
+       DESKEW_DEPTH, exactly DESKEW_DEPTH in the second case. The receiving end fails the late
+       lane, and no other, with reason ALIGN at its first alignment watchdog expiry (4,096 to
+       4,104 cycles after it entered S_ALIGN; restart cause WATCHDOG); the sender fails it as
+       NO_TRAIN; DESKEW_OVF counts at the receiving end on the late lane's logical lane only
+       (at least once), none at the sender. Both ends up at full width on the spare within the
+       attempt timeout of the failure, with the map of the training rules; no further deskew
+       overflow or alignment loss; flits both ways.
+   * - ``skew_late_up``
+     - As ``skew_beyond``, but the link comes up on all lanes with no skew from A to B; under
+       traffic one used lane from A to B (at SOCKET two, the second DESKEW_DEPTH + 3 blocks
+       after the first) takes DESKEW_DEPTH + 2 to DESKEW_DEPTH + 9 blocks more delay with its
+       block lock kept.
+     - B loses alignment and retrains; in that retrain the skew measured at B is at least
+       DESKEW_DEPTH; B fails the late lanes together, and no other, with reason ALIGN at the
+       watchdog expiry (4,096 to 4,104 cycles after its last entry to S_ALIGN), A as NO_TRAIN;
+       DESKEW_OVF at B only on the late lanes' logical lanes (each at least once), none at A;
+       both ends up within the attempt timeout at the width of the lanes left (TESTCHIP x2 on
+       the spare, SOCKET x4), no further overflow or alignment loss, flits both ways.
    * - ``am_one``, ``am_row``, ``am_lanes``, ``am_hdr``, ``am_over``, ``am_loss``
      - Line bit errors in chosen AMs from A to B (lane format: control blocks, deskew). All
        lanes, random inverted pairs, skew as ``bip``, AM every 256 data blocks, no SKIP in the
@@ -408,6 +438,11 @@ Buffer overflow recovery      1          overflow after 3,771 cycles; error to b
                                          buffer levels meet); seed 2 stays aligned (BIP errors)
 Buffer underflow              0 and 1    underflow 990 and 1,052 cycles after the far end's last
                                          SKIP (seed 1); CONFIG 1 retrains (error to up 386)
+Late lane replaced            0 and 1    ``skew_beyond`` and ``skew_late_up`` (seeds 1 and 2): the
+                                         late lanes failed 4,098 cycles after the receiving end
+                                         entered S_ALIGN (watchdog 4,096), both ends up 338 to
+                                         340 cycles after the failure; 15 DESKEW_OVF on the late
+                                         lane (skew_beyond), skew measured 14 / 24 and 4 / 16
 ``reset_to_num_timeout``      0          1,292 and 1,269 lane cycles from reset to B's NUM_TIMEOUT
                                          failure (seeds 1 and 2; numbering wait 1,024)
 ``reset_to_num_timeout``      1          1,281 and 1,276

@@ -182,12 +182,48 @@ DSK_ALIGNED  all active heads valid and data: all pop, BIP-8 accumulates. All he
              overflow: ``o_evt_align_lost``, back to hunting, nothing pops
 ===========  ====================================================================================
 
-A write into a full FIFO pulses ``o_evt_deskew_ovf[l]``, flushes all FIFOs the next cycle and
-restarts hunting (with ``o_evt_align_lost`` if aligned). In the flush cycle nothing pops and no
-alignment is taken: the heads of that cycle are being discarded and the overflowed lane has lost
-a block, so an alignment there would shift that lane by one block. Skew tolerance: up to
-``DESKEW_DEPTH - 1`` blocks between the earliest and the latest lane (15 at SOCKET, 3 at
-TESTCHIP), counted at the FIFO inputs, so it includes the lanes' elastic-buffer phases.
+A write into a full FIFO flushes all FIFOs the next cycle and restarts hunting (with
+``o_evt_align_lost`` if aligned), and names the lanes too late (see Lanes too late). In the
+flush cycle nothing pops and no alignment is taken: the heads of that cycle are being discarded
+and the overflowed lane has lost a block, so an alignment there would shift that lane by one
+block. Skew tolerance: up to ``DESKEW_DEPTH - 1`` blocks between the earliest and the latest
+lane (15 at SOCKET, 3 at TESTCHIP), counted at the FIFO inputs, so it includes the lanes'
+elastic-buffer phases.
+
+Lanes too late
+~~~~~~~~~~~~~~
+
+The lane format page's rule, "a FIFO that fills before alignment marks the skew too large for
+that lane", names the late lane, not the FIFO that filled:
+
+* While hunting a lane that has shown its AM holds it at the head of its FIFO; the FIFO fills
+  ``DESKEW_DEPTH`` blocks after the AM arrived. At the overflow the active lanes with no AM held
+  in their FIFO (data at the head, an empty head, or an AM arriving in this very cycle through
+  the bypass: a skew of exactly ``DESKEW_DEPTH``) are too late (``late``).
+* After the flush the late lane's own AM arrives first and fills its FIFO while the early lanes
+  wait for their next AM; seen alone that overflow would name the early lanes. The two
+  overflows of an AM period lie the skew apart one way and the AM period less the skew the
+  other, so an overflow names lanes only when at least half the far end's AM interval
+  (``i_am_interval / 2`` lane cycles) has passed since the last flush or the start of hunting:
+  ``hunt_cnt_r`` (15 bits, saturating) counts the hunting cycles and restarts at every flush
+  (``flush_r``) and whenever the deskew is not hunting; its compare is registered
+  (``timed_r``). With ``i_am_interval = 0`` the far end sends one AM, on entering data mode,
+  and the first overflow since hunting began (``hunt_ovf_r``) names lanes. A skew of half an
+  AM interval or more (hundreds of blocks, far beyond any FIFO) is not told apart.
+* While aligned a FIFO fills only when some lane stops delivering blocks (its head empty, no
+  pop): the lanes whose FIFO is empty are named.
+* The named lanes pulse ``o_evt_deskew_ovf[l]`` (registered, the cycle after the overflow); an
+  overflow that names no lane pulses nothing, so the count per logical lane (``DESKEW_OVF``)
+  is the late lane's. While hunting the named lanes are also kept (``late_r``, cleared when
+  the deskew is not hunting) and given in ``o_align_no_am``, so gys_train fails them at its
+  alignment watchdog expiry (reason ALIGN) and retrains without them. A late lane is named
+  within about one AM period of the first AMs reaching the hunting receiver, then once per AM
+  period (the lane bench, ``skew_beyond``: 15 pulses on the late lane in a watchdog of 4,096
+  lane cycles at an AM interval of 256), well inside the watchdog.
+* Timing: ``late`` is an AND-OR of the FIFO valid flags and the head AM kinds already used by
+  the pop decision; with ``any_ovf`` and ``timed_r`` it feeds only registers (``ovf_r``,
+  ``late_r``). The 15-bit count, its increment and its compare with ``i_am_interval[15:1]``
+  (a tuning value, stable while hunting) are register to register.
 
 AM check
 ~~~~~~~~
@@ -281,7 +317,8 @@ timeout none is named. The named physical
 lanes (``o_align_bad``) come in the cycle of ``o_evt_align_lost``. While hunting, a set of the
 active lanes that have shown a good AM at their head since hunting began gives, once it is not
 empty, the others (``o_align_no_am``), so a watchdog expiry can name a lane whose AMs never
-arrive good (none, or only damaged ones: the acquisition needs good AMs). gys_train fails a
+arrive good (none, or only damaged ones: the acquisition needs good AMs); it also gives the
+lanes named too late at an overflow (see Lanes too late). gys_train fails a
 lane only when it is named at two losses in a row, so one stray error on a lane costs a
 retrain, not the lane. At x1 a single lane cannot be out of step with another: it loses
 alignment only at its fourth failed AM check in a row (named) or by a timeout.
@@ -337,7 +374,9 @@ Assertions
   bad control block, no AM kind on a data-header block, kept blocks with a legal AM kind, TS
   reported with the right pattern and a TS type.
 * Deskew: state legal, no pop from an empty FIFO, active lanes pop together, data and AM pops
-  exclusive, overflow followed by a flush, no pop in a flush cycle, timeouts only while aligned
+  exclusive, overflow followed by a flush, no pop in a flush cycle, ``DESKEW_OVF`` only at an
+  overflow that names lanes, lanes named too late active and kept only while hunting, the
+  hunting count restarted by a flush, timeouts only while aligned
   and with no pop, stall count within its bound, a waiting bypassed block
   always written, FIFO levels within depth, no write to inactive lanes, BIP errored bit count
   at most 8 and nonzero exactly with the lane's BIP event, AM checks only while aligned,
@@ -370,6 +409,9 @@ Choices where the specification is silent
   timeout is off with ``am_interval = 0``, the stall timeout stays on.
 * Alignment timeouts (no pop for 128 lane cycles, no AM for ``2 * am_interval + 64`` data
   blocks, with the far end's AM interval from its TS2) for a far end silent on every lane.
+* At an overflow the lanes too late are named (``DESKEW_OVF``, and at the watchdog the ALIGN
+  failure), not the FIFOs that filled; while hunting only an overflow half an AM interval
+  after the last flush names lanes.
 * The lane named at an alignment loss is found from the AM position (measured at the previous
   AM check, the far end's AM interval before the first one), the majority only with
   ``am_interval = 0``.

@@ -330,8 +330,9 @@ none on a tie; none at an overflow or at an alignment timeout. The named physica
 (``i_align_bad``) come with ``i_evt_align_lost``; ``gys_train`` keeps the set of the last loss
 (cleared at link reset) and fails with ALIGN the lanes named at this loss and the last one,
 through the FSM in S_UP. While hunting, the deskew also gives the active lanes that have shown
-no AM at their head since hunting began, once some lane has (``i_align_no_am``); at a watchdog
-expiry in S_ALIGN those fail with ALIGN.
+no AM at their head since hunting began, once some lane has, and the lanes it has found too
+late at a deskew overflow (``i_align_no_am``); at a watchdog expiry in S_ALIGN those fail with
+ALIGN.
 
 Software and far-end controls
 -----------------------------
