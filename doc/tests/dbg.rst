@@ -117,6 +117,12 @@ drain_err        SLVERR on the last beat of a random burst: status stopped, DRAI
 retrain          dense lane traffic with retrain and link-down events and the lane clock
                  stopped for 400 core cycles, during a slow drain: the drain completes with
                  every entry equal to the reference drain, counters exact
+pstrb0           a write with PSTRB 0 and every data bit set to each mapped word of the block
+                 (RO, RW, W1C and WO, every CNT_SEL, CNT_VAL, HIST_BIN and HIST_THRESH): no
+                 err, the word reads the same before and after, DBG_CMD gives no command
+                 (TRACE_STATUS and DRAIN_STATUS unchanged); an unmapped offset still answers
+                 err (registers page, APB4 protocol). The RTL before the byte-enable term
+                 answered err on every RO word (CNT_VAL_LO, HIST_COUNT, TRACE_STATUS, ...)
 ===============  ==============================================================================
 
 Runs: every test in one run per configuration with seeds 1 and 2 (seed 2 in ``make regress`` only),

@@ -16,7 +16,8 @@ Module                 Function
 ``gys_dbg``            lane-to-core crossing, E0 event registers, trace RAM
                        (``gys_ram_sp``, ``TRACE_DEPTH`` x 128), interrupt causes
 ``gys_dbg_regs``       DBG block decode, RW/W1C/WO registers, command pulses, response
-                       pipeline
+                       pipeline; a write with no byte enabled acts on nothing and answers
+                       no error on a mapped word
 ``gys_dbg_cnt``        counter select pipeline, split-carry counters, snapshot, overflow,
                        counter-threshold compare
 ``gys_dbg_hist``       16-bin histogram and statistics of the ACK round-trip samples

@@ -3,9 +3,10 @@
 // Function: decodes a request of the DBG block (register map, DBG block): RW registers take
 //           the write under its byte enables, W1C clears the overflow stickies (a wrap in the
 //           same cycle wins), DBG_CMD gives one-cycle command pulses. Writes to RO registers
-//           and unmapped offsets answer err; reads of DBG_CMD return 0. R1 registers the read
-//           value of everything but CNT_VAL, and the counter index for the counters' read
-//           port; R2 registers the response.
+//           and unmapped offsets answer err; a write with no byte enabled does nothing (no
+//           pointer reset, no command) and is no error on a mapped offset; reads of DBG_CMD
+//           return 0. R1 registers the read value of everything but CNT_VAL, and the counter
+//           index for the counters' read port; R2 registers the response.
 // Latency:  o_rsp_valid 2 cycles after i_req_valid; a write acts at the end of the request
 //           cycle, a command pulse is on o_cmd the cycle after the request.
 // Handshakes: one request at a time (the bus rule); exactly one response per request.
@@ -120,7 +121,8 @@ module gys_dbg_regs #(
   // Decode
   // ---------------------------------------------------------------------------------------
   assign a            = {i_req.addr[15:2], 2'b00};
-  assign wr           = i_req_valid && i_req.write;
+  // A write with no byte enabled is no write: it acts on nothing and no RO word rejects it.
+  assign wr           = i_req_valid && i_req.write && (i_req.wstrb != '0);
   assign rd           = i_req_valid && !i_req.write;
   assign wd           = i_req.wdata;
   assign wmask        = strb_mask(i_req.wstrb);
@@ -340,7 +342,7 @@ module gys_dbg_regs #(
 
   always_ff @(posedge i_clk) begin
     if (i_req_valid) begin
-      r1_err_r    <= !mapped || (i_req.write && ro);
+      r1_err_r    <= !mapped || (wr && ro);
       r1_cnt_r    <= rd && is_cnt_val;
       r1_cnt_hi_r <= a[2];
       r1_rdata_r  <= (rd && mapped) ? rdata : '0;

@@ -1,7 +1,8 @@
 // dbg_test: the tests of the debug-unit bench, selected by +test=<name> (all when absent).
 //
 // Function: regs, counters, snapshot, overflow, hist, fec, trace_sw, trace_code, trace_cnt,
-//           trace_wrap, trace_clamp, trace_drop, trace_burst, drain_split, drain_err, retrain;
+//           trace_wrap, trace_clamp, trace_drop, trace_burst, drain_split, drain_err, retrain,
+//           pstrb0;
 //           each is
 //           written from the register map and the event table and checks against the model
 //           (test page: doc/tests/dbg.rst).
@@ -852,6 +853,82 @@ class dbg_test;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // PSTRB 0: a write with no byte enabled does nothing and completes without error on every
+  // mapped word of the block (registers page, APB4 protocol), RO words included; an unmapped
+  // offset still answers err. The configuration is changed from its reset first, so a write
+  // that took its data would show.
+  task t_pstrb0();
+    int unsigned words[$];
+    bit [31:0] val0, val1, d, trace0, drain0;
+    regs.wr(R_HIST_CFG, 32'h0103_0040);
+    regs.wr(R_TRACE_PRE, 5);
+    regs.wr(R_TRACE_TRIG, 32'h1000_0123);
+    regs.wr(R_DRAIN_BASE_LO, 32'h0000_1230);
+    regs.wr(R_CNT_SEL0, 32'h0001_0005);
+    words = '{
+        R_DBG_CTRL,
+        R_DBG_CMD,
+        R_CNT_OVF0,
+        R_CNT_OVF1,
+        R_HIST_CFG,
+        R_HIST_COUNT,
+        R_HIST_MIN,
+        R_HIST_MAX,
+        R_HIST_LAST,
+        R_HIST_SUM_LO,
+        R_HIST_SUM_HI,
+        R_TRACE_PRE,
+        R_TRACE_POST,
+        R_TRACE_MASK,
+        R_TRACE_TRIG,
+        R_TRACE_TRIG_CNT,
+        R_TRACE_TRIG_THR_LO,
+        R_TRACE_TRIG_THR_HI,
+        R_TRACE_STATUS,
+        R_TRACE_DROPPED,
+        R_TRACE_TRIG_IDX,
+        R_TRACE_START_IDX,
+        R_DRAIN_BASE_LO,
+        R_DRAIN_BASE_HI,
+        R_DRAIN_SIZE,
+        R_DRAIN_CTRL,
+        R_DRAIN_WPTR,
+        R_DRAIN_STATUS,
+        R_DRAIN_ERR_ADDR_LO,
+        R_DRAIN_ERR_ADDR_HI,
+        R_DRAIN_ERR_RESP,
+        R_DRAIN_SLVERR_CNT,
+        R_DRAIN_DECERR_CNT,
+        R_DRAIN_BEATS
+    };
+    for (int c = 0; c < env.num_counters; c++) begin
+      words.push_back(R_CNT_SEL0 + 4 * c);
+      words.push_back(R_CNT_VAL0 + 8 * c);
+      words.push_back(R_CNT_VAL0 + 8 * c + 4);
+    end
+    for (int i = 0; i < 16; i++) words.push_back(R_HIST_BIN0 + 4 * i);
+    for (int i = 0; i < 15; i++) words.push_back(R_HIST_THRESH0 + 4 * i);
+    regs.rd(R_TRACE_STATUS, trace0);
+    regs.rd(R_DRAIN_STATUS, drain0);
+    foreach (words[k]) begin
+      regs.rd(words[k], val0);
+      // Every data bit set: a write that acted would change a field or give a command.
+      regs.wr(words[k], 32'hFFFF_FFFF, 0, 4'h0);
+      regs.rd(words[k], val1);
+      if (val1 != val0) begin
+        fail($sformatf("PSTRB 0 write to 0x%04x changed it: 0x%08x to 0x%08x", words[k], val0, val1
+             ));
+      end
+    end
+    // DBG_CMD with PSTRB 0 gave no command: the trace and the drain are where they were.
+    regs.rd_check(R_TRACE_STATUS, trace0, "TRACE_STATUS after PSTRB 0 writes");
+    regs.rd_check(R_DRAIN_STATUS, drain0, "DRAIN_STATUS after PSTRB 0 writes");
+    regs.wr(16'h1FFC, 0, 1, 4'h0);
+    regs.rd(16'h1FFC, d, 1);
+    $display("tb_dbg: pstrb0: %0d mapped words written with PSTRB 0", words.size());
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   task run(string name);
     bit all;
     all = (name == "");
@@ -871,6 +948,7 @@ class dbg_test;
     if (all || name == "drain_split") t_drain_split();
     if (all || name == "drain_err") t_drain_err();
     if (all || name == "retrain") t_retrain();
+    if (all || name == "pstrb0") t_pstrb0();
   endtask
 
 endclass
