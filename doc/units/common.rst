@@ -147,12 +147,18 @@ Function
    source transfer loads the word into a source register and flips the request toggle. When the
    synchronized toggle changes, the destination loads the source register, which has been
    stable since the transfer, and shows ``o_dst_valid`` for one cycle. ``o_dst_data`` holds
-   until the next transfer. The acknowledge toggle returns to the source and raises
+   until the next transfer. The destination register is reset by the destination reset to
+   ``RESET_VAL``: after a destination reset, ``o_dst_data`` is that value until the first
+   transfer after it, so a snapshot user whose destination takes a reset of its own (a link
+   reset of the lane domain, which ends before the core domain's and before the first transfer
+   after it has crossed) never reads a value from before the reset. The acknowledge toggle
+   returns to the source and raises
    ``o_src_ready`` again. A source that offers every cycle gets a fresh value across every round
    trip, which is the snapshot use (counters, status words).
 
 Parameters
-   ``WIDTH`` (8), ``STAGES`` (2, at least 2, checked).
+   ``WIDTH`` (8), ``STAGES`` (2, at least 2, checked), ``RESET_VAL`` (0: the destination
+   data after a destination reset).
 
 Ports
 
@@ -167,7 +173,8 @@ Ports
    ``i_dst_clk``    in     1          destination clock
    ``i_dst_rst_n``  in     1          destination reset
    ``o_dst_valid``  out    1          one-cycle strobe, new word
-   ``o_dst_data``   out    ``WIDTH``  last word received (undefined before the first)
+   ``o_dst_data``   out    ``WIDTH``  last word received (``RESET_VAL`` before the
+                                       first after a destination reset)
    ================ ====== ========== ==========================================
 
 Latency

@@ -2,25 +2,26 @@
 //
 // Function:   a source transfer (i_src_valid && o_src_ready) loads i_src_data into a source
 //             register and flips a request toggle. The toggle crosses through gys_sync; on its
-//             change the destination loads the source register, which has been stable since the
-//             transfer, and shows o_dst_valid for one cycle. o_dst_data holds until the next
-//             transfer. The destination's copy of the toggle crosses back as the acknowledge and
-//             o_src_ready returns when it arrives. A source that offers every cycle gets a fresh
-//             value across every round trip (snapshot use).
+//             change the destination loads the source register, stable since the transfer, and
+//             shows o_dst_valid for one cycle. o_dst_data holds until the next transfer and is
+//             RESET_VAL from the destination reset to the first transfer after it, so no value
+//             of before a destination reset is read after it. The destination's toggle crosses
+//             back as the acknowledge; o_src_ready returns when it arrives. A source offering
+//             every cycle gets a fresh value across every round trip (snapshot use).
 // Latency:    o_dst_valid STAGES+1 destination cycles after the transfer; o_src_ready low for
 //             STAGES+1 destination plus STAGES source cycles, each plus sampling uncertainty.
 // Handshakes: source valid/ready; o_src_ready is low from the cycle after i_src_rst_n is sampled
 //             low to the first cycle after its release. Destination: o_dst_valid is a one-cycle
-//             strobe, no back-pressure. Both resets come from the same block reset through
-//             gys_rst_sync: a transfer made before the destination leaves reset is delivered
-//             when it does; while a reset is entered, one extra strobe repeating the last word
-//             may appear before the destination's own reset arrives.
+//             strobe, no back-pressure. With both resets from one reset through synchronizers, a
+//             transfer made before the destination leaves reset is delivered when it does, and
+//             while a reset is entered one extra strobe of the last word may come first.
 // Timing:     the source register to destination register path is a crossing with data held
 //             stable for at least STAGES destination cycles: constrain it with a maximum delay
 //             of one destination period instead of a false path.
 module gys_bus_sync #(
-    parameter int unsigned WIDTH  = 8,
-    parameter int unsigned STAGES = 2
+    parameter int unsigned             WIDTH     = 8,
+    parameter int unsigned             STAGES    = 2,
+    parameter logic        [WIDTH-1:0] RESET_VAL = '0
 ) (
     // Source side, i_src_clk domain
     input  logic             i_src_clk,
@@ -132,10 +133,15 @@ module gys_bus_sync #(
     end
   end
 
-  // Datapath register: samples the source register only after the request toggle has passed
-  // the synchronizer, so the source register has been stable for STAGES destination cycles.
+  // Destination register: samples the source register only after the request toggle has
+  // passed the synchronizer, so the source register has been stable for STAGES destination
+  // cycles. It is reset: a snapshot user reads it in every cycle, and a destination reset
+  // (the link reset of the lane domain) may end before the source's reset has and before a
+  // transfer has crossed, so without the reset the value of before it would be read.
   always_ff @(posedge i_dst_clk) begin
-    if (dst_new) begin
+    if (!i_dst_rst_n) begin
+      dst_data_r <= RESET_VAL;
+    end else if (dst_new) begin
       dst_data_r <= src_data_r;
     end
   end
@@ -159,7 +165,8 @@ module gys_bus_sync #(
   assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) o_dst_valid |=> !o_dst_valid)
   else $error("gys_bus_sync: destination valid longer than one cycle");
 
-  // The destination data holds between strobes.
+  // The destination data holds between strobes and is the reset value after a destination
+  // reset until the first strobe.
   a_dst_hold :
   assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) !dst_new |=> $stable(o_dst_data))
   else $error("gys_bus_sync: destination data changed without a transfer");

@@ -5,7 +5,8 @@
 // every cycle with i_src_valid always high. Checked: every strobe carries the oldest word sent,
 // in order, with the expected latency; o_dst_data holds between strobes; o_src_ready drops the
 // cycle after a transfer and returns only after delivery; in snapshot mode each delivered value
-// is newer than the previous one. Strobes between a block reset assertion and the moment both
+// is newer than the previous one; after a destination reset o_dst_data is zero (the reset
+// value) until the first strobe. Strobes between a block reset assertion and the moment both
 // sides are in reset are ignored (documented entry hazard).
 module bus_env #(
     parameter int unsigned WIDTH = 8,
@@ -218,6 +219,37 @@ module bus_env #(
     if (window || !dst_rst_n) have_last = 1'b0;
   end
 
+  // After a destination reset the data is the reset value (zero) until the first strobe: no
+  // word of before the reset is shown (a snapshot user reads o_dst_data in every cycle).
+  // Sampled at the falling edge, where the registers of the last rising edge have settled; the
+  // reset input is a register of the rising edge too.
+  bit dst_rst_at_edge;  // the destination reset as sampled at the last rising edge
+  bit after_rst;  // reset applied, no strobe since
+  int unsigned n_rst_checked;
+
+  initial begin
+    dst_rst_at_edge = 1'b1;
+    after_rst = 1'b0;
+    n_rst_checked = 0;
+  end
+
+  always @(posedge i_dst_clk) dst_rst_at_edge <= dst_rst_n;
+
+  always @(negedge i_dst_clk) begin
+    if (!dst_rst_at_edge) begin
+      after_rst = 1'b1;
+    end else if (dst_valid === 1'b1) begin
+      after_rst = 1'b0;
+    end
+    if (after_rst && por_n) begin
+      n_rst_checked++;
+      if (dst_data !== '0) begin
+        $fatal(1, "%s: destination data 0x%0h after the destination reset, before a strobe", NAME,
+               dst_data);
+      end
+    end
+  end
+
   // The strobe register rises after this edge's testbench process has counted the edge.
   always @(posedge dst_valid) begin
     if (!window) begin
@@ -243,12 +275,14 @@ module bus_env #(
     $display("MEASURED tb_cmn_bus_sync %s_latency_dst_cycles %0d", NAME, sb.lat_max);
     $display("MEASURED tb_cmn_bus_sync %s_ready_low_min_src_cycles %0d", NAME, trip_min);
     $display("MEASURED tb_cmn_bus_sync %s_ready_low_max_src_cycles %0d", NAME, trip_max);
+    $display("MEASURED tb_cmn_bus_sync %s_reset_value_cycles %0d", NAME, n_rst_checked);
     if (sb.n_sent != sb.n_recv) begin
       $fatal(1, "%s: %0d sent, %0d received", NAME, sb.n_sent, sb.n_recv);
     end
     if (sb.n_total < min_words) $fatal(1, "%s: too few words", NAME);
     if (n_snap < min_words / 4) $fatal(1, "%s: too few snapshot words", NAME);
     if (sb.lat_min != STAGES + 1) $fatal(1, "%s: latency not measured", NAME);
+    if (n_rst_checked == 0) $fatal(1, "%s: reset value never checked", NAME);
   endfunction
 
 endmodule
