@@ -247,11 +247,16 @@ All registered, one pulse per event in the core clock:
 Assertions
 ----------
 
-* ``gys_tx_qos_ingress``: AXI4-Stream source holds a beat until taken; TREADY low only with the
+* ``gys_tx_qos_ingress``: TREADY low only with the
   queue full; queued and head messages of 1 to 5 slots; no read from an empty queue, no commit
   of a message not read, a rewind never with a read or commit; queue levels in range; beat
   index in range; an error event only at a
   TLAST beat and never with a push.
+* The source's hold rule (an AXI4-Stream beat holds until taken) is checked at the block's
+  pins, ``gys_c2c_port_chk`` in gys_c2c, disabled while either the block's reset input or the
+  core domain's synchronized reset is low: the source may drop TVALID in the cycle the reset
+  input asserts, two to three core cycles before this unit's reset arrives. The transmit-path
+  bench instantiates the same check on its reset input (test ``rst_tvalid``).
 * ``gys_tx_qos_vc``: a grant only of a queued message and only with a registered request and
   credit flag; descriptor counts within ``QDEPTH``; a flush never with a grant or hand-over;
   hand-over report never above the slots in flight; at most ten slots in flight; at most two

@@ -230,14 +230,9 @@ module gys_regs_apb (
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // APB4: an access phase follows a setup phase, and the transfer holds until PREADY.
-  a_apb_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_psel && !o_pready) |=> i_psel && i_penable && $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ));
+  // The master's hold rules (APB4) are checked at the block's pins (gys_c2c), where the reset
+  // input is seen: this block's reset is the synchronized one, which arrives some cycles after
+  // the master may have ended a transfer for the reset.
 
   // A store access lasts one cycle.
   a_store_one_cycle :

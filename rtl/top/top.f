@@ -1,3 +1,4 @@
+rtl/top/gys_c2c_port_chk.sv
 rtl/top/gys_c2c_fabric.sv
 rtl/top/gys_c2c_link.sv
 rtl/top/gys_c2c_phy.sv

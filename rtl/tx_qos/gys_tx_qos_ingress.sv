@@ -337,20 +337,9 @@ module gys_tx_qos_ingress #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The AXI4-Stream source holds a beat until it is taken.
-  a_src_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s_tvalid && !o_s_tready |=> i_s_tvalid && $stable(
-      i_s_tlast
-  ) && $stable(
-      i_s_tdata
-  ) && $stable(
-      i_s_tkeep
-  ) && $stable(
-      i_s_tuser
-  ))
-  else $error("gys_tx_qos_ingress: ingress beat changed before it was taken");
-
+  // The source's hold rule (AXI4-Stream) is checked at the block's pins (gys_c2c_port_chk),
+  // where the reset input is seen: this block's reset is the synchronized one, which arrives
+  // some cycles after the source may have dropped TVALID for the reset.
   // TREADY falls only when the queue is full.
   a_tready_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_s_tready |-> (q_level == ($clog2(

@@ -19,6 +19,7 @@ rtl/tx_qos/gys_tx_qos_pick.sv
 rtl/tx_qos/gys_tx_qos.sv
 rtl/flit_pack/gys_flit_pack_place.sv
 rtl/flit_pack/gys_flit_pack.sv
+rtl/top/gys_c2c_port_chk.sv
 dv/unit/tx_path/tx_path_if.sv
 dv/unit/tx_path/tx_log.sv
 dv/unit/tx_path/tx_msg.sv

@@ -3,7 +3,8 @@
 // reference models and the checks are classes run by tx_env; tx_test holds the sequences.
 // CONFIG selects the parameter set of gys_cfg_pkg (0 SOCKET, 1 TESTCHIP). The block reset goes
 // to gys_tx_qos, the link reset to gys_flit_pack and to gys_tx_qos' credit flags, as at the top
-// level. Prints TEST PASSED
+// level. +test=rst_tvalid runs the reset-entry check of one VC slave alone (below). Prints
+// TEST PASSED
 // when every test of the seed has passed; any failed check prints TEST FAILED
 // with its reason and ends the run (tx_log).
 module tb_tx_path #(
@@ -123,12 +124,119 @@ module tb_tx_path #(
       .o_evt_flit_timeout(vif.evt_flit_timeout)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Reset entry at the pins (+test=rst_tvalid): one VC slave as at the top level, its reset
+  // the block reset input through gys_rst_sync, with the pin check gys_c2c_port_chk on the
+  // unsynchronized input. AXI4-Stream lets the source drop TVALID in the cycle the reset
+  // asserts, also with a beat waiting (TREADY low): no assertion may fire.
+  // ---------------------------------------------------------------------------------------
+  logic               rr_rst_n;  // block reset input, unsynchronized
+  logic               rr_rst_sync_n;
+  logic               rr_tvalid;
+  logic               rr_tready;
+  logic [  ROW_W-1:0] rr_tdata;
+  logic [ROW_W/8-1:0] rr_tkeep;
+  logic               rr_q_valid;
+  logic               unused_rr;
+
+  gys_rst_sync u_rr_rst_sync (
+      .i_clk  (vif.clk),
+      .i_rst_n(rr_rst_n),
+      .o_rst_n(rr_rst_sync_n)
+  );
+
+  gys_tx_qos_ingress #(
+      .ROW_W (ROW_W),
+      .QDEPTH(1)
+  ) u_rr_ingress (
+      .i_clk             (vif.clk),
+      .i_rst_n           (rr_rst_sync_n),
+      .i_s_tvalid        (rr_tvalid),
+      .o_s_tready        (rr_tready),
+      .i_s_tdata         (rr_tdata),
+      .i_s_tkeep         (rr_tkeep),
+      .i_s_tlast         (1'b1),
+      .i_s_tuser         (1'b0),
+      .o_q_valid         (rr_q_valid),
+      .i_q_ready         (1'b0),
+      .i_q_commit        (1'b0),
+      .i_q_rewind        (1'b0),
+      .o_q_data          (),
+      .o_q_slots         (),
+      .o_q_poison        (),
+      .o_push            (),
+      .o_push_slots      (),
+      .i_inj_poison      (1'b0),
+      .o_evt_inj_poison  (),
+      .i_frame_err_clr   (1'b0),
+      .o_frame_err_sticky(),
+      .o_evt_frame_err   ()
+  );
+
+  gys_c2c_port_chk #(
+      .DATA_W(ROW_W)
+  ) u_rr_chk (
+      .i_clk      (vif.clk),
+      .i_rst_n    (rr_rst_n),
+      .i_rst_dom_n(rr_rst_sync_n),
+      .i_tvalid   (rr_tvalid),
+      .i_tready   (rr_tready),
+      .i_tdata    (rr_tdata),
+      .i_tkeep    (rr_tkeep),
+      .i_tlast    (1'b1),
+      .i_tuser    (1'b0)
+  );
+
+  assign unused_rr = rr_q_valid;
+
+  initial begin
+    rr_rst_n  = 1'b0;
+    rr_tvalid = 1'b0;
+    rr_tdata  = '0;
+    rr_tkeep  = '1;
+  end
+
+  task automatic rst_tvalid_test();
+    int unsigned waited;
+    repeat (4) @(negedge vif.clk);
+    rr_rst_n = 1'b1;
+    repeat (6) @(negedge vif.clk);
+    if (rr_tready !== 1'b1)
+      tx_log::fail("rst_tvalid: TREADY low after the reset with an empty queue");
+    // One whole beat is one message: the first fills the queue of one, the second waits.
+    rr_tvalid = 1'b1;
+    rr_tdata  = ROW_W'(64'h0123_4567_89AB_CDEF);
+    @(negedge vif.clk);
+    rr_tdata = ROW_W'(64'hFEDC_BA98_7654_3210);
+    waited   = 0;
+    repeat (5) begin
+      @(negedge vif.clk);
+      if (rr_tready === 1'b0) waited++;
+    end
+    if (waited != 5) tx_log::fail("rst_tvalid: the second beat was not kept waiting");
+    // Reset input and TVALID fall together, between two clock edges (one cycle).
+    rr_rst_n  = 1'b0;
+    rr_tvalid = 1'b0;
+    repeat (8) @(negedge vif.clk);
+    if (rr_rst_sync_n !== 1'b0) tx_log::fail("rst_tvalid: the synchronized reset did not follow");
+    rr_rst_n = 1'b1;
+    repeat (6) @(negedge vif.clk);
+    if (rr_tready !== 1'b1) tx_log::fail("rst_tvalid: TREADY low after the second reset");
+    $display("INFO rst_tvalid: TVALID dropped with the reset input while a beat waited");
+  endtask
+
   initial begin
     tx_env env;
     tx_test test;
     int unsigned seed;
+    string name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    if ($value$plusargs("test=%s", name) && (name == "rst_tvalid")) begin
+      rst_tvalid_test();
+      $display("TEST PASSED");
+      $finish;
+    end
     env  = new(vif, CONFIG);
     test = new(env);
     test.run();
