@@ -12,7 +12,7 @@ Access types
 
 =======  ===================================================================================
 RW       read and write; PSTRB byte enables honoured
-RO       read only; a write completes with PSLVERR and changes nothing
+RO       read only; a write with a byte enabled completes with PSLVERR and changes nothing
 W1C      read; writing 1 to a bit clears it (a bit set by its cause in the same cycle stays set)
 W1S      write 1 to set a bit of the matching raw register (interrupt test); reads zero
 WO       write only, the write is a command; reads return zero without error
@@ -23,7 +23,8 @@ WC       read; any write (any data, at least one byte enabled) clears the value;
 APB4 protocol: PREADY is high in the first access cycle (no wait state) for the GEN, TUNE,
 TSTAB and INJ blocks (storage in the APB domain). The STATUS, IRQ, DBG and SB blocks live in
 the core domain: an access waits while it crosses (typically 8 to 12 APB cycles); a write to
-``PRBS_ERR_CNT`` also waits until the lane domain has cleared the counter (about two APB cycles
+``PRBS_ERR_CNT`` also waits until the count is cleared where it is counted, in the lane's
+receive clock, and the cleared count has come back to the core domain (about six APB cycles
 more). An access to the remote window waits for the far end's answer or for the remote timeout.
 PSLVERR on an unmapped address, on a write to a RO register and on a remote access that fails
 (timeout, retry exhaustion, the far end's PSLVERR, sideband down). PPROT is recorded
@@ -69,7 +70,7 @@ Each field says when the unit acts on a change:
   wrap of the table (entry 63 to entry 0), or at once while ``TS_CTRL.EN`` is 0;
 * *link reset*: the value is latched by its unit at the next link reset (a retrain does not
   latch it). Used where a change under traffic would break an invariant (credit reserves and
-  caps, lane enable, AM interval, the FEC offer, the receive mode).
+  caps, lane enable, loopback, AM interval, the FEC offer, the receive mode).
 
 GEN block
 ---------
@@ -135,10 +136,12 @@ offset  name               effect      reset         fields
 0x128   BIP_THRESH         apply       4             [7:0] errored BIP bits per AM interval
 0x12C   LANE_ENABLE        link reset  all lanes     [NUM_PHY-1:0]
 0x130   TX_INVERT          apply       0             [NUM_PHY-1:0] transmit polarity inversion
-0x134   LOOPBACK           apply       0             [NUM_PHY-1:0] near-end loopback: the
+0x134   LOOPBACK           link reset  0             [NUM_PHY-1:0] near-end loopback: the
                                                      lane receives its own transmit stream and
                                                      sends all zeros to the PHY, so the far end
-                                                     sees the lane lose lock
+                                                     sees the lane lose lock. Taken at a link
+                                                     reset (LINK_DISABLE), so that entering and
+                                                     leaving it start a new link
 0x138   PRBS               apply       0             [1:0] mode (0 off, 1 PRBS-7, 2 PRBS-31),
                                                      [24:16] lanes in PRBS mode
 0x13C   TS_CTRL            apply       64, 0         [15:0] core cycles per time slot,
@@ -213,7 +216,9 @@ offset  name              access  fields
                                   2 IDLE, 3 FAR), [23:16] EPOCH
 0x440   CREDIT_STATUS[v]  RO      [10:0] transmit credit available, [26:16] receive
                                   slots held
-0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors of physical lane p, saturating
+0x480   PRBS_ERR_CNT[p]   WC      [15:0] PRBS errors (wrong bits) of physical lane p,
+                                  saturating; zero again after the lane's receive reset
+                                  (block reset, a LOOPBACK change)
 ======  ================  ======  ===================================================
 
 LINK_STATUS[15:12], the cause of the last retrain or link restart (``gys_pkg::retrain_cause_e``):

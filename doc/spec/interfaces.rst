@@ -507,7 +507,11 @@ gys_pcs (one per physical lane)
      output logic                       o_evt_skip_del,
      output logic                       o_evt_eb_err,
      output logic                       o_evt_prbs_err,
-     output logic                       o_evt_inj_bit_flip
+     output logic                       o_evt_inj_bit_flip,
+     // PRBS wrong-bit count and its clear (lane clock)
+     input  logic                       i_prbs_cnt_clr,
+     output logic                       o_prbs_cnt_busy,
+     output logic [15:0]                o_prbs_cnt
    );
 
 * Transmit: scrambler, then PRBS replacement when ``i_prbs_mode`` is not PRBS_OFF, then polarity.
@@ -524,6 +528,12 @@ gys_pcs (one per physical lane)
   word boundary, with the receive clock select (timing in the unit page).
 * Receive events are counted exactly across the clock crossing (several events in the receive
   clock become as many pulses in the lane clock).
+* PRBS count: ``o_prbs_cnt`` is the number of wrong bits the checker found (one per wrong bit
+  while locked, 16 bits, saturating) since the last clear or the receive reset sequence,
+  counted in the receive clock and shown in ``i_clk`` a few lane cycles later (not one per lane
+  cycle: a word may carry 66). A single-cycle ``i_prbs_cnt_clr`` clears it in the receive
+  clock; ``o_prbs_cnt_busy`` is high from the next cycle until ``o_prbs_cnt`` is a count taken
+  after the clear reached the receive clock (no wrong bit found before that is in it).
 * Bit-flip injection: a pulse on ``i_inj_bit_flip`` arms a one-shot with ``i_inj_bit_idx``
   (0 and 1 the sync header bits, 2 to 65 payload bit idx - 2, in sending order); the next word
   sent has that bit inverted after the scrambler, PRBS and polarity, two lane cycles after the
@@ -1062,6 +1072,10 @@ gys_regs (APB, core and lane)
      output logic                         o_link_disable,
      // Events and interrupt causes: lane domain, then core domain
      input  gys_evt_pkg::evt_lane_t       i_evt_lane,
+     // PRBS wrong-bit counts per physical lane and their clear (lane domain, gys_pcs)
+     output logic [NUM_PHY-1:0]           o_prbs_cnt_clr,
+     input  logic [NUM_PHY-1:0]           i_prbs_cnt_busy,
+     input  logic [NUM_PHY-1:0][15:0]     i_prbs_cnt,
      input  gys_evt_pkg::evt_core_t       i_evt_core,
      input  gys_reg_pkg::dbg_irq_t        i_dbg_irq,
      input  gys_reg_pkg::sb_irq_t         i_sb_irq,
@@ -1110,6 +1124,9 @@ gys_regs (APB, core and lane)
   (``LINK_STATUS[16]`` reads ``o_cut_thru``).
 * ``i_lane_status``, ``i_evt_lane``: lane clock; ``i_core_status``, ``i_evt_core``,
   ``i_dbg_irq``, ``i_sb_irq``: core clock, single-cycle pulses for causes.
+* PRBS_ERR_CNT[p] reads ``i_prbs_cnt[p]`` (gys_pcs's ``o_prbs_cnt``); a clearing write pulses
+  ``o_prbs_cnt_clr[p]`` and completes once ``i_prbs_cnt_busy[p]`` has fallen and the cleared
+  count has reached the core domain.
 * Link controls and injection hooks are single-cycle pulses in their domain (``o_link_disable``
   a level); ``o_inj_bit`` is valid with ``o_inj_bit_flip``; ``o_frame_err_clr`` pulses per VC.
 * ``o_inj_fec`` (INJ_CTRL kind 8, to gys_fec's ``i_inj_req``): ``o_inj_fec_lane`` (logical

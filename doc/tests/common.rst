@@ -24,7 +24,8 @@ Reference models are written from :doc:`../units/common`, never from the cells.
      - Every pulse arrives once, within the latency bound; the busy window is respected.
    * - ``cmn_bus_sync``
      - ``gys_bus_sync`` both ways, widths 8 and 37, sparse, dense and snapshot traffic, resets.
-     - Every word arrives whole and in order, no word invented; latency bound.
+     - Every word arrives whole and in order, no word invented; latency bound; after every
+       destination reset the destination data is the reset value (zero) until the first strobe.
    * - ``cmn_async_fifo``
      - ``gys_async_fifo`` at DEPTH 8, 4 and 16, STAGES 2 and 3, random clock ratio 1:4 to 4:1;
        random push/pop rates, fill, drain and saturated phases; resets between phases.

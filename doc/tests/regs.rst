@@ -18,7 +18,8 @@ target can hold its answer.
      - Checks
    * - ``map``
      - Every register read after reset, written with random and complemented data, all-ones
-       commands; random byte enables; writes with no byte enabled; holes in every block;
+       commands; random byte enables; writes with no byte enabled (then one to every word of
+       the map, all data bits set: no PSLVERR, the word reads the same); holes in every block;
        DBG, SB and window accesses; accesses with PPROT values; FEC_CTRL, INJ_FEC and RX_CTRL
        written with all ones and zeros.
      - Reset values (FEC_CTRL 0x1400: UNC_WIN 20; RX_CTRL 0, LINK_STATUS 0 with the status

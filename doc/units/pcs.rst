@@ -47,6 +47,8 @@ block lock, PRBS lock           ``gys_sync`` into ``i_clk`` (``o_rx_locked``, ``
 elastic-buffer pointers         5-bit gray pointers, ``gys_sync`` in each direction
 receive events                  ``gys_pcs_evt_xing``: gray event counters, ``gys_sync`` in each
                                 direction
+PRBS error count and its clear  ``gys_bus_sync`` each way (the count and a toggle as a value,
+                                the clear as a request)
 receive reset                   ``gys_rst_sync`` of a lane-clock register
 receive clock                   ``gys_clk_mux``
 ==============================  ==========================================================
@@ -147,7 +149,8 @@ PRBS checker
 On the raw words after polarity, before block lock. Unlocked, the state is loaded from the last
 31 bits of each received word and the next word is predicted from it; 64 consecutive words that
 match give PRBS lock. Locked, the local generator runs free, so one wrong line bit gives one
-error and the errored bits of each word are counted (0..66 per word, crossed exactly). The lock
+error and the errored bits of each word are counted (0..66 per word, crossed exactly as events
+and kept as a count, below). The lock
 drops on a mode change, or when 16 words of a 64-word window have errors (the specification
 gives no loss criterion; this mirrors the block-lock rule). PRBS_OFF holds the checker
 unlocked and silent.
@@ -233,6 +236,27 @@ SKIP repetition and buffer underflow happen in the lane clock. Overflow and unde
 ``o_evt_eb_err``: the underflow pulse is delayed one cycle and holds the crossed overflow for
 that cycle, so neither is lost.
 
+PRBS error count
+----------------
+
+The PRBS_ERR_CNT register reads ``o_prbs_cnt``, the wrong bits counted since the last clear or
+the receive reset sequence (16 bits, saturating). The event crossing gives at most one pulse per
+lane cycle, while a word may carry 66 wrong bits: a count built from those pulses would lag the
+wire by one lane cycle per wrong bit beyond the first of each word, and its clear could not
+reach the bits still waiting in the pending count. So the count is kept in the receive clock
+(``rx_tot_r``, the checker's count of each word added) and crosses as a value through a
+``gys_bus_sync`` offered every receive cycle (``u_prbs_snap``): ``o_prbs_cnt`` is at most one
+round trip of it old, about 6 to 10 lane cycles behind the checker. The clear
+(``i_prbs_cnt_clr``, a lane-clock pulse) crosses the other way through a ``gys_bus_sync``
+(``u_prbs_clr``) and acts in the receive clock: the count restarts from the wrong bits of the
+word checked in that cycle, so no bit found before the clear reached the receive clock is
+counted after it. Each clear also flips a toggle in the receive clock that crosses with the
+count, and the lane side flips its own when it hands a clear over; ``o_prbs_cnt_busy`` is high
+while a clear waits for its crossing or the count shown carries the other toggle, that is from
+the cycle after the pulse until ``o_prbs_cnt`` is a count taken after the clear (about 12 to 20
+lane cycles). Both sides restart from zero with the receive reset sequence (block reset, every
+loopback change), which also ends a clear in flight: the count is zero then.
+
 Latency summary
 ---------------
 
@@ -247,6 +271,8 @@ buffer write to ``o_rx_blk_*``, at the steady level              about 6 (2 to 3
 ``i_phy_rx_*`` to ``o_rx_blk_*``, total                          about 8
 receive event to lane-clock pulse                                4 to 5
 PRBS error bit to pulse                                          5 to 6
+PRBS error bit to ``o_prbs_cnt``                                 about 6 to 10
+``i_prbs_cnt_clr`` to ``o_prbs_cnt_busy`` low                   about 12 to 20
 ===============================================================  ==========================
 
 Assertions
@@ -264,7 +290,7 @@ Assertions
   the read-side reset, which covers the whole reset sequence).
 * Event crossing: destination counter one gray step per cycle, no pulse in a stalled cycle.
 * Top: reset-sequence state legal, clock select changes only in receive reset, overflow and
-  underflow pulses never merged.
+  underflow pulses never merged, a PRBS count clear busy from the cycle after its pulse.
 
 Choices where the specification is silent
 ------------------------------------------
@@ -279,7 +305,10 @@ Choices where the specification is silent
 * The PHY transmit word in loopback is all zeros (the specification names near-end loopback
   only; a user expects the far end to see a lost lane, not the looped end's stream, which it
   would otherwise train on and take data from). Messages in flight when LOOPBACK changes are
-  not covered by the specification either; the link reset around the switch loses what the
-  link layer holds.
+  not covered by the specification either. LOOPBACK is a link-reset field of the register
+  unit: ``i_loopback`` changes only inside a link reset of this end, which loses what the link
+  layer holds, so what this end sends after entering or leaving the loopback belongs to a new
+  link (CK_INIT with SEEN 0), never to the link of before the switch.
+* The PRBS error count restarts at zero with the receive reset sequence (every loopback change).
 * Receive blocks with an invalid header (00, 11) are passed on while locked (counted as header
   errors); ``gys_mlane`` keeps them as data so the lane's block count stays right.

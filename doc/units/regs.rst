@@ -4,7 +4,8 @@ gys_regs: registers, tuning values, interrupts, injection and remote accesses
 Ports and handshakes are those of the *Unit interfaces* page, section gys_regs; the register
 map is the *Registers* page. Three clock domains: the APB slave and the register storage in
 ``i_clk_apb``, the request path of the core-domain blocks, the STATUS and IRQ registers and the
-remote port in ``i_clk_core``, the PRBS error counters and the lane causes in ``i_clk_lane``.
+remote port in ``i_clk_core``, the PRBS error counts' copy and clear and the lane causes in
+``i_clk_lane``.
 Each domain has its synchronized block reset; every crossing is a common cell (``gys_bus_sync``,
 ``gys_pulse_sync``, ``gys_sync``).
 
@@ -24,7 +25,7 @@ Module                 Function
 ``gys_regs_irq``       interrupt block, lane causes crossing without loss
 ``gys_regs_inj``       injection generator and its crossings
 ``gys_regs_ctrl``      CMD, FORCE_FAIL, LINK_DISABLE into the lane domain
-``gys_regs_lsnap``     PRBS error counters, lane-status snapshot
+``gys_regs_lsnap``     PRBS error counts of gys_pcs and their clear, lane-status snapshot
 =====================  ========================================================================
 
 APB slave and register file
@@ -81,9 +82,13 @@ JOIN_HOLD, WATCHDOG
 BIP_THRESH           apply       compared at each AM check
 LANE_ENABLE          link reset  gys_train's enabled set gates training and the transmit-ready
                                  check; a change in data mode would drop lanes in use
-TX_INVERT, LOOPBACK  apply       gys_pcs per lane; a change under traffic breaks the lane on
-PRBS                             purpose (the far end loses lock and the link retrains);
-                                 loopback switches the receive clock through the clock mux
+TX_INVERT, PRBS      apply       gys_pcs per lane; a change under traffic breaks the lane on
+                                 purpose (the far end loses lock and the link retrains)
+LOOPBACK             link reset  gys_pcs per lane: switches the receive clock through the clock
+                                 mux and mutes the PHY word; a change outside a link reset
+                                 would let this end go on with the link of before the switch
+                                 (its ACK and credit counts) towards a far end, or its own
+                                 loopback, that never had it
 TS_CTRL              apply       gys_tx_qos period compared every cycle; EN low holds the index
 QOS_PRIO             apply       read by the arbiter's request every cycle
 QOS_RATE             refill      the bucket adds the rate and clips to the depth every cycle
@@ -105,7 +110,7 @@ TS_TABLE             wrap        double-buffered here, see below
 ===================  ==========  ===========================================================
 
 *Link reset* fields: the domain's copy (``core_lr_r``: reserves and caps; ``lane_lr_r``: AM
-interval, lane enable, the FEC offer and the receive mode) loads from the applied register in
+interval, lane enable, loopback, the FEC offer and the receive mode) loads from the applied register in
 every cycle in which that domain's link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is
 low, and holds otherwise (assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset
 holds the link reset low, so the reset values load. An apply that arrives in the last cycle of a
@@ -227,28 +232,34 @@ meanwhile are ORed) and becomes one pulse per lane, LINK_DISABLE as a level thro
 ``o_frame_err_clr`` pulses in the core domain directly.
 
 The lane status (``lane_status_t``, with the FEC mode and the two offers that FEC_STATUS reads)
-and the 16-bit saturating PRBS error counters per physical lane cross together through a
-``gys_bus_sync`` offered every lane cycle (its width from ``$bits``): the core domain holds a
-snapshot at most one round trip old and reads zero until the first one arrives. A write to
-``PRBS_ERR_CNT[p]`` with any byte enabled crosses as a clear set to the lane domain (an error in
-the clear cycle counts one).
+and the PRBS error counts per physical lane cross together through a ``gys_bus_sync`` offered
+every lane cycle (its width from ``$bits``): the core domain holds a snapshot at most one round
+trip old and reads zero until the first one arrives. The counts are those of gys_pcs (16-bit
+saturating wrong-bit counts kept in each lane's receive clock and crossed to the lane clock as
+values, unit page of the PCS), registered in gys_regs_lsnap. A write to ``PRBS_ERR_CNT[p]`` with
+any byte enabled crosses as a clear set to the lane domain, which pulses the clear of those
+lanes' gys_pcs (``o_prbs_cnt_clr``); gys_pcs clears the count in the receive clock.
 
-Read after write. The counter lives in the lane domain and is read through the core domain's
-snapshot, while its clear goes the other way, so two hazards meet: the clear may not yet have
-reached the counter, and the snapshot the core holds may have been taken before the clear even
-after the clear has arrived (the snapshot crossing runs on its own). Both are closed:
+Read after write. The count lives in the receive clock of its lane and is read through the lane
+domain's copy and the core domain's snapshot, while its clear goes the other way, so the hazards
+meet: the clear may not yet have reached the count, and the copy or the snapshot may have been
+taken before the clear even after the clear has arrived (the crossings run on their own). They
+are closed:
 
+* The lane side of gys_regs_lsnap keeps the set's lanes waiting from their clear pulse until
+  each gys_pcs is no longer busy (``i_prbs_cnt_busy``: high from the cycle after the pulse until
+  the count it shows was taken after the clear reached the receive clock), then sets a flag
+  with the first registered counts that show every clear of the set and sends it in the next
+  snapshot it takes.
 * The write is done when it completes: gys_regs_stat holds the answer of a clearing write until
-  ``o_prbs_clr_busy`` of gys_regs_lsnap falls, that is until the clear set has crossed and the
-  lane domain's acknowledge is back (the acknowledge leaves in the cycle the counters load their
-  cleared value). Every error after the write's completion is counted. This is the one STATUS
-  access with a longer wait, documented in the register map; the block already has wait states
-  (register bench, ``wr_rd``: 8 APB wait states at most for a clearing write, 6 for a read).
-* The lanes of a set read zero from the cycle after the write until a snapshot taken after the
-  set was applied arrives: the lane side sets a flag with the cleared counters and sends it in
-  the next snapshot it takes (a snapshot taken in the clear cycle itself carries the old counts
-  and no flag). One set is in flight at a time, handed over only once the previous set's flag
-  has arrived, so the one flag always belongs to the set in flight; sets written meanwhile merge
+  ``o_prbs_clr_busy`` of gys_regs_lsnap falls, that is until the flagged snapshot has arrived in
+  the core domain. Every error after the write's completion is counted, and no error found
+  before the clear reached the receive clock. This is the one STATUS access with a longer wait,
+  documented in the register map (register bench, ``wr_rd``, with the bench's stand-in for the
+  PCS latency: 12 APB wait states at most for a clearing write, 6 for a read).
+* The lanes of a set read zero from the cycle after the write until the flagged snapshot
+  arrives. One set is in flight at a time, handed over only once the previous set's flag has
+  arrived, so the one flag always belongs to the set in flight; sets written meanwhile merge
   and wait.
 
 So a read after the write returns zero or errors counted after the clear, never the count from
@@ -272,8 +283,9 @@ of one destination period, as the cell's header says).
 Assertions
 ----------
 
-gys_regs_apb: APB4 hold rules of the master, one-cycle store access, one core request and one
-remote access at a time, a remote access waits at most one cycle for the port.
+gys_regs_apb: one-cycle store access, one core request and one remote access at a time, a
+remote access waits at most one cycle for the port (the APB4 hold rules of the master are
+checked at the block's pins, gys_c2c, where the unsynchronized reset input is seen).
 gys_regs_store: one block per decoded address, no write to an unmapped word, TUNE words keep
 only their field bits. gys_regs_apply: both crossings loaded together, link-reset fields stable
 outside the link reset, the core copy of the receive mode stable outside the core link reset and
@@ -283,8 +295,9 @@ time, answers only from targets with a request outstanding, one local request at
 remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending
 lane causes kept until handed over, outputs follow STATUS. gys_regs_inj: one hook pulse at a
 time per domain, the FEC fields in range and held between their pulses. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero;
-one clear set in flight; a written lane reads zero until its clear is seen. gys_regs_stat: one
-request at a time, a clearing write answered only after its clear was acknowledged.
+one clear set in flight and no clear set while the previous one waits for gys_pcs; a written
+lane reads zero until its clear is seen. gys_regs_stat: one request at a time, a clearing write
+answered only after its clear was seen done.
 
 Verification
 ------------

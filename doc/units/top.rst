@@ -25,6 +25,8 @@ File (rtl/top/)                Content
                                per physical lane
 ``gys_c2c_mgmt.sv``            management side: gys_regs, gys_dbg, gys_sb with its parameter
                                and repair crossings, status and event gathering
+``gys_c2c_port_chk.sv``        input-protocol check of one AXI4-Stream slave port at the pins
+                               (assertions only)
 ``top.f``                      file list in compile order (sub-blocks, then the top)
 =============================  ==============================================================
 
@@ -37,6 +39,7 @@ Instances (the names the constraints and the top-level bench use):
      u_rst_sync_link_core                                 gys_rst_sync (link reset, lane to core)
      u_c2l_fifo                                           gys_async_fifo (flit-body rows)
      u_l2c_fifo                                           gys_async_fifo (slot entries)
+     g_port_chk[v].u_port_chk                             gys_c2c_port_chk (simulation only)
      u_fabric   gys_c2c_fabric
        u_tx_qos, u_flit_pack, u_credit, u_rx_buf
        u_grant_sync, u_fe_credit_sync, u_credit_sent_sync gys_bus_sync
@@ -80,7 +83,13 @@ Module                  Clocks                                   Crossings it ho
 
 Resets: ``gys_c2c_fabric`` takes the core block reset (gys_tx_qos, gys_credit, gys_rx_buf),
 the core link reset (gys_flit_pack, the link part of gys_credit and gys_rx_buf, the core side
-of the credit crossings) and the lane link reset (lane side of the credit crossings).
+of the credit crossings) and the lane link reset (lane side of the credit crossings). The lane
+link reset ends two to three core cycles before the core link reset does, and the first grant
+snapshot after it crosses a round trip later still: the grant crossing's destination register
+is cleared by the lane link reset (``gys_bus_sync`` resets its destination data), so the CK_INIT
+the framer sends meanwhile carries zero counts of the new link, never the old link's. The same
+holds for every ``gys_bus_sync`` of the block (the far-end grants and reports into the core,
+the sideband parameters, the register unit's crossings).
 ``gys_c2c_link`` runs wholly on the lane link reset; ``gys_c2c_phy`` on the lane block reset
 (gys_train makes the link reset from it). ``gys_c2c_mgmt`` takes the block reset of each domain
 and the link resets of the core and lane domains for gys_regs.
@@ -155,12 +164,22 @@ Assertion                 Module                  Checks
                                                   receive mode equal to the lane one
 ``a_l2c_sf_ctl``          ``gys_c2c``             store-and-forward entries carry no entry
                                                   control
+``a_apb_hold``             ``gys_c2c``             APB4 at the pins: an access phase follows a
+                                                  setup phase, the transfer holds until PREADY
+``a_src_hold``            ``gys_c2c_port_chk``    per VC slave at the pins: a beat offered and
+                                                  not taken holds until taken
 ``a_credit_sent_wait``    ``gys_c2c_fabric``      a control-flit report waits 8 lane cycles at most
 ``a_tx_flit_rows``        ``gys_c2c_link``        a flit's rows go to the lanes back to back
 ``a_fail_report_kept``    ``gys_c2c_mgmt``        no failed-lane report lost at its FIFO
 ``a_far_fail_kept``       ``gys_c2c_mgmt``        no far-end repair request lost at its FIFO
 ``a_evt_lane_disjoint``   ``gys_c2c_mgmt``        the two halves of the lane events never overlap
 ========================  ======================  ================================================
+
+The two input-protocol checks are disabled while the block's reset input ``i_rst_n`` or the
+port's synchronized domain reset is low: the AXI4-Stream and APB4 masters may end a beat or a
+transfer in the cycle ``i_rst_n`` asserts, two to three cycles before the domain's reset (the
+units' own reset) arrives, so a check inside a unit, which sees only the synchronized reset,
+would reject legal input. ``gys_c2c_port_chk`` holds assertions only.
 
 Size
 ----

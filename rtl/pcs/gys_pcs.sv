@@ -6,8 +6,9 @@
 //           PRBS checker, block lock, descrambler (gys_pcs_rx), then the elastic buffer into
 //           the lane clock with SKIP deletion and repetition (gys_pcs_eb). Receive events are
 //           counted exactly into the lane clock (gys_pcs_evt_xing); lock states cross through
-//           gys_sync. The receive clock comes from gys_clk_mux; every loopback change and the
-//           block reset run the sequence: hold the receive reset, switch the mux, release.
+//           gys_sync; the PRBS wrong-bit count is kept in the receive clock and crosses as a
+//           value, its clear as a request (gys_bus_sync each way). The receive clock comes from
+//           gys_clk_mux; loopback changes and the block reset run the receive reset sequence.
 // Latency:  transmit 1 lane cycle (i_tx_blk to o_phy_tx). Receive: 2 receive cycles to the
 //           buffer write, then 3 to 4 lane cycles plus the buffer fill (see the unit page).
 // Handshakes: one transmit block per lane cycle; i_phy_rx_valid marks a receive word;
@@ -51,7 +52,13 @@ module gys_pcs (
     output logic                       o_evt_skip_del,
     output logic                       o_evt_eb_err,
     output logic                       o_evt_prbs_err,
-    output logic                       o_evt_inj_bit_flip
+    output logic                       o_evt_inj_bit_flip,
+    // PRBS wrong-bit count and its clear (lane clock): i_prbs_cnt_clr is a single-cycle
+    // pulse; o_prbs_cnt_busy is high from the next cycle until o_prbs_cnt is a count taken
+    // after the clear reached the receive clock
+    input  logic                       i_prbs_cnt_clr,
+    output logic                       o_prbs_cnt_busy,
+    output logic                [15:0] o_prbs_cnt
 );
 
   localparam int unsigned BLK_W = 64;
@@ -61,6 +68,7 @@ module gys_pcs (
   localparam int unsigned EB_DEPTH = 16;
   localparam int unsigned PRBS_CNT_W = 7;  // wrong bits per word, 0..66
   localparam int unsigned PRBS_PEND_W = 16;  // PRBS error bits waiting to cross
+  localparam int unsigned PRBS_TOT_W = 16;  // PRBS wrong-bit count, saturating
   localparam int unsigned CTL_SYNC_W = 2 + $bits(gys_pkg::prbs_mode_e);  // select, invert, mode
   localparam int unsigned STATUS_SYNC_W = 2;  // PRBS lock, block lock
   // Receive reset sequence, lane cycles: the receive domain is held in reset for HOLD_CYC
@@ -399,9 +407,111 @@ module gys_pcs (
   );
 
   // ---------------------------------------------------------------------------------------
+  // PRBS wrong-bit count. The event crossing above gives one pulse per lane cycle (the event
+  // counters); a word may carry 66 wrong bits, so the count itself is kept in the receive clock
+  // and crosses as a value, at most one round trip of u_prbs_snap old. Its clear crosses the
+  // other way and acts in the receive clock, so no wrong bit found before the clear reached
+  // it is counted after it. Each clear flips a toggle in the receive clock that crosses with
+  // the count: the lane side is busy until the count it shows carries the toggle of its last
+  // clear. Both sides restart from zero with the receive reset sequence.
+  // ---------------------------------------------------------------------------------------
+  typedef logic [PRBS_TOT_W-1:0] prbs_tot_t;
+
+  localparam prbs_tot_t PRBS_TOT_MAX = '1;
+
+  logic      clr_pend_r;  // lane clock: a clear waits for its crossing
+  logic      clr_pend_nxt;
+  logic      clr_tog_r;  // lane clock: toggled at each clear handed over
+  logic      clr_ready;
+  logic      clr_xfer;
+  logic      rx_clr;  // receive clock: the clear strobe
+  logic      unused_clr_data;
+  prbs_tot_t rx_tot_r;  // receive clock: wrong bits since the clear or reset
+  prbs_tot_t rx_tot_nxt;
+  logic      rx_tog_r;  // receive clock: toggled at each clear applied
+  logic      snap_ready;
+  logic      snap_valid;
+  prbs_tot_t snap_tot;
+  logic      snap_tog;
+  logic      unused_snap;
+
+  assign clr_xfer = clr_pend_r && clr_ready;
+
+  always_comb begin : c_clr_pend
+    clr_pend_nxt = i_prbs_cnt_clr || (clr_pend_r && !clr_xfer);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!lane_side_rst_n) begin
+      clr_pend_r <= 1'b0;
+      clr_tog_r  <= 1'b0;
+    end else begin
+      clr_pend_r <= clr_pend_nxt;
+      clr_tog_r  <= clr_tog_r ^ clr_xfer;
+    end
+  end
+
+  gys_bus_sync #(
+      .WIDTH (1),
+      .STAGES(SYNC_STAGES)
+  ) u_prbs_clr (
+      .i_src_clk  (i_clk),
+      .i_src_rst_n(lane_side_rst_n),
+      .i_src_valid(clr_pend_r),
+      .o_src_ready(clr_ready),
+      .i_src_data (1'b0),
+      .i_dst_clk  (rx_clk),
+      .i_dst_rst_n(rx_rst_n),
+      .o_dst_valid(rx_clr),
+      .o_dst_data (unused_clr_data)
+  );
+
+  // The word checked in the clear cycle counts after the clear.
+  always_comb begin : c_rx_tot
+    logic [PRBS_TOT_W:0] sum;
+    sum = {1'b0, (rx_clr ? prbs_tot_t'(0) : rx_tot_r)} + (PRBS_TOT_W + 1)'(rx_prbs_err_cnt);
+    rx_tot_nxt = (sum > (PRBS_TOT_W + 1)'(PRBS_TOT_MAX)) ? PRBS_TOT_MAX : sum[PRBS_TOT_W-1:0];
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (!rx_rst_n) begin
+      rx_tot_r <= '0;
+      rx_tog_r <= 1'b0;
+    end else begin
+      rx_tot_r <= rx_tot_nxt;
+      rx_tog_r <= rx_tog_r ^ rx_clr;
+    end
+  end
+
+  gys_bus_sync #(
+      .WIDTH (PRBS_TOT_W + 1),
+      .STAGES(SYNC_STAGES)
+  ) u_prbs_snap (
+      .i_src_clk  (rx_clk),
+      .i_src_rst_n(rx_rst_n),
+      .i_src_valid(1'b1),
+      .o_src_ready(snap_ready),
+      .i_src_data ({rx_tog_r, rx_tot_r}),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(lane_side_rst_n),
+      .o_dst_valid(snap_valid),
+      .o_dst_data ({snap_tog, snap_tot})
+  );
+
+  assign o_prbs_cnt      = snap_tot;
+  assign o_prbs_cnt_busy = clr_pend_r || (snap_tog != clr_tog_r);
+  assign unused_snap     = ^{snap_ready, snap_valid, unused_clr_data};
+
+  // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // A clear is busy from the next cycle on (the register unit waits for it to fall).
+  a_prbs_clr_busy :
+  assert property (@(posedge i_clk) disable iff (!lane_side_rst_n)
+      i_prbs_cnt_clr |=> o_prbs_cnt_busy)
+  else $error("gys_pcs: PRBS count clear not busy");
+
   a_lb_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lb_state_r inside {LB_HOLD, LB_SWITCH, LB_RUN})

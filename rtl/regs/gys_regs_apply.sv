@@ -4,14 +4,13 @@
 // Function:   an accepted GO loads the shadows, built into the two sets, into a gys_bus_sync
 //             per domain in the same APB cycle; each domain loads its whole set into its
 //             applied register in one cycle. BUSY is high while either crossing has not
-//             returned its acknowledge (the destination has the set when it does); a GO while
-//             BUSY is ignored and sets IGNORED. Per-field effect: the *apply* fields go to the
-//             units from the applied register; the *link reset* fields (credit reserves and
-//             caps in the core domain, lane enable, AM interval, the FEC offer and the receive
-//             mode in the lane domain) are copied from it only while that domain's link reset is
-//             asserted. The core domain's receive mode is the lane domain's latched one, crossed
-//             by a gys_sync and taken during the core link reset and the MODE_HOLD cycles after
-//             it, so both domains run the same mode. The time-slot table is double-buffered: the
+//             returned its acknowledge; a GO while BUSY is ignored and sets IGNORED. The *apply*
+//             fields go to the units from the applied register; the *link reset* fields (credit
+//             reserves and caps in the core domain; lane enable, loopback, AM interval, the FEC
+//             offer and the receive mode in the lane domain) are copied from it only while that
+//             domain's link reset is asserted. The core domain's receive mode is the lane
+//             domain's latched one, crossed by a gys_sync and taken during the core link reset
+//             and the MODE_HOLD cycles after it. The time-slot table is double-buffered: the
 //             active table takes the applied one at the table wrap (i_ts_wrap, given through in
 //             the wrap cycle itself) or at once when the old or the new set has it disabled.
 // Latency:    a domain switches STAGES+2 of its cycles after GO, plus sampling uncertainty;
@@ -87,6 +86,7 @@ module gys_regs_apply #(
   typedef struct packed {
     logic [15:0]                 am_interval;
     logic [gys_pkg::MAX_PHY-1:0] lane_enable;
+    logic [gys_pkg::MAX_PHY-1:0] loopback;
     logic                        fec_req;
     gys_pkg::rx_mode_e           rx_mode;
   } lane_lr_t;
@@ -246,11 +246,13 @@ module gys_regs_apply #(
     if (!i_rst_lane_n) begin
       lane_lr_r.am_interval <= LANE_RST.lane.am_interval;
       lane_lr_r.lane_enable <= LANE_RST.lane.lane_enable;
+      lane_lr_r.loopback    <= LANE_RST.lane.loopback;
       lane_lr_r.fec_req     <= LANE_RST.lane.fec_req;
       lane_lr_r.rx_mode     <= LANE_RST.rx_mode;
     end else if (!i_link_rst_lane_n) begin
       lane_lr_r.am_interval <= lane_set_r.lane.am_interval;
       lane_lr_r.lane_enable <= lane_set_r.lane.lane_enable;
+      lane_lr_r.loopback    <= lane_set_r.lane.loopback;
       lane_lr_r.fec_req     <= lane_set_r.lane.fec_req;
       lane_lr_r.rx_mode     <= lane_set_r.rx_mode;
     end
@@ -261,6 +263,10 @@ module gys_regs_apply #(
     o_lane_cfg             = lane_set_r.lane;
     o_lane_cfg.am_interval = lane_lr_r.am_interval;
     o_lane_cfg.lane_enable = lane_lr_r.lane_enable;
+    // Near-end loopback changes only inside a link reset of this end, so that what this end
+    // sends after entering or leaving it belongs to a new link (CK_INIT with SEEN 0), never to
+    // the link of before the switch (its ACK and credit counts).
+    o_lane_cfg.loopback    = lane_lr_r.loopback;
     o_lane_cfg.fec_req     = lane_lr_r.fec_req;
   end
 

@@ -1,21 +1,24 @@
-// gys_regs_lsnap: lane-domain status of gys_regs: the PRBS error counters and the continuous
+// gys_regs_lsnap: lane-domain status of gys_regs: the PRBS error counts and the continuous
 // snapshot of the lane status into the core domain.
 //
-// Function:   counts PRBS errors per physical lane (16 bits, saturating) from the lane events;
-//             a clear set from the core domain (a write to PRBS_ERR_CNT) crosses through a
-//             gys_bus_sync and clears those counters (an error in the clear cycle counts one);
-//             o_prbs_clr_busy is high until the lane domain has acknowledged it. The lane
-//             status and the counters cross together through a gys_bus_sync offered every
-//             cycle, with a flag on the first snapshot taken after a clear set was applied.
-//             Read after write: a lane written and not yet seen cleared in a snapshot reads
-//             zero, so no read after the write returns the count from before it. One clear set
-//             is in flight at a time; sets written meanwhile merge and wait. Every counter
-//             reads zero until the first snapshot arrives.
+// Function:   the PRBS error count of each physical lane is kept by its gys_pcs (wrong bits
+//             counted in the receive clock, 16 bits, saturating) and read here as a value. A
+//             clear set from the core domain (a write to PRBS_ERR_CNT) crosses through a
+//             gys_bus_sync and pulses the clear of those lanes' gys_pcs; the set is done once
+//             each of them shows a count taken after its clear reached the receive clock. The
+//             lane status and the counts cross together through a gys_bus_sync offered every
+//             cycle, with a flag on the first snapshot taken after a set was done; o_prbs_clr_busy
+//             is high from the write until that snapshot has arrived, and the lanes of the set
+//             read zero meanwhile, so no read after the write returns a count from before it.
+//             One clear set is in flight at a time; sets written meanwhile merge and wait. Every
+//             counter reads zero until the first snapshot arrives.
 // Latency:    snapshot age at most one round trip (about 2 * (STAGES+1) cycles of each clock);
-//             busy for about one round trip after a write; the lane reads zero until the
-//             snapshot taken after its clear arrives (about two round trips).
+//             a clear: the set's crossing, the clear's round trip through gys_pcs (its unit
+//             page) and up to two snapshot round trips.
 // Handshakes: i_prbs_clr is a single-cycle core pulse per lane, at least two cycles before the
-//             next read of the counters (gys_regs_stat serves one request at a time).
+//             next read of the counters (gys_regs_stat serves one request at a time);
+//             o_prbs_clr_lane is a single-cycle lane pulse per lane; i_prbs_busy rises the
+//             cycle after it.
 module gys_regs_lsnap #(
     parameter int unsigned NUM_PHY = 9
 ) (
@@ -23,7 +26,9 @@ module gys_regs_lsnap #(
     input  logic                                                       i_clk_lane,
     input  logic                                                       i_rst_lane_n,
     input  gys_reg_pkg::lane_status_t                                  i_lane_status,
-    input  logic                      [             NUM_PHY-1:0]       i_prbs_err,
+    input  logic                      [             NUM_PHY-1:0][15:0] i_prbs_cnt,
+    input  logic                      [             NUM_PHY-1:0]       i_prbs_busy,
+    output logic                      [             NUM_PHY-1:0]       o_prbs_clr_lane,
     // Core domain: clock, reset, snapshot and clear
     input  logic                                                       i_clk_core,
     input  logic                                                       i_rst_core_n,
@@ -42,8 +47,11 @@ module gys_regs_lsnap #(
   typedef logic [MAX_PHY-1:0][15:0] cnt_vec_t;
   localparam int unsigned SNAP_W = $bits(lane_status_t) + $bits(cnt_vec_t) + 1;
 
-  cnt_vec_t                   cnt_r;
+  cnt_vec_t                   cnt_r;  // lane domain: the counts of gys_pcs, registered
   cnt_vec_t                   cnt_nxt;
+  logic         [NUM_PHY-1:0] wait_r;  // lane domain: lanes cleared, count not yet shown
+  logic         [NUM_PHY-1:0] wait_nxt;
+  logic                       set_done;  // lane domain: every lane of the set shows its clear
   logic         [NUM_PHY-1:0] clr_pend_r;  // core domain: lanes written, not yet handed over
   logic         [NUM_PHY-1:0] clr_pend_nxt;
   logic         [NUM_PHY-1:0] clr_fly_r;  // core domain: handed over, not yet seen cleared
@@ -54,7 +62,7 @@ module gys_regs_lsnap #(
   logic                       clr_valid;
   logic         [NUM_PHY-1:0] clr_data;
   logic         [NUM_PHY-1:0] clr;
-  logic                       done_r;  // lane domain: a set applied, no snapshot taken since
+  logic                       done_r;  // lane domain: a set done, no snapshot taken since
   logic                       done_nxt;
   logic                       snap_ready;
   logic                       snap_valid;
@@ -66,10 +74,11 @@ module gys_regs_lsnap #(
 
   // ---------------------------------------------------------------------------------------
   // Clear sets, core to lane. Hazard: the snapshot crossing runs on its own, so a snapshot
-  // arriving after the clear's acknowledge may still have been taken before the clear. Only
-  // a snapshot flagged done, taken after the set was applied, shows it; until then the lanes
-  // of the set read zero. A set is handed over only when the previous one has been seen done,
-  // so the one flag always belongs to the set in flight.
+  // arriving after the clear's acknowledge may still have been taken before the clear, and
+  // the clear itself acts later still, in the receive clock of each lane. Only a snapshot
+  // flagged done, taken after every lane of the set showed its cleared count, shows it; until
+  // then the lanes of the set read zero and the write waits. A set is handed over only when
+  // the previous one has been seen done, so the one flag always belongs to the set in flight.
   // ---------------------------------------------------------------------------------------
   assign clr_offer = (clr_pend_r != '0) && (clr_fly_r == '0);
   assign clr_xfer  = clr_offer && clr_ready;
@@ -110,38 +119,41 @@ module gys_regs_lsnap #(
 
   assign clr = clr_valid ? clr_data : '0;
 
-  // A clear written is pending or crossing until the lane domain's acknowledge returns: by
-  // then the counters are cleared (the acknowledge leaves with the cleared value's load).
-  assign o_prbs_clr_busy = (clr_pend_r != '0) || !clr_ready;
+  assign o_prbs_clr_lane = clr;
+
+  // A clear written waits until the snapshot that shows it has arrived: the write is done
+  // when the counts are cleared where they are counted, and a read after it sees that.
+  assign o_prbs_clr_busy = (clr_pend_r != '0) || (clr_fly_r != '0);
 
   // ---------------------------------------------------------------------------------------
-  // PRBS error counters (lane domain)
+  // PRBS error counts (lane domain): the counts of gys_pcs, and the set's progress
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_cnt
     cnt_nxt = '0;
-    for (int p = 0; p < NUM_PHY; p++) begin
-      if (clr[p]) begin
-        cnt_nxt[p] = 16'(i_prbs_err[p]);
-      end else if (i_prbs_err[p] && (cnt_r[p] != '1)) begin
-        cnt_nxt[p] = cnt_r[p] + 16'd1;
-      end else begin
-        cnt_nxt[p] = cnt_r[p];
-      end
-    end
+    for (int p = 0; p < NUM_PHY; p++) cnt_nxt[p] = i_prbs_cnt[p];
   end
 
-  // The flag rises with the cleared counters (same edge) and leaves in the next snapshot
-  // taken; a snapshot taken in the clear cycle itself still holds the old counts and no flag.
+  // A lane of the set waits from its clear pulse until its gys_pcs is no longer busy (busy
+  // from the cycle after the pulse): its count is then one taken after the clear.
+  always_comb begin : c_wait
+    wait_nxt = clr | (wait_r & i_prbs_busy);
+    set_done = (wait_r != '0) && ((wait_r & i_prbs_busy) == '0);
+  end
+
+  // The flag rises with the first registered counts that show every clear of the set (same
+  // edge) and leaves in the next snapshot taken.
   always_comb begin : c_done
-    done_nxt = clr_valid || (done_r && !snap_ready);
+    done_nxt = set_done || (done_r && !snap_ready);
   end
 
   always_ff @(posedge i_clk_lane) begin
     if (!i_rst_lane_n) begin
       cnt_r  <= '0;
+      wait_r <= '0;
       done_r <= 1'b0;
     end else begin
       cnt_r  <= cnt_nxt;
+      wait_r <= wait_nxt;
       done_r <= done_nxt;
     end
   end
@@ -191,6 +203,11 @@ module gys_regs_lsnap #(
     a_absent_zero :
     assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n) cnt_r[p] == '0);
   end
+
+  // A clear set is delivered as a single-cycle pulse, never while a set is still waiting.
+  a_clr_alone :
+  assert property (@(posedge i_clk_lane) disable iff (!i_rst_lane_n) (clr != '0) |-> (wait_r == '0))
+  else $error("gys_regs_lsnap: clear set while the previous one waits");
 
   // A clear set is delivered as a single-cycle pulse.
   a_clr_pulse :

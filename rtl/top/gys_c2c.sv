@@ -264,6 +264,9 @@ module gys_c2c #(
   logic [gys_pkg::LANE_ID_W-1:0] far_fail_lane;
   gys_pkg::lsg_t far_fail_lsg;
   gys_evt_pkg::evt_lane_t evt_lane_phy;
+  logic [NUM_PHY-1:0] prbs_cnt_clr;
+  logic [NUM_PHY-1:0] prbs_cnt_busy;
+  logic [NUM_PHY-1:0][15:0] prbs_cnt;
 
   // ---------------------------------------------------------------------------------------
   // Core domain: fabric side (transaction layer) and the credit crossings
@@ -514,6 +517,9 @@ module gys_c2c #(
       .o_fec_mode            (fec_mode),
       .o_fec_offer           (fec_offer),
       .o_fec_far_offer       (fec_far_offer),
+      .i_prbs_cnt_clr        (prbs_cnt_clr),
+      .o_prbs_cnt_busy       (prbs_cnt_busy),
+      .o_prbs_cnt            (prbs_cnt),
       .o_evt_lane            (evt_lane_phy)
   );
 
@@ -637,8 +643,32 @@ module gys_c2c #(
       .i_fec_mode            (fec_mode),
       .i_fec_offer           (fec_offer),
       .i_fec_far_offer       (fec_far_offer),
+      .o_prbs_cnt_clr        (prbs_cnt_clr),
+      .i_prbs_cnt_busy       (prbs_cnt_busy),
+      .i_prbs_cnt            (prbs_cnt),
       .i_evt_lane_phy        (evt_lane_phy)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Input-protocol checks of the fabric ingress ports (assertions only)
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_port_chk
+    gys_c2c_port_chk #(
+        .DATA_W(ROW_W)
+    ) u_port_chk (
+        .i_clk      (i_clk_core),
+        .i_rst_n    (i_rst_n),
+        .i_rst_dom_n(rst_core_n),
+        .i_tvalid   (i_s_axis_tvalid[v]),
+        .i_tready   (o_s_axis_tready[v]),
+        .i_tdata    (i_s_axis_tdata[v]),
+        .i_tkeep    (i_s_axis_tkeep[v]),
+        .i_tlast    (i_s_axis_tlast[v]),
+        .i_tuser    (i_s_axis_tuser[v])
+    );
+  end
+`endif
 
   // The FIFO levels have no user (the FIFOs' own assertions and the checks below cover them).
   logic unused_levels;
@@ -649,6 +679,19 @@ module gys_c2c #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // APB4 at the pins: an access phase follows a setup phase, and the transfer holds until
+  // PREADY. Checked while both the reset input and the APB domain's synchronized reset are
+  // released: the master may end a transfer in the cycle i_rst_n asserts, some cycles before
+  // the APB domain's reset arrives.
+  a_apb_hold :
+  assert property (@(posedge i_clk_apb) disable iff (!i_rst_n || !rst_apb_n)
+      (i_apb_psel && !o_apb_pready) |=> i_apb_psel && i_apb_penable && $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ))
+  else $error("gys_c2c: APB transfer changed before PREADY");
+
   // The core-to-lane FIFO carries whole flit bodies: a last row every ROWS_PER_FLIT rows.
   int unsigned c2l_row_cnt_r;
   always_ff @(posedge i_clk_core) begin

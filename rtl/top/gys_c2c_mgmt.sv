@@ -146,6 +146,10 @@ module gys_c2c_mgmt #(
     input logic i_fec_mode,
     input logic i_fec_offer,
     input logic i_fec_far_offer,
+    // PRBS wrong-bit counts of the lanes and their clear (lane domain, gys_c2c_phy)
+    output logic [NUM_LANES:0] o_prbs_cnt_clr,
+    input logic [NUM_LANES:0] i_prbs_cnt_busy,
+    input logic [NUM_LANES:0][15:0] i_prbs_cnt,
     input gys_evt_pkg::evt_lane_t i_evt_lane_phy
 );
 
@@ -334,6 +338,9 @@ module gys_c2c_mgmt #(
       .o_force_fail     (o_force_fail),
       .o_link_disable   (o_link_disable),
       .i_evt_lane       (evt_lane),
+      .o_prbs_cnt_clr   (o_prbs_cnt_clr),
+      .i_prbs_cnt_busy  (i_prbs_cnt_busy),
+      .i_prbs_cnt       (i_prbs_cnt),
       .i_evt_core       (evt_core),
       .i_dbg_irq        (dbg_irq),
       .i_sb_irq         (sb_irq),

@@ -84,6 +84,10 @@ module gys_c2c_phy #(
     output logic o_fec_mode,
     output logic o_fec_offer,
     output logic o_fec_far_offer,
+    // PRBS wrong-bit counts per physical lane and their clear (lane domain; gys_pcs)
+    input logic [NUM_LANES:0] i_prbs_cnt_clr,
+    output logic [NUM_LANES:0] o_prbs_cnt_busy,
+    output logic [NUM_LANES:0][15:0] o_prbs_cnt,
     // Lane events of the physical side; the link layer's fields stay zero
     output gys_evt_pkg::evt_lane_t o_evt_lane
 );
@@ -286,7 +290,10 @@ module gys_c2c_phy #(
         .o_evt_skip_del    (evt_pcs[p][4]),
         .o_evt_eb_err      (evt_pcs[p][5]),
         .o_evt_prbs_err    (evt_pcs[p][6]),
-        .o_evt_inj_bit_flip(evt_inj_bit_flip[p])
+        .o_evt_inj_bit_flip(evt_inj_bit_flip[p]),
+        .i_prbs_cnt_clr    (i_prbs_cnt_clr[p]),
+        .o_prbs_cnt_busy   (o_prbs_cnt_busy[p]),
+        .o_prbs_cnt        (o_prbs_cnt[p])
     );
 
     assign evt_pcs[p][2] = evt_lock_lost[p];

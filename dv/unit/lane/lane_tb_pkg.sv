@@ -158,6 +158,8 @@ package lane_tb_pkg;
     bit [MAXP-1:0]       evt_skip_del;
     bit [MAXP-1:0]       evt_eb_err;
     bit [MAXP-1:0]       evt_prbs_err;
+    bit [MAXP-1:0]       prbs_cnt_busy;
+    bit [MAXP-1:0][15:0] prbs_cnt;
     // gys_train
     bit [MAXP-1:0][2:0]  tx_mode;
     bit [1:0]            tx_width;
@@ -201,6 +203,7 @@ package lane_tb_pkg;
     bit [6:0]      inj_bit_idx;
     bit [MAXP-1:0] phy_tx_ready;
     bit [MAXP-1:0] prbs_err_inject;
+    bit [MAXP-1:0] prbs_cnt_clr;
     bit [MAXP-1:0] sig_det;
     bit            progress;
     bit            row_valid;
@@ -283,6 +286,7 @@ package lane_tb_pkg;
   `include "lane_test_skip.svh"
   `include "lane_test_race.svh"
   `include "lane_test_prbs.svh"
+  `include "lane_test_prbs_cnt.svh"
   `include "lane_test_loopback.svh"
   `include "lane_test_txready.svh"
   `include "lane_test_latency.svh"

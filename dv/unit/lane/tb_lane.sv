@@ -157,6 +157,9 @@ module tb_lane #(
     logic                    [         NUM_PHY-1:0]       evt_skip_del;
     logic                    [         NUM_PHY-1:0]       evt_eb_err;
     logic                    [         NUM_PHY-1:0]       evt_prbs_err;
+    logic                    [         NUM_PHY-1:0]       prbs_cnt_clr;
+    logic                    [         NUM_PHY-1:0]       prbs_cnt_busy;
+    logic                    [         NUM_PHY-1:0][15:0] prbs_cnt;
 
     gys_train #(
         .NUM_LANES(NUM_LANES),
@@ -302,7 +305,10 @@ module tb_lane #(
           .o_evt_skip_ins    (evt_skip_ins[p]),
           .o_evt_skip_del    (evt_skip_del[p]),
           .o_evt_eb_err      (evt_eb_err[p]),
-          .o_evt_prbs_err    (evt_prbs_err[p])
+          .o_evt_prbs_err    (evt_prbs_err[p]),
+          .i_prbs_cnt_clr    (prbs_cnt_clr[p]),
+          .o_prbs_cnt_busy   (prbs_cnt_busy[p]),
+          .o_prbs_cnt        (prbs_cnt[p])
       );
 
       // Lane model output into this end's receiver, in this lane's receive clock.
@@ -385,6 +391,8 @@ module tb_lane #(
           s.evt_skip_del[p] = evt_skip_del[p];
           s.evt_eb_err[p] = evt_eb_err[p];
           s.evt_prbs_err[p] = evt_prbs_err[p];
+          s.prbs_cnt_busy[p] = prbs_cnt_busy[p];
+          s.prbs_cnt[p] = prbs_cnt[p];
           s.tx_mode[p] = tx_mode[p];
           s.ts_log_lane[p] = ts_log_lane[p];
           s.rx_invert[p] = rx_invert[p];
@@ -401,6 +409,7 @@ module tb_lane #(
         env.inp[e].clear_failed = 1'b0;
         env.inp[e].far_fail_valid = 1'b0;
         env.inp[e].inj_bit_flip = '0;
+        env.inp[e].prbs_cnt_clr = '0;
         rst_n <= in.rst_n;
         cfg <= in.cfg;
         sw_retrain <= in.sw_retrain;
@@ -413,6 +422,7 @@ module tb_lane #(
         inj_bit_idx <= in.inj_bit_idx;
         phy_tx_ready <= in.phy_tx_ready[NUM_PHY-1:0];
         prbs_err_inject <= in.prbs_err_inject[NUM_PHY-1:0];
+        prbs_cnt_clr <= in.prbs_cnt_clr[NUM_PHY-1:0];
         sig_det <= in.sig_det[NUM_PHY-1:0];
         progress <= in.progress;
         row_valid <= in.row_valid;
@@ -431,6 +441,7 @@ module tb_lane #(
         inj_bit_idx <= '0;
         phy_tx_ready <= '1;
         prbs_err_inject <= '0;
+        prbs_cnt_clr <= '0;
         sig_det <= '1;
         progress <= 1'b0;
         row_valid <= 1'b0;
@@ -507,6 +518,7 @@ module tb_lane #(
       "skip_ppm": t = lane_test_skip::new(env, clk_if, name);
       "skip_am_race": t = lane_test_race::new(env, clk_if, name);
       "prbs": t = lane_test_prbs::new(env, clk_if, name);
+      "prbs_cnt": t = lane_test_prbs_cnt::new(env, clk_if, name);
       "loopback": t = lane_test_loopback::new(env, clk_if, name);
       "tx_ready": t = lane_test_txready::new(env, clk_if, name);
       "lane_dead": t = lane_test_fail::new(env, clk_if, name, lane_test_fail::F_DEAD);

@@ -1,9 +1,9 @@
 // regs_test_apply: the shadows and APPLY. Shadows do not reach the units before GO; GO moves
 // the whole set, each domain switching in one cycle; BUSY, IGNORED and the apply count; the
-// link-reset fields (credit reserves and caps, AM interval, lane enable, FEC offer, receive
-// mode) wait for the link reset of their domain, the core domain's receive mode being the one
-// the lane domain latched (LINK_STATUS.CUT_THROUGH reads it); with an APPLY landing at every
-// point of a link reset's end, both domains still run one mode; the time-slot table switches
+// link-reset fields (credit reserves and caps, AM interval, lane enable, loopback, FEC offer,
+// receive mode) wait for the link reset of their domain, the core domain's receive mode being
+// the one the lane domain latched (LINK_STATUS.CUT_THROUGH reads it); with an APPLY landing at
+// every point of a link reset's end, both domains still run one mode; the time-slot table switches
 // at once while the table is disabled and otherwise at the table wrap. Expected unit values are
 // built from the register words with the field positions of doc/registers.rst and the rules of
 // the register unit's page (APPLY and the effect of each tuning value).
@@ -93,7 +93,6 @@ class regs_test_apply extends regs_test_base;
     regs_log::check(vif.lane_cfg.bip_thresh == w('h128) [7:0], {what, ": bip_thresh"});
     for (int p = 0; p < num_phy; p++) begin
       regs_log::check(vif.lane_cfg.tx_invert[p] == w('h130) [p], {what, ": tx_invert"});
-      regs_log::check(vif.lane_cfg.loopback[p] == w('h134) [p], {what, ": loopback"});
       regs_log::check(vif.lane_cfg.prbs_lanes[p] == w('h138) [16+p], {what, ": prbs_lanes"});
     end
     mode = w('h138) [1:0];
@@ -103,16 +102,17 @@ class regs_test_apply extends regs_test_base;
     regs_log::check(vif.lane_cfg.fec_unc_thresh == w('h1C0) [31:16], {what, ": fec_unc_thresh"});
   endfunction
 
-  // am, en, fec, rx: the AM_INTERVAL, LANE_ENABLE, FEC_CTRL and RX_CTRL words the lane link
-  // reset latched.
+  // am, en, fec, rx, lb: the AM_INTERVAL, LANE_ENABLE, FEC_CTRL, RX_CTRL and LOOPBACK words the
+  // lane link reset latched.
   function void check_lane_lr(string what, bit [31:0] am, bit [31:0] en, bit [31:0] fec,
-                              bit [31:0] rx);
+                              bit [31:0] rx, bit [31:0] lb);
     regs_log::check(vif.lane_cfg.fec_req == fec[0], {what, ": fec_req"});
     regs_log::check(vif.rx_mode == gys_pkg::rx_mode_e'(rx[0]), $sformatf(
                     "%s: rx_mode %0d, expected %0d", what, vif.rx_mode, rx[0]));
     regs_log::check(vif.lane_cfg.am_interval == am[15:0], {what, ": am_interval"});
     for (int p = 0; p < num_phy; p++) begin
       regs_log::check(vif.lane_cfg.lane_enable[p] == en[p], {what, ": lane_enable"});
+      regs_log::check(vif.lane_cfg.loopback[p] == lb[p], {what, ": loopback"});
     end
   endfunction
 
@@ -221,7 +221,7 @@ class regs_test_apply extends regs_test_base;
     env.core_cycles(3);
     #1 vif.link_rst_core_n = 1'b1;
     env.core_cycles(4);
-    check_lane_lr({what, ", next link reset"}, w('h114), w('h12C), w('h1C0), w('h1C4));
+    check_lane_lr({what, ", next link reset"}, w('h114), w('h12C), w('h1C0), w('h1C4), w('h134));
     check_core_mode({what, ", next link reset"}, exp);
   endtask
 
@@ -312,13 +312,14 @@ class regs_test_apply extends regs_test_base;
   virtual task run();
     bit [31:0] d;
     bit [31:0] res0[8], cap0[8], res1[8], cap1[8], tab0[64], tab1[64], tab2[64];
-    bit [31:0] am0, en0, fec0, rx0;
+    bit [31:0] am0, en0, fec0, rx0, lb0;
     for (int v = 0; v < 8; v++) begin
       res0[v] = w('h180 + 4 * v);
       cap0[v] = w('h1A0 + 4 * v);
     end
     for (int t = 0; t < 64; t++) tab0[t] = w('h200 + 4 * t);
     am0  = w('h114);
+    lb0  = w('h134);
     en0  = w('h12C);
     fec0 = w('h1C0);
     rx0  = w('h1C4);
@@ -334,7 +335,7 @@ class regs_test_apply extends regs_test_base;
     check_core_lr("reset", res0, cap0);
     check_table("reset", tab0);
     check_lane("reset");
-    check_lane_lr("reset", am0, en0, fec0, rx0);
+    check_lane_lr("reset", am0, en0, fec0, rx0, lb0);
     check_core_mode("reset", 1'b0);
 
     // New shadows, table disabled: nothing moves before GO.
@@ -366,7 +367,7 @@ class regs_test_apply extends regs_test_base;
     check_table("table disabled, at once", tab1);
     // Link-reset fields wait for the link reset of their domain.
     check_core_lr("before the core link reset", res0, cap0);
-    check_lane_lr("before the lane link reset", am0, en0, fec0, rx0);
+    check_lane_lr("before the lane link reset", am0, en0, fec0, rx0, lb0);
     check_core_mode("before the link resets", rx0[0]);
     for (int v = 0; v < 8; v++) begin
       res1[v] = w('h180 + 4 * v);
@@ -375,12 +376,12 @@ class regs_test_apply extends regs_test_base;
     env.link_reset_core(5);
     env.core_cycles(2);
     check_core_lr("after the core link reset", res1, cap1);
-    check_lane_lr("lane fields after the core link reset", am0, en0, fec0, rx0);
+    check_lane_lr("lane fields after the core link reset", am0, en0, fec0, rx0, lb0);
     // The core domain takes the lane domain's latched mode, still the old one.
     check_core_mode("after the core link reset alone", rx0[0]);
     env.link_reset_lane(5);
     env.lane_cycles(2);
-    check_lane_lr("after the lane link reset", w('h114), w('h12C), w('h1C0), w('h1C4));
+    check_lane_lr("after the lane link reset", w('h114), w('h12C), w('h1C0), w('h1C4), w('h134));
     check_core_mode("after the lane link reset, before the core's", rx0[0]);
     env.link_reset_core(5);
     env.core_cycles(2);

@@ -89,6 +89,22 @@ class regs_test_map extends regs_test_base;
     env.rd_expect(gys_reg_pkg::R_SCRATCH, m.v('h00C), "SCRATCH after a PSTRB 0 write");
     env.wr(gys_reg_pkg::R_LINK_STATUS, '1, err, 4'h0);
     regs_log::check(!err, "write with PSTRB 0 to RO LINK_STATUS answered PSLVERR");
+    // Every word of the map, every access type and block: all data bits set, PSTRB 0, no
+    // PSLVERR and the same value read before and after (LAST_ACCESS records each access).
+    foreach (m.regs[k]) begin
+      regs_reg r;
+      bit [31:0] v0;
+      bit [31:0] v1;
+      r = m.regs[k];
+      if (r.name == "LAST_ACCESS") continue;
+      env.rd(16'(r.addr), v0, err);
+      regs_log::check(!err, {"read of ", r.name, " answered PSLVERR"});
+      env.wr(16'(r.addr), '1, err, 4'h0);
+      regs_log::check(!err, {"write with PSTRB 0 to ", r.name, " answered PSLVERR"});
+      env.rd(16'(r.addr), v1, err);
+      regs_log::check(v1 == v0, $sformatf(
+                      "%s changed by a PSTRB 0 write: 0x%08h to 0x%08h", r.name, v0, v1));
+    end
   endtask
 
   task check_unmapped();

@@ -22,6 +22,9 @@ module tb_regs #(
   logic [NUM_PHY-1:0] inj_bit_flip;
   logic [NUM_PHY-1:0] inj_prbs_err;
   logic [NUM_VCS-1:0] inj_poison;
+  logic [NUM_PHY-1:0] prbs_cnt_clr;
+  logic [NUM_PHY-1:0] prbs_cnt_busy;
+  logic [NUM_PHY-1:0][15:0] prbs_cnt;
 
   assign vif.frame_err_clr = gys_cfg_pkg::MAX_VCS'(frame_err_clr);
   assign vif.force_fail = gys_reg_pkg::MAX_PHY'(force_fail);
@@ -96,6 +99,9 @@ module tb_regs #(
       .o_force_fail     (force_fail),
       .o_link_disable   (vif.link_disable),
       .i_evt_lane       (vif.evt_lane),
+      .o_prbs_cnt_clr   (prbs_cnt_clr),
+      .i_prbs_cnt_busy  (prbs_cnt_busy),
+      .i_prbs_cnt       (prbs_cnt),
       .i_evt_core       (vif.evt_core),
       .i_dbg_irq        (vif.dbg_irq),
       .i_sb_irq         (vif.sb_irq),
@@ -118,6 +124,49 @@ module tb_regs #(
       .o_irq_dbg        (vif.irq_dbg),
       .o_irq_raw        (vif.irq_raw)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Stand-in for the PRBS error counts of gys_pcs (its unit page, PRBS error count): the tests
+  // give one wrong bit per lane cycle per lane on vif.evt_lane.prbs_err; the count (16 bits,
+  // saturating) is shown PCS_LAG lane cycles late, as the value crossing shows it. A clear
+  // acts PCS_CLR_LAG lane cycles after its pulse (the crossing into the receive clock; the bits
+  // counted in that cycle count after it), and busy is high from the pulse's next cycle until
+  // the count shown is one taken after the clear.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned PCS_LAG = 6;
+  localparam int unsigned PCS_CLR_LAG = 4;
+
+  logic [NUM_PHY-1:0][15:0] pcs_cnt;
+  logic [NUM_PHY-1:0][PCS_LAG-1:0][15:0] pcs_shown;
+  logic [NUM_PHY-1:0][PCS_CLR_LAG-1:0] pcs_clr_dly;
+  int unsigned pcs_wait[NUM_PHY];
+
+  always @(posedge vif.clk_lane) begin
+    for (int p = 0; p < NUM_PHY; p++) begin
+      if (!vif.rst_lane_n) begin
+        pcs_cnt[p] <= '0;
+        pcs_shown[p] <= '0;
+        pcs_clr_dly[p] <= '0;
+        pcs_wait[p] = 0;
+      end else begin
+        logic [15:0] c;
+        c = pcs_clr_dly[p][PCS_CLR_LAG-1] ? 16'd0 : pcs_cnt[p];
+        if (vif.evt_lane.prbs_err[p] && (c != 16'hFFFF)) c = c + 16'd1;
+        pcs_cnt[p] <= c;
+        pcs_shown[p] <= {pcs_shown[p][PCS_LAG-2:0], pcs_cnt[p]};
+        pcs_clr_dly[p] <= {pcs_clr_dly[p][PCS_CLR_LAG-2:0], prbs_cnt_clr[p]};
+        if (prbs_cnt_clr[p]) pcs_wait[p] = PCS_CLR_LAG + PCS_LAG + 1;
+        else if (pcs_wait[p] != 0) pcs_wait[p]--;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHY; p++) begin
+      prbs_cnt[p] = pcs_shown[p][PCS_LAG-1];
+      prbs_cnt_busy[p] = (pcs_wait[p] != 0);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Bench targets of the register bus (core clock)

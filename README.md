@@ -211,7 +211,8 @@ names; targets are those of the requirements.
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | one-cycle interrupt-cause pulses at one end, sideband bit errors both ways (2,000 per million bits, H = 4) | 36 of 36 carried to the far end by an acknowledged EVENT sent after the pulse, 5 to 14 resends at the pulsing end (seeds 25 to 30 at both configurations) | -- | `sb` event_pulse |
-| PRBS_ERR_CNT clearing write / STATUS read, APB wait states (APB 100 MHz) | 8 / 6 at most; the read right after the write returns the cleared count | -- | `regs` wr_rd |
+| PRBS_ERR_CNT clearing write / STATUS read, APB wait states (APB 100 MHz) | 12 / 6 at most (the write waits for the clear's round trip through the lane's receive clock; the bench's stand-in of gys_pcs is busy 11 lane cycles, gys_pcs itself 11 to 15 in `lane` prbs_cnt); the read right after the write returns the cleared count | -- | `regs` wr_rd |
+| PRBS errors on one lane, every twelfth 66-bit word inverted (1,320 wrong bits in 240 lane cycles), then a clear 40 lane cycles after the last | the count equals the wrong bits sent 24 lane cycles after the burst; 0 right after the clear and 2,000 lane cycles later; a clear inside a burst counts only bits sent after its pulse | one per wrong bit, no lag | `lane` prbs_cnt |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace capture, cycles in a row taken without a drop | 11, any number of events each (48 tested) | -- | `dbg` trace_burst |
@@ -433,11 +434,14 @@ Design weaknesses:
   a lane still near full differ by up to 8 blocks until SKIP deletion recentres them: at
   TESTCHIP (4-block deskew) the receiving end took 2,031 lane cycles to come up (`eb_overflow`,
   seed 1; about 600 at SOCKET) while the far end was up and sending.
-- Near-end loopback: a looped lane sends all zeros to the PHY, so the far end sees it lose lock
-  and fails its lanes; when no lane is left to train the far end takes the link reset at once and
-  relinks at full width when the looped end comes back (`reg_loopback`). The specification says
-  nothing about the far end during a loopback, nor about messages in flight when LOOPBACK
-  changes (the test drains the link before each switch).
+- Near-end loopback: LOOPBACK is a link-reset field, taken only at a link reset of this end
+  (software pulses LINK_DISABLE around the change), so what this end sends after entering or
+  leaving the loopback belongs to a new link (CK_INIT with SEEN 0): no ACK or credit count of
+  the looped link reaches the far end. A looped lane sends all zeros to the PHY, so the far end
+  sees it lose lock and fails its lanes; when no lane is left to train the far end takes the
+  link reset at once and relinks at full width when the looped end comes back (`reg_loopback`).
+  The specification says nothing about the far end during a loopback, nor about messages in
+  flight when LOOPBACK changes (the test drains the link before each switch).
 - Link reset in the receive buffer: an entry that a pipeline stall keeps in the router through a
   whole link reset is dropped in the first cycle after it, and an entry offered during a link
   reset is taken and dropped; neither is counted by any event. Without the drop its report could
@@ -454,9 +458,15 @@ Design weaknesses:
 - Software that fails every enabled lane (FORCE_FAIL) gets a link reset, which clears the
   software failures with the rest; to keep a lane out, it is disabled in LANE_ENABLE.
 - Register unit: the REMOTE window is a register-bus port of its own (`win_*`), apart from the SB
-  block's. A PRBS_ERR_CNT write waits until the lane domain has cleared the counter, so a lane
-  domain held in reset (or without its clock) while the core domain runs holds that write, and
+  block's. A PRBS_ERR_CNT write waits until the lane's gys_pcs has cleared its count in the
+  lane's receive clock and the cleared count is back in the core domain, so a lane domain held
+  in reset (or without its clock) while the core domain runs, or a lane whose receive clock has
+  stopped outside a receive reset (a PHY that stops its recovered clock), holds that write, and
   the core-domain executor behind it (remote accesses to STATUS, IRQ, DBG, SB), until it runs.
+  PRBS_ERR_CNT restarts at zero with the lane's receive reset (every LOOPBACK change). The
+  PRBS_ERR event of the debug counters and trace still crosses as one pulse per lane cycle, so
+  under a burst of more than one wrong bit per word it lags the wire (exact, never lost while
+  fewer than 65,535 bits wait); PRBS_ERR_CNT does not.
 - Debug unit: the trace captures any 11 (TESTCHIP 9) consecutive cycles of events without a
   drop, however many per cycle; longer bursts above one event per cycle drop whole cycles
   (counted in TRACE_DROPPED). Lane events are stamped at the core cycle they leave the
