@@ -7,10 +7,10 @@
 //             clear pulses, a write to PRBS_ERR_CNT[p] with any byte enabled clears that counter,
 //             IRQ RAW is W1C, EN is RW, SET is W1S. Unmapped words and writes to RO words answer
 //             with an error; a write with no byte enabled does nothing and is no error. The answer
-//             to a clearing PRBS_ERR_CNT write waits until the lane domain has cleared the counter
-//             (i_prbs_clr_busy low), so the write is done when it completes.
+//             to a clearing PRBS_ERR_CNT write waits until the count is cleared in gys_pcs and
+//             the cleared count is back (i_prbs_clr_busy low), so the write is done when it is.
 // Latency:    o_rsp_valid two cycles after i_req_valid; a clearing PRBS_ERR_CNT write until
-//             its clear has crossed and been acknowledged (about 8 more cycles).
+//             the clear's round trip through the lane's receive clock (about 30 more cycles).
 // Handshakes: register bus: i_req_valid strobe with no request outstanding; one o_rsp_valid
 //             strobe per request.
 module gys_regs_stat #(
