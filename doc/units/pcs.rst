@@ -47,8 +47,8 @@ block lock, PRBS lock           ``gys_sync`` into ``i_clk`` (``o_rx_locked``, ``
 elastic-buffer pointers         5-bit gray pointers, ``gys_sync`` in each direction
 receive events                  ``gys_pcs_evt_xing``: gray event counters, ``gys_sync`` in each
                                 direction
-PRBS error count and its clear  ``gys_bus_sync`` each way (the count and a toggle as a value,
-                                the clear as a request)
+PRBS error count and its clear  the count and the receive side's toggle: ``gys_bus_sync``
+                                snapshot; the clear: a toggle through ``gys_sync``
 receive reset                   ``gys_rst_sync`` of a lane-clock register
 receive clock                   ``gys_clk_mux``
 ==============================  ==========================================================
@@ -247,14 +247,16 @@ reach the bits still waiting in the pending count. So the count is kept in the r
 (``rx_tot_r``, the checker's count of each word added) and crosses as a value through a
 ``gys_bus_sync`` offered every receive cycle (``u_prbs_snap``): ``o_prbs_cnt`` is at most one
 round trip of it old, about 6 to 10 lane cycles behind the checker. The clear
-(``i_prbs_cnt_clr``, a lane-clock pulse) crosses the other way through a ``gys_bus_sync``
-(``u_prbs_clr``) and acts in the receive clock: the count restarts from the wrong bits of the
-word checked in that cycle, so no bit found before the clear reached the receive clock is
-counted after it. Each clear also flips a toggle in the receive clock that crosses with the
-count, and the lane side flips its own when it hands a clear over; ``o_prbs_cnt_busy`` is high
-while a clear waits for its crossing or the count shown carries the other toggle, that is from
-the cycle after the pulse until ``o_prbs_cnt`` is a count taken after the clear (about 12 to 20
-lane cycles). Both sides restart from zero with the receive reset sequence (block reset, every
+(``i_prbs_cnt_clr``, a lane-clock pulse) flips a lane-clock toggle that crosses the other way
+through a ``gys_sync`` (``u_prbs_clr_sync``) and acts in the receive clock at its change: the
+count restarts from the wrong bits of the word checked in that cycle, so no bit found before
+the clear reached the receive clock is counted after it. The receive side's copy of the toggle
+crosses back with the count; ``o_prbs_cnt_busy`` is high while a clear waits or the count
+shown carries the other toggle, that is from the cycle after the pulse until ``o_prbs_cnt`` is
+a count taken after the clear (11 to 15 lane cycles in the ``lane`` bench). A clear is handed
+over only when the previous one is shown, so the toggle changes a full round trip apart and a
+level synchronizer carries it (the receive side needs no handshake cell, whose destination
+checks would need the receive domain known from its first cycles after power-up). Both sides restart from zero with the receive reset sequence (block reset, every
 loopback change), which also ends a clear in flight: the count is zero then.
 
 Latency summary
@@ -272,7 +274,7 @@ buffer write to ``o_rx_blk_*``, at the steady level              about 6 (2 to 3
 receive event to lane-clock pulse                                4 to 5
 PRBS error bit to pulse                                          5 to 6
 PRBS error bit to ``o_prbs_cnt``                                 about 6 to 10
-``i_prbs_cnt_clr`` to ``o_prbs_cnt_busy`` low                   about 12 to 20
+``i_prbs_cnt_clr`` to ``o_prbs_cnt_busy`` low                   11 to 15
 ===============================================================  ==========================
 
 Assertions

@@ -7,7 +7,7 @@
 //           the lane clock with SKIP deletion and repetition (gys_pcs_eb). Receive events are
 //           counted exactly into the lane clock (gys_pcs_evt_xing); lock states cross through
 //           gys_sync; the PRBS wrong-bit count is kept in the receive clock and crosses as a
-//           value, its clear as a request (gys_bus_sync each way). The receive clock comes from
+//           value (gys_bus_sync), its clear as a toggle (gys_sync). The receive clock comes from
 //           gys_clk_mux; loopback changes and the block reset run the receive reset sequence.
 // Latency:  transmit 1 lane cycle (i_tx_blk to o_phy_tx). Receive: 2 receive cycles to the
 //           buffer write, then 3 to 4 lane cycles plus the buffer fill (see the unit page).
@@ -410,35 +410,36 @@ module gys_pcs (
   // PRBS wrong-bit count. The event crossing above gives one pulse per lane cycle (the event
   // counters); a word may carry 66 wrong bits, so the count itself is kept in the receive clock
   // and crosses as a value, at most one round trip of u_prbs_snap old. Its clear crosses the
-  // other way and acts in the receive clock, so no wrong bit found before the clear reached
-  // it is counted after it. Each clear flips a toggle in the receive clock that crosses with
-  // the count: the lane side is busy until the count it shows carries the toggle of its last
-  // clear. Both sides restart from zero with the receive reset sequence.
+  // other way as a toggle and acts in the receive clock, so no wrong bit found before the clear
+  // reached it is counted after it. The receive side's copy of the toggle crosses back with the
+  // count: the lane side is busy until the count it shows carries the toggle of its last clear.
+  // Both sides restart from zero with the receive reset sequence.
   // ---------------------------------------------------------------------------------------
   typedef logic [PRBS_TOT_W-1:0] prbs_tot_t;
 
   localparam prbs_tot_t PRBS_TOT_MAX = '1;
 
-  logic      clr_pend_r;  // lane clock: a clear waits for its crossing
+  logic      clr_pend_r;  // lane clock: a clear waits for the previous one
   logic      clr_pend_nxt;
   logic      clr_tog_r;  // lane clock: toggled at each clear handed over
-  logic      clr_ready;
-  logic      clr_xfer;
+  logic      clr_give;
+  logic      rx_clr_tog;  // receive clock: the lane toggle, synchronized
   logic      rx_clr;  // receive clock: the clear strobe
-  logic      unused_clr_data;
   prbs_tot_t rx_tot_r;  // receive clock: wrong bits since the clear or reset
   prbs_tot_t rx_tot_nxt;
-  logic      rx_tog_r;  // receive clock: toggled at each clear applied
+  logic      rx_tog_r;  // receive clock: the toggle of the last clear applied
   logic      snap_ready;
   logic      snap_valid;
   prbs_tot_t snap_tot;
   logic      snap_tog;
   logic      unused_snap;
 
-  assign clr_xfer = clr_pend_r && clr_ready;
+  // A clear is handed over once the count shown carries the toggle of the previous one, so
+  // the receive clock sees every change of the toggle (changes a full round trip apart).
+  assign clr_give = clr_pend_r && (snap_tog == clr_tog_r);
 
   always_comb begin : c_clr_pend
-    clr_pend_nxt = i_prbs_cnt_clr || (clr_pend_r && !clr_xfer);
+    clr_pend_nxt = i_prbs_cnt_clr || (clr_pend_r && !clr_give);
   end
 
   always_ff @(posedge i_clk) begin
@@ -447,24 +448,24 @@ module gys_pcs (
       clr_tog_r  <= 1'b0;
     end else begin
       clr_pend_r <= clr_pend_nxt;
-      clr_tog_r  <= clr_tog_r ^ clr_xfer;
+      clr_tog_r  <= clr_tog_r ^ clr_give;
     end
   end
 
-  gys_bus_sync #(
-      .WIDTH (1),
-      .STAGES(SYNC_STAGES)
-  ) u_prbs_clr (
-      .i_src_clk  (i_clk),
-      .i_src_rst_n(lane_side_rst_n),
-      .i_src_valid(clr_pend_r),
-      .o_src_ready(clr_ready),
-      .i_src_data (1'b0),
-      .i_dst_clk  (rx_clk),
-      .i_dst_rst_n(rx_rst_n),
-      .o_dst_valid(rx_clr),
-      .o_dst_data (unused_clr_data)
+  // The toggle is a level held for a round trip, so a gys_sync carries it; the receive side
+  // has no check that would need its first cycles after power-up to be known.
+  gys_sync #(
+      .WIDTH    (1),
+      .STAGES   (SYNC_STAGES),
+      .RESET_VAL(1'b0)
+  ) u_prbs_clr_sync (
+      .i_clk  (rx_clk),
+      .i_rst_n(rx_rst_n),
+      .i_d    (clr_tog_r),
+      .o_q    (rx_clr_tog)
   );
+
+  assign rx_clr = rx_clr_tog ^ rx_tog_r;
 
   // The word checked in the clear cycle counts after the clear.
   always_comb begin : c_rx_tot
@@ -479,7 +480,7 @@ module gys_pcs (
       rx_tog_r <= 1'b0;
     end else begin
       rx_tot_r <= rx_tot_nxt;
-      rx_tog_r <= rx_tog_r ^ rx_clr;
+      rx_tog_r <= rx_clr_tog;
     end
   end
 
@@ -500,7 +501,7 @@ module gys_pcs (
 
   assign o_prbs_cnt      = snap_tot;
   assign o_prbs_cnt_busy = clr_pend_r || (snap_tog != clr_tog_r);
-  assign unused_snap     = ^{snap_ready, snap_valid, unused_clr_data};
+  assign unused_snap     = ^{snap_ready, snap_valid};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
