@@ -253,7 +253,7 @@ count restarts from the wrong bits of the word checked in that cycle, so no bit 
 the clear reached the receive clock is counted after it. The receive side's copy of the toggle
 crosses back with the count; ``o_prbs_cnt_busy`` is high while a clear waits or the count
 shown carries the other toggle, that is from the cycle after the pulse until ``o_prbs_cnt`` is
-a count taken after the clear (11 to 15 lane cycles in the ``lane`` bench). A clear is handed
+a count taken after the clear (10 to 11 lane cycles in the ``lane`` bench). A clear is handed
 over only when the previous one is shown, so the toggle changes a full round trip apart and a
 level synchronizer carries it (the receive side needs no handshake cell, whose destination
 checks would need the receive domain known from its first cycles after power-up). Both sides restart from zero with the receive reset sequence (block reset, every
@@ -274,7 +274,7 @@ buffer write to ``o_rx_blk_*``, at the steady level              about 6 (2 to 3
 receive event to lane-clock pulse                                4 to 5
 PRBS error bit to pulse                                          5 to 6
 PRBS error bit to ``o_prbs_cnt``                                 about 6 to 10
-``i_prbs_cnt_clr`` to ``o_prbs_cnt_busy`` low                   11 to 15
+``i_prbs_cnt_clr`` to ``o_prbs_cnt_busy`` low                   10 to 11
 ===============================================================  ==========================
 
 Assertions

@@ -211,7 +211,7 @@ names; targets are those of the requirements.
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
 | one-cycle interrupt-cause pulses at one end, sideband bit errors both ways (2,000 per million bits, H = 4) | 36 of 36 carried to the far end by an acknowledged EVENT sent after the pulse, 5 to 14 resends at the pulsing end (seeds 25 to 30 at both configurations) | -- | `sb` event_pulse |
-| PRBS_ERR_CNT clearing write / STATUS read, APB wait states (APB 100 MHz) | 12 / 6 at most (the write waits for the clear's round trip through the lane's receive clock; the bench's stand-in of gys_pcs is busy 11 lane cycles, gys_pcs itself 11 to 15 in `lane` prbs_cnt); the read right after the write returns the cleared count | -- | `regs` wr_rd |
+| PRBS_ERR_CNT clearing write / STATUS read, APB wait states (APB 100 MHz) | 12 / 6 at most (the write waits for the clear's round trip through the lane's receive clock; the bench's stand-in of gys_pcs is busy 11 lane cycles, gys_pcs itself 10 to 11 in `lane` prbs_cnt); the read right after the write returns the cleared count | -- | `regs` wr_rd |
 | PRBS errors on one lane, every twelfth 66-bit word inverted (1,320 wrong bits in 240 lane cycles), then a clear 40 lane cycles after the last | the count equals the wrong bits sent 24 lane cycles after the burst; 0 right after the clear and 2,000 lane cycles later; a clear inside a burst counts only bits sent after its pulse | one per wrong bit, no lag | `lane` prbs_cnt |
 | trace drain, bursts of 16, no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
 | trace drain, one-beat bursts (DRAIN_CTRL = 1), no back-pressure | 1.00 beats/core cycle | -- | `dbg` drain_split |
