@@ -35,16 +35,18 @@ code   name                  source      meaning
                                          packet sent (resends not counted)
 0x014  EVT_SB_WAKE_RX        sb          planned: low-power wake packet received with a good
                                          CRC (before its epoch is checked)
-0x020  EVT_TX_DATA           replay      data flit sent (first sending or replay)
-0x021  EVT_TX_CTRL           replay      control flit sent (null idle flits not counted)
-0x022  EVT_REPLAY            replay      go-back-N replay started
-0x023  EVT_REPLAY_FLIT       replay      data flit resent by a replay
+0x020  EVT_TX_DATA           replay      data flit sent on the lanes (first sending or replay)
+0x021  EVT_TX_CTRL           replay      control flit sent on the lanes (null idle flits not
+                                         counted)
+0x022  EVT_REPLAY            replay      go-back-N replay that resends a flit on the lanes
+0x023  EVT_REPLAY_FLIT       replay      data flit resent on the lanes (its SEQ was on them
+                                         before)
 0x024  EVT_TIMER_EXPIRY      replay      replay timer expired
-0x025  EVT_NACK_SENT         replay      NACK flit sent
+0x025  EVT_NACK_SENT         replay      NACK flit sent on the lanes
 0x026  EVT_NACK_RCVD         replay      NACK received
-0x027  EVT_ACK_SENT          replay      standalone ACK flit sent
-0x028  EVT_INJ_CRC           replay      injected flit CRC error applied
-0x029  EVT_INJ_SEQ           replay      injected SEQ error applied
+0x027  EVT_ACK_SENT          replay      standalone ACK flit sent on the lanes
+0x028  EVT_INJ_CRC           replay      injected flit CRC error sent on the lanes
+0x029  EVT_INJ_SEQ           replay      injected SEQ error sent on the lanes
 0x02A  EVT_INJ_ACK_DROP      replay      standalone ACK flit suppressed
 0x02B  EVT_INJ_NACK_DROP     replay      NACK flit suppressed
 0x02C  EVT_RX_DATA           rx_check    CRC-good data flit received
@@ -70,6 +72,24 @@ code   name                  source      meaning
                                          the current window (``fec_unc_irq``, the error
                                          interrupt cause FEC_UNC)
 =====  ====================  ==========  =====================================================
+
+The flit events of the replay unit (TX_DATA, TX_CTRL, REPLAY, REPLAY_FLIT, NACK_SENT, ACK_SENT,
+INJ_CRC, INJ_SEQ) count what the lanes carry: a flit counts when its last row is taken by the
+lane side (gys_fec, then gys_mlane), from when no flush can discard it, one lane cycle after
+that row. A flit decided and then discarded by a retrain's flush or by the lanes going down
+(its rows not all taken) is not counted; a data flit among them holds a SEQ and is counted when
+the replay after the retrain sends it, as a first sending on the lanes (TX_DATA, not
+REPLAY_FLIT). A data flit is a resend (REPLAY_FLIT) when the lanes carried its SEQ before since
+the link reset. EVT_REPLAY counts a go-back-N replay (NACK, timer or retrain) when its first
+flit reaches the lanes as a resend. The flits the lanes never carried are always the newest
+outstanding ones and a replay sends the oldest first, so these are exactly the replays that
+resend at least one flit on the lanes; a replay whose flits were all discarded before the
+lanes (the replay after a retrain that flushed every flit outstanding) counts none, and a
+flush ends a replay, whose remaining flits belong to the replay after the retrain. The
+injection events count the flit that carries the error, so an
+injection whose flit is flushed is not counted; INJ_ACK_DROP and INJ_NACK_DROP, which suppress a
+flit at the framer decision, count there. Events of flits on the lanes in the last lane cycle
+before a link reset are lost with it.
 
 The FEC events fire in FEC mode only, with the final verdict of a flit (a *drop* copy gives
 none); FEC page, events and counters.

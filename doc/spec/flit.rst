@@ -76,7 +76,8 @@ Control-flit body:
   ``96+16v`` to ``96+16v+10``; bits ``96+16v+11`` to ``96+16v+15`` and counts of VCs at or
   above NUM_VCS are zero. Present in every control flit except the null idle flit.
 * Slot 1 (flit bits 224 to 351), ``init_fields_t``: bit 224 SEEN, bits 232:225 EPOCH,
-  bits 240:233 CFG_ID, the rest zero. Meaningful in link-init flits; zero otherwise.
+  bits 240:233 CFG_ID, bit 241 ECHO_VALID, bits 249:242 ECHO, the rest zero (protocol page,
+  link-init handshake). Meaningful in link-init flits; zero otherwise.
 * Slots 2 to 14 are zero.
 
 The null idle flit is all zeros except its CRC, the package constant ``NULL_FLIT_CRC``. A

@@ -107,14 +107,38 @@ the FIFOs and the replay buffer are lost and counted. A link reset follows the b
 PHY's transmit ready low on an enabled lane (and a later drop sets a sticky flag), repeated
 retrain failure, and a far-end link reset seen in the handshake.
 
-Link-init handshake, after every link reset once the lanes are up: each end sends CK_INIT flits
-with ``SEEN`` (it has received a CK_INIT since its link reset), its ``EPOCH`` (counts link
-resets) and ``CFG_ID``. An end is initialized when it has received a CK_INIT with ``SEEN = 1``
-and sent one with ``SEEN = 1``; only then does it send data flits. Until it receives any other
-CRC-good non-null flit it sends CK_INIT (``SEEN = 1``) wherever it would send a null idle flit.
-A CK_INIT with ``SEEN = 0`` received after initialization means the far end was reset: this end
-takes a link reset too. A CFG_ID that differs from this end's makes the flit a bad control flit;
-the handshake then cannot complete and the error is reported.
+Link-init handshake, after every link reset once the lanes are up. Each end sends CK_INIT flits
+with these fields (flit format page, slot 1):
+
+* ``EPOCH``: the end's count of its link resets, modulo 256: 0 after the block reset, one more at
+  every later link reset. It is kept through link resets (only the block reset clears it).
+* ``ECHO`` and ``ECHO_VALID``: the EPOCH of the last CK_INIT this end received (CRC-good, CFG_ID
+  good) since its last link reset or since its lanes last left data mode (retrain or link
+  reset); ``ECHO_VALID = 1`` when one was received in that time. Both are cleared when the lanes
+  leave data mode. A CK_INIT received after this end is initialized that tells of a far-end link
+  reset (below) is not echoed.
+* ``SEEN``: this end has received a current CK_INIT since its link reset. A received CK_INIT is
+  *current* (belongs to this end's present link) when its ``SEEN = 0``, or when its
+  ``ECHO_VALID = 1`` and its ``ECHO`` equals this end's EPOCH.
+* ``CFG_ID``: the configuration identity. A CFG_ID that differs from this end's makes the flit a
+  bad control flit; the handshake then cannot complete and the error is reported.
+
+An end is initialized when, since its link reset, it has received a current CK_INIT with
+``SEEN = 1`` and has sent a CK_INIT with ``SEEN = 1``; only then does it send data flits. It
+records the far end's EPOCH from the current CK_INIT with ``SEEN = 1`` that it received. Until it
+receives any other CRC-good non-null flit it sends CK_INIT wherever it would send a null idle
+flit. After initialization, a CK_INIT with ``SEEN = 0``, or with an EPOCH other than the
+recorded one, means the far end took a link reset: this end takes a link reset too.
+
+Why a CK_INIT of an older link never completes the handshake: the far end sends SEEN = 1 with
+the EPOCH of this end's old link as its ECHO until it learns of this end's link reset, and after
+a block reset of this end (EPOCH restarts at 0 and may equal that old ECHO) the far end's lanes
+leave data mode, which clears its ECHO, so it sends ``ECHO_VALID = 0`` until it receives a
+CK_INIT of the new link. Neither is current. The far end's own link reset, which follows the
+first CK_INIT of the new link when the far end was initialized, is not preceded by a CK_INIT
+that echoes the new EPOCH, since a CK_INIT that tells of a far-end reset is not echoed. The
+channel keeps order, so no CK_INIT of an older link arrives after one that initialized an end:
+once both ends are initialized, with no new cause, neither takes another link reset.
 
 Retrain keeps the link layer: the framer stops at a flit boundary, training runs again on the
 enabled lanes that have not failed, and when the lanes are up the first control flit sent is

@@ -33,6 +33,8 @@ link_test_rt.svh       the retrain-end sweep (``+test=retrain_end``)
 link_ct_mon.svh        slot stream of one receiving end in cut-through, against its rows and
                        the receiver model
 link_test_ct.svh       the cut-through sequences (``+test=ct``)
+link_test_init.svh     the link-init race sweep (``+test=init_race``)
+link_test_flush.svh    the flit events at retrains under load (``+test=retrain_flush``)
 =====================  ====================================================================
 
 Stimulus
@@ -91,8 +93,14 @@ Every flit on the channel, first sending and replay alike:
   ``G`` in that window, counts of absent VCs and high bits zero. After a sequence-number wrap
   replayed flits are checked in the same way (the random sequence requires a replay after the
   wrap).
-* CK_INIT: CFG_ID of the configuration, SEEN = 1 only after a CK_INIT was received. Data flits
-  only after that end's ``o_init_done``. No flit started more than three cycles after
+* CK_INIT: CFG_ID of the configuration; SEEN = 1 only after a current CK_INIT was received
+  (SEEN = 0, or ECHO_VALID = 1 with ECHO equal to the receiving end's EPOCH), and SEEN = 0 not
+  long after one; EPOCH equal to the bench's count of that end's link resets since its block
+  reset (0 after it, one more at every later link reset; the EPOCH before a reset accepted for
+  four cycles after it); with ECHO_VALID = 1, ECHO the EPOCH of a CK_INIT that end received
+  since its last link reset or lanes down; ECHO zero with ECHO_VALID = 0; bits 250 to 351
+  zero. ``o_rx_init`` carries the 26 bits of the init fields received. Data flits only after
+  that end's ``o_init_done``. No flit started more than three cycles after
   ``i_retrain`` rose; after the retrain the first non-null flit is CK_RESYNC, within
   ``4 * ROWS_PER_FLIT * pace + 40`` cycles of the fall, no CK_RESYNC otherwise.
 
@@ -161,12 +169,25 @@ Credits:
   acknowledged, a flit with the new ACK within ``ack_coal_timer + 4 * ROWS_PER_FLIT * pace +
   60`` cycles.
 
+Flit events (every sequence), against the channel, which stands in for the lanes: every flit
+whose last row the channel took gives, one cycle later, exactly its events (``o_evt_tx_data``
+for a data flit, ``o_evt_replay_flit`` when its SEQ is not the model's next new one,
+``o_evt_tx_ctrl`` for a control flit, ``o_evt_nack_sent``, ``o_evt_ack_sent``,
+``o_evt_inj_crc`` and ``o_evt_inj_seq`` for the flit that carries the injected error,
+``o_evt_replay`` when the model starts a replay run with it, or may, where a NACK restart and
+the continuation send the same flit), and no flit event comes in any other cycle: a flit that a
+flush or the lanes going down discard, or that the channel cut, is not counted. Only the
+events of flits on the lanes just before a link reset of their end are lost with it; they are
+counted and allowed for in the totals per sequence (data and replayed flits, replays, NACK
+flits against the model and the channel).
+
 Link init and reset:
 
-* ``o_init_done`` rises only after a CK_INIT with SEEN = 1 was received and one with SEEN = 1
-  was sent; both ends are initialized within a bound after lanes up; ``o_init_done`` does not
-  fall without a link reset.
-* ``o_far_reset`` exactly when a CK_INIT with SEEN = 0 reaches an initialized end.
+* ``o_init_done`` rises only after a current CK_INIT with SEEN = 1 was received and one with
+  SEEN = 1 was sent; both ends are initialized within a bound after lanes up; ``o_init_done``
+  does not fall without a link reset.
+* ``o_far_reset`` exactly when a CK_INIT with SEEN = 0, or with an EPOCH other than the one of
+  the CK_INIT that initialized it, reaches an initialized end.
 
 Assertions (tb_link.sv, both ends): row output held while not taken (AXI rules, outside
 retrain and lanes down); ``o_far_reset`` only
@@ -179,10 +200,11 @@ wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per 
 Sequences
 ---------
 
-A run without ``+test`` executes all of them but ``retrain_end`` in this order (``runs``: CONFIG
-0 seeds 1, 2, 3; CONFIG 1 seeds 1, 2; ``make test`` runs seed 1 of each configuration, ``make
-regress`` all five). ``+test=retrain_end`` runs ``init`` and then the two retrain-end sequences
-(``runs``: seed 1 at each configuration, in both sets).
+A run without ``+test`` executes all of them but ``retrain_end``, ``init_race`` and
+``retrain_flush`` in this order (``runs``: CONFIG 0 seeds 1, 2, 3; CONFIG 1 seeds 1, 2; ``make
+test`` runs seed 1 of each configuration, ``make regress`` all five). ``+test=retrain_end``,
+``+test=init_race`` and ``+test=retrain_flush`` run ``init`` and then that sequence (``runs``:
+seed 1 at each configuration in both sets; ``init_race`` also seed 2 in the regression).
 
 ==============  ===========================================================================
 Sequence        Content and directed expectations
@@ -230,6 +252,26 @@ retrain_end     both ends at full load, channel delays 4 to 24, full width; the 
                 (pace 2, flit time twice as long, without the long retrains): the bodies come
                 in twice as fast as the rows leave, so every retrain must find new data
                 queued at A
+init_race       per case a fresh link with the case's channel delays (1, 6, 17, 40, 80 and
+                one drawn, paired short with long), idle, so both ends send CK_INIT with
+                SEEN = 1 in place of null flits and the channels hold them; then one of: a
+                link reset of one end with the lanes up, the same with the lanes down for 100
+                to 700 cycles (LINK_DISABLE, a PHY transmit-ready drop), a block reset of one
+                end (its EPOCH back to 0, the lanes of both ends down), both ends' link
+                resets at once with the lanes up; the resetting end alternates. Per case: the
+                resetting end's EPOCH one more (0 after its block reset) and on its CK_INIT
+                flits; one far-end reset for a reset of one end, none for both at once; once
+                both ends report ``o_init_done``, no further link reset while four bodies go
+                each way, all accepted and delivered
+retrain_flush   both ends at full load, delays 4 to 24, ACK coalescing 1, grants bumped past
+                the credit-flit threshold at each retrain; retrains k cycles after a first
+                row of A (every k of the flit time, 6 rounds at SOCKET, 2 at TESTCHIP), drain
+                0 to a flit time + 2, 20 to 60 cycles down, so the flush meets flits at every
+                point of the transmit pipeline. Per end: EVT_TX_DATA, EVT_REPLAY_FLIT,
+                EVT_TX_CTRL, EVT_NACK_SENT, EVT_ACK_SENT equal to the flits of each kind the
+                channel carried whole, EVT_REPLAY to the replays on it; the run must have
+                flushed new data flits (a SEQ held, never whole on the wire) and control
+                flits (reported to the credit unit, never on the wire)
 ==============  ===========================================================================
 
 FEC mode (``+test=fec``)

@@ -28,7 +28,8 @@ Module                 Function
 ``gys_replay_prep``    body intake, SEQ into row 0, body CRC-32 (``gys_crc32_row``), two-flit
                        stage FIFO (``gys_fifo``, flops)
 ``gys_replay_tx``      issue stage, replay buffer (``gys_ram_sp``), send stage (ACK, CREDIT
-                       and control content, CRC fix), output FIFO (``gys_fifo``) to gys_mlane
+                       and control content, CRC fix), output FIFO (``gys_fifo``) to gys_mlane,
+                       the tags of the flits started and not yet on the lanes (``gys_fifo``)
 =====================  ====================================================================
 
 The framer decision stays in ``gys_replay`` and reads its terms from the sub-modules in the
@@ -106,7 +107,7 @@ of flit bits 0 to 351 (header, slot 0, slot 1), computed at elaboration from
   ACK and CREDIT zero; at send time ACK and CREDIT are XORed into row 0 and their
   contribution (21 inputs per CRC bit) into the stored CRC;
 * control flits: the CRC of the all-zero flit (``NULL_FLIT_CRC``) XOR the contribution of the
-  kind, ACK, credit counts and init fields (at most 119 inputs per CRC bit).
+  kind, ACK, credit counts and init fields (at most 128 inputs per CRC bit).
 
 The result is bit-exact with the definition (the smoke bench checks every flit on the wire
 against a bit-serial CRC), and no CRC stage sits between a framer decision and the wire: the
@@ -252,34 +253,66 @@ The replay timer and the replay count are ``gys_replay_timer``; the go-back-N st
 Link-init handshake
 ~~~~~~~~~~~~~~~~~~~
 
-``seen_r`` (a CK_INIT received), ``rcvd_seen1_r`` (one with SEEN = 1 received),
-``sent_seen1_r`` (one with SEEN = 1 sent), ``other_rcvd_r``. ``o_init_done`` is
-``rcvd_seen1_r && sent_seen1_r``. ``o_far_reset`` pulses for a CK_INIT with SEEN = 0 after
-initialization. CFG_ID is checked by gys_rx_check (a mismatch is a bad control flit, so the
-handshake cannot complete).
+The rule is the protocol page's (link-init handshake); the registers:
+
+* ``epoch_r`` (EPOCH) and ``link_run_r`` are reset by the lane domain's block reset
+  (``i_blk_rst_n``), the unit's only registers outside the link reset: ``link_run_r`` is
+  ``i_rst_n`` of the cycle before, and ``epoch_r`` steps by one (modulo 256) in a cycle with the
+  link reset asserted after one with it released. The block reset holds the link reset as well,
+  so EPOCH is 0 for the first link after it.
+* ``echo_valid_r``, ``echo_r`` (ECHO): loaded from every CK_INIT reported by gys_rx_check
+  (``i_rx_init_valid``: CRC-good, CFG_ID good) except one that tells of a far-end reset; cleared
+  by the link reset and in every cycle the lanes are out of data mode (``i_retrain`` high or
+  ``i_lanes_up`` low). Not echoing the CK_INIT that tells of a far-end reset closes a window:
+  this end's link reset comes a few cycles after ``o_far_reset`` (through the top level's reset
+  path), and a CK_INIT sent meanwhile with SEEN = 1 and the far end's new EPOCH as its echo
+  would be current there and initialize the far end on this end's old link.
+* ``seen_r`` (a current CK_INIT received), ``rcvd_seen1_r`` (a current one with SEEN = 1),
+  ``sent_seen1_r`` (one with SEEN = 1 sent), ``other_rcvd_r``. A CK_INIT is current when its
+  SEEN is 0 or its ECHO_VALID is 1 with ECHO equal to ``epoch_r`` (an 8-bit compare on
+  gys_rx_check's registered fields). ``o_init_done`` is ``rcvd_seen1_r && sent_seen1_r``.
+* ``far_epoch_r``: the EPOCH of the current CK_INIT with SEEN = 1 that set ``rcvd_seen1_r``.
+  ``o_far_reset`` pulses, one cycle after it, for a CK_INIT received after initialization with
+  SEEN = 0 or with an EPOCH other than ``far_epoch_r``.
+
+CFG_ID is checked by gys_rx_check (a mismatch is a bad control flit, so the handshake cannot
+complete).
 
 Choices where the specification is silent
 -----------------------------------------
 
-* EPOCH is sent as zero: this unit is cleared by the link reset it would have to count, and the
-  port list has no epoch input (the count would have to live outside the link reset).
 * ``ack_coal_count = 0`` acts as 1; ``replay_timer = 0`` disables the timer; ``replay_limit = 0``
   never requests a retrain.
 * A credit request is answered by any non-null control flit (all carry the counts), and every
   one is reported to the credit unit, whether a request was pending or not.
-* Events, one pulse each, one cycle after the framer decision: ``o_evt_tx_data`` per data flit
-  started (first sending or replay), ``o_evt_replay_flit`` per replayed flit,
-  ``o_evt_tx_ctrl`` per control flit, ``o_evt_replay`` per go-back-N start,
-  ``o_evt_nack_sent`` per NACK flit, ``o_evt_ack_sent`` per CK_ACK flit; ``o_evt_nack_rcvd`` per
-  NACK received (``i_rx_nack``: gys_rx_check reports none before the link-init handshake) and
-  ``o_evt_timer_expiry`` per expiry, one cycle after the cause. Events still in the pipeline
-  when the link reset comes are lost with the rest of the link-layer state.
+* Flit events, one pulse each, count what the lanes carry (events page): each flit started
+  leaves a tag with ``gys_replay_tx`` (data and its SEQ, first flit of a go-back-N, control,
+  NACK, ACK, injected CRC or SEQ error), which keeps the tags of the flits started and not yet
+  wholly taken (two at most: the flit being taken and the one being issued) and returns a tag
+  when its flit's last row is taken at ``o_row_*``; a flush drops the tags of the flits it
+  discards. ``lanes_next_r`` is the SEQ after the last first sending on the lanes (reset 0):
+  first sendings reach the lanes in SEQ order, so a data flit with another SEQ is a resend.
+  The events are registered from the tag, one cycle after that row: ``o_evt_tx_data`` per data
+  flit (first sending or resend), ``o_evt_replay_flit`` per resend, ``o_evt_tx_ctrl`` per
+  control flit, ``o_evt_replay`` per go-back-N whose first flit reaches the lanes as a resend
+  (the flits never on the lanes are the newest outstanding, so a replay whose first flit is
+  not a resend resends none, and a flush ends the replay), ``o_evt_nack_sent``
+  per NACK flit, ``o_evt_ack_sent`` per CK_ACK flit, ``o_evt_inj_crc`` and ``o_evt_inj_seq``
+  per flit sent with the injected error. At their cause, one cycle later: ``o_evt_nack_rcvd``
+  per NACK received (``i_rx_nack``: gys_rx_check reports none before the link-init handshake),
+  ``o_evt_timer_expiry`` per expiry, ``o_evt_inj_ack_drop`` and ``o_evt_inj_nack_drop`` per
+  suppression (no flit starts). Events still in the pipeline when the link reset comes are
+  lost with the rest of the link-layer state.
+* The credit report ``o_credit_flit_sent`` stays at the start of every non-null control flit
+  (credit counts and the report, above): a control flit that a flush discards was reported,
+  and the CK_RESYNC after the retrain carries every count again. The round-trip samples time
+  a flit from its first start (``gys_replay_rtt``).
 * A NACK is acted on in the cycle ``i_rx_nack`` arrives: a flit started in an earlier cycle is
   outstanding and is replayed, even when the NACK was sent before that flit reached the far
   end (go-back-N resends every outstanding flit); a NACK arriving with nothing outstanding
   starts nothing.
-* A flit counts as sent when its first row is issued; flits discarded at a retrain are
-  outstanding and replayed.
+* For the window a flit counts as sent when its first row is issued; flits discarded at a
+  retrain are outstanding and replayed.
 
 Error-loop latency (SOCKET, x8, one row per lane cycle, flit time F = 4)
 ------------------------------------------------------------------------
@@ -324,7 +357,8 @@ within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothi
 stopped; no data before the handshake; the first flit of any kind after a retrain is CK_RESYNC,
 the cycle ``i_retrain`` falls included; the go-back-N is wanted from the cycle after that fall;
 a standalone credit flit only when due (on request and with the spacing); no body taken while
-stopped. In ``gys_replay_ack``: every non-null control flit started is reported with its counts.
+stopped; initialized only by a current CK_INIT with SEEN = 1, whose EPOCH is the one recorded;
+EPOCH changes only by one step at a link reset. In ``gys_replay_ack``: every non-null control flit started is reported with its counts.
 In ``gys_replay_timer``: ``o_retrain_req`` is a pulse; a counted replay is a go-back-N start. In
 ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
 never overflows nor underflows (so every pop of an early offered flit finds its row); a flit starts
@@ -333,4 +367,5 @@ row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary; owed r
 held and never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the
 row port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a flit
 boundary, which below full width can find a first row waiting for its pull); drain only inside a new
-flit; replayed rows known.
+flit; replayed rows known; every flit started has room for its tag, every last row taken finds
+one, and no row is issued or owed without a tag (but for a drain).

@@ -110,11 +110,15 @@ package gys_pkg;
   localparam int unsigned CTL_CREDIT_STRIDE = 16;
   localparam int unsigned CTL_INIT_LSB = HDR_W + SLOT_W;  // bit 224
 
+  // Link-init fields (flit bits 224 to 249; protocol page, link-init handshake).
   typedef struct packed {
-    logic [SLOT_W-1:17] rsvd;    // zero
-    logic [7:0]         cfg_id;  // configuration identity, must match the far end
-    logic [7:0]         epoch;   // link-init epoch, incremented at every link reset
-    logic               seen;    // this end has received a CK_INIT flit since its link reset
+    logic [SLOT_W-1:26] rsvd;        // zero
+    logic [7:0]         echo;        // EPOCH of the last CK_INIT received (with echo_valid)
+    logic               echo_valid;  // a CK_INIT received since the link reset or since the
+                                     // lanes last left data mode
+    logic [7:0]         cfg_id;      // configuration identity, must match the far end
+    logic [7:0]         epoch;       // link resets of this end since its block reset, mod 256
+    logic               seen;        // a current CK_INIT received since the link reset
   } init_fields_t;
 
   function automatic int unsigned ctl_credit_lsb(int unsigned vc);

@@ -9,11 +9,13 @@
 //             as forward moves within the outstanding window (round trips in gys_replay_rtt);
 //             NACK and replay-timer expiry start go-back-N; replays without ACK progress are
 //             counted up to replay_limit, which requests a retrain (gys_replay_timer). ACK
-//             coalescing, credit-flit spacing and the credit report: gys_replay_ack.
+//             coalescing, credit-flit spacing and the credit report: gys_replay_ack. Link-init
+//             handshake with EPOCH (this end's link resets, kept through them) and ECHO.
 // Latency:    i_nack_req, i_rx_nack (with its ACK) and a timer expiry act in the cycle they
 //             arrive when it is a framer boundary (else at the next one); the chosen flit's
 //             first row is at o_row_* 2 cycles later. Body row in to the stage head: 4 cycles.
-//             Events are registered: one cycle after their cause.
+//             Events are registered: one cycle after their cause; the flit events one cycle
+//             after the flit's last row is taken (a flit that a flush discards is not counted).
 // Handshakes: body and row ports valid/ready (AXI rules); o_row_valid stays high through a flit
 //             once its first row is taken. Inputs from gys_rx_check are single-cycle pulses.
 //             o_credit_flit_sent pulses for every non-null control flit started (each carries
@@ -24,9 +26,10 @@ module gys_replay #(
     parameter int unsigned REPLAY_DEPTH = 64,
     parameter logic [7:0] CFG_ID = 8'h77
 ) (
-    // Clock and reset (link reset)
+    // Clock and resets: the link reset, and the block reset of the lane domain (EPOCH only)
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
+    input  logic                                               i_blk_rst_n,
     // Tuning values
     input  gys_pkg::replay_cfg_t                               i_cfg,
     // New flit bodies from the core-to-lane FIFO
@@ -92,6 +95,20 @@ module gys_replay #(
 
   typedef logic [OUT_W-1:0] out_cnt_t;
   typedef logic [PATCH_W-1:0] patch_t;
+  typedef logic [7:0] epoch_t;
+
+  // What a flit started counts as once it is on the lanes (gys_replay_tx tag bits), and the
+  // SEQ of a data flit.
+  localparam int unsigned TAG_DATA = 0;  // data flit, new or replayed
+  localparam int unsigned TAG_GBN = 1;  // first flit of a go-back-N replay
+  localparam int unsigned TAG_CTRL = 2;  // non-null control flit
+  localparam int unsigned TAG_NACK = 3;  // CK_NACK
+  localparam int unsigned TAG_ACK = 4;  // CK_ACK
+  localparam int unsigned TAG_INJ_CRC = 5;  // data flit with the injected CRC error
+  localparam int unsigned TAG_INJ_SEQ = 6;  // new flit with the injected SEQ error
+  localparam int unsigned TAG_SEQ = 7;  // SEQ_W bits from here: the data flit's SEQ
+  localparam int unsigned TAG_W = TAG_SEQ + SEQ_W;
+  typedef logic [TAG_W-1:0] tag_t;
 
   // Error-injection one-shots (gys_replay_inj bit order).
   localparam int unsigned INJ_CRC = 0;
@@ -144,6 +161,7 @@ module gys_replay #(
   logic ack_fwd;  // received ACK is a forward move
   out_cnt_t ack_delta;
   logic unused_rx_init;
+  logic unused_inj_evt;
 
   // Go-back-N
   logic replay_req_r;  // go-back-N wanted at the next boundary
@@ -168,10 +186,18 @@ module gys_replay #(
   logic cred_ans;  // a control flit started while a credit flit is requested
 
   // Link-init handshake
-  logic seen_r;  // a CK_INIT received since the link reset
-  logic rcvd_seen1_r;  // a CK_INIT with SEEN = 1 received
+  epoch_t epoch_r;  // EPOCH: link resets since the block reset (block reset only)
+  logic link_run_r;  // the link reset was released in the previous cycle (block reset only)
+  logic echo_valid_r;  // a CK_INIT received since the link reset or the lanes left data mode
+  epoch_t echo_r;  // EPOCH of the last such CK_INIT
+  epoch_t far_epoch_r;  // the far end's EPOCH recorded at initialization
+  logic seen_r;  // a current CK_INIT received since the link reset
+  logic rcvd_seen1_r;  // a current CK_INIT with SEEN = 1 received
   logic sent_seen1_r;  // a CK_INIT with SEEN = 1 sent
   logic other_rcvd_r;  // another CRC-good non-null flit received
+  logic rx_current;  // the CK_INIT received belongs to this end's present link
+  logic rx_seen1;  // a current CK_INIT with SEEN = 1 received now
+  logic rx_far_reset;  // a CK_INIT received now tells of a link reset of the far end
 
   // Framer decision
   logic tx_boundary;
@@ -209,7 +235,18 @@ module gys_replay #(
   logic [ROW_W-1:0] stage_data;
   seq_t prep_seq;
 
+  // Flits on the lanes (gys_replay_tx)
+  tag_t start_tag;
+  logic tx_sent;
+  tag_t tx_sent_tag;
+  seq_t sent_seq;  // SEQ of the data flit on the lanes now
+  logic sent_data;  // a data flit reached the lanes
+  logic sent_resend;  // ... and the lanes carried its SEQ before
+  seq_t lanes_next_r;  // SEQ after the last one the lanes carried (first sendings in order)
+
   // Events
+  logic evt_inj_crc_r;
+  logic evt_inj_seq_r;
   logic evt_tx_data_r;
   logic evt_tx_ctrl_r;
   logic evt_replay_r;
@@ -227,8 +264,8 @@ module gys_replay #(
   assign drop           = !i_lanes_up;
   assign resume         = retrain_r && !i_retrain;
   assign init_done      = rcvd_seen1_r && sent_seen1_r;
-  // EPOCH and CFG_ID of received CK_INIT flits are not used here (gys_rx_check checks CFG_ID).
-  assign unused_rx_init = ^{i_rx_init.rsvd, i_rx_init.cfg_id, i_rx_init.epoch};
+  // CFG_ID of received CK_INIT flits is not used here (gys_rx_check checks it).
+  assign unused_rx_init = ^{i_rx_init.rsvd, i_rx_init.cfg_id};
 
   // ---------------------------------------------------------------------------------------
   // ACK from the far end: forward move within the flits outstanding
@@ -328,6 +365,9 @@ module gys_replay #(
       .i_local_ack (i_local_ack),
       .i_credit_cum(i_credit_cum),
       .i_seen      (seen_r),
+      .i_epoch     (epoch_r),
+      .i_echo_valid(echo_valid_r),
+      .i_echo      (echo_r),
       .o_patch     (start_patch)
   );
 
@@ -471,6 +511,56 @@ module gys_replay #(
   // ---------------------------------------------------------------------------------------
   // Link-init handshake
   // ---------------------------------------------------------------------------------------
+  // EPOCH counts this end's link resets: 0 after the block reset (which holds the link reset
+  // too), one more at every later assertion of the link reset. It is the one register here
+  // under the block reset: the link reset clears everything else.
+  always_ff @(posedge i_clk) begin
+    if (!i_blk_rst_n) begin
+      epoch_r    <= '0;
+      link_run_r <= 1'b0;
+    end else begin
+      link_run_r <= i_rst_n;
+      if (!i_rst_n && link_run_r) epoch_r <= epoch_r + epoch_t'(1);
+    end
+  end
+
+  // A CK_INIT is current when the far end had not yet received one from this end's present
+  // link (SEEN = 0) or echoes this end's EPOCH. One that the far end sent before it learned of
+  // this end's link reset carries SEEN = 1 with the old EPOCH as its echo, or no echo after
+  // the lanes left data mode (a block reset here restarts EPOCH at 0, which the old echo may
+  // equal, and takes the far end's lanes out of data mode), so it never completes the
+  // handshake. After initialization, SEEN = 0 or another EPOCH than the recorded one is a link
+  // reset of the far end.
+  assign rx_current = !i_rx_init.seen || (i_rx_init.echo_valid && (i_rx_init.echo == epoch_r));
+  assign rx_seen1 = i_rx_init_valid && rx_current && i_rx_init.seen;
+  assign rx_far_reset = i_rx_init_valid && init_done &&
+      (!i_rx_init.seen || (i_rx_init.epoch != far_epoch_r));
+
+  // ECHO: the EPOCH of the last CK_INIT received since the link reset or since the lanes last
+  // left data mode (cleared while they are out of it). A CK_INIT that tells of a far-end link
+  // reset is not echoed: this end's link reset follows a few cycles later, and a CK_INIT sent
+  // meanwhile with SEEN = 1 and that echo would be current at the far end and initialize it
+  // on this end's old link.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_valid_r <= 1'b0;
+      echo_r       <= '0;
+    end else if (stop) begin
+      echo_valid_r <= 1'b0;
+      echo_r       <= '0;
+    end else if (i_rx_init_valid && !rx_far_reset) begin
+      echo_valid_r <= 1'b1;
+      echo_r       <= i_rx_init.epoch;
+    end
+  end
+
+  // The far end's EPOCH from the current CK_INIT with SEEN = 1 that initializes this end.
+  always_ff @(posedge i_clk) begin
+    if (rx_seen1 && !rcvd_seen1_r) begin
+      far_epoch_r <= i_rx_init.epoch;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_r       <= 1'b0;
@@ -479,11 +569,11 @@ module gys_replay #(
       other_rcvd_r <= 1'b0;
       far_reset_r  <= 1'b0;
     end else begin
-      seen_r       <= seen_r || i_rx_init_valid;
-      rcvd_seen1_r <= rcvd_seen1_r || (i_rx_init_valid && i_rx_init.seen);
+      seen_r       <= seen_r || (i_rx_init_valid && rx_current);
+      rcvd_seen1_r <= rcvd_seen1_r || rx_seen1;
       sent_seen1_r <= sent_seen1_r || ((sel == SEL_INIT) && seen_r);
       other_rcvd_r <= other_rcvd_r || (i_rx_other_valid && init_done);
-      far_reset_r  <= i_rx_init_valid && !i_rx_init.seen && init_done;
+      far_reset_r  <= rx_far_reset;
     end
   end
 
@@ -504,8 +594,46 @@ module gys_replay #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Events
+  // Events. The flit events count what the lanes carry: each start leaves its tag with
+  // gys_replay_tx, which returns it when the flit's last row is taken by the lane side (from
+  // then on no flush can discard the flit); the tags of flits that a retrain's flush or lanes
+  // going down discard are dropped there. A data flit is a resend when the lanes carried its
+  // SEQ before: first sendings reach the lanes in SEQ order (a flush discards the newest
+  // flits, and the replay after it sends the oldest first), so that is a SEQ other than the
+  // one after the last first sending. A flit that a flush discarded and a replay then sends is
+  // a first sending on the lanes. A go-back-N replay is counted with its first flit when that
+  // flit is a resend: the flits the lanes never carried are the newest outstanding ones, so a
+  // replay resends some flit exactly when it resends its first, and a flush ends the replay.
+  // The other events count at their cause.
   // ---------------------------------------------------------------------------------------
+  always_comb begin : c_start_tag
+    start_tag                 = '0;
+    start_tag[TAG_DATA]       = start_new || start_replay;
+    start_tag[TAG_GBN]        = gbn_start;
+    start_tag[TAG_CTRL]       = start_ctrl;
+    start_tag[TAG_NACK]       = start_ctrl && (start_kind == CK_NACK);
+    start_tag[TAG_ACK]        = start_ctrl && (start_kind == CK_ACK);
+    start_tag[TAG_INJ_CRC]    = inj_armed[INJ_CRC] && (start_new || start_replay);
+    start_tag[TAG_INJ_SEQ]    = inj_seq_now;
+    start_tag[TAG_SEQ+:SEQ_W] = start_seq;
+  end
+
+  assign sent_seq    = tx_sent_tag[TAG_SEQ+:SEQ_W];
+  assign sent_data   = tx_sent && tx_sent_tag[TAG_DATA];
+  assign sent_resend = sent_data && (sent_seq != lanes_next_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lanes_next_r <= '0;
+    end else if (sent_data && !sent_resend) begin
+      lanes_next_r <= sent_seq + seq_t'(1);
+    end
+  end
+
+  // The injections' own events (one cycle after they act) are replaced by the flit's: only
+  // the suppressions, which start no flit, count at the decision.
+  assign unused_inj_evt = ^{inj_evt[INJ_CRC], inj_evt[INJ_SEQ]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_tx_data_r     <= 1'b0;
@@ -516,15 +644,19 @@ module gys_replay #(
       evt_nack_sent_r   <= 1'b0;
       evt_nack_rcvd_r   <= 1'b0;
       evt_ack_sent_r    <= 1'b0;
+      evt_inj_crc_r     <= 1'b0;
+      evt_inj_seq_r     <= 1'b0;
     end else begin
-      evt_tx_data_r     <= start_new || start_replay;
-      evt_tx_ctrl_r     <= start_ctrl;
-      evt_replay_r      <= gbn_start;
-      evt_replay_flit_r <= start_replay;
+      evt_tx_data_r     <= sent_data;
+      evt_tx_ctrl_r     <= tx_sent && tx_sent_tag[TAG_CTRL];
+      evt_replay_r      <= sent_resend && tx_sent_tag[TAG_GBN];
+      evt_replay_flit_r <= sent_resend;
       evt_timer_r       <= rtmr_expire;
-      evt_nack_sent_r   <= (sel == SEL_NACK) && !nack_drop;
+      evt_nack_sent_r   <= tx_sent && tx_sent_tag[TAG_NACK];
       evt_nack_rcvd_r   <= rx_nack_now;
-      evt_ack_sent_r    <= start_ctrl && (start_kind == CK_ACK);
+      evt_ack_sent_r    <= tx_sent && tx_sent_tag[TAG_ACK];
+      evt_inj_crc_r     <= tx_sent && tx_sent_tag[TAG_INJ_CRC];
+      evt_inj_seq_r     <= tx_sent && tx_sent_tag[TAG_INJ_SEQ];
     end
   end
 
@@ -555,7 +687,8 @@ module gys_replay #(
   gys_replay_tx #(
       .ROW_W       (ROW_W),
       .REPLAY_DEPTH(REPLAY_DEPTH),
-      .PATCH_W     (PATCH_W)
+      .PATCH_W     (PATCH_W),
+      .TAG_W       (TAG_W)
   ) u_tx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -566,6 +699,7 @@ module gys_replay #(
       .i_start_entry    (start_seq[ENTRY_W-1:0]),
       .i_start_patch    (start_patch),
       .i_start_inj_crc  (inj_armed[INJ_CRC] && (start_new || start_replay)),
+      .i_start_tag      (start_tag),
       .o_stage_pop      (stage_pop),
       .o_stage_pop_first(stage_pop_first),
       .i_stage_data     (stage_data),
@@ -574,7 +708,9 @@ module gys_replay #(
       .o_row_valid      (o_row_valid),
       .i_row_ready      (i_row_ready),
       .o_row_data       (o_row_data),
-      .o_row_first      (o_row_first)
+      .o_row_first      (o_row_first),
+      .o_sent           (tx_sent),
+      .o_sent_tag       (tx_sent_tag)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -591,8 +727,8 @@ module gys_replay #(
   assign o_evt_nack_sent     = evt_nack_sent_r;
   assign o_evt_nack_rcvd     = evt_nack_rcvd_r;
   assign o_evt_ack_sent      = evt_ack_sent_r;
-  assign o_evt_inj_crc       = inj_evt[INJ_CRC];
-  assign o_evt_inj_seq       = inj_evt[INJ_SEQ];
+  assign o_evt_inj_crc       = evt_inj_crc_r;
+  assign o_evt_inj_seq       = evt_inj_seq_r;
   assign o_evt_inj_ack_drop  = inj_evt[INJ_ACK];
   assign o_evt_inj_nack_drop = inj_evt[INJ_NACK];
 
@@ -695,6 +831,33 @@ module gys_replay #(
   a_far_reset_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) far_reset_r |-> init_done)
   else $error("gys_replay: far-end reset reported before initialization");
+
+  // Initialized only by a current CK_INIT, and the recorded far EPOCH is the one it carried.
+  a_init_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rcvd_seen1_r ##1 rcvd_seen1_r |-> $past(
+      rx_seen1
+  ) && (far_epoch_r == $past(
+      i_rx_init.epoch
+  )))
+  else $error("gys_replay: initialized without a current CK_INIT with SEEN = 1");
+
+  // A data flit on the lanes is the next first sending or a resend within the window.
+  a_lanes_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_data |-> (sent_seq == lanes_next_r) ||
+      ((lanes_next_r - sent_seq - seq_t'(1)) < seq_t'(REPLAY_DEPTH)))
+  else $error("gys_replay: data flit on the lanes out of SEQ order");
+
+  // EPOCH steps by one at each assertion of the link reset after its first release.
+  a_epoch_step :
+  assert property (@(posedge i_clk) disable iff (!i_blk_rst_n) (epoch_r != $past(
+      epoch_r
+  )) |-> $past(
+      !i_rst_n && link_run_r
+  ) && (epoch_r == $past(
+      epoch_r
+  ) + epoch_t'(1)))
+  else $error("gys_replay: EPOCH changed other than at a link reset");
 
   // Receive-check pulses: a NACK comes with its ACK; CK_INIT and other flits are exclusive.
   a_rx_pulses :

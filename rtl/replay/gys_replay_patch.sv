@@ -3,7 +3,8 @@
 // Function:   the bits that gys_replay_tx XORs into flit bits 0 to PATCH_W-1 (header, slot 0,
 //             slot 1) at send time, with their linear CRC contribution. Every flit: ACK =
 //             i_local_ack. Control flit (i_ctrl): TYPE, the kind, every VC's cumulative credit
-//             count and, for CK_INIT (i_init), the link-init fields (SEEN, EPOCH zero, CFG_ID).
+//             count and, for CK_INIT (i_init), the link-init fields (SEEN, EPOCH, CFG_ID,
+//             ECHO_VALID, ECHO).
 //             Data flit: the CREDIT of VC (SEQ on the wire) mod NUM_VCS; with the SEQ injection
 //             (i_inj_seq, a new flit) also SEQ xor (SEQ + 1) at the SEQ field, so the wire shows
 //             SEQ + 1 under a CRC over that header while the replay buffer keeps the right SEQ.
@@ -20,10 +21,14 @@ module gys_replay_patch #(
     input  gys_pkg::ckind_e                i_kind,
     input  gys_pkg::seq_t                  i_seq,
     input  logic                           i_inj_seq,     // new flit sent with SEQ + 1
-    // Fields carried: ACK, this end's credit counts, a CK_INIT flit received
+    // Fields carried: ACK, this end's credit counts, the link-init fields (a current CK_INIT
+    // received, this end's epoch, the epoch of the last CK_INIT received and its valid flag)
     input  gys_pkg::seq_t                  i_local_ack,
     input  gys_pkg::credit_t [NUM_VCS-1:0] i_credit_cum,
     input  logic                           i_seen,
+    input  logic             [        7:0] i_epoch,
+    input  logic                           i_echo_valid,
+    input  logic             [        7:0] i_echo,
     // Send-time bits, flit bits 0 to PATCH_W-1
     output logic             [PATCH_W-1:0] o_patch
 );
@@ -49,12 +54,14 @@ module gys_replay_patch #(
   logic [VCI_W-1:0] seq_vc;
   logic [VCI_W-1:0] inj_seq_inc;  // the VC offset: one with the SEQ injection
 
-  // Init fields sent. EPOCH stays zero: this unit is cleared by the link reset it would count.
+  // Init fields sent.
   always_comb begin : c_tx_init
-    tx_init        = '0;
-    tx_init.seen   = i_seen;
-    tx_init.epoch  = '0;
-    tx_init.cfg_id = CFG_ID;
+    tx_init            = '0;
+    tx_init.seen       = i_seen;
+    tx_init.epoch      = i_epoch;
+    tx_init.cfg_id     = CFG_ID;
+    tx_init.echo_valid = i_echo_valid;
+    tx_init.echo       = i_echo;
   end
 
   // A data flit carries the CREDIT of VC (SEQ on the wire) mod NUM_VCS: with the SEQ injection

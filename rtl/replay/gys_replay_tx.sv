@@ -6,16 +6,20 @@
 //             one per cycle while fewer than OWED_MAX rows are owed to gys_mlane. The send-time
 //             bits (i_start_patch: ACK and CREDIT, or the whole control content, flit bits 0 to
 //             PATCH_W-1) are XORed into the low rows and their linear CRC contribution into the
-//             stored CRC (data) or into the null-flit CRC (control).
+//             stored CRC (data) or into the null-flit CRC (control). Each start's tag (what
+//             the flit counts as) waits in a queue until the flit's last row is taken, which
+//             gives o_sent with that tag; a flush discards the tags of the flits it discards.
 // Latency:    2 cycles from a start to its first row at o_row_*: issue (RAM access), send stage
-//             (patch, CRC fix, output FIFO write), then the FIFO head.
+//             (patch, CRC fix, output FIFO write), then the FIFO head. o_sent is combinational
+//             in the cycle the last row is taken.
 // Handshakes: o_row_valid/i_row_ready (AXI rules); a flit's rows follow back to back once the
 //             first is taken. With i_stop, once the output is at a flit boundary (at once with
 //             i_drop) every row issued but not taken is discarded and o_boundary stays low.
 module gys_replay_tx #(
     parameter int unsigned ROW_W = 512,
     parameter int unsigned REPLAY_DEPTH = 64,
-    parameter int unsigned PATCH_W = 352
+    parameter int unsigned PATCH_W = 352,
+    parameter int unsigned TAG_W = 8
 ) (
     // Clock and reset (link reset)
     input  logic                            i_clk,
@@ -28,6 +32,7 @@ module gys_replay_tx #(
     input  logic [$clog2(REPLAY_DEPTH)-1:0] i_start_entry,
     input  logic [             PATCH_W-1:0] i_start_patch,
     input  logic                            i_start_inj_crc,    // invert a CRC bit of this flit
+    input  logic [               TAG_W-1:0] i_start_tag,        // what the flit counts as
     // Stage head (new flits)
     output logic                            o_stage_pop,
     output logic                            o_stage_pop_first,
@@ -39,7 +44,10 @@ module gys_replay_tx #(
     output logic                            o_row_valid,
     input  logic                            i_row_ready,
     output logic [               ROW_W-1:0] o_row_data,
-    output logic                            o_row_first
+    output logic                            o_row_first,
+    // Flit on the lanes: its last row taken (no flush can discard it any more), with its tag
+    output logic                            o_sent,
+    output logic [               TAG_W-1:0] o_sent_tag
 );
 
   import gys_pkg::*;
@@ -58,6 +66,11 @@ module gys_replay_tx #(
   localparam int unsigned OWED_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned PATCH_ROWS = (PATCH_W + ROW_W - 1) / ROW_W;
   localparam int unsigned PATCH_EXT_W = PATCH_ROWS * ROW_W;
+  // Flits started and not yet sent: the one whose rows are being taken and the one being
+  // issued. A start needs the flit before it wholly issued with fewer than OWED_MAX rows owed,
+  // so with at least OWED_MAX rows a flit, two flits are open at most.
+  localparam int unsigned TAGS = 2;
+  localparam int unsigned TAG_LVL_W = $clog2(TAGS + 1);
 
   typedef logic [ROW_IDX_W-1:0] row_idx_t;
   typedef logic [OWED_W-1:0] owed_t;
@@ -109,59 +122,68 @@ module gys_replay_tx #(
   if (!(ROWS_PER_FLIT > PATCH_ROWS)) begin : g_bad_rows
     $error("gys_replay_tx: the send-time bits must lie below the last row");
   end
+  if (!(ROWS_PER_FLIT >= OWED_MAX)) begin : g_bad_tags
+    $error("gys_replay_tx: a flit must have at least OWED_MAX rows (two flits open at most)");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                    flush;  // discard everything issued and not taken
-  logic                    start;
-  logic                    issue;  // a row is issued this cycle
-  logic                    issue_out;  // an issued row goes to the output (not a drain row)
-  logic                    issue_first;
-  logic                    issue_last;
-  src_e                    issue_src;
-  row_idx_t                issue_row;
-  logic      [ENTRY_W-1:0] issue_entry;
-  logic                    take;  // a row taken by gys_mlane
+  logic                      flush;  // discard everything issued and not taken
+  logic                      start;
+  logic                      issue;  // a row is issued this cycle
+  logic                      issue_out;  // an issued row goes to the output (not a drain row)
+  logic                      issue_first;
+  logic                      issue_last;
+  src_e                      issue_src;
+  row_idx_t                  issue_row;
+  logic      [  ENTRY_W-1:0] issue_entry;
+  logic                      take;  // a row taken by gys_mlane
 
-  logic                    iss_active_r;  // a flit is part-way issued
-  logic                    iss_active_nxt;
-  row_idx_t                iss_row_r;  // next row of the open flit
-  row_idx_t                iss_row_nxt;
-  src_e                    iss_src_r;
-  src_e                    iss_src_nxt;
-  logic      [ENTRY_W-1:0] iss_entry_r;
-  logic      [ENTRY_W-1:0] iss_entry_nxt;
-  owed_t                   owed_r;
-  owed_t                   owed_nxt;
-  row_idx_t                out_row_r;  // rows of the current flit taken by gys_mlane
-  row_idx_t                out_row_nxt;
+  logic                      iss_active_r;  // a flit is part-way issued
+  logic                      iss_active_nxt;
+  row_idx_t                  iss_row_r;  // next row of the open flit
+  row_idx_t                  iss_row_nxt;
+  src_e                      iss_src_r;
+  src_e                      iss_src_nxt;
+  logic      [  ENTRY_W-1:0] iss_entry_r;
+  logic      [  ENTRY_W-1:0] iss_entry_nxt;
+  owed_t                     owed_r;
+  owed_t                     owed_nxt;
+  row_idx_t                  out_row_r;  // rows of the current flit taken by gys_mlane
+  row_idx_t                  out_row_nxt;
 
   // Send stage (one cycle after the issue)
-  logic                    s1_valid_r;
-  logic                    s1_valid_nxt;
-  logic                    drain;  // finishing a flushed new flit into the buffer
-  logic                    drain_r;
-  logic                    drain_nxt;
-  src_e                    s1_src_r;
-  row_idx_t                s1_row_r;
-  logic      [  ROW_W-1:0] s1_stage_r;  // stage row of a new flit
-  logic      [PATCH_W-1:0] patch_r;  // send-time bits of the open flit
-  logic                    inj_crc_r;  // the open flit goes out with CRC bit 0 inverted
-  crc_t                    fix_r;  // their CRC contribution
-  logic                    fix_load_r;  // patch_r was loaded in the previous cycle
-  crc_t                    fix_nxt;
-  logic      [  ROW_W-1:0] s1_row_data;
+  logic                      s1_valid_r;
+  logic                      s1_valid_nxt;
+  logic                      drain;  // finishing a flushed new flit into the buffer
+  logic                      drain_r;
+  logic                      drain_nxt;
+  src_e                      s1_src_r;
+  row_idx_t                  s1_row_r;
+  logic      [    ROW_W-1:0] s1_stage_r;  // stage row of a new flit
+  logic      [  PATCH_W-1:0] patch_r;  // send-time bits of the open flit
+  logic                      inj_crc_r;  // the open flit goes out with CRC bit 0 inverted
+  crc_t                      fix_r;  // their CRC contribution
+  logic                      fix_load_r;  // patch_r was loaded in the previous cycle
+  crc_t                      fix_nxt;
+  logic      [    ROW_W-1:0] s1_row_data;
 
-  ram_addr_t               ram_addr;
-  logic                    ram_req;
-  logic                    ram_we;
-  logic      [  ROW_W-1:0] ram_rdata;
+  ram_addr_t                 ram_addr;
+  logic                      ram_req;
+  logic                      ram_we;
+  logic      [    ROW_W-1:0] ram_rdata;
 
-  logic                    out_wr_ready;
-  logic      [ OWED_W-1:0] out_level;
-  logic                    out_rd_valid;
-  logic                    out_pop;
+  logic                      out_wr_ready;
+  logic      [   OWED_W-1:0] out_level;
+  logic                      out_rd_valid;
+  logic                      out_pop;
+
+  // Tags of the flits started and not yet sent
+  logic                      sent;
+  logic                      tag_wr_ready;
+  logic                      tag_rd_valid;
+  logic      [TAG_LVL_W-1:0] tag_level;
 
   // ---------------------------------------------------------------------------------------
   // Issue: one row per cycle while owed rows allow; a start issues its row 0 at once
@@ -410,6 +432,30 @@ module gys_replay_tx #(
   assign o_row_first = (out_row_r == '0);
 
   // ---------------------------------------------------------------------------------------
+  // Tags: a flit counts once its last row is taken. A flush (never in a cycle with a take or
+  // a start) discards every flit issued and not wholly taken, and with them their tags.
+  // ---------------------------------------------------------------------------------------
+  assign sent = take && (out_row_r == ROW_LAST);
+
+  gys_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
+  ) u_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (flush),
+      .i_wr_valid(start),
+      .o_wr_ready(tag_wr_ready),
+      .i_wr_data (i_start_tag),
+      .o_rd_valid(tag_rd_valid),
+      .i_rd_ready(sent),
+      .o_rd_data (o_sent_tag),
+      .o_level   (tag_level)
+  );
+
+  assign o_sent = sent;
+
+  // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -467,6 +513,20 @@ module gys_replay_tx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && (s1_row_r == ROW_LAST) |-> !fix_load_r)
   else $error("gys_replay_tx: last row sent before its CRC fix was loaded");
+
+  // Every flit started has its tag until its last row is taken or a flush discards it.
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> tag_wr_ready)
+  else $error("gys_replay_tx: more than two flits open");
+
+  a_tag_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent |-> tag_rd_valid)
+  else $error("gys_replay_tx: last row taken of a flit without its tag");
+
+  a_tag_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tag_level == '0) |-> (!iss_active_r || drain_r) && (owed_r == '0))
+  else $error("gys_replay_tx: rows issued or owed with no flit open");
 
   a_ram_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

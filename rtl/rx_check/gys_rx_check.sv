@@ -77,7 +77,7 @@ module gys_rx_check #(
   localparam int unsigned LOW_W = CTL_INIT_LSB + SLOT_W;  // header, slots 0 and 1
   localparam int unsigned CRC_FIELD_LSB = ROW_W - CRC_W;
   localparam int unsigned VCI_W = (NUM_VCS > 1) ? $clog2(NUM_VCS) : 1;
-  localparam int unsigned INIT_USED_W = 17;  // SEEN, EPOCH, CFG_ID
+  localparam int unsigned INIT_USED_W = 26;  // SEEN, EPOCH, CFG_ID, ECHO_VALID, ECHO
   localparam int unsigned KIND_LAST = 5;  // CK_RESYNC, the highest defined kind
   localparam seq_t GAP_MAX = seq_t'(511);  // (SEQ - E) mod 1024 in 1..511 is a gap
 

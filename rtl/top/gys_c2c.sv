@@ -400,6 +400,7 @@ module gys_c2c #(
   ) u_link (
       .i_clk             (i_clk_lane),
       .i_rst_n           (link_rst_lane_n),
+      .i_blk_rst_n       (rst_lane_n),
       .i_replay_cfg      (replay_cfg),
       .i_rx_mode         (rx_mode),
       .i_fec_unc_thresh  (lane_cfg.fec_unc_thresh),

@@ -9,16 +9,18 @@
 // Handshakes: valid/ready on the flit-body rows (from the core-to-lane FIFO), on the slot
 //           entries (to the lane-to-core FIFO) and on the transmit rows to gys_mlane; the
 //           receive rows from gys_mlane have valid only (one row per lane cycle at most).
-// Clocks:   i_clk (the transmit lane clock); i_rst_n is the link reset.
+// Clocks:   i_clk (the transmit lane clock); i_rst_n is the link reset, i_blk_rst_n the lane
+//           domain's block reset (the EPOCH count of gys_replay, which outlives link resets).
 module gys_c2c_link #(
     parameter int unsigned ROW_W = 512,
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned REPLAY_DEPTH = 64,
     parameter logic [7:0] CFG_ID = 8'h77
 ) (
-    // Clock and reset (lane clock, link reset)
+    // Clock and resets (lane clock: link reset, block reset)
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_blk_rst_n,
     // Tuning values (applied set of gys_regs, lane domain) and the receive mode (latched at the
     // link reset)
     input gys_pkg::replay_cfg_t i_replay_cfg,
@@ -128,6 +130,7 @@ module gys_c2c_link #(
   ) u_replay (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_blk_rst_n        (i_blk_rst_n),
       .i_cfg              (i_replay_cfg),
       .i_body_valid       (i_body_valid),
       .o_body_ready       (o_body_ready),
