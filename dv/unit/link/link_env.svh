@@ -7,6 +7,11 @@
 // link reset of an end that reports a far-end reset. An end whose ct is set receives in
 // cut-through (i_rx_mode, changed only in a link reset of both ends): its slot stream goes to a
 // cut-through monitor (link_ct_mon), which passes the committed entries to the scoreboard.
+// The flit events of each end are matched one by one against the flits the channel took
+// whole: every flit whose last row the channel took gives its events one cycle later, and no
+// other flit does. The link-init fields of every CK_INIT sent are checked against the
+// protocol page: EPOCH (the bench's count of the end's link resets since its block reset),
+// ECHO (an EPOCH the end received since its last clear), SEEN (a current CK_INIT received).
 class link_env;
 
   typedef struct {
@@ -25,104 +30,135 @@ class link_env;
 
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
-  geom_t           g;
-  link_body_gen    gen             [2];
-  link_channel     ch              [2];
-  link_scoreboard  sb              [2];
-  link_ref_model   m               [2];
-  link_credit_src  cr              [2];
-  link_ct_mon      ctm             [2];  // by receiving end
-  bit              ct              [2];  // receive mode of each end: 1 cut-through
-  end_in_t         in              [2];
-  end_out_t        out             [2];
-  event            tick_ev;
-  longint unsigned t                                                                     = 0;
-  flit_t           null_f;
+  // Events a flit on the channel gives one cycle after its last row: what it is, and a replay
+  // start the design may count where the model takes the flit for a continuation.
+  typedef struct {
+    longint unsigned t;
+    bit data, replay, gbn, gbn_amb, ctrl, nack, ack, inj_crc, inj_seq;
+  } fevt_t;
+
+  typedef struct {
+    int unsigned     epoch;
+    longint unsigned t;
+  } echo_t;
+
+  geom_t g;
+  link_body_gen gen[2];
+  link_channel ch[2];
+  link_scoreboard sb[2];
+  link_ref_model m[2];
+  link_credit_src cr[2];
+  link_ct_mon ctm[2];  // by receiving end
+  bit ct[2];  // receive mode of each end: 1 cut-through
+  end_in_t in[2];
+  end_out_t out[2];
+  event tick_ev;
+  longint unsigned t = 0;
+  flit_t null_f;
 
   // FEC decoder stand-ins, one per direction, and the FEC inputs of end x's gys_rx_check
-  link_fec_dec     fec             [2];
-  fec_in_t         fin             [2];
+  link_fec_dec fec[2];
+  fec_in_t fin[2];
 
   // Train stand-in and resets
-  int unsigned     rst_cnt         [2];
-  longint unsigned last_reset_t    [2];
-  int unsigned     lanes_cnt                                                             = 0;
-  bit              lanes_up                                                              = 1'b0;
-  bit              retrain                                                               = 1'b0;
-  rt_e             rt_state                                                              = RT_IDLE;
-  int unsigned     rt_cnt                                                                = 0;
-  longint unsigned rt_start_t                                                            = 0;
-  longint unsigned rt_end_t                                                              = 0;
-  int unsigned     train_time                                                            = 200;
+  int unsigned rst_cnt[2];
+  longint unsigned last_reset_t[2];
+  int unsigned lanes_cnt = 0;
+  bit lanes_up = 1'b0;
+  bit retrain = 1'b0;
+  rt_e rt_state = RT_IDLE;
+  int unsigned rt_cnt = 0;
+  longint unsigned rt_start_t = 0;
+  longint unsigned rt_end_t = 0;
+  int unsigned train_time = 200;
   // A retrain the bench started itself (start_retrain with own), not on a request: the starts
   // it discards are counted as lost, none being allowed for by a retrain request.
-  bit              rt_own                                                                = 1'b0;
+  bit rt_own = 1'b0;
   // Per end, at the last retrain's end (the cycle whose inputs carry i_retrain low): flits
   // outstanding (model), bodies taken and not yet seen as new flits, flits cut on the wire (and
   // data flits among them) and starts discarded during the retrain, the credit-flit request;
   // and the first row of the CK_RESYNC after it.
-  int unsigned     rt_out          [2];
-  int unsigned     rt_bodies       [2];
-  int unsigned     rt_cut          [2];
-  int unsigned     rt_cut_data     [2];
-  int unsigned     rt_lost         [2];
-  bit              rt_req          [2];
-  int unsigned     rt_cut0         [2];
-  int unsigned     rt_cut_data0    [2];
-  longint unsigned resync_t        [2];
-  bit              auto_retrain                                                          = 1'b1;
-  bit              auto_far_reset                                                        = 1'b1;
-  int unsigned     n_retrains                                                            = 0;
-  int unsigned     n_link_resets                                                         = 0;
-  longint unsigned lanes_up_t                                                            = 0;
+  int unsigned rt_out[2];
+  int unsigned rt_bodies[2];
+  int unsigned rt_cut[2];
+  int unsigned rt_cut_data[2];
+  int unsigned rt_lost[2];
+  bit rt_req[2];
+  int unsigned rt_cut0[2];
+  int unsigned rt_cut_data0[2];
+  longint unsigned resync_t[2];
+  int unsigned n_flush[2];  // retrains and link resets of each end in the phase
+  bit auto_retrain = 1'b1;
+  bit auto_far_reset = 1'b1;
+  int unsigned n_retrains = 0;
+  int unsigned n_link_resets = 0;
+  longint unsigned lanes_up_t = 0;
 
   // Per-end checks
-  bit              init_prev       [2];
-  longint unsigned init_t          [2];
+  bit init_prev[2];
+  longint unsigned init_t[2];
   longint unsigned init_seen_rcvd_t[2];  // a CK_INIT reached this end
-  longint unsigned seen1_rcvd_t    [2];  // a CK_INIT with SEEN = 1 reached this end
-  longint unsigned sent1_t         [2];  // this end sent a CK_INIT with SEEN = 1
-  bit              init_check_pend [2];
-  bit              init_wait       [2];
-  longint unsigned init_wait_t     [2];
-  bit              far_pend        [2];
-  longint unsigned far_pend_t      [2];
-  bit              far_hold        [2];
-  bit              resync_wait     [2];
-  int unsigned     last_ack_sent   [2];
-  longint unsigned ack_pend_t      [2];
-  int unsigned     ovf_exp         [2];
-  // Flit starts (o_evt_tx_data, o_evt_tx_ctrl) since the last resynchronization with the
-  // channel's first rows, and starts lost unseen: a flit decided in the last cycles before a
-  // link reset of its end has its event but never reaches the wire.
-  int unsigned     starts          [2];
-  int unsigned     lost_start      [2];
-  int unsigned     kinds           [2]                                              [8];
+  longint unsigned seen1_rcvd_t[2];  // a CK_INIT with SEEN = 1 reached this end
+  longint unsigned sent1_t[2];  // this end sent a CK_INIT with SEEN = 1
+  bit init_check_pend[2];
+  bit init_wait[2];
+  longint unsigned init_wait_t[2];
+  bit far_pend[2];
+  longint unsigned far_pend_t[2];
+  bit far_hold[2];
+  bit resync_wait[2];
+  int unsigned last_ack_sent[2];
+  longint unsigned ack_pend_t[2];
+  int unsigned ovf_exp[2];
+  // Flit events lost with a link reset of their end (flits whole on the lanes just before it),
+  // per phase: data flits, replayed flits, replay starts, NACK flits.
+  int unsigned lost_data[2];
+  int unsigned lost_replay[2];
+  int unsigned lost_gbn[2];
+  int unsigned lost_nack[2];
+  int unsigned kinds[2][8];
   // Error injections asked for by a test (gys_replay i_inj_crc, i_inj_seq): flits still to
   // come with the injected error, and those seen on the channel
-  int unsigned     inj_crc_pend    [2];
-  int unsigned     inj_seq_pend    [2];
-  int unsigned     inj_crc_seen    [2];
-  int unsigned     inj_seq_seen    [2];
+  int unsigned inj_crc_pend[2];
+  int unsigned inj_seq_pend[2];
+  int unsigned inj_crc_seen[2];
+  int unsigned inj_seq_seen[2];
   // ACK values of the standalone ACK flits each end sent, in order
-  int unsigned     ack_flits       [2]                                              [$];
-  int unsigned     epoch           [2];
-  cnt_t            c               [2];
-  bit              slot_ready      [2];
-  bit              rx_ackv_off     [2];
+  int unsigned ack_flits[2][$];
+  int unsigned epoch[2];  // EPOCH of the last CK_INIT sent
+  // Link-init fields. Per end: block reset cycles to come, its EPOCH by the protocol page and
+  // the one before the last change (a CK_INIT decided before the change may still leave), the
+  // EPOCHs of the CK_INIT flits it received since its last link reset or lanes down (its ECHO
+  // must be one of them; entries before clr_t expire a few cycles after it), the far end's
+  // EPOCH recorded at its initialization.
+  int unsigned blk_cnt[2];
+  int unsigned ep_exp[2];
+  int unsigned ep_prev[2];
+  longint unsigned ep_t[2];
+  echo_t echo_rx[2][$];
+  longint unsigned echo_clr_t[2];
+  int unsigned far_ep[2];
+  // Flit events expected (from the channel) and the design's next SEQ to assign (its A from
+  // the ACKs it took, plus its outstanding flits)
+  fevt_t evt_exp[2][$];
+  int unsigned d_ack[2];
+  int unsigned d_next[2];
+  cnt_t c[2];
+  bit slot_ready[2];
+  bit rx_ackv_off[2];
   // CK_NACK flits that reached an end before it was seen initialized: the receive check
   // decides a flit two cycles after its last row, and before the link-init handshake it
   // takes no field but the init fields from a flit (it may be of the far end's old link
   // session), so such a NACK counts as received only if the end is initialized by then.
-  longint unsigned nack_pend       [2]                                              [$];
-  int unsigned     win;
-  int unsigned     init_bound;
+  longint unsigned nack_pend[2][$];
+  int unsigned win;
+  int unsigned init_bound;
 
   // Tuning values driven to both ends
-  int unsigned     replay_timer                                                          = 1024;
-  int unsigned     replay_limit                                                          = 4;
-  int unsigned     ack_coal_count                                                        = 4;
-  int unsigned     ack_coal_timer                                                        = 32;
+  int unsigned replay_timer = 1024;
+  int unsigned replay_limit = 4;
+  int unsigned ack_coal_count = 4;
+  int unsigned ack_coal_timer = 32;
 
   function new(geom_t g_i);
     string nm[2];
@@ -143,10 +179,17 @@ class link_env;
       out[d] = '0;
       rst_cnt[d] = 0;
       last_reset_t[d] = 0;
-      starts[d] = 0;
-      lost_start[d] = 0;
       slot_ready[d] = 1'b1;
       rx_ackv_off[d] = 1'b0;
+      // The block reset holds at the start, with the link reset of the first test.
+      blk_cnt[d] = 4;
+      ep_exp[d] = 0;
+      ep_prev[d] = 0;
+      ep_t[d] = 0;
+      echo_clr_t[d] = 0;
+      d_ack[d] = 1023;
+      d_next[d] = 0;
+      n_flush[d] = 0;
       clear_end(d);
     end
     for (int y = 0; y < 2; y++) ctm[y] = new(g, y == 0 ? "A rx" : "B rx", sb[1-y]);
@@ -182,6 +225,34 @@ class link_env;
     last_ack_sent[x] = 1023;
     ack_pend_t[x] = t;
     nack_pend[x].delete();
+    far_ep[x] = 0;
+    echo_clear(x);
+    drop_evt(x);
+  endfunction
+
+  // Link reset of end x: the events of flits whole on the lanes just before it are lost.
+  function void drop_evt(int x);
+    foreach (evt_exp[x][i]) begin
+      lost_data[x] += evt_exp[x][i].data;
+      lost_replay[x] += evt_exp[x][i].replay;
+      lost_gbn[x] += evt_exp[x][i].gbn;
+      lost_nack[x] += evt_exp[x][i].nack;
+    end
+    evt_exp[x].delete();
+  endfunction
+
+  // ECHO cleared (link reset of x, lanes down): CK_INIT flits decided before may still leave
+  // with the old echo for a few cycles.
+  function void echo_clear(int x);
+    echo_clr_t[x] = t;
+  endfunction
+
+  // The EPOCHs that end x may echo in a flit completed now.
+  function bit echo_ok(int x, int unsigned ep);
+    while (echo_rx[x].size() > 0 && echo_rx[x][0].t < echo_clr_t[x] && t > echo_clr_t[x] + 6)
+    void'(echo_rx[x].pop_front());
+    foreach (echo_rx[x][i]) if (echo_rx[x][i].epoch == ep) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void clear_counts();
@@ -207,7 +278,21 @@ class link_env;
       ch[d].n_sent = 0;
       ch[d].n_cut = 0;
       foreach (ch[d].n_cut_kind[k]) ch[d].n_cut_kind[k] = 0;
-      lost_start[d] = 0;
+      n_flush[d] = 0;
+      lost_data[d] = 0;
+      lost_replay[d] = 0;
+      lost_gbn[d] = 0;
+      lost_nack[d] = 0;
+      // Flits whole on the lanes in the last cycle give their events in the next one: the
+      // counts start below zero by as many.
+      foreach (evt_exp[d][i]) begin
+        c[d].tx_data -= evt_exp[d][i].data;
+        c[d].tx_ctrl -= evt_exp[d][i].ctrl;
+        c[d].replay_flit -= evt_exp[d][i].replay;
+        c[d].replay -= evt_exp[d][i].gbn;
+        c[d].nack_sent -= evt_exp[d][i].nack;
+        c[d].ack_sent -= evt_exp[d][i].ack;
+      end
       cr[d].n_pulses = 0;
       cr[d].n_ck_credit = 0;
       cr[d].n_rpt_skip = 0;
@@ -224,6 +309,18 @@ class link_env;
   // Link reset of the ends in mask, held for a few cycles; with lanes_down the lanes retrain
   // from scratch (down for down_cycles).
   function void link_reset(bit [1:0] mask, bit lanes_down, int unsigned down_cycles);
+    // EPOCH: 0 under the block reset, one more when the link reset asserts after a release
+    // (the reset input applied now is high).
+    for (int x = 0; x < 2; x++) begin
+      if (!mask[x]) continue;
+      ep_prev[x] = ep_exp[x];
+      ep_t[x] = t;
+      if (blk_cnt[x] > 0) ep_exp[x] = 0;
+      else if (in[x].rst_n) ep_exp[x] = (ep_exp[x] + 1) % 256;
+      n_flush[x]++;
+      d_ack[x]  = 1023;
+      d_next[x] = 0;
+    end
     // Sender halves before receiver halves: a direction with both ends reset starts clean.
     for (int x = 0; x < 2; x++) begin
       if (!mask[x]) continue;
@@ -255,6 +352,10 @@ class link_env;
     end
     n_link_resets++;
     if (lanes_down) begin
+      for (int x = 0; x < 2; x++) begin
+        echo_clear(x);
+        if (!mask[x]) n_flush[x]++;
+      end
       lanes_up  = 1'b0;
       lanes_cnt = down_cycles;
       ch[0].flush();
@@ -262,6 +363,13 @@ class link_env;
       rt_state = RT_IDLE;
       retrain  = 1'b0;
     end
+  endfunction
+
+  // Block reset of the ends in mask (EPOCH back to 0), with their link reset; the lanes of
+  // both ends leave data mode (the far end loses the lanes and retrains).
+  function void block_reset(bit [1:0] mask, int unsigned down_cycles);
+    for (int x = 0; x < 2; x++) if (mask[x]) blk_cnt[x] = 3;
+    link_reset(mask, 1'b1, down_cycles);
   endfunction
 
   // own: started by the test, not on o_retrain_req. drain: lane cycles with i_retrain high
@@ -274,6 +382,7 @@ class link_env;
     rt_own = own;
     rt_start_t = t;
     for (int d = 0; d < 2; d++) begin
+      n_flush[d]++;
       m[d].retrain_start();
       rt_cut0[d] = ch[d].n_cut;
       rt_cut_data0[d] = ch[d].n_cut_kind[int'(FK_DATA)];
@@ -300,6 +409,8 @@ class link_env;
           lanes_up = 1'b0;
           ch[0].flush();
           ch[1].flush();
+          echo_clear(0);
+          echo_clear(1);
           rt_state = RT_DOWN;
           rt_cnt   = train_time;
         end
@@ -321,21 +432,13 @@ class link_env;
             rt_lost[x] = 0;
             m[x].retrain_end(t + 1);
             resync_wait[x] = 1'b1;
-            // Rows discarded at a requested retrain are allowed for by the request; at the
-            // bench's own retrains they are counted here. A first row needs its start (the
-            // event comes a cycle after the start, the row two or more).
-            if (rt_own) begin
-              if (ch[x].n_first > starts[x])
-                link_log::fail($sformatf(
-                               "end %0d: %0d first rows on the wire, %0d flit starts",
-                               x,
-                               ch[x].n_first,
-                               starts[x]
-                               ));
-              else rt_lost[x] = starts[x] - ch[x].n_first;
-              lost_start[x] += rt_lost[x];
+            // New flits that hold a SEQ and never reached the wire (the design's next SEQ
+            // beyond the model's), apart from those cut on it.
+            begin
+              int unsigned unseen;
+              unseen = seq_diff(d_next[x], m[x].next_new);
+              rt_lost[x] = (unseen > rt_cut_data[x]) ? unseen - rt_cut_data[x] : 0;
             end
-            starts[x] = ch[x].n_first;
           end
           link_log::note("retrain ends, lanes up");
         end
@@ -352,10 +455,18 @@ class link_env;
     fkind_e          k;
     longint unsigned ts;
     string           who;
-    f   = e.f;
-    k   = e.kind;
-    ts  = e.t;
+    fevt_t           ev;
+    bit              rep_flit;
+    int unsigned     runs0;
+    int unsigned     amb0;
+    f = e.f;
+    k = e.kind;
+    ts = e.t;
     who = (x == 0) ? "A" : "B";
+    ev = '{default: 0};
+    ev.t = t;
+    runs0 = m[x].s_runs;
+    amb0 = m[x].s_runs_amb;
     // Injected errors: the flit as the sender meant it goes to the sender's checks and model;
     // the channel carries the wire flit to the far end unchanged. CRC: the next data flit
     // with CRC bit 0 (flit bit 2016) inverted. SEQ: the next new data flit with SEQ + 1 and
@@ -368,6 +479,7 @@ class link_env;
         f = fx;
         inj_crc_pend[x]--;
         inj_crc_seen[x]++;
+        ev.inj_crc = 1'b1;
         link_log::note($sformatf("%s sends SEQ %0d with the injected CRC error", who, f_seq(f)));
       end
     end
@@ -382,6 +494,7 @@ class link_env;
       f = link_crc::seal(f);
       inj_seq_pend[x]--;
       inj_seq_seen[x]++;
+      ev.inj_seq = 1'b1;
       link_log::note(
           $sformatf(
           "%s sends SEQ %0d as %0d (injected)", who, m[x].next_new, seq_add(m[x].next_new, 1)));
@@ -438,6 +551,7 @@ class link_env;
     end else if (k == FK_RESYNC) begin
       link_log::fail($sformatf("%s sent CK_RESYNC outside a retrain", who));
     end
+    rep_flit = (k == FK_DATA) && (f_seq(f) != m[x].next_new);
     case (k)
       FK_DATA: begin
         if (init_t[x] == NEVER || ts < init_t[x])
@@ -445,21 +559,50 @@ class link_env;
         m[x].tx_data(f, ts);
       end
       FK_INIT: begin
-        if (f[351:241] != 0) link_log::fail($sformatf("%s: CK_INIT reserved bits set", who));
+        if (f[351:250] != 0) link_log::fail($sformatf("%s: CK_INIT reserved bits set", who));
         if (f_init_cfg(f) != g.cfg_id)
           link_log::fail($sformatf(
                          "%s: CK_INIT CFG_ID %0h, expected %0h", who, f_init_cfg(f), g.cfg_id));
         if (f_init_seen(f)) begin
           if (init_seen_rcvd_t[x] == NEVER || init_seen_rcvd_t[x] > ts)
-            link_log::fail($sformatf("%s: CK_INIT SEEN = 1 before any CK_INIT was received", who));
+            link_log::fail($sformatf(
+                           "%s: CK_INIT SEEN = 1 before a current CK_INIT was received", who));
           if (sent1_t[x] == NEVER) sent1_t[x] = ts;
         end else if (init_seen_rcvd_t[x] != NEVER && init_seen_rcvd_t[x] + win < ts) begin
-          link_log::fail($sformatf("%s: CK_INIT SEEN = 0 long after a CK_INIT was received", who));
+          link_log::fail($sformatf(
+                         "%s: CK_INIT SEEN = 0 long after a current CK_INIT was received", who));
         end
+        // EPOCH: this end's link resets since its block reset; one decided just before a
+        // link reset leaves with the EPOCH before it.
+        if (f_init_epoch(f) != ep_exp[x] && !(f_init_epoch(f) == ep_prev[x] && t <= ep_t[x] + 4))
+          link_log::fail($sformatf(
+                         "%s: CK_INIT EPOCH %0d, expected %0d (link resets since the block reset)",
+                         who,
+                         f_init_epoch(
+                             f
+                         ),
+                         ep_exp[x]
+                         ));
+        // ECHO: the EPOCH of a CK_INIT this end received since its last clear.
+        if (f_init_echo_valid(f) && !echo_ok(x, f_init_echo(f)))
+          link_log::fail(
+              $sformatf(
+              "%s: CK_INIT ECHO %0d, no CK_INIT with that EPOCH received", who, f_init_echo(f)));
+        if (!f_init_echo_valid(f) && f_init_echo(f) != 0)
+          link_log::fail($sformatf("%s: CK_INIT ECHO set with ECHO_VALID = 0", who));
         epoch[x] = f_init_epoch(f);
       end
       default: ;
     endcase
+    // Events of this flit, one cycle from now.
+    ev.data = (k == FK_DATA);
+    ev.ctrl = (k != FK_DATA);
+    ev.nack = (k == FK_NACK);
+    ev.ack = (k == FK_ACK);
+    ev.gbn = (m[x].s_runs != runs0);
+    ev.gbn_amb = (m[x].s_runs_amb != amb0);
+    ev.replay = rep_flit;
+    evt_exp[x].push_back(ev);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -503,9 +646,23 @@ class link_env;
       m[y].ack_in(f_ack(e.f), k == FK_NACK, e.t);
     end
     if (k == FK_INIT) begin
-      if (init_seen_rcvd_t[y] == NEVER) init_seen_rcvd_t[y] = e.t;
-      if (f_init_seen(e.f) && seen1_rcvd_t[y] == NEVER) seen1_rcvd_t[y] = e.t;
-      if (!f_init_seen(e.f) && out[y].init_done && !far_hold[y] && !far_pend[y]) begin
+      bit    cur;
+      echo_t er;
+      // Current: SEEN = 0, or an echo of this end's EPOCH (protocol page).
+      cur = !f_init_seen(e.f) || (f_init_echo_valid(e.f) && (f_init_echo(e.f) == ep_exp[y]));
+      er.epoch = f_init_epoch(e.f);
+      er.t = e.t;
+      echo_rx[y].push_back(er);
+      if (cur && init_seen_rcvd_t[y] == NEVER) init_seen_rcvd_t[y] = e.t;
+      if (cur && f_init_seen(e.f) && seen1_rcvd_t[y] == NEVER) begin
+        seen1_rcvd_t[y] = e.t;
+        far_ep[y] = f_init_epoch(e.f);
+      end
+      if ((!f_init_seen(
+              e.f
+          ) || (f_init_epoch(
+              e.f
+          ) != far_ep[y])) && out[y].init_done && !far_hold[y] && !far_pend[y]) begin
         far_pend[y]   = 1'b1;
         far_pend_t[y] = e.t;
       end
@@ -575,11 +732,11 @@ class link_env;
       if (link_log::verbose > 0)
         link_log::note(
             $sformatf(
-            "end %0d o_rx_init %h (model %h from %0d)", y, o.rx_init[16:0], a.fields[16:0], a.t));
-      if (o.rx_init[16:0] != a.fields[16:0])
+            "end %0d o_rx_init %h (model %h from %0d)", y, o.rx_init[25:0], a.fields[25:0], a.t));
+      if (o.rx_init[25:0] != a.fields[25:0])
         link_log::fail(
             $sformatf(
-            "end %0d: o_rx_init %h, CK_INIT carried %h", y, o.rx_init[16:0], a.fields[16:0]));
+            "end %0d: o_rx_init %h, CK_INIT carried %h", y, o.rx_init[25:0], a.fields[25:0]));
       c[y].rx_init++;
     end
     if (o.rx_other_valid) c[y].rx_other++;
@@ -630,15 +787,72 @@ class link_env;
     return lanes_up && !retrain && (init_t[x] != NEVER) && (rst_cnt[x] == 0) && in[x].rst_n;
   endfunction
 
+  // The flit events of end x in this cycle against the flits the channel took whole in the
+  // cycle before (their last row): each such flit gives its events, no other does.
+  function void match_evt(int x);
+    end_out_t o;
+    fevt_t    e;
+    bit       have;
+    string    who;
+    o    = out[x];
+    who  = (x == 0) ? "A" : "B";
+    e    = '{default: 0};
+    have = 1'b0;
+    if (evt_exp[x].size() > 0 && evt_exp[x][0].t < t) begin
+      e = evt_exp[x].pop_front();
+      have = 1'b1;
+      if (e.t + 1 != t)
+        link_log::fail($sformatf("%s: flit whole on the lanes at %0d gave no event", who, e.t));
+    end
+    if (o.evt_tx_data != e.data || o.evt_tx_ctrl != e.ctrl || o.evt_nack_sent != e.nack ||
+        o.evt_ack_sent != e.ack || o.evt_replay_flit != e.replay ||
+        o.evt_inj[0] != e.inj_crc || o.evt_inj[1] != e.inj_seq ||
+        (o.evt_replay != e.gbn && !(o.evt_replay && e.gbn_amb)))
+      link_log::fail($sformatf(
+                     {
+                       "%s: flit events data %0d ctrl %0d nack %0d ack %0d replay_flit %0d",
+                       " replay %0d inj %0d%0d; the lanes carried %s (data %0d ctrl %0d",
+                       " nack %0d ack %0d replayed %0d replay start %0d/%0d inj %0d%0d)"
+                     },
+                     who,
+                     o.evt_tx_data,
+                     o.evt_tx_ctrl,
+                     o.evt_nack_sent,
+                     o.evt_ack_sent,
+                     o.evt_replay_flit,
+                     o.evt_replay,
+                     o.evt_inj[0],
+                     o.evt_inj[1],
+                     have ? "a flit" : "no flit",
+                     e.data,
+                     e.ctrl,
+                     e.nack,
+                     e.ack,
+                     e.replay,
+                     e.gbn,
+                     e.gbn_amb,
+                     e.inj_crc,
+                     e.inj_seq
+                     ));
+  endfunction
+
   function void check_tx(int x);
     end_out_t o;
     string    who;
     bit       chk;
     o   = out[x];
     who = (x == 0) ? "A" : "B";
+    match_evt(x);
+    // The design's next SEQ: its A (the forward ACKs it takes) and its outstanding flits.
+    d_next[x] = seq_add(d_ack[x], o.outstanding + 1);
+    if (o.rx_ack_valid && (seq_diff(
+            o.rx_ack, d_ack[x]
+        ) >= 1) && (seq_diff(
+            o.rx_ack, d_ack[x]
+        ) <= o.outstanding))
+      d_ack[x] = o.rx_ack;
     c[x].tx_data += o.evt_tx_data;
     c[x].tx_ctrl += o.evt_tx_ctrl;
-    starts[x] += o.evt_tx_data + o.evt_tx_ctrl;
     if (link_log::verbose > 1 && (o.evt_replay || o.evt_replay_flit))
       link_log::note($sformatf("%s: replay event %0d flit %0d", who, o.evt_replay, o.evt_replay_flit
                      ));
@@ -748,7 +962,9 @@ class link_env;
     // Design outputs
     for (int x = 0; x < 2; x++) begin
       if (!in[x].rst_n || rst_cnt[x] > 0) begin
+        // Events of flits whole on the lanes just before the reset are lost with it.
         init_prev[x] = 1'b0;
+        drop_evt(x);
         continue;
       end
       check_rx(x);
@@ -765,13 +981,10 @@ class link_env;
       if (rst_cnt[x] > 0) begin
         rst_cnt[x]--;
         in[x].rst_n = 1'b0;
-        if (rst_cnt[x] == 0) begin
-          far_hold[x] = 1'b0;
-          // Nothing starts or leaves during the reset: starts without a first row are lost.
-          lost_start[x] += starts[x] - ch[x].n_first;
-          starts[x] = ch[x].n_first;
-        end
+        if (rst_cnt[x] == 0) far_hold[x] = 1'b0;
       end else in[x].rst_n = 1'b1;
+      in[x].blk_rst_n = (blk_cnt[x] == 0);
+      if (blk_cnt[x] > 0) blk_cnt[x]--;
       in[x].body_valid = gen[x].drv_valid && (rst_cnt[x] == 0);
       in[x].body_data = gen[x].drv_data;
       in[x].body_last = gen[x].drv_last;
@@ -831,49 +1044,22 @@ class link_env;
                        r.r_preinit
                        ));
       expect_unc({who, " NACK flits received"}, c[y].nack_rcvd, m[y].s_nack_rcvd, m[y].s_nack_unc);
-      // A replay decided together with a retrain request is sent only after the retrain.
-      if (c[y].replay < m[y].s_runs ||
-          c[y].replay > m[y].s_runs + m[y].s_runs_amb + c[y].retrain_req +
-          ch[y].n_cut_kind[int'(FK_DATA)] + lost_start[y])
+      // The flit events are matched flit by flit (match_evt); here their totals against the
+      // model's view of the wire, but for the flits whole on the lanes just before a link
+      // reset of the end, whose events it loses (one per reset at most).
+      expect_eq({who, " data flits sent"}, c[y].tx_data + lost_data[y],
+                m[y].s_new + m[y].s_replayed);
+      expect_eq({who, " replayed flits"}, c[y].replay_flit + lost_replay[y], m[y].s_replayed);
+      if (c[y].replay + lost_gbn[y] < m[y].s_runs ||
+          c[y].replay + lost_gbn[y] > m[y].s_runs + m[y].s_runs_amb)
         link_log::fail($sformatf(
-                       "%s replays: design %0d, model %0d (retrain requests %0d)",
+                       "%s replays: design %0d, model %0d (%0d ambiguous)",
                        who,
                        c[y].replay,
                        m[y].s_runs,
-                       c[y].retrain_req
+                       m[y].s_runs_amb
                        ));
-      // Likewise its first flit may be counted when decided, and sent only after the retrain.
-      // Flits cut on the wire or decided just before a link reset of this end have their
-      // event without a complete flit.
-      if (c[y].replay_flit < m[y].s_replayed ||
-          c[y].replay_flit > m[y].s_replayed + c[y].retrain_req +
-          ch[y].n_cut_kind[int'(FK_DATA)] + lost_start[y] ||
-          c[y].tx_data < m[y].s_new + m[y].s_replayed ||
-          c[y].tx_data > m[y].s_new + m[y].s_replayed + c[y].retrain_req + ch[y].n_cut +
-          lost_start[y])
-        link_log::fail({
-                       $sformatf(
-                           "%s replayed flits: design %0d, model %0d;",
-                           who,
-                           c[y].replay_flit,
-                           m[y].s_replayed
-                       ),
-                       $sformatf(
-                           " data flits: design %0d, model %0d",
-                           c[y].tx_data,
-                           m[y].s_new + m[y].s_replayed
-                       )
-                       });
-      if (c[y].nack_sent < kinds[y][int'(FK_NACK)] || c[y].nack_sent > kinds[y][int'(FK_NACK)] +
-          ch[y].n_cut_kind[int'(FK_NACK)] + lost_start[y])
-        link_log::fail($sformatf(
-                       "%s NACK flits sent: design %0d, model %0d (%0d cut, %0d lost)",
-                       who,
-                       c[y].nack_sent,
-                       kinds[y][int'(FK_NACK)],
-                       ch[y].n_cut_kind[int'(FK_NACK)],
-                       lost_start[y]
-                       ));
+      expect_eq({who, " NACK flits sent"}, c[y].nack_sent + lost_nack[y], kinds[y][int'(FK_NACK)]);
       // Every non-null control flit carries all counts and is reported; reports of flits cut
       // before the wire are the only ones without a flit, apart from those whose flits are
       // still on their way to the wire.
@@ -882,8 +1068,8 @@ class link_env;
         n_ctrl = kinds[y][int'(FK_CREDIT)] + kinds[y][int'(FK_ACK)] + kinds[y][int'(FK_NACK)] +
             kinds[y][int'(FK_INIT)] + kinds[y][int'(FK_RESYNC)];
         if (cr[y].n_pulses + cr[y].n_rpt_carry < n_ctrl ||
-            cr[y].n_pulses > n_ctrl + ch[y].n_cut + lost_start[y] + cr[y].rpt_q.size() ||
-            cr[y].n_rpt_skip > ch[y].n_cut + lost_start[y])
+            cr[y].n_pulses > n_ctrl + ch[y].n_cut + 2 * n_flush[y] + cr[y].rpt_q.size() ||
+            cr[y].n_rpt_skip > ch[y].n_cut + 2 * n_flush[y])
           link_log::fail($sformatf(
                          "%s o_credit_flit_sent %0d times (%0d unmatched), %0d control flits",
                          who,

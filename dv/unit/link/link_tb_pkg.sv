@@ -96,7 +96,8 @@ package link_tb_pkg;
 
   // Inputs of one link end, driven by the bench for the next cycle.
   typedef struct packed {
-    bit          rst_n;
+    bit          rst_n;            // link reset
+    bit          blk_rst_n;        // block reset (gys_replay's EPOCH)
     bit          body_valid;
     row_t        body_data;
     bit          body_last;
@@ -171,6 +172,14 @@ package link_tb_pkg;
     return int'(f[240:233]);
   endfunction
 
+  function automatic bit f_init_echo_valid(flit_t f);
+    return f[241];
+  endfunction
+
+  function automatic int unsigned f_init_echo(flit_t f);
+    return int'(f[249:242]);
+  endfunction
+
   function automatic bit [31:0] f_crc_field(flit_t f);
     return f[2047:2016];
   endfunction
@@ -239,10 +248,14 @@ package link_tb_pkg;
   typedef class link_test_fec;
   typedef class link_test_rt;
   typedef class link_test_ct;
+  typedef class link_test_init;
+  typedef class link_test_flush;
   `include "link_test.svh"
   `include "link_test_inj.svh"
   `include "link_test_fec.svh"
   `include "link_test_rt.svh"
   `include "link_test_ct.svh"
+  `include "link_test_init.svh"
+  `include "link_test_flush.svh"
 
 endpackage

@@ -4,7 +4,8 @@
 // NACK during the replay, a retrain after the replay limit with the channel dropping
 // everything, long random traffic with errors across a sequence-number wrap, slot overflow,
 // a far-end reset and a link reset under traffic. +test=<name> runs link init and one
-// directed test instead (retrain_end: link_test_rt; fec: link_test_fec; ct: link_test_ct).
+// directed test instead (retrain_end: link_test_rt; fec: link_test_fec; ct: link_test_ct;
+// init_race: link_test_init; retrain_flush: link_test_flush).
 class link_test;
 
   link_env         env;
@@ -401,6 +402,18 @@ class link_test;
           link_test_ct ct;
           ct = new(env, this);
           ct.run();
+        end
+        "init_race": begin
+          // Link-init handshake after a link reset on an idle link (link_test_init).
+          link_test_init ir;
+          ir = new(env, this);
+          ir.run();
+        end
+        "retrain_flush": begin
+          // Flit events at retrains under load (link_test_flush).
+          link_test_flush fl;
+          fl = new(env, this);
+          fl.run();
         end
         default: link_log::fail($sformatf("unknown test %s", name));
       endcase

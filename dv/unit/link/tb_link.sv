@@ -38,6 +38,7 @@ module tb_link #(
 
   // Per-end signals
   logic                  [1:0]                                   rst_n;
+  logic                  [1:0]                                   blk_rst_n;
   logic                  [1:0]                                   body_valid;
   logic                  [1:0]                                   body_ready;
   logic                  [1:0][  ROW_W-1:0]                      body_data;
@@ -85,6 +86,7 @@ module tb_link #(
   for (genvar e = 0; e < 2; e++) begin : g_end
     // Inputs from the bench
     assign rst_n[e] = in_r[e].rst_n;
+    assign blk_rst_n[e] = in_r[e].blk_rst_n;
     assign body_valid[e] = in_r[e].body_valid;
     assign body_data[e] = in_r[e].body_data[ROW_W-1:0];
     assign body_last[e] = in_r[e].body_last;
@@ -113,6 +115,7 @@ module tb_link #(
     ) u_replay (
         .i_clk(clk),
         .i_rst_n(rst_n[e]),
+        .i_blk_rst_n(blk_rst_n[e]),
         .i_cfg(cfg[e]),
         .i_body_valid(body_valid[e]),
         .o_body_ready(body_ready[e]),
