@@ -14,6 +14,7 @@ interface c2c_probe_if (
   logic [MAX_VCS-1:0][gys_pkg::CREDIT_W-1:0] credit_avail;
   logic [MAX_VCS-1:0][gys_pkg::CREDIT_W-1:0] grant_cum;
   logic evt_replay;
+  logic evt_replay_flit;
   logic evt_timer;
   logic evt_nack_sent;
   logic evt_crc_err;

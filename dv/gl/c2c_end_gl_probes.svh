@@ -17,6 +17,7 @@
 // GYS_GL_FLOP gl_credit_avail u_fabric.u_credit.u_tx.avail_r|u_fabric.u_credit.u_tx.o_avail 22
 // GYS_GL_FLOP gl_grant u_fabric.u_credit.u_rx.g_r|u_fabric.u_credit.u_rx.o_grant_cum 22
 // GYS_GL_FLOP gl_evt_replay u_link.u_replay.evt_replay_r|u_link.u_replay.o_evt_replay 1
+// GYS_GL_FLOP gl_evt_rflit u_link.u_replay.evt_replay_flit_r|u_link.u_replay.o_evt_replay_flit 1
 // GYS_GL_FLOP gl_evt_timer u_link.u_replay.evt_timer_r|u_link.u_replay.o_evt_timer_expiry 1
 // GYS_GL_FLOP gl_evt_nack_sent u_link.u_replay.evt_nack_sent_r|u_link.u_replay.o_evt_nack_sent 1
 // GYS_GL_FLOP gl_evt_nack_rcvd u_link.u_replay.evt_nack_rcvd_r|u_link.u_replay.o_evt_nack_rcvd 1
@@ -37,6 +38,7 @@ logic [0:0] gl_sent_seen1;
 logic [GL_VCS*GL_CREDIT_W-1:0] gl_credit_avail;  // flat, as the netlist numbers the bits
 logic [GL_VCS*GL_CREDIT_W-1:0] gl_grant;  // flat, as the netlist numbers the bits
 logic [0:0] gl_evt_replay;
+logic [0:0] gl_evt_rflit;
 logic [0:0] gl_evt_timer;
 logic [0:0] gl_evt_nack_sent;
 logic [0:0] gl_evt_nack_rcvd;
@@ -54,6 +56,7 @@ assign probe.lanes_up = gl_lanes_up[0];
 assign probe.init_done = gl_rcvd_seen1[0] && gl_sent_seen1[0];
 assign probe.retrain = 1'b0;
 assign probe.evt_replay = gl_evt_replay[0];
+assign probe.evt_replay_flit = gl_evt_rflit[0];
 assign probe.evt_timer = gl_evt_timer[0];
 assign probe.evt_nack_sent = gl_evt_nack_sent[0];
 assign probe.evt_crc_err = gl_evt_crc_err[0];

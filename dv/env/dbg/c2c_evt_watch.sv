@@ -4,9 +4,8 @@
 // the failed-lane set) and records one event per code that fired, in code order within the
 // cycle, with the lane cycle and the core cycle of the end at that edge (core cycles counted
 // from the release of the end's block reset, as the trace timestamp is). Codes (the event
-// table): TX_DATA, REPLAY, REPLAY_FLIT (a data flit sent without the next SEQ moving: a
-// resend), TIMER_EXPIRY, NACK_SENT, NACK_RCVD, CRC_ERR, DUP, RETRAIN, LANE_FAIL (a lane newly
-// in the failed set). It also counts the new SEQs sent, which the far end must accept in
+// table): TX_DATA, REPLAY, REPLAY_FLIT, TIMER_EXPIRY, NACK_SENT, NACK_RCVD, CRC_ERR, DUP,
+// RETRAIN, LANE_FAIL (a lane newly in the failed set). It also counts the new SEQs sent, which the far end must accept in
 // order once each (RX_DATA there).
 class c2c_evt_watch;
   typedef struct {
@@ -116,7 +115,7 @@ class c2c_evt_watch;
       if (enabled) begin
         if (probe.evt_tx_data === 1'b1) add(EVT_TX_DATA);
         if (probe.evt_replay === 1'b1) add(EVT_REPLAY);
-        if ((probe.evt_tx_data === 1'b1) && (nxt == nxt_r)) add(EVT_REPLAY_FLIT);
+        if (probe.evt_replay_flit === 1'b1) add(EVT_REPLAY_FLIT);
         if (probe.evt_timer === 1'b1) add(EVT_TIMER_EXPIRY);
         if (probe.evt_nack_sent === 1'b1) add(EVT_NACK_SENT);
         if (probe.evt_nack_rcvd === 1'b1) add(EVT_NACK_RCVD);

@@ -143,6 +143,7 @@ module c2c_end #(
   assign probe.init_done = u_dut.init_done;
   assign probe.retrain = u_dut.retrain;
   assign probe.evt_replay = u_dut.u_link.evt_replay[2];
+  assign probe.evt_replay_flit = u_dut.u_link.evt_replay[3];
   assign probe.evt_timer = u_dut.u_link.evt_replay[4];
   assign probe.evt_nack_sent = u_dut.u_link.evt_replay[5];
   assign probe.evt_crc_err = u_dut.u_link.evt_rx_check[2];
