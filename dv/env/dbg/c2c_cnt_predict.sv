@@ -32,10 +32,12 @@ class c2c_cnt_predict;
   // at_least: the prediction is a lower bound; lag: -1, or the prediction counts flits of the
   // far channel as they enter it, and the event is counted lag lane cycles after the receive
   // check's events. t: what end e sent into its channel, r: what it received, both since the
-  // clear. The transmit events count the framer's decisions: a retrain drops the flits in the
-  // transmit pipeline after the framer counted them, so with a retrain the flits seen on the
-  // wire bound those counts from below. An injected SEQ error sends a wrong SEQ, which the
-  // SEQ-based counts of the wire would take for a replay.
+  // clear. The transmit events count the flits the lanes carried (a flit counts when its last
+  // row is taken, events page), so a retrain's flush takes nothing from the wire counts; a
+  // retrain still leaves them a lower bound only. A link reset has no prediction: a flit on
+  // the lanes just before it loses its event with the reset, and a flit cut by it shows its
+  // header to the lane model without counting. An injected SEQ error sends a wrong SEQ, which
+  // the SEQ-based counts of the wire would take for a replay.
   function longint unsigned predict(pred_e p, int unsigned v, int e, c2c_ref_model m,
                                     c2c_reg_agent ag[2], longint unsigned t[W_NUM],
                                     longint unsigned r[W_NUM], bit lanes_quiet, output bit known,
@@ -68,17 +70,21 @@ class c2c_cnt_predict;
       P_FRAME_ERR, P_RXB_OVERRUN, P_BAD_CTRL, P_BAD_SLOT, P_SLOT_OVERFLOW: return 0;
       P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT: begin
         at_least = (t[W_TRAININGS] != 0);
-        case (p)
-          P_TX_DATA: return t[W_DATA];
-          P_TX_CTRL: return t[W_CTRL];
-          P_ACK_SENT: return t[W_ACK];
-          default: return t[W_NACK];
-        endcase
+        if (t[W_LINK_INITS] != 0) why = "link reset: flits on the lanes at the reset";
+        else begin
+          case (p)
+            P_TX_DATA: return t[W_DATA];
+            P_TX_CTRL: return t[W_CTRL];
+            P_ACK_SENT: return t[W_ACK];
+            default: return t[W_NACK];
+          endcase
+        end
       end
       P_REPLAY_FLIT: begin
         at_least = (t[W_TRAININGS] != 0);
-        if (seq_ok) return t[W_DATA] - t[W_NEW];
-        why = "injected SEQ errors";
+        if (t[W_LINK_INITS] != 0) why = "link reset: flits on the lanes at the reset";
+        else if (seq_ok) return t[W_DATA] - t[W_NEW];
+        else why = "injected SEQ errors";
       end
       P_INJ_CRC: return ag[e].inj_kinds[gys_reg_pkg::INJ_FLIT_CRC];
       P_INJ_SEQ: return ag[e].inj_kinds[gys_reg_pkg::INJ_SEQ];

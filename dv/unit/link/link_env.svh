@@ -526,8 +526,12 @@ class link_env;
       if (k != FK_INIT && f[351:224] != 0)
         link_log::fail($sformatf("%s: %s flit init fields not zero", who, kind_name(k)));
     end
-    // ACK = L of this end's receiver at send time
-    if (!link_ref_model::hist_has(m[1-x].l_hist, f_ack(f), ts > win ? ts - win : 0, ts))
+    // ACK = L of this end's receiver at send time. A flit whose first row left in the two
+    // cycles the end still runs after a link reset was asked for carries the L of before it,
+    // whose history the reset cleared: the whole flit leaves when the lanes stay up.
+    if (!(ts <= last_reset_t[x] + 2) && !link_ref_model::hist_has(
+            m[1-x].l_hist, f_ack(f), ts > win ? ts - win : 0, ts
+        ))
       link_log::fail($sformatf(
                      "%s: %s flit ACK %0d is not the last accepted SEQ of send time (%0d)",
                      who,
@@ -647,6 +651,7 @@ class link_env;
     end
     if (k == FK_INIT) begin
       bit    cur;
+      bit    far;  // tells of a far-end link reset once initialized
       echo_t er;
       // Current: SEEN = 0, or an echo of this end's EPOCH (protocol page).
       cur = !f_init_seen(e.f) || (f_init_echo_valid(e.f) && (f_init_echo(e.f) == ep_exp[y]));
@@ -658,11 +663,8 @@ class link_env;
         seen1_rcvd_t[y] = e.t;
         far_ep[y] = f_init_epoch(e.f);
       end
-      if ((!f_init_seen(
-              e.f
-          ) || (f_init_epoch(
-              e.f
-          ) != far_ep[y])) && out[y].init_done && !far_hold[y] && !far_pend[y]) begin
+      far = !f_init_seen(e.f) || (f_init_epoch(e.f) != far_ep[y]);
+      if (far && out[y].init_done && !far_hold[y] && !far_pend[y]) begin
         far_pend[y]   = 1'b1;
         far_pend_t[y] = e.t;
       end

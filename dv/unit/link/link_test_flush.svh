@@ -52,12 +52,13 @@ class link_test_flush;
     lost_data = 0;
     reps = (fl == 4) ? 6 : 2;
     for (int r = 0; r < reps; r++) begin
-      // Rounds at full load (data flits in the pipeline) and at a lighter load, where data
-      // stops and standalone ACK and credit flits fill the gaps.
+      // Rounds at full load (data flits in the pipeline) and at a light load (a body about
+      // every 70 lane cycles), where data stops and standalone ACK and credit flits go.
       for (int x = 0; x < 2; x++) begin
         env.gen[x].full_load = (r % 2 == 0);
-        env.gen[x].p_start   = 350;
+        env.gen[x].p_start   = 15;
       end
+      rt.bodies_min = (r % 2 == 0) ? 1 : 0;
       for (int unsigned k = 0; k < fl; k++) begin
         rt.one_retrain(k, link_log::range(0, fl + 2), link_log::range(20, 60));
         n_rt++;

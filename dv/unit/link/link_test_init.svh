@@ -132,7 +132,7 @@ class link_test_init;
       end
     end
     link_log::measured("init_race_cases", n_cases, "resets", $sformatf(
-                       "no link reset after both ends initialized; %0d far-end resets, %0d expected",
+                       "no link reset once both initialized; %0d far-end resets, %0d expected",
                        n_far,
                        3 * delays.size()
                        ));
