@@ -526,9 +526,10 @@ class link_env;
       if (k != FK_INIT && f[351:224] != 0)
         link_log::fail($sformatf("%s: %s flit init fields not zero", who, kind_name(k)));
     end
-    // ACK = L of this end's receiver at send time. A flit whose first row left in the two
-    // cycles the end still runs after a link reset was asked for carries the L of before it,
-    // whose history the reset cleared: the whole flit leaves when the lanes stay up.
+    // ACK = L of this end's receiver at send time. A flit whose first row left before a link
+    // reset of the end was asked for, or in the two cycles the end still runs after it,
+    // carries the L of before it, whose history the reset cleared: the whole flit leaves when
+    // the lanes stay up.
     if (!(ts <= last_reset_t[x] + 2) && !link_ref_model::hist_has(
             m[1-x].l_hist, f_ack(f), ts > win ? ts - win : 0, ts
         ))
@@ -543,7 +544,8 @@ class link_env;
                      ),
                      m[1-x].L
                      ));
-    cr[x].check_fields(f, k, ts);
+    // Its counts likewise: the reset cleared the grants' history.
+    if (!(ts <= last_reset_t[x] + 2)) cr[x].check_fields(f, k, ts);
     if (f_ack(f) != last_ack_sent[x]) ack_pend_t[x] = ts;
     last_ack_sent[x] = f_ack(f);
     if (resync_wait[x]) begin
