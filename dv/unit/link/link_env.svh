@@ -88,6 +88,7 @@ class link_env;
   int unsigned rt_cut_data0[2];
   longint unsigned resync_t[2];
   int unsigned n_flush[2];  // retrains and link resets of each end in the phase
+  bit down_pend = 1'b0;  // lanes down asked for by a link reset: at the end of this cycle
   bit auto_retrain = 1'b1;
   bit auto_far_reset = 1'b1;
   int unsigned n_retrains = 0;
@@ -356,12 +357,10 @@ class link_env;
         echo_clear(x);
         if (!mask[x]) n_flush[x]++;
       end
-      lanes_up  = 1'b0;
+      // The lanes go down at the end of the next cycle, as the reset reaches the ends: the
+      // rows the ends put out until then are taken (lanes_up_next low for them).
       lanes_cnt = down_cycles;
-      ch[0].flush();
-      ch[1].flush();
-      rt_state = RT_IDLE;
-      retrain  = 1'b0;
+      down_pend = 1'b1;
     end
   endfunction
 
@@ -391,6 +390,14 @@ class link_env;
   endfunction
 
   function void train_tick();
+    if (down_pend) begin
+      down_pend = 1'b0;
+      lanes_up  = 1'b0;
+      ch[0].flush();
+      ch[1].flush();
+      rt_state = RT_IDLE;
+      retrain  = 1'b0;
+    end
     if (lanes_cnt > 0) begin
       lanes_cnt--;
       if (lanes_cnt == 0) begin
@@ -569,7 +576,12 @@ class link_env;
         if (f_init_cfg(f) != g.cfg_id)
           link_log::fail($sformatf(
                          "%s: CK_INIT CFG_ID %0h, expected %0h", who, f_init_cfg(f), g.cfg_id));
-        if (f_init_seen(f)) begin
+        // SEEN of the link the flit was decided on: one whose first row left before a link
+        // reset of this end was asked for, or in the two cycles after, belongs to the link
+        // before it (the reset cleared what this end had received).
+        if (ts <= last_reset_t[x] + 2) begin
+          // link before the reset
+        end else if (f_init_seen(f)) begin
           if (init_seen_rcvd_t[x] == NEVER || init_seen_rcvd_t[x] > ts)
             link_log::fail($sformatf(
                            "%s: CK_INIT SEEN = 1 before a current CK_INIT was received", who));
@@ -954,7 +966,7 @@ class link_env;
     // the rows put out now reach the receivers with the lanes down.
     for (int d = 0; d < 2; d++) begin
       ch[d].lanes_up = lanes_up;
-      ch[d].lanes_up_next = !((rt_state == RT_DRAIN) && (rt_cnt == 0));
+      ch[d].lanes_up_next = !((rt_state == RT_DRAIN) && (rt_cnt == 0)) && !down_pend;
       ch[d].src_reset = !in[d].rst_n;
       ch[d].dst_reset = (rst_cnt[1-d] > 0);
       ch[d].tick(t, out[d].row_valid && in[d].rst_n, out[d].row_data, out[d].row_first);
