@@ -159,9 +159,10 @@ gys_replay (lane)
      parameter int unsigned REPLAY_DEPTH = 64,
      parameter logic [7:0]  CFG_ID = 8'h77
    ) (
-     // Clock and reset (link reset)
+     // Clock and resets: the link reset, and the block reset of the lane domain (EPOCH only)
      input  logic                                 i_clk,
      input  logic                                 i_rst_n,
+     input  logic                                 i_blk_rst_n,
      // Tuning values
      input  gys_pkg::replay_cfg_t                 i_cfg,
      // New flit bodies from the core-to-lane FIFO
@@ -237,7 +238,13 @@ gys_replay (lane)
 * ``i_retrain`` high: finish the current flit, send nothing more; when it falls (lanes up
   again), CK_RESYNC, then go-back-N. ``o_retrain_req`` pulses when the replay count reaches
   ``replay_limit``. ``o_init_done`` is the link-init handshake state; ``o_far_reset`` pulses
-  when a CK_INIT with SEEN = 0 arrives after initialization.
+  when a CK_INIT with SEEN = 0, or with an EPOCH other than the one recorded at initialization,
+  arrives after initialization (protocol page, link-init handshake). ``i_blk_rst_n`` resets
+  only the EPOCH count, which the link reset (``i_rst_n``) steps.
+* Flit events (``o_evt_tx_data``, ``o_evt_tx_ctrl``, ``o_evt_replay``, ``o_evt_replay_flit``,
+  ``o_evt_nack_sent``, ``o_evt_ack_sent``, ``o_evt_inj_crc``, ``o_evt_inj_seq``) pulse one cycle
+  after the flit's last row is taken at ``o_row_*`` (events page); the others one cycle after
+  their cause.
 * ``o_rtt``: lane cycles from a flit's first sending to the ACK that releases it, one sample per
   ACK progress (the newest flit released).
 * ``o_credit_flit_sent`` pulses once for every non-null control flit sent, one cycle after its
