@@ -10,8 +10,10 @@ values of every register, line and branch coverage instrumentation) and run once
 seed. A run passes when it prints ``TEST PASSED`` and exits cleanly; assertion failures,
 ``$fatal``, the bench's cycle watchdog and the runner's limits (CPU time per run, and a
 wall-clock guard) fail it. Runs listed in ``dv/known_failures`` are reported but do not fail the
-suite; each is also in the README's known issues with its reason. Measured figures are printed
-as ``MEASURED`` lines at the end of the runner's output.
+suite; each is also in the README's known issues with its reason. A line names the bench, the
+configuration, the seed and the test; a bench's default run (a runs line without ``+test=``)
+matches only a line without a test name, its reason two spaces after the seed. Measured figures
+are printed as ``MEASURED`` lines at the end of the runner's output.
 
 Run sets
 ~~~~~~~~
