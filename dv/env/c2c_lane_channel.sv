@@ -28,6 +28,8 @@
 // (FEC mode: the copies go into the flit's error pattern for the reference decoder). From
 // each mask the model predicts the receiver's failed AM checks, BIP errors, header errors and
 // alignment losses of the lane format page (am_place).
+// On request (ctl.ck_log_on) every non-null control flit's fields are decoded from its first four
+// blocks (ck_block), and the entry times of the data flit of one SEQ are kept (ctl.seq_watch).
 `timescale 1ps / 1fs
 module c2c_lane_channel #(
     parameter int unsigned NUM_PHY = 9,
@@ -420,6 +422,34 @@ module c2c_lane_channel #(
   endfunction
   // ---- end cut-through receive ----
 
+  // ---- Control-flit fields (c2c_lane_if ck_*): blocks 0 to 3 of each flit entering, by key,
+  // until all four have come (they may enter in one edge on four lanes, in any order); a key
+  // more than a flit time of x1 older than the newest belongs to a flit cut short. ----
+  logic [4*BLK_W-1:0] ck_acc[longint unsigned];
+  logic [3:0] ck_got[longint unsigned];
+
+  function automatic void ck_block(longint unsigned k, int unsigned blk, logic [63:0] d);
+    longint unsigned j;
+    while (ck_got.first(
+        j
+    ) && (j + FLIT_BLKS < k)) begin
+      ck_got.delete(j);
+      ck_acc.delete(j);
+    end
+    if (!ck_got.exists(k)) begin
+      ck_got[k] = '0;
+      ck_acc[k] = '0;
+    end
+    ck_acc[k][BLK_W*blk+:BLK_W] = d;
+    ck_got[k][blk] = 1'b1;
+    if (ck_got[k] == 4'hF) begin
+      ctl.ck_flit(ck_acc[k]);
+      ck_got.delete(k);
+      ck_acc.delete(k);
+    end
+  endfunction
+  // ---- end control-flit fields ----
+
   logic [NUM_PHY-1:0] out_am;  // the block leaving in this block time is an AM
   logic [NUM_PHY-1:0] out_skip;  // ... a SKIP
 
@@ -601,6 +631,7 @@ module c2c_lane_channel #(
         blk = int'(grid_lane) + (1 << grid_width) * grid_bt;
         if (grid_bt == 0) cur_key = n_edge;
         if (!ctl.fec_on) ct_block(cur_key, blk, d, raw);
+        if (ctl.ck_log_on && (blk < 4)) ck_block(cur_key, blk, d);
         if (ctl.fec_on && (grid_bt == 0)) fec_open(cur_key, grid_width);
         // Row block 0 of a flit (flit bits 0..63, the header) is logical lane 0's block in the
         // flit's first block time.
@@ -614,6 +645,7 @@ module c2c_lane_channel #(
           if (d[3:0] != gys_pkg::FTYPE_CTRL) begin
             ctl.data_flits_seen++;
             ctl.type_seen[d[3:0]]++;
+            if (int'(d[14:5]) == ctl.seq_watch) ctl.seq_watch_cycle.push_back(ctl.cycle);
             if ((ctl.corrupt_seq_cnt != 0) && (int'(d[14:5]) == ctl.corrupt_seq)) begin
               raw[7] ^= 1'b1;
               ctl.corrupt_seq_cnt--;

@@ -54,6 +54,11 @@ interface c2c_lane_if;
   longint unsigned ctrl_seen[16];
   longint unsigned new_data_seen;
   longint unsigned replay_runs_seen;
+  // Replay runs as a go-back-N sender starts them: a resend after a new data flit, or a resend
+  // whose SEQ is not ahead of the last data flit's (a restart); a resend ahead of it continues
+  // the run (flits released by an ACK during the replay are skipped).
+  longint unsigned replay_starts_seen;
+  bit last_was_new;
   longint unsigned trainings_seen;
   longint unsigned trainings_idle;  // of those, before the link layer ran (no retrain there)
   longint unsigned link_inits_seen;  // trainings followed by CK_INIT: link resets, SEQ from 0
@@ -209,6 +214,38 @@ interface c2c_lane_if;
   localparam int CT_V_GAP = 2;
   localparam int CT_V_DUP = 3;
 
+  // ---- Control-flit fields and flit times on the wire ----
+  // While ck_log_on: every non-null control flit entering the channel, from its first four
+  // blocks (flit format: KIND and ACK in the header, the credit count of every VC in slot 0,
+  // SEEN and EPOCH in slot 1), with the lane cycle (cycle) and the trainings seen before it.
+  // seq_watch (-1: none): the lane cycle at which each copy of the data flit with that SEQ
+  // enters (its first sending, then its resends).
+  bit ck_log_on;
+  int unsigned ck_kind[$];
+  int unsigned ck_ack[$];
+  logic [gys_cfg_pkg::MAX_VCS-1:0][gys_pkg::CREDIT_W-1:0] ck_credit[$];
+  bit ck_seen[$];
+  int unsigned ck_epoch[$];
+  longint unsigned ck_cycle[$];
+  longint unsigned ck_trainings[$];
+  int seq_watch;
+  longint unsigned seq_watch_cycle[$];
+
+  // One control flit from its blocks 0 to 3 (flit bits 0 to 255).
+  function automatic void ck_flit(logic [255:0] f);
+    logic [gys_cfg_pkg::MAX_VCS-1:0][gys_pkg::CREDIT_W-1:0] c;
+    if (!ck_log_on || (f[3:0] != gys_pkg::FTYPE_CTRL) || (f[7:4] == gys_pkg::CK_NULL)) return;
+    for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) c[v] = f[96+16*v+:gys_pkg::CREDIT_W];
+    ck_kind.push_back(int'(f[7:4]));
+    ck_ack.push_back(int'(f[24:15]));
+    ck_credit.push_back(c);
+    ck_seen.push_back(f[224]);
+    ck_epoch.push_back(int'(f[232:225]));
+    ck_cycle.push_back(cycle);
+    ck_trainings.push_back(trainings_seen);
+  endfunction
+  // ---- end control-flit fields ----
+
   // Set by the bench (a block reset): the lane model clears the record at its next edge (the
   // queues are written from the interface's side only).
   bit ct_clear_req;
@@ -338,6 +375,7 @@ interface c2c_lane_if;
   function automatic void link_restart();
     tx_high = gys_pkg::ACK_NONE;
     tx_prev = gys_pkg::ACK_NONE;
+    last_was_new = 1'b1;
     rx_last = gys_pkg::ACK_NONE;
     rx_episode = 1'b0;
     after_training = 1'b0;
@@ -350,13 +388,19 @@ interface c2c_lane_if;
   // its CRC at the receiver (the model corrupted it).
   function automatic void data_flit(int seq, bit hit, realtime t = -1.0);
     int e;
+    bit is_new;
+    int ahead;
     link_active = 1'b1;
-    if (seq == (tx_high + 1) % 1024) begin
+    is_new = (seq == (tx_high + 1) % 1024);
+    ahead = (seq - tx_prev + 1024) % 1024;
+    if (is_new) begin
       new_data_seen++;
       log(EVT_PACK_FLIT, t);
       tx_high = seq;
     end
     if (seq != (tx_prev + 1) % 1024) replay_runs_seen++;
+    if (!is_new && (last_was_new || (ahead == 0) || (ahead > 511))) replay_starts_seen++;
+    last_was_new = is_new;
     tx_prev = seq;
     e = (rx_last + 1) % 1024;
     if (hit) begin
@@ -403,6 +447,7 @@ interface c2c_lane_if;
         link_active = 1'b0;
         tx_high = gys_pkg::ACK_NONE;
         tx_prev = gys_pkg::ACK_NONE;
+        last_was_new = 1'b1;
         rx_last = gys_pkg::ACK_NONE;
         rx_episode = 1'b0;
       end
@@ -456,6 +501,7 @@ interface c2c_lane_if;
     foreach (ctrl_seen[k]) ctrl_seen[k] = 0;
     new_data_seen = 0;
     replay_runs_seen = 0;
+    replay_starts_seen = 0;
     trainings_seen = 0;
     trainings_idle = 0;
     link_inits_seen = 0;
@@ -473,6 +519,8 @@ interface c2c_lane_if;
     link_restart();
     ct_clear_req = 1'b0;
     ct_clear();
+    ck_log_on = 1'b0;
+    seq_watch = -1;
     corrupt_seq = -1;
     corrupt_seq_cnt = 0;
     corrupt_nack_cnt = 0;

@@ -76,6 +76,19 @@ class c2c_ref_model;
   // Cut-through: messages aborted per direction and VC (abort beats the egress monitors saw
   // and c2c_ct_check allowed), the prediction of the RXB_ABORT events.
   longint unsigned aborted_msgs[2][MAX_VCS];
+  // Link reset under traffic: while lossy, a message accepted (first beat) before loss_until
+  // may be lost whole with the flits the link reset loses, or ended by the receiving end
+  // (an abort beat, or delivered poisoned with its first slots only); a delivered message must
+  // still equal exactly one message of its VC, whole and in order, and every message accepted
+  // after loss_until must arrive. Per direction and VC: messages lost (one ended by an abort
+  // beat included), of them ended by an abort beat, messages ended poisoned (delivered, as the
+  // receiving end counts them), and the slots delivered whole.
+  bit lossy;
+  realtime loss_until;
+  longint unsigned lost[2][MAX_VCS];
+  longint unsigned ended_abort[2][MAX_VCS];
+  longint unsigned ended_poison[2][MAX_VCS];
+  longint unsigned delivered_slots[2][MAX_VCS];
 
   function new(int unsigned num_vcs);
     this.num_vcs = num_vcs;
@@ -126,6 +139,10 @@ class c2c_ref_model;
         delivered[d][v] = 0;
         slots_at_link_reset[d][v] = 0;
         aborted_msgs[d][v] = 0;
+        lost[d][v] = 0;
+        ended_abort[d][v] = 0;
+        ended_poison[d][v] = 0;
+        delivered_slots[d][v] = 0;
         for (int n = 0; n <= gys_pkg::MSG_MAX_SLOTS; n++) begin
           cov_msg[d][v][n][0] = 0;
           cov_msg[d][v][n][1] = 0;
@@ -135,6 +152,8 @@ class c2c_ref_model;
     dest[0] = 0;
     dest[1] = 1;
     log_on = 0;
+    lossy = 0;
+    loss_until = 0;
     latency_min_ps = 1.0e30;
     latency_max_ps = 0.0;
     latency_samples = 0;
@@ -177,6 +196,7 @@ class c2c_ref_model;
       $fatal(1, "dir %0d vc %0d: unexpected message (duplicate or invented): %0d bytes", dir, m.vc,
              m.nbytes);
     end
+    if (lossy && lossy_take(dir, m)) return;
     e = expected[dir][m.vc].pop_front();
     // --- injections: a clean message poisoned by INJ POISON counts against the allowance ---
     if (!e.poison && m.poison && (poison_allow[dir][m.vc] != 0)) begin
@@ -190,6 +210,7 @@ class c2c_ref_model;
           1, "dir %0d vc %0d: %s differs from expected %s: %s", dir, m.vc, m.sprint(), e.sprint(), d
       );
     delivered[dir][m.vc]++;
+    delivered_slots[dir][m.vc] += m.slots();
     log(1 - dir, 9'h070 + 9'(m.vc), 1);
     cov_msg[dir][m.vc][m.slots()][m.poison]++;
     if (cov != null) cov.sample_msg(dir, m.vc, m.slots(), m.poison);
@@ -201,6 +222,100 @@ class c2c_ref_model;
       latency_samples++;
     end
     if (!quiet) $display("[%0t] dir %0d delivered %s", $time, dir, m.sprint());
+  endfunction
+
+  // Whether the first n bytes of data are those of message e (n at most its length).
+  function bit is_prefix(c2c_msg e, byte unsigned data[], int unsigned n);
+    if (n > e.nbytes) return 0;
+    for (int i = 0; i < int'(n); i++) if (data[i] != e.data[i]) return 0;
+    return 1;
+  endfunction
+
+  // The messages of VC v of direction dir ahead of position j may be lost: each was accepted
+  // before loss_until; they are taken off as lost.
+  function void lose_ahead(int unsigned dir, int unsigned v, int j, string what);
+    for (int i = 0; i < j; i++) begin
+      c2c_msg x;
+      x = expected[dir][v].pop_front();
+      if (x.t_accept >= loss_until) begin
+        $fatal(1, "dir %0d vc %0d: %s %s, but %s (accepted at %0t) was never delivered %s %0t",
+               dir, v, what, "arrived", x.sprint(), x.t_accept,
+               "although accepted after the link reset ended at", loss_until);
+      end
+      lost[dir][v]++;
+    end
+  endfunction
+
+  // While lossy: a delivered message m that is not the head of its VC. It must be one of the
+  // messages queued, whole (the ones ahead of it lost: returns 0, the caller takes it), or the
+  // first slots of one with TUSER set, which ends it (returns 1). Anything else is not a
+  // message that was sent: two messages delivered as one, or a part of one.
+  function bit lossy_take(int unsigned dir, c2c_msg m);
+    int unsigned v;
+    v = m.vc;
+    for (int j = 0; j < expected[dir][v].size(); j++) begin
+      c2c_msg e;
+      e = expected[dir][v][j];
+      if (e.diff(m) == "") begin
+        lose_ahead(dir, v, j, m.sprint());
+        return 0;
+      end
+      if (m.poison && (e.t_accept < loss_until) && is_prefix(e, m.data, m.nbytes)) begin
+        lose_ahead(dir, v, j, m.sprint());
+        void'(expected[dir][v].pop_front());
+        ended_poison[dir][v]++;
+        delivered[dir][v]++;
+        log(1 - dir, 9'h070 + 9'(v), 1);
+        $display(
+            "[%0t] dir %0d vc %0d: %0d of %0d bytes of %s delivered poisoned (ended by the %s)",
+            $time, dir, v, m.nbytes, e.nbytes, e.sprint(), "link reset");
+        return 1;
+      end
+    end
+    $fatal(1, "dir %0d vc %0d: delivered %s (TUSER %0b) is no message sent on the VC: %s %s", dir,
+           v, m.sprint(), m.poison,
+           "two messages delivered as one, or a part of one without poison;",
+           $sformatf("the VC's next expected is %s",
+                     (expected[dir][v].size() != 0) ? expected[dir][v][0].sprint() : "none"));
+    return 1;
+  endfunction
+
+  // While lossy: an abort beat on VC v of direction dir after the bytes data of a message:
+  // they must begin one of the messages queued that was accepted before loss_until, which it
+  // ends (lost); the ones ahead of it are lost.
+  function void lossy_abort(int unsigned dir, int unsigned v, byte unsigned data[$]);
+    byte unsigned b[];
+    b = new[data.size()];
+    foreach (data[i]) b[i] = data[i];
+    for (int j = 0; j < expected[dir][v].size(); j++) begin
+      c2c_msg e;
+      e = expected[dir][v][j];
+      if ((e.t_accept < loss_until) && (b.size() < e.nbytes) && is_prefix(e, b, b.size())) begin
+        lose_ahead(dir, v, j, "an abort beat");
+        void'(expected[dir][v].pop_front());
+        lost[dir][v]++;
+        ended_abort[dir][v]++;
+        note_abort(dir, v);
+        $display("[%0t] dir %0d vc %0d: %s ended by an abort beat after %0d bytes", $time, dir, v,
+                 e.sprint(), b.size());
+        return;
+      end
+    end
+    $fatal(1, "dir %0d vc %0d: abort beat after %0d bytes that begin no message %s", dir, v,
+           b.size(), "accepted before the link reset");
+  endfunction
+
+  // Messages lost, ended by an abort beat and ended poisoned, of direction dir over its VCs.
+  function void loss_counts(int unsigned dir, output longint unsigned n_lost,
+                            output longint unsigned n_abort, output longint unsigned n_poison);
+    n_lost   = 0;
+    n_abort  = 0;
+    n_poison = 0;
+    for (int v = 0; v < int'(num_vcs); v++) begin
+      n_lost += lost[dir][v];
+      n_abort += ended_abort[dir][v];
+      n_poison += ended_poison[dir][v];
+    end
   endfunction
 
   // A cut-through abort on VC vc of direction dir: the message stays expected.
@@ -242,9 +357,9 @@ class c2c_ref_model;
   function void check_counts();
     for (int d = 0; d < 2; d++) begin
       for (int v = 0; v < int'(num_vcs); v++) begin
-        if (delivered[d][v] != sent_msgs[d][v]) begin
-          $fatal(1, "dir %0d vc %0d: %0d sent, %0d delivered", d, v, sent_msgs[d][v],
-                 delivered[d][v]);
+        if (delivered[d][v] + lost[d][v] != sent_msgs[d][v]) begin
+          $fatal(1, "dir %0d vc %0d: %0d sent, %0d delivered, %0d lost", d, v, sent_msgs[d][v],
+                 delivered[d][v], lost[d][v]);
         end
       end
     end

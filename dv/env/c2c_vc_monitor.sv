@@ -144,9 +144,15 @@ class c2c_vc_monitor;
                      dv[v][8*i+:8]);
             end
           end
-          if (ct == null)
-            $fatal(1, "egress dir %0d vc %0d: abort beat with no abort check", dir, v);
-          ct.aborted(dir, v, buffer, nbeats, stalled, t_first);
+          // A link reset under traffic may end a message in store-and-forward too (the model's
+          // lossy mode); in cut-through the abort check takes every abort beat.
+          if (model.lossy && ((ct == null) || !ct.ct_rx[dir])) begin
+            model.lossy_abort(dir, v, buffer);
+          end else begin
+            if (ct == null)
+              $fatal(1, "egress dir %0d vc %0d: abort beat with no abort check", dir, v);
+            ct.aborted(dir, v, buffer, nbeats, stalled, t_first);
+          end
           buffer.delete();
           in_msg  = 0;
           nbeats  = 0;

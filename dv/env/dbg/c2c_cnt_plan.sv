@@ -20,7 +20,7 @@ class c2c_cnt_plan;
   // them); "" for the others.
   static function string excluded(string t);
     case (t)
-      "far_reset", "far_reset_stagger":
+      "far_reset", "far_reset_stagger", "block_reset_idle":
       return "block reset of one end alone: its counters restart, the far end's do not";
       "reg_loopback": return "near-end loopback: the looped flits never cross the lane model";
       "reg_credit_thresh", "sb_crc_inject": return "the test programs and clears counters itself";
@@ -214,6 +214,14 @@ class c2c_cnt_plan;
         // hold its two lanes' and four link-layer events).
         add_lanes(P_AM_BAD, num_phy - 1);
         add_lanes(P_BIP_ERR, num_phy - 1);
+      end
+      "retrain_counts": begin
+        // The transmit events that a retrain under load must count as the lanes carry them
+        add(P_TX_DATA);
+        add(P_REPLAY_FLIT);
+        add(P_REPLAY);
+        add(P_TX_CTRL);
+        add(P_NACK_SENT);
       end
       "linkup": begin
         add_lanes(P_LOCK_GAINED);

@@ -8,6 +8,14 @@
 // a link reset, a retrain) is returned unknown with its reason. Called twice per counter at
 // the end of a test; no per-cycle work.
 class c2c_cnt_predict;
+  // Set by a test that asks the transmit events to count what went on the lanes across its
+  // retrains (Events page: a flit sent is a flit on the lanes): TX_DATA, TX_CTRL, ACK_SENT,
+  // NACK_SENT and REPLAY_FLIT are then predicted exactly from the wire, not bounded, and
+  // REPLAY from the replay runs as the sender starts them (W_REPLAY_STARTS: a resend after a new
+  // flit, or one that goes back; the resync replay after a retrain skips the flits that the
+  // far end's ACKs released meanwhile, which the SEQ gap alone would count twice).
+  bit tx_wire_exact;
+
   function longint unsigned injections(c2c_reg_agent ag);
     longint unsigned n;
     n = ag.inj_repeat;
@@ -67,7 +75,7 @@ class c2c_cnt_predict;
       P_RXB_ABORT: return m.aborted_msgs[1-e][v];
       P_FRAME_ERR, P_RXB_OVERRUN, P_BAD_CTRL, P_BAD_SLOT, P_SLOT_OVERFLOW: return 0;
       P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT: begin
-        at_least = (t[W_TRAININGS] != 0);
+        at_least = (t[W_TRAININGS] != 0) && !tx_wire_exact;
         case (p)
           P_TX_DATA: return t[W_DATA];
           P_TX_CTRL: return t[W_CTRL];
@@ -76,7 +84,7 @@ class c2c_cnt_predict;
         endcase
       end
       P_REPLAY_FLIT: begin
-        at_least = (t[W_TRAININGS] != 0);
+        at_least = (t[W_TRAININGS] != 0) && !tx_wire_exact;
         if (seq_ok) return t[W_DATA] - t[W_NEW];
         why = "injected SEQ errors";
       end
@@ -100,6 +108,7 @@ class c2c_cnt_predict;
         end else why = "link reset: flits in the replay buffer lost";
       end
       P_REPLAY: begin
+        if (tx_wire_exact && seq_ok) return t[W_REPLAY_STARTS];
         if ((t[W_TRAININGS] == 0) && seq_ok) return t[W_REPLAY_RUNS];
         if (!m.unpredicted_errors) return m.episodes[e] + m.timer_episodes[e];
         why = "retrain or SEQ injection with errors the model does not count";

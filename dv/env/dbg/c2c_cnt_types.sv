@@ -102,6 +102,7 @@ typedef enum int {
   W_RX_GAP,
   W_RX_DUP,
   W_RX_EPISODES,
+  W_REPLAY_STARTS,
   W_NUM
 } wire_e;
 

@@ -65,6 +65,7 @@ class c2c_cnt_wire;
     w[W_RX_GAP] = l.rx_seq_gap;
     w[W_RX_DUP] = l.rx_dup;
     w[W_RX_EPISODES] = l.rx_episodes;
+    w[W_REPLAY_STARTS] = l.replay_starts_seen;
   endfunction
 
   static function cnt_grid_t grid_now(virtual c2c_lane_if l);
