@@ -422,6 +422,44 @@ line (TESTCHIP, the same expected messages), to be appended to ``dv/planted/bugs
 the runs (the planted runner's run is "<CONFIG> 1 +test=<test>", so the test sets its modes
 itself).
 
+Top-level link-reset, retrain and corrupted-flit tests
+------------------------------------------------------
+
+Tests of the link resets that software or a block reset of one end takes, of the transmit
+events across retrains, and of the corrupted-flit target through the whole block (both
+configurations, ``make test`` seed 1, ``make regress`` seeds 2 and 3; bench page, Top level).
+The control flits each end sends are decoded at the channel (SEEN, EPOCH, ACK, credit counts).
+
+======================  =========================================  ==================================
+Test                    Intent, stimulus, checks                   Targets and derivation
+======================  =========================================  ==================================
+``link_disable``        a link reset under traffic: A's            no two messages delivered as one,
+                        LINK_DISABLE pulse (1,500 lane cycles),    none twice, order kept; loss only
+                        traffic on every VC both ways              of messages accepted before the
+                                                                   relink, counted; credit consumed
+                                                                   in the new link within the
+                                                                   traffic's bounds, then exact;
+                                                                   EPOCH differs per handshake
+``link_disable_idle``   six link resets of A on an idle link       every message delivered; no
+                        (LINK_DISABLE pulses of 100 to 700 lane    CK_INIT with SEEN 0 and no link-
+                        cycles), four messages per end once both   init drop after both ends read
+                        report done                                done
+``block_reset_idle``    as ``link_disable_idle`` with a block      as ``link_disable_idle``
+                        reset of A
+``init_credit``         500 slots on one VC from B to A, then B's  every control flit from each end's
+                        LINK_DISABLE pulse (A takes a link reset   first CK_INIT after the disable:
+                        with its lanes up)                         ACK_NONE, counts at most the far
+                                                                   buffer's share at first, then
+                                                                   forward only
+``retrain_counts``      six SW_RETRAINs at A under load            TX_DATA, REPLAY_FLIT, REPLAY,
+                                                                   TX_CTRL, NACK_SENT of both ends
+                                                                   equal the flits the lanes carried
+``crc_loss``            one corrupted data flit at full load from  loss at most RT + 40 = 140 lane
+                        A to B, x8, channel 50 lane cycles each    cycles at SOCKET (printed at
+                        way                                        TESTCHIP); the first sending to
+                                                                   the replay at A's pins printed
+======================  =========================================  ==================================
+
 Top-level low-power tests (planned, not run)
 --------------------------------------------
 

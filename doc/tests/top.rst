@@ -7,7 +7,9 @@ clocks 100 ppm apart; each receive lane runs on the clock recovered from the far
 lane clock, so each end's elastic buffers see the 200 ppm. The lane model gives each lane a bit
 delay (skew), a common channel delay, pair inversion, random bit errors at a rate, one-shot bit
 flips (anywhere, or in the payload of the next data block) and lane death (garbage, no signal
-detect). The PHY's transmit ready is driven per direction.
+detect). The PHY's transmit ready is driven per direction. On request it records every non-null
+control flit entering it (KIND, ACK, the credit counts, SEEN and EPOCH, decoded from the flit's
+first four blocks) and the lane cycles at which the copies of one data flit (by SEQ) enter.
 
 Environment (``dv/env``, plain classes):
 
@@ -20,7 +22,10 @@ Environment (``dv/env``, plain classes):
 * ``c2c_ref_model``: written from the specification. Per direction and VC the messages that
   must come out, in order and each exactly once; the slots each VC consumed (so the credit
   balance at quiescence); the NACK and replay counts of the errors a test injects; latency
-  samples; cover points of the delivered traffic (VC x size x poison).
+  samples; cover points of the delivered traffic (VC x size x poison). In its lossy mode (the
+  link-reset tests) a message accepted before a given time may be lost whole, or ended by an
+  abort beat or delivered poisoned with its first slots only; a delivered message must still be
+  one message of its VC, whole and in order, and the lost ones are counted.
 * ``c2c_env``: block reset of both ends (monitors stop at once, drivers keep their handshakes
   until the reset has reached the design), bring-up, traffic, drain, final checks.
 
@@ -131,6 +136,47 @@ far_reset_stagger   as far_reset, A's transmit lanes going down one by one,   as
                     lane cycles after the last (lanes back while A is in
                     reset): B's lanes lose lock apart, still no repair
                     request (the lost-link hold)
+link_disable        traffic on every VC both ways, 1 to 5 slots; A's          messages sent,
+                    LINK_DISABLE set, 1,500 lane cycles later cleared (A,     delivered, lost per
+                    then B, take a link reset): every delivered message is    direction; EPOCHs
+                    exactly one message sent on its VC, whole and in order,
+                    none twice (two messages delivered as one fail); a
+                    message accepted before the relink may be lost whole, or
+                    ended by an abort beat or a poisoned part of it; every
+                    message accepted after the relink arrives; at the first
+                    quiet point the slots each sender consumed in the new
+                    link lie between those accepted since the relink and
+                    those not delivered before the disable, then the credit
+                    balance is exact; the EPOCH of each end's handshakes
+                    differs from the one before
+link_disable_idle   six rounds on an idle link still sending CK_INIT with     per round: the delay,
+                    SEEN 1 (after the bring-up, or a LINK_DISABLE pulse of    lane cycles to done,
+                    both ends together): A's LINK_DISABLE set, 100 to 700     SEEN 0 flits after it
+                    lane cycles later cleared; once both ends read            (none)
+                    LINK_STATUS lanes up and link-init done, four messages
+                    at each end: all delivered, and after that no CK_INIT
+                    with SEEN 0 enters either channel and the link stays up
+                    (no further link reset)
+block_reset_idle    as link_disable_idle, a block reset of A alone held for   as link_disable_idle
+                    the delay in place of the disable
+init_credit         500 slots on one VC from B to A, quiet; B's LINK_DISABLE  first counts after the
+                    set, 1,500 lane cycles later cleared: A retrains and      link reset
+                    takes a link reset with its lanes up; every non-null
+                    control flit each end sends from its first CK_INIT after
+                    the disable (decoded at the channel) carries ACK_NONE
+                    and credit counts of the new link: at most what the far
+                    buffer holds at first, then forward only
+retrain_counts      traffic on every VC both ways; six SW_RETRAINs at A at    lane cycles to link up
+                    random phases: TX_DATA, REPLAY_FLIT, REPLAY, TX_CTRL,     after each retrain;
+                    NACK_SENT (planned first) and every other transmit count  wire counts
+                    of both ends exactly as the lane models counted the
+                    flits on the lanes (no lower bounds)
+crc_loss            x8, no skew, channel 50 lane cycles each way between the  loss, lane cycles from
+                    pins (round trip 100); 80-byte messages on every VC from  the corrupted flit's
+                    A to B at full load; clean, error, clean windows of       first sending to its
+                    2,500 lane cycles, one data flit's header corrupted in    replay at A's pins
+                    the second: loss = shortfall against the clean rate; one
+                    NACK, one replay; at SOCKET at most 140 lane cycles
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are
@@ -407,8 +453,8 @@ Counters
 
 Every top-level test compares the debug unit's counters at its end (``c2c_cnt_check``), but:
 
-* ``far_reset`` and ``far_reset_stagger``: a block reset of end A alone restarts A's counters
-  and not B's, and the tests' own reset path does not reprogram them;
+* ``far_reset``, ``far_reset_stagger`` and ``block_reset_idle``: a block reset of end A alone
+  restarts A's counters and not B's, and the tests' own reset path does not reprogram them;
 * ``reg_loopback``: in near-end loopback A's flits never cross the lane model, so neither the
   link-layer view nor the model's direction keys describe what A's counters see;
 * ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
@@ -600,9 +646,19 @@ sb_repair, reg_repair,               REPLAY_FLIT compared as lower bounds (retra
 reg_clear_failed, dbg_race,          lanes)
 dbg_trace
 far_reset, far_reset_stagger,        every event (no counter check, above)
-reg_loopback, reg_credit_thresh,
-sb_crc_inject
+block_reset_idle, reg_loopback,
+reg_credit_thresh, sb_crc_inject
 ===================================  ==========================================================
+
+``retrain_counts`` plans TX_DATA, REPLAY_FLIT, REPLAY, TX_CTRL and NACK_SENT first and predicts
+every transmit count exactly across its retrains (``c2c_cnt_predict.tx_wire_exact``), as the lane
+models counted the flits entering the lanes (Events page: a flit sent is a flit on the lanes),
+REPLAY as the replay runs there (one starts at a resend after a new flit, or at a resend that
+goes back; a resend ahead of the last one continues the run: the replay after a retrain skips
+the flits that the far end's ACKs released meanwhile); its other counts as in the lanes row
+above. ``link_disable``, ``link_disable_idle`` and
+``init_credit`` take link resets: as in the lanes row, with PACK_FLIT and RX_DATA set aside as
+well (a link reset loses the flits in the packer, the FIFOs and the replay buffer).
 
 Own events. The tests below select, ahead of their plan, events that only they can predict,
 and give each one's prediction per end from their stimulus and the specification

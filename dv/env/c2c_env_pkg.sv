@@ -114,4 +114,12 @@ package c2c_env_pkg;
   `include "tests/c2c_test_ct_random.sv"
   `include "tests/c2c_test_ct_clean.sv"
   // ---- end cut-through receive ----
+  // ---- Link resets, retrains and the corrupted-flit loss ----
+  `include "tests/c2c_test_lr_base.sv"
+  `include "tests/c2c_test_link_disable.sv"
+  `include "tests/c2c_test_link_disable_idle.sv"
+  `include "tests/c2c_test_init_credit.sv"
+  `include "tests/c2c_test_retrain_counts.sv"
+  `include "tests/c2c_test_crc_loss.sv"
+  // ---- end link resets ----
 endpackage

@@ -587,6 +587,33 @@ module tb_c2c #(
         test = t;
       end
       // ---- end cut-through receive ----
+      // ---- Link resets, retrains and the corrupted-flit loss ----
+      "link_disable": begin
+        c2c_test_link_disable t;
+        t = new(env);
+        test = t;
+      end
+      "link_disable_idle", "block_reset_idle": begin
+        c2c_test_link_disable_idle t;
+        t = new(env, test_name == "block_reset_idle");
+        test = t;
+      end
+      "init_credit": begin
+        c2c_test_init_credit t;
+        t = new(env);
+        test = t;
+      end
+      "retrain_counts": begin
+        c2c_test_retrain_counts t;
+        t = new(env);
+        test = t;
+      end
+      "crc_loss": begin
+        c2c_test_crc_loss t;
+        t = new(env);
+        test = t;
+      end
+      // ---- end link resets ----
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     test.run();
