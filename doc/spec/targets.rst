@@ -12,9 +12,11 @@ least 0.68 messages per lane-clock cycle each way (a full   (``make test``, dv/t
 flit every four cycles gives 0.75)
 One message on an idle link over a zero-delay channel: at   top-level latency test
 most 60 core cycles from fabric in to far fabric out        (``make test``, dv/top)
-One corrupted flit at full load with a 100-lane-cycle       link-layer bench
-round trip: throughput loss of at most the round trip plus  (``make test``, dv/unit/link)
-40 lane cycles
+One corrupted flit at full load with a 100-lane-cycle       top-level crc_loss test, the
+round trip: throughput loss of at most the round trip plus  whole block with the lane paths
+40 lane cycles                                              (``make test``, dv/top); the link
+                                                            layer alone: link-layer bench
+                                                            (dv/unit/link)
 One VC alone with a 160-lane-cycle round trip: at least     top-level test (``make test``);
 0.68 messages per lane cycle, with 64-byte messages;        80-byte messages reported against
 80-byte messages are bounded by the port at 0.64            the port bound of 0.64

@@ -191,7 +191,8 @@ names; targets are those of the requirements.
 | one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 80-byte messages), A to B (178 messages) / B to A (174) | 57.7 core cycles (minimum 51.0, mean 54.4) / 55.6 (minimum 48.5, mean 51.6), with the receive classification register (A to B 175 messages, B to A 173) | <= 60 | `c2c` latency |
 | one VC, 160-cycle round trip, 64-byte messages | 0.936 msg/lane cycle | >= 0.68 | `c2c` one_vc |
 | one VC, 160-cycle round trip, 80-byte messages | 0.640 msg/lane cycle | port bound 0.64 | `c2c` one_vc |
-| one corrupted flit, full load, 100-cycle round trip | 120 to 122 lane cycles lost | <= 140 | `link` |
+| one corrupted flit, full load, 100-cycle round trip, through the whole block (x8, channel 50 lane cycles each way between the PHY pins, 80-byte messages on every VC one way, seeds 1 to 3) | 143.0 to 143.6 lane cycles lost (not met); 145 lane cycles from the flit's first sending to its replay at the sender's pins | <= 140 | `c2c` crc_loss |
+| the same figure, link layer alone (its end-to-end delay stands for the channel and the front ends, no lane path) | 120 to 122 lane cycles lost | -- | `link` |
 | packer, two VCs or more, 32 to 80 bytes | 3.75 slots/core cycle | >= 2.93 | `tx_path` |
 | packer, one VC, 80-byte messages | 2.50 slots/core cycle | >= 2.93 (not met) | `tx_path` |
 | receive buffer in / out | 3.75 slots, 1.50 beats per core cycle | 15 slots per flit time, >= 1.06 | `rx_path` |
@@ -297,6 +298,12 @@ and 17,900 s of CPU before the changes of the CI time item below; on two cores (
 
 Missed targets, open items and features not built:
 
+- One corrupted flit at full load with a 100-lane-cycle round trip: 143.0 to 143.6 lane cycles
+  of traffic lost through the whole block (SOCKET, `c2c` crc_loss, seeds 1 to 3), against at
+  most 140 (the round trip plus 40); the corrupted flit's replay leaves the sender's pins 145
+  lane cycles after its first sending. The link-layer bench, without the lane paths of both ends
+  (`gys_mlane` and `gys_pcs`, transmit and receive), measures 120 to 122. The SOCKET runs of
+  crc_loss are listed in `dv/known_failures`.
 - One VC with 80-byte messages: the packer's target of 2.93 slots per core cycle is not met;
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
