@@ -337,7 +337,9 @@ registered credit loop and message ready; 357,274 cells, 54,854 um2 and 16 RAM m
 earlier one), past the 40,000 cells up to which the block is laid out whole, so it is laid out unit
 by unit: one configuration (``syn/pnr.mk``; ``GYS_UNIT`` names the unit, each at the parameters
 the TESTCHIP top gives it) and one SDC (``syn/pnr_unit.sdc``). ``gys_pcs`` is laid out once
-(one lane); the top level's glue and the two row FIFOs are not laid out.
+(one lane); the top level's glue (the two row FIFOs with their first-word fall-through read
+across the crossing, the reset synchronizers, the credit and failure crossings of
+``gys_c2c_fabric`` and ``gys_c2c_mgmt``) is in no unit and is not laid out or timed with wires.
 
 Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, hold repair margin
 10 ps (30 ps for ``gys_pcs``; the reasons in ``syn/pnr.mk``), slow corner WC
@@ -349,7 +351,15 @@ reason in a comment: 50 % between two units by default, 40 % at a port of the bl
 a reset input, and shares by connection where one side is a register and the other goes on
 through logic (a registered driver 15 % / 85 %, the register bus 35 % / 65 %, events 30 % /
 70 %, the QoS tuning values 35 % / 65 %, the credit loop between ``gys_credit`` and
-``gys_tx_qos``).
+``gys_tx_qos``). Every delay of a port between units, maximum and minimum, is taken from the
+clock's arrival at a register of the unit (``-reference_pin``): the neighbour's registers sit
+on the same balanced core or lane tree, so the clock insertion delay counts once on each side
+of a joined path, at each corner, and the two shares add up to the period. The minimum delays
+time hold at the ports: 30 ps at a unit input (a register's clock-to-output, about 50 ps for
+a DFFHQx4 at BC), zero at a unit output (the neighbour's clock plus the uncertainty); at a
+port of the block (and in ``syn/gys_c2c.sdc``) 5 % of the period at an input and minus 5 %
+at an output, from the pin's clock. ``syn/pnr_sta.tcl`` reports each unit's clock insertion
+delays at both corners.
 
 After the flow, ``syn/pnr_sta.tcl`` times each routed unit again against the unit SDC with the
 parasitics the flow extracted from the detailed routing and propagated clocks, at WC and BC,
@@ -384,8 +394,8 @@ Layout results (``make pnr``, after detailed route, extracted parasitics):
 unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted
                                          WC / BC         WC / BC
 ============  ======  ==========  =====  ==============  ==============  ===  ========
+gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0
 gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
-gys_credit    4,206   572.2       42.2%  82.0 / 251.0    71.3 / 9.2      0    0
 gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
 gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
 gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0
@@ -393,7 +403,13 @@ gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0
 ============  ======  ==========  =====  ==============  ==============  ===  ========
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_train`` and
+not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_credit`` is laid out on
+the current RTL and unit SDC (hold at every port, the port delays from the clock's arrival at a
+register; 39 minutes on the shared machine under a load average of 20 to 30): its clock
+insertion delay is 134 to 158 ps at WC and 67 to 82 ps at BC. The other rows are earlier RTL
+and an earlier unit SDC, without hold at the ports (the paragraphs below); the units whose RTL
+changed since (``gys_train``, ``gys_mlane``, ``gys_pcs``, ``gys_regs``) have not been laid out
+again. ``gys_train`` and
 ``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` passes with its 30 ps hold
 repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a 20 ps margin
 its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
@@ -405,11 +421,11 @@ its lane-domain FEC injection outputs in the lane clock. ``gys_fec`` and ``gys_t
 commit) were stopped in detailed routing, and ``gys_rx_check`` (commit cd4bbb2) was still in
 detailed routing when this was written.
 
-``gys_credit`` passes in its third attempt (the RTL and unit SDC of commit b45edb0, hold
-margin 10 ps, 1 h 26 min on the shared machine): the unit SDC now takes the output delay of
-``o_avail`` down by the unit's clock insertion delay (154 ps, the figure of its second layout),
-which the capturing flops of ``gys_tx_qos`` share on the one core clock tree; every other port
-keeps its share. The second attempt, after the credit loop was registered (hold margin
+``gys_credit`` passed in its third attempt (the RTL of commit b45edb0, WC setup +82.0 ps, BC
+hold +9.2 ps) on an SDC that took the output delay of ``o_avail`` down by the unit's clock
+insertion delay while ``gys_tx_qos`` kept its whole share at ``i_credit_avail``, so the two
+shares admitted a joined path one insertion delay longer than the period; the port delays from
+the clock's arrival at a register replace that correction (above). The second attempt, after the credit loop was registered (hold margin
 20 ps), had WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
 unit's clock insertion delay (154 ps, propagated clock at the launch, none at the port's
 external capture) and the flop's clock-to-output (114 ps) against the 15 % that the SDC gives a

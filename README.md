@@ -112,18 +112,26 @@ Each has its own bench or top-level tests, both configurations:
   timeout).
 - Link layer in the lane domain: SEQ, replay buffer in single-port RAM, framer (NACK, replay,
   new data, link-init, ACK/credit, null idle), CRC-32 in two stages, ACK coalescing, go-back-N on
-  NACK or timer, replay count to retrain, CK_RESYNC; receive CRC, header and sequence checks,
-  error episodes with one NACK, duplicates, protocol-error counts.
+  NACK or timer, replay count to retrain, CK_RESYNC; the link-init handshake with each end's
+  EPOCH (its link resets) and the echo of the far end's, so a CK_INIT sent before the far end's
+  link reset never completes the new handshake; the flit events (data, replay, control, NACK)
+  counted when a flit's last row is taken by the lanes, so a flit that a retrain flushes is not
+  counted; receive CRC, header and sequence checks, error episodes with one NACK, duplicates,
+  protocol-error counts.
 - Lane path: scrambler, PRBS-7/31 generators and checker, polarity inversion, block lock,
   elastic buffer (SKIP insert/delete), near-end loopback through the clock mux; striping at
-  every width, AM with BIP-8, SKIP, deskew, destripe; an AM with a few wrong bits (at most 6 of
+  every width, AM with BIP-8, SKIP, deskew, destripe; a lane later than its deskew FIFO holds
+  named by the overflow (DESKEW_OVF on that lane only) and failed at the watchdog, the link up on
+  the spare; an AM with a few wrong bits (at most 6 of
   its 40 type and pattern bits, or a bad sync header) taken as its lane's AM at its position,
   counted per logical lane (AM_BAD) and left to the BIP, the alignment lost only at the fourth
   failed check in a row on a lane; training (TS1/TS2, lane numbering,
   polarity detection, join hold, alignment watchdog, lane failure with its reason, BIP
   threshold, the spare replacing a failed lane, degradation to narrower widths without losing
   a flit (x8 to x4 and x2 at SOCKET, x2 to x1 at TESTCHIP in the tests), return to full width
-  when a failed lane comes back, the cause of the last retrain); each end's AM interval sent in
+  when a failed lane comes back (counted by the end whose receive wire failed, the far end taking
+  it back on the newer generation of its TS; a lane that keeps failing returns at a halving rate),
+  the cause of the last retrain); each end's AM interval sent in
   its TS, so the far end's deskew counts it (the two ends may differ); a lane-state generation in
   every TS and sideband repair request, so a CLEAR_FAILED wins at both ends against a far-end
   retrain and a stale request, however many clears, link resets or returns fall between two
@@ -131,7 +139,9 @@ Each has its own bench or top-level tests, both configurations:
   cycles apart);
   software and sideband lane controls (force fail, clear failed, link disable, far-end repair).
 - Receive: shared buffer of one-row pages on single-port RAM banks, per-VC page lists and
-  reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; credit unit
+  reassembly, per-VC AXI4-Stream masters, per-VC overrun drop against the grants; at every link
+  reset each VC's open message is cut (dropped, or ended by the abort beat in cut-through once
+  its egress has begun), so it never merges with the next; credit unit
   (grants with page rounding, reserves, shared pool and caps, standalone credit flits by
   threshold and timer, forward-only acceptance, link-init zeroing).
 - Register unit `gys_regs`: APB4 slave with no wait state for the APB-domain blocks, the map of
@@ -324,19 +334,25 @@ Missed targets, open items and features not built:
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
-- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit. Passing:
-  `gys_train`, `gys_mlane`, `gys_pcs` (its 30 ps hold repair margin), `gys_sb`, and this round
-  `gys_credit` (third attempt, WC setup +82.0 ps, BC hold +9.2 ps: the unit SDC takes the output
-  delay of its registered `o_avail` down by the unit's 154 ps clock insertion delay, which the
-  capturing flops of `gys_tx_qos` share on the one core clock tree) and `gys_regs` (second
-  attempt, WC +26.2 ps, BC hold +7.6 ps, on the RTL before the RX_CTRL field), each with 0 DRC
-  and every net routed. Not laid out to the end: `gys_fec` and `gys_tx_qos` (stopped in detailed
-  routing this round to free the machine; `gys_tx_qos` had also reached detailed routing in its
-  second attempt, best figure before placement +19.2 ps), `gys_rx_check` (still routing when this
-  was written), `gys_flit_pack` (clock tree in its second attempt; +107.2 ps before placement,
-  on the RTL before its placement restructure), `gys_replay`, `gys_dbg`, `gys_rx_buf` (not run
-  again since their clock-tree step passed at the 10 ps hold margin). Layouts take 1 to 3 hours
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and the
+  units whose RTL changed with the link-reset, link-init, deskew, lane-return, receive-buffer,
+  cut-through stream, PRBS count and register fixes (`gys_rx_buf`, `gys_rx_check`, `gys_replay`,
+  `gys_mlane`, `gys_train`, `gys_pcs`, `gys_regs`, `gys_dbg`) have not been laid out on that RTL.
+  The unit SDC now times every port between units from the clock's arrival at a register of the
+  unit, maximum and minimum (so the clock insertion delay counts once on each side of a joined
+  path and the shares add up to the period), with minimum delays at every port for hold, and
+  the block SDC gives every port a minimum delay; the layouts that passed before this SDC
+  (`gys_train`, `gys_mlane`, `gys_pcs`, `gys_sb`, `gys_regs`) were timed without hold at their
+  ports. On the current RTL and SDC: `gys_credit` passes (WC setup +24.4 ps, BC hold +6.4 ps,
+  0 DRC, every net routed; `o_avail` at its plain 15 % share); `gys_tx_qos` was still in the
+  flow when this was written. Not laid out to the end on any RTL: `gys_fec`, `gys_tx_qos`,
+  `gys_rx_check`, `gys_flit_pack`, `gys_replay`, `gys_dbg`, `gys_rx_buf`. The top level's glue
+  (the two row FIFOs with their first-word fall-through read across the crossing, the reset
+  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is
+  in no unit of the layout: it is never laid out or timed with wires. Layouts take 1 to 3 hours
   each on the shared machine. State per unit: `doc/integration.rst`, Layout.
+- `make synth` and `make gl` were not run on the RTL of this landing (the figures above and
+  below are of earlier RTL, as stated).
 - `make gl` passed on the TESTCHIP netlist of the RTL with the FEC mode (before the cut-through
   ports and the FEC fixes of the last landing: `linkup` on the netlist in Verilator, FEC off, 40
   and 40 messages checked by the model; `gl_reset` in Icarus from X; the netlist's Verilator
@@ -455,8 +471,28 @@ Design weaknesses:
   come after the first grant that the credit unit sizes from its sample. At the top level the
   link reset lasts 16 lane cycles or more and a stall a few cycles, so the drop is rare there;
   the first grant after a link reset comes 8 core cycles after it (the first round grants
-  nothing). The Unit interfaces page, gys_rx_buf, still says that slots taken before a link
-  reset are stored and delivered, without these two cases.
+  nothing). After every link reset the buffer cuts each VC's open message (the slots after its
+  last message end), with `o_slot_ready` low for 3 to 11 core cycles; a message dropped so is
+  counted by no event (an aborted one by RXB_ABORT). A link reset that starts while a cut still
+  runs makes the router's entry old, so it is dropped (rare).
+- Link-init handshake: a retrain during the handshake can leave it stuck: if an end is
+  initialized and every CK_INIT with SEEN 1 it sent is lost with the lanes going down before the
+  far end receives one, the far end's CK_RESYNC after the retrain counts at this end as another
+  non-null flit, this end stops sending CK_INIT, and the far end never initializes (until a link
+  reset). Not seen in a test; the rule change (no CK_RESYNC before initialization, or CK_RESYNC
+  not stopping CK_INIT) is not made.
+- Lane return: a stale repair request that arrives within about 130 + 2L lane cycles of a clear,
+  before the far end's TS with its new generation, is still taken, and the far-end return then
+  undoes it at once (the clear holds at both ends, one extra retrain); a lane that corrupts TS
+  but keeps its lock is failed NO_TRAIN at both ends and counted by neither, so it stays failed
+  until a clear or a link reset; when both directions of a lane broke and only one heals, the
+  end that sees its wire back costs one retrain; a lane's return rate, halved at each return by
+  its own count, comes back only with a clear or a link reset.
+- Deskew: a lane later than the FIFO is failed only at the alignment watchdog's expiry (the
+  reset value 65,536 lane cycles; the tests set 4,096 and 6,000); a skew of half the far end's
+  AM interval or more cannot be told from the early lanes' (hundreds of blocks, far beyond any
+  FIFO). The naming with an AM interval of 0 and the naming of an overflow while aligned have
+  no test.
 - Credit flits: the spacing of standalone credit flits (16 lane cycles) and the bound on a
   waiting credit report (8 lane cycles) are set for the 500 MHz core and 390.625 MHz lane clocks:
   with a slower core clock a request may get one unneeded credit flit (harmless). The framer's
