@@ -323,12 +323,14 @@ row of its replay taken by gys_mlane, with a 100-lane-cycle channel round trip:
 =============================================================  =========  ===========
 Stage                                                          Cycles     Budgeted in
 =============================================================  =========  ===========
+this end's transmit lane path (gys_mlane striping, gys_pcs)    about 5    those units
 channel, this end to far end                                   50         round trip
 far-end front end (gys_pcs, gys_mlane receive)                 about 10   those units
 rest of the corrupted flit (last row after the first)          F-1 = 3    flit time
 far gys_rx_check: CRC (2 stages) and decision, to o_nack_req   3          this block
 far gys_replay: wait for the framer boundary                   0 to 3     this block
 far gys_replay: decision to the NACK's first row               2          this block
+far-end transmit lane path                                     about 5    those units
 channel back                                                   50         round trip
 this end's front end                                           about 10   those units
 rest of the NACK flit                                          F-1 = 3    flit time
@@ -337,11 +339,15 @@ this gys_replay: wait for the framer boundary                  0 to 3     this b
 this gys_replay: decision to the replayed flit's first row     2          this block
 =============================================================  =========  ===========
 
-Total 136 plus the two boundary waits. Replays start on the flit grid of the wire, so the loss
-is a multiple of F: 136 or 140 lane cycles, at most the round trip plus 40. Of the 40: 20 front
-ends, 6 flit times, 10 in this block (rx check 3 + 3, framer 2 + 2) and up to 4 of grid
-alignment. The smoke bench (two ends back to back, 60-cycle one-way delay standing for channel
-and front end) measures 136 or 140 depending on the phase of the two flit grids.
+Total 146 plus the two boundary waits (the lane path, transmit and receive, is 15 lane cycles
+per direction: ``lane`` latency). Replays start on the flit grid of the wire, so the loss is
+near a multiple of F. Of the 40 that the target gives above the round trip, the two lane paths
+take 30 and the two flit times 6, so the target cannot be met with this block's 10 cycles
+(rx check 3 + 3, framer 2 + 2) and the grid alignment: through the whole block the loss is
+143.0 to 143.6 lane cycles and the replay leaves the pins 145 lane cycles after the first
+sending (``c2c`` crc_loss, SOCKET; README, known issues). The link bench (two ends back to
+back, a 60-cycle one-way delay standing for channel and receive front end, no lane path)
+measures 120 to 122.
 
 At TESTCHIP (x2, F = 16) the two flit times alone are 30 lane cycles and the boundary waits up
 to 15 each: 160 to 192 lane cycles measured; there the 8-flit replay window (128 lane cycles of
