@@ -342,9 +342,9 @@ this gys_replay: decision to the replayed flit's first row     2          this b
 Total 146 plus the two boundary waits (the lane path, transmit and receive, is 15 lane cycles
 per direction: ``lane`` latency). Replays start on the flit grid of the wire, so the loss is
 near a multiple of F. Of the 40 that the target gives above the round trip, the two lane paths
-take 30 and the two flit times 6, so the target cannot be met with this block's 10 cycles
-(rx check 3 + 3, framer 2 + 2) and the grid alignment: through the whole block the loss is
-143.0 to 143.6 lane cycles and the replay leaves the pins 145 lane cycles after the first
+take 30 and the two flit times 6, which leaves 4 for this block's 10 cycles (rx check 3 + 3,
+framer 2 + 2) and the grid alignment: the target is not met. Through the whole block the loss
+is 143.0 to 143.6 lane cycles and the replay leaves the pins 145 lane cycles after the first
 sending (``c2c`` crc_loss, SOCKET; README, known issues). The link bench (two ends back to
 back, a 60-cycle one-way delay standing for channel and receive front end, no lane path)
 measures 120 to 122.
