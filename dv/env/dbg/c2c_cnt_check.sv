@@ -230,7 +230,12 @@ class c2c_cnt_check;
         n++;
         // Flits of the far channel in flight at w0: end e has not counted them yet
         fly = 0;
-        if (lag0 >= 0) begin
+        if (plan.what[c] inside {P_TX_DATA, P_TX_CTRL, P_ACK_SENT, P_NACK_SENT, P_REPLAY_FLIT,
+                                 P_REPLAY}) begin
+          // Flits of end e's own channel seen at its entry and not yet in e's transmit counts
+          fly = lview.tx_in_flight(t_flit[e]);
+          if (fly > want0) fly = want0;
+        end else if (lag0 >= 0) begin
           fly = lview.in_flight(lane[1-e], t_flit[1-e], lag0);
           if (fly > want0) fly = want0;
           n_lag++;

@@ -117,4 +117,16 @@ class c2c_cnt_wire;
               CORE_PERIOD_NS) * (1.0 + CLK_TOL);
     return int'($ceil(lat_ns / (real'(t_flit) * LANE_PERIOD_NS * (1.0 - CLK_TOL))));
   endfunction
+
+  // Flits of an end's own channel that the lane model has counted (at the header block entering
+  // the channel) and a snapshot of that end's transmit counters may not hold yet: the events
+  // pulse one lane cycle after the flit's last row is taken by the lanes (events page), which
+  // at the latest is a flit time after the header's entry (the transmit lane path before the
+  // channel only shortens it), then the crossing and the counter.
+  function int unsigned tx_in_flight(int unsigned t_flit);
+    real lat_ns;
+    lat_ns = (real'(t_flit + 1 + DBG_XING_LANE) * LANE_PERIOD_NS +
+              real'(DBG_XING_CORE + DBG_CNT_CORE) * CORE_PERIOD_NS) * (1.0 + CLK_TOL);
+    return int'($ceil(lat_ns / (real'(t_flit) * LANE_PERIOD_NS * (1.0 - CLK_TOL))));
+  endfunction
 endclass
