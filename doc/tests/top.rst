@@ -458,7 +458,15 @@ Every top-level test compares the debug unit's counters at its end (``c2c_cnt_ch
 * ``reg_loopback``: in near-end loopback A's flits never cross the lane model, so neither the
   link-layer view nor the model's direction keys describe what A's counters see;
 * ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
-  (their own event counts are compared there).
+  (their own event counts are compared there);
+* ``link_disable``: the far end takes its link reset on A's CK_INIT with its lanes up, without
+  a training, which the lane model does not see, so its receive and packer counts go on from
+  the old link.
+
+The transmit events (TX_DATA, TX_CTRL, ACK_SENT, NACK_SENT, REPLAY_FLIT, REPLAY) pulse one lane
+cycle after a flit's last row is taken by the lanes, later than the lane model counts the flit
+at its header block's entry into the channel: the flits of an end's own channel in that window
+(``c2c_cnt_wire::tx_in_flight``) are allowed for below the predicted count.
 
 Plans: SOCKET's 64 counters hold MSG_IN, SLOTS_IN and MSG_OUT of every VC, PACK_FLIT and every
 singleton from TX_DATA to LINK_DOWN (0x020 to 0x038), FRAME_ERR of every VC and RXB_OVERRUN of

@@ -563,14 +563,17 @@ Verification gaps:
   while LINK_DISABLE holds the link down and does not predict replay or NACK counts during the
   loopback; the muted PHY word is not checked under transmit polarity inversion.
 - Not tested at the top level: the far end's near-end loopback. The event counters are compared
-  at the end of every top-level test but `far_reset`, `reg_loopback`, `reg_credit_thresh` and
-  `sb_crc_inject` (reasons on the bench page, Counters); per run the events the bench cannot
+  at the end of every top-level test but `far_reset`, `far_reset_stagger`, `block_reset_idle`,
+  `reg_loopback`, `reg_credit_thresh`, `sb_crc_inject` and `link_disable` (reasons on the bench
+  page, Counters); per run the events the bench cannot
   predict are set aside and printed: the receive-side counts under faults the lane model cannot
   place in a flit (random errors, dying lanes, corrupted AMs, payload flips, register
   injections), RETRAIN once a channel trained (the wire shows training phases, not retrain
   starts), ALIGN_LOST, LANE_FAIL and LINK_DOWN with a lane fault, PACK_FLIT and RX_DATA across a
   link reset, TIMER_EXPIRY under random errors; after a retrain the transmit counts are only
-  bounded from below (the framer counts flits that the retrain drops in the transmit pipeline).
+  bounded from below, except in `retrain_counts`, which compares them with the flits on the
+  wire; every transmit count may lag the lane model by the flits of its own channel between
+  their header's entry and their count (a flit time and the counter pipeline).
   Each test's own events (PACK_TIMEOUT, CREDIT_REQ, the sideband events, CREDIT_STALL,
   TOKEN_EMPTY, INJ_POISON, RXB_LEN_ERR, the per-lane groups, AM_BAD, RXB_ABORT) are selected
   in the tests that cause them and predicted exactly or within a stated range (bench page,
