@@ -17,8 +17,10 @@ class c2c_trace_check;
   localparam int LAT_LO = 1;
   localparam int LAT_HI = 5;
   // Windows of the timed codes, timestamp minus the core-cycle count at the observation, by
-  // class. Transmit (TX_CTRL, ACK_SENT): the event comes before the flit's first block enters
-  // the channel by the striper, lane coder and scrambler pipeline; packer (PACK_FLIT) also by
+  // class. Transmit (TX_CTRL, ACK_SENT): the event comes one lane cycle after the flit's last
+  // row is taken by the striper, so after the flit's first block enters the channel by up to a
+  // flit time (32 lane cycles at x1, 41 core cycles) less the striper, lane coder and scrambler
+  // pipeline; packer (PACK_FLIT) also by
   // the core-to-lane row FIFO and the wait for the framer's next flit boundary (a flit time:
   // up to 32 lane cycles at x1). Receive (RX_DATA, RX_CTRL, SEQ_GAP, EPISODE): after the
   // channel by the lane skew (random per run, within the deskew FIFO), the elastic buffer,
@@ -27,7 +29,7 @@ class c2c_trace_check;
   // these pipelines cycle by cycle, so each class has a window wide enough for its spread
   // (the figures of the MEASURED line), and the order and count within a code are exact.
   localparam int TX_LO = -64;
-  localparam int TX_HI = 8;
+  localparam int TX_HI = 48;
   localparam int PACK_LO = -96;
   localparam int PACK_HI = 0;
   localparam int RX_LO = 0;

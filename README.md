@@ -405,18 +405,27 @@ Missed targets, open items and features not built:
   until a link reset). Fixed: gys_train's `o_tx_up` keeps the transmit side up through the
   drain, and a cut flit empties the encoder.
 - Cut-through receive with late poison (next release): built (features above), with the
-  `rx_path` bench's cut-through tests and fourteen top-level `ct_*` tests at both
-  configurations. All fourteen pass at TESTCHIP; at SOCKET three pass (`ct_clean`,
-  `ct_lane_death`, `ct_tput`) and eleven are known failures (`dv/known_failures`): nine stop on
-  the design assertion `a_l2c_never_full` (gys_c2c) around a bad flit, the lane-to-core FIFO
-  filling although the specification sizes it never to fill (an entry lost there would lose the
-  slots of a CRC-good flit that was acknowledged: data loss, cause not analysed); `ct_latency`
-  misses its target (54.1 core cycles to the far TLAST, worst of the sweep A to B, against 52);
-  `ct_random` stops in the reference model (bit errors injected in direction 0 and no replay;
-  not analysed). The planted double-replay bug in cut-through (`dv/planted/bugs.ct.tsv`, kept
-  out of `bugs.tsv`) stops on the same assertion instead of the scoreboard's message. Only the
-  `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is not
-  tested. Cut-through is not for use until these are fixed.
+  `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests (with `ct_len`) at both
+  configurations. The lane-to-core FIFO no longer fills at SOCKET: the receive check streams the
+  entries of a data flit only when its SEQ (read from row 0) is E, so the flits discarded in an
+  error episode cost the receive buffer no rollback (cut-through page, Sizing of the
+  lane-to-core FIFO). Known failures (`dv/known_failures`): `ct_seq_wrap`, `ct_row0` (also at
+  TESTCHIP), `ct_last_row` and `ct_crc_field` at SOCKET stop on their scenario demand of an
+  abort beat, which the placed faults no longer give since that rule (for `ct_row0`, whose hit
+  damages SEQ, a straddling message now waits for the replay with no abort, as specified; for
+  the others not analysed); `ct_loss` misses its target (140.9 lane cycles against 140);
+  `ct_latency` misses its target (54.1 core cycles to the far TLAST, worst of the sweep A to B,
+  against 52); `ct_random` stops in the reference model (bit errors injected in direction 0 and
+  no replay; not analysed). The planted double-replay bug in cut-through
+  (`dv/planted/bugs.ct.tsv`, kept out of `bugs.tsv`) was not run again. Only the `ct_*` tests
+  run in cut-through, not the whole top-level suite; cut-through with FEC on is not tested.
+  Cut-through is not for use until these are settled. A residual sizing limit: at TESTCHIP a
+  rollback of 13 to 15 pages followed at once by a streamed flit (a second fault within a round
+  trip) would fill the FIFO.
+- `fec_lane_fail` at SOCKET (`dv/known_failures`): the test's stimulus (single wire bit errors
+  every 150 lane cycles on random lanes) fails no lane by BIP in its second round over nine
+  lanes, so its scenario is not reached; it passes at TESTCHIP. Its twin `fec_lane_death` (a lane
+  dying in FEC mode, which showed the FEC verdict assertion of the receive check) passes at both.
 - Low-power link state with its quiesce handshake (next release): specified
   (`doc/spec/low_power.rst`, with the planned register fields, events, ports and tests), not
   built; nothing of it is in the RTL or the environment, and none of its tests has run.
