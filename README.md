@@ -231,7 +231,7 @@ names; targets are those of the requirements.
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
-| trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
+| trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement (RTL with the FEC mode, before the cut-through ports) | core -43.7 ps, TNS -6,626.1 ps (the packer's placement, fill to prefix slot data: not met); lane 444.9 ps, receive 926.3 ps, APB 1085.9 ps; before the FEC mode core 201.3 ps, TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same RTL) | 1,379,631 cells (1,506,895 with fanout buffers), 183,836 flops, 62 RAM macros; before the FEC mode 1,206,351 cells, 172,903 flops, 50 macros | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
