@@ -278,10 +278,10 @@ the lane model does not see), TESTCHIP `dbg_trace` (a TX_CTRL trace entry 20 cor
 the bench's observation, outside the window of the events counted at the flit's start), SOCKET
 `fec_lane_fail` and TESTCHIP `ct_row0` (now in `dv/known_failures`); 8 known failures as listed
 then, 4 listed cut-through runs passing again (taken off the list). lint, elab and formal (30
-tasks) passed; the planted double-replay bug was caught; mutants 28 killed, 2 waived (M04, M27),
-M01 reported as a survivor: its run failed with another message than its row's (the apply
-test's first reset value checked changed), which the row now accepts (`run_mutants --one M01`:
-killed); the coverage report failed on the missing coverage files of the failed runs; the
+tasks) passed; the planted double-replay bug was caught; mutants: 26 killed, 2 waived (M04,
+M27), M23 (a top-level run) still running when this was written, M01 reported as a survivor:
+its run failed with another message than its row's (the apply test's first reset value checked
+changed), which the row now accepts (`run_mutants --one M01`: killed); the coverage report failed on the missing coverage files of the failed runs; the
 covergroups: 97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race bins all hit, 16 of
 17 abort bins (`middle_x_none` not hit once the SOCKET cut-through runs that hit it became known
 failures). After the changes, on the final RTL and bench: `am_far`, `dbg_trace`, `link_disable`,
