@@ -407,7 +407,9 @@ Missed targets, open items and features not built:
   TESTCHIP), `ct_last_row` and `ct_crc_field` at SOCKET stop on their scenario demand of an
   abort beat, which the placed faults no longer give since that rule (for `ct_row0`, whose hit
   damages SEQ, a straddling message now waits for the replay with no abort, as specified; for
-  the others not analysed); `ct_loss` misses its target (140.9 lane cycles against 140);
+  the others not analysed); `ct_mixed` at SOCKET was seen to fail once on its seed with the same
+binary (the same abort demand) and to pass on reruns, a run-to-run difference not analysed, so
+it stays listed; `ct_loss` misses its target (140.9 lane cycles against 140);
   `ct_latency` misses its target (54.1 core cycles to the far TLAST, worst of the sweep A to B,
   against 52); `ct_random` stops in the reference model (bit errors injected in direction 0 and
   no replay; not analysed). The planted double-replay bug in cut-through
