@@ -278,8 +278,8 @@ the lane model does not see), TESTCHIP `dbg_trace` (a TX_CTRL trace entry 20 cor
 the bench's observation, outside the window of the events counted at the flit's start), SOCKET
 `fec_lane_fail` and TESTCHIP `ct_row0` (now in `dv/known_failures`); 8 known failures as listed
 then, 4 listed cut-through runs passing again (taken off the list). lint, elab and formal (30
-tasks) passed; the planted double-replay bug was caught; mutants: 26 killed, 2 waived (M04,
-M27), M23 (a top-level run) still running when this was written, M01 reported as a survivor:
+tasks) passed; the planted double-replay bug was caught; mutants (800 s wall): 27 killed, 2
+waived (M04, M27), M01 reported as a survivor:
 its run failed with another message than its row's (the apply test's first reset value checked
 changed), which the row now accepts (`run_mutants --one M01`: killed); the coverage report failed on the missing coverage files of the failed runs; the
 covergroups: 97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race bins all hit, 16 of
@@ -287,7 +287,8 @@ covergroups: 97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race bin
 failures). After the changes, on the final RTL and bench: `am_far`, `dbg_trace`, `link_disable`,
 `retrain_counts`, `crc_error` and `linkup` passed at TESTCHIP and `am_far`, `retrain_counts`,
 `crc_error` and `linkup` at SOCKET (seed 1; the SOCKET build of `link_disable`'s change was not
-run). The whole of `make ci` was not run again, and not on two cores.
+run). `make ci` took 4,529 s wall on the six cores and failed on test, coverage and mutants for
+the reasons above; it was not run again, and not on two cores.
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
