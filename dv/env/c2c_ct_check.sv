@@ -39,8 +39,13 @@ class c2c_ct_check;
   longint unsigned aborts_other[2];  // of a copy or a mis-tagged run (its data not the head's)
   longint unsigned aborts_untracked[2];  // allowed by a fault the lane model cannot place
   longint unsigned aborts_stalled[2];  // with TREADY low while TVALID was high in the message
-  // Aborts of the message that straddles into each placed flit (c2c_lane_if ct_placed_*)
+  // Aborts of the message that straddles into each placed flit (c2c_lane_if ct_placed_*);
+  // deliveries of such a message (its good TLAST beat), and of them those whose first beat was
+  // presented before the placed flit's first resend entered the channel: its egress had begun
+  // and it waited for the replay to complete.
   longint unsigned straddle_aborted[2];
+  longint unsigned straddle_done[2];
+  longint unsigned straddle_waited[2];
   // Spans of faults the lane model cannot place in a flit, per direction
   realtime unt_t0[2][$];
   realtime unt_t1[2][$];
@@ -69,6 +74,8 @@ class c2c_ct_check;
       aborts_untracked[d] = 0;
       aborts_stalled[d] = 0;
       straddle_aborted[d] = 0;
+      straddle_done[d] = 0;
+      straddle_waited[d] = 0;
       unt_t0[d].delete();
       unt_t1[d].delete();
       lane[d].ct_clear_req = 1'b1;
@@ -218,6 +225,8 @@ class c2c_ct_check;
       for (int i = 0; i < lane[d].ct_placed_ord.size(); i++) begin
         if ((lane[d].ct_placed_vc[i] == int'(v)) && (lane[d].ct_placed_msg[i] == int'(n))) begin
           straddle_aborted[d]++;
+          $display("[%0t] dir %0d vc %0d: message %0d, %0d slots before placed flit %0d: %s",
+                   $time, d, v, n, lane[d].ct_placed_lead[i], lane[d].ct_placed_ord[i], "aborted");
           break;
         end
       end
@@ -261,6 +270,29 @@ class c2c_ct_check;
              : "", what);
   endfunction
 
+  // A message of VC v of direction d delivered whole (its good TLAST beat; t_first: its first
+  // beat presented), before the model takes it: the delivery of a message that straddles into
+  // a placed flit.
+  function void delivered(int unsigned d, int unsigned v, realtime t_first);
+    int n;
+    n = int'(model.delivered[d][v]);
+    for (int i = 0; i < lane[d].ct_placed_ord.size(); i++) begin
+      string when;
+      if ((lane[d].ct_placed_vc[i] != int'(v)) || (lane[d].ct_placed_msg[i] != n)) continue;
+      when = "";
+      straddle_done[d]++;
+      if ((lane[d].ct_placed_rt[i] != 0.0) && (t_first < lane[d].ct_placed_rt[i])) begin
+        straddle_waited[d]++;
+        when = ", before its resend";
+      end
+      $display("[%0t] dir %0d vc %0d: message %0d, %0d slots before placed flit %0d: %s %0.1f %s%s",
+               $time, d, v, n, lane[d].ct_placed_lead[i], lane[d].ct_placed_ord[i],
+               "delivered, first beat presented", (t_first - lane[d].ct_placed_t[i]) / 1000.0,
+               "ns after the flit", when);
+      break;
+    end
+  endfunction
+
   function string summary(int unsigned d);
     return $sformatf(
         "%0d aborts (%0d of an expected message, %0d other, %0d by untracked %s",
@@ -271,9 +303,14 @@ class c2c_ct_check;
         aborts_other[d],
         aborts_untracked[d],
         $sformatf(
-            "faults, %0d back-pressured, %0d of a message straddling into a placed flit)",
+            "faults, %0d back-pressured, %0d of a message straddling into a placed flit; %s",
             aborts_stalled[d],
-            straddle_aborted[d]
+            straddle_aborted[d],
+            $sformatf(
+                "%0d such messages delivered, %0d of them begun before the resend)",
+                straddle_done[d],
+                straddle_waited[d]
+            )
         )
     );
   endfunction

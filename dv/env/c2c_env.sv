@@ -270,12 +270,13 @@ class c2c_env;
         grant[v] = probe[1-d].grant_cum[v];
       end
       model.check_credit(d, avail, grant);
-      model.check_replays(d, probe[1-d].n_nack_sent, probe[d].n_replay, probe[1-d].n_dup,
-                          probe[1-d].n_crc_err, probe[d].n_timer, probe[d].n_retrain);
+      // The counts first: a failing replay check below is read against them
       $display(
           "dir %0d: %0d NACKs, %0d replays, %0d timer expiries, %0d retrains, %0d CRC errors, %s",
           d, probe[1-d].n_nack_sent, probe[d].n_replay, probe[d].n_timer, probe[d].n_retrain,
           probe[1-d].n_crc_err, $sformatf("%0d duplicates", probe[1-d].n_dup));
+      model.check_replays(d, probe[1-d].n_nack_sent, probe[d].n_replay, probe[1-d].n_dup,
+                          probe[1-d].n_crc_err, probe[d].n_timer, probe[d].n_retrain);
     end
   endtask
 

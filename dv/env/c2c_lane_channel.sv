@@ -357,19 +357,25 @@ module c2c_lane_channel #(
     int seq;
     bit is_new;
     bit place;
+    bit in_win;
     int msg;
+    int unsigned lead;
     int unsigned ord;
     seq = int'(d[14:5]);
     is_new = (seq == (ctl.tx_high + 1) % 1024);
     ord = ctl.ct_number(seq);
     place = 1'b0;
     msg = -1;
+    lead = 0;
+    in_win = (ctl.ct_place_want_seq < 0) ||
+        (((ctl.ct_place_want_seq - seq + 1024) % 1024) <= int'(ctl.ct_place_want_win));
+    if (!is_new) ctl.ct_resend(seq);
     if ((ctl.ct_place_left != 0) && (seq == ctl.ct_place_seq) && !is_new) begin
       place = 1'b1;  // a resend of the flit placed last
-    end else if (is_new && (ctl.ct_place_req != 0) &&
-                 ((ctl.ct_place_want_seq < 0) || (seq == ctl.ct_place_want_seq))) begin
+    end else if (is_new && (ctl.ct_place_req != 0) && in_win) begin
       if (ctl.ct_chain_next || !ctl.ct_place_straddle) place = 1'b1;
-      else place = ctl.ct_straddles(ord, d[39:36], msg);
+      else if (ctl.ct_straddles(ord, d[39:36], ctl.ct_place_lead, msg, lead)) place = 1'b1;
+      else place = (seq == ctl.ct_place_want_seq);  // the window's last flit, straddled or not
       if (place) begin
         ctl.ct_place_req--;
         ctl.ct_place_seq  = seq;
@@ -380,6 +386,8 @@ module c2c_lane_channel #(
         ctl.ct_placed_t.push_back($realtime);
         ctl.ct_placed_vc.push_back((msg >= 0) ? int'(d[38:36]) : -1);
         ctl.ct_placed_msg.push_back(msg);
+        ctl.ct_placed_lead.push_back(lead);
+        ctl.ct_placed_rt.push_back(0.0);
       end
     end else if (is_new) begin
       ctl.ct_chain_next = 1'b0;

@@ -186,6 +186,10 @@ interface c2c_lane_if;
   int unsigned ct_msg_f0[gys_cfg_pkg::MAX_VCS][$];  // per VC and message: first flit
   int unsigned ct_msg_f1[gys_cfg_pkg::MAX_VCS][$];  // and last flit
   bit ct_open[gys_cfg_pkg::MAX_VCS];  // the VC's last message has no EOM yet
+  int unsigned ct_open_n[gys_cfg_pkg::MAX_VCS];  // slots of that open message so far
+  // New data flits whose slot 0 continues a message of the flit before, by that message's
+  // slots there (5: five or more)
+  longint unsigned ct_lead_hist[6];
   // Copies the receiver view takes as failed (CRC error, sequence gap, duplicate): flit
   // number, kind, the time the copy's first block entered the channel, and the VCs of its slots.
   int unsigned ct_bad_ord[$];
@@ -195,13 +199,19 @@ interface c2c_lane_if;
   logic [gys_cfg_pkg::MAX_VCS-1:0] ct_flit_vcs[int unsigned];  // per flit number
   // Placement of one-shot flit errors for the cut-through tests: ct_place_req flits still to
   // hit, each the next new data flit (with ct_place_straddle, the next whose slot 0 continues a
-  // message that began in the flit before it), in block ct_place_blk (0: the header block, its
-  // scrambled payload bit 5, as corrupt_seq; otherwise a block of a later block time of the
-  // flit, scrambled payload bit ct_place_bit of 0 to 5, so that the descrambler's copies stay
-  // in the block), in that copy and in ct_place_copies - 1 resends of it. Placed flits: their
-  // number, SEQ, time, and the message (VC, number on the VC) that straddles into them.
+  // message that began in the flit before it with at least ct_place_lead of its slots there),
+  // in block ct_place_blk (0: the header block, its scrambled payload bit 5, as corrupt_seq;
+  // otherwise a block of a later block time of the flit, scrambled payload bit ct_place_bit of
+  // 0 to 5, so that the descrambler's copies stay in the block), in that copy and in
+  // ct_place_copies - 1 resends of it. With ct_place_want_seq, only a flit of SEQ
+  // ct_place_want_seq - ct_place_want_win to ct_place_want_seq, and with ct_place_straddle the
+  // flit of ct_place_want_seq itself whether a message straddles into it or not. Placed flits:
+  // their number, SEQ, time, the message (VC, number on the VC) that straddles into them and
+  // its slots in the flit before, and the time their first resend entered (0: none yet).
   int unsigned ct_place_req;
   bit ct_place_straddle;
+  int unsigned ct_place_lead;
+  int unsigned ct_place_want_win;
   int unsigned ct_place_blk;
   int unsigned ct_place_bit;
   int unsigned ct_place_copies;
@@ -215,6 +225,8 @@ interface c2c_lane_if;
   realtime ct_placed_t[$];
   int ct_placed_vc[$];  // -1: no straddling message asked for
   int ct_placed_msg[$];
+  int unsigned ct_placed_lead[$];
+  realtime ct_placed_rt[$];
   localparam int CT_V_ACC = 0;
   localparam int CT_V_CRC = 1;
   localparam int CT_V_GAP = 2;
@@ -262,8 +274,10 @@ interface c2c_lane_if;
     for (int v = 0; v < gys_cfg_pkg::MAX_VCS; v++) begin
       ct_msg_f0[v].delete();
       ct_msg_f1[v].delete();
-      ct_open[v] = 1'b0;
+      ct_open[v]   = 1'b0;
+      ct_open_n[v] = 0;
     end
+    foreach (ct_lead_hist[j]) ct_lead_hist[j] = 0;
     ct_bad_ord.delete();
     ct_bad_kind.delete();
     ct_bad_t.delete();
@@ -271,6 +285,8 @@ interface c2c_lane_if;
     ct_flit_vcs.delete();
     ct_place_req = 0;
     ct_place_straddle = 1'b0;
+    ct_place_lead = 0;
+    ct_place_want_win = 0;
     ct_place_blk = 0;
     ct_place_bit = 0;
     ct_place_copies = 1;
@@ -284,6 +300,8 @@ interface c2c_lane_if;
     ct_placed_t.delete();
     ct_placed_vc.delete();
     ct_placed_msg.delete();
+    ct_placed_lead.delete();
+    ct_placed_rt.delete();
     ct_last_verdict = CT_V_ACC;
   endfunction
 
@@ -298,15 +316,30 @@ interface c2c_lane_if;
   endfunction
 
   // Whether slot 0 of a new flit (its code c0) continues a message of its VC that began in
-  // the flit before it (number ord - 1); the message's number on the VC.
-  function automatic bit ct_straddles(int unsigned ord, logic [3:0] c0, output int msg);
+  // the flit before it (number ord - 1) with at least lead of its slots there; the message's
+  // number on the VC and its slots so far.
+  function automatic bit ct_straddles(int unsigned ord, logic [3:0] c0, int unsigned lead,
+                                      output int msg, output int unsigned n);
     int unsigned v;
     v   = int'(c0[2:0]);
     msg = -1;
+    n   = 0;
     if ((v >= gys_cfg_pkg::MAX_VCS) || !ct_open[v] || (ct_msg_f0[v].size() == 0)) return 0;
     if (ct_msg_f0[v][$] + 1 != ord) return 0;
+    if (ct_open_n[v] < lead) return 0;
     msg = ct_msg_f0[v].size() - 1;
+    n   = ct_open_n[v];
     return 1;
+  endfunction
+
+  // A copy of an earlier flit with SEQ seq entering now: the first resend of a placed flit.
+  function automatic void ct_resend(int seq);
+    for (int i = ct_placed_seq.size() - 1; i >= 0; i--) begin
+      if ((int'(ct_placed_seq[i]) == seq) && (ct_placed_rt[i] == 0.0)) begin
+        ct_placed_rt[i] = $realtime;
+        return;
+      end
+    end
   endfunction
 
   // The slot codes of a data flit (number ord, TYPE typ, first copy or not), once both of its
@@ -321,13 +354,20 @@ interface c2c_lane_if;
       if (v >= gys_cfg_pkg::MAX_VCS) continue;
       vcs[v] = 1'b1;
       if (!first) continue;
+      if ((k == 0) && ct_open[v]) begin
+        int unsigned lead;
+        lead = (ct_open_n[v] > 5) ? 5 : ct_open_n[v];
+        ct_lead_hist[lead]++;
+      end
       if (!ct_open[v]) begin
         ct_msg_f0[v].push_back(ord);
         ct_msg_f1[v].push_back(ord);
-        ct_open[v] = 1'b1;
+        ct_open[v]   = 1'b1;
+        ct_open_n[v] = 0;
       end else begin
         ct_msg_f1[v][$] = ord;
       end
+      ct_open_n[v]++;
       if (codes[4*k+3]) ct_open[v] = 1'b0;
     end
     if (first) ct_flit_vcs[ord] = vcs;

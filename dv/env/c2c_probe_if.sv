@@ -46,8 +46,10 @@ interface c2c_probe_if (
   longint unsigned n_replay_wrap;  // run across SEQ wrap
   longint unsigned n_tx_data;
   longint unsigned n_skip_del[gys_pkg::MAX_PHY];
+  bit log_on;  // +probe_log: one line per link-layer event, for reading a failing run
 
   initial begin
+    log_on = $test$plusargs("probe_log");
     n_replay = 0;
     n_timer = 0;
     n_nack_sent = 0;
@@ -78,6 +80,20 @@ interface c2c_probe_if (
     if ((evt_nack_rcvd === 1'b1) && (replay_run_cycles >= REPLAY_RUN_MIN)) n_nack_in_replay++;
     replay_run_cycles = (replay_active === 1'b1) ? replay_run_cycles + 1 : 0;
     if (evt_tx_data === 1'b1) n_tx_data++;
+    if (log_on) begin
+      string what;
+      what = "";
+      if (evt_crc_err === 1'b1) what = {what, " crc_err"};
+      if (evt_nack_sent === 1'b1) what = {what, " nack_sent"};
+      if (evt_nack_rcvd === 1'b1) what = {what, " nack_rcvd"};
+      if (evt_replay === 1'b1) what = {what, " replay"};
+      if (evt_timer === 1'b1) what = {what, " timer"};
+      if (evt_retrain === 1'b1) what = {what, " retrain"};
+      if (what != "") begin
+        $display("[%0t] %m:%s ack_seq %0d next_seq %0d replaying %0b lanes_up %0b", $time, what,
+                 ack_seq, next_seq, replay_active, lanes_up);
+      end
+    end
     // A replay run whose outstanding window, ack_seq + 1 up to next_seq - 1, holds both SEQ
     // 1023 and SEQ 0.
     if ((evt_replay === 1'b1) && (ack_seq != '1) && (next_seq != '0) && (next_seq <= ack_seq)) begin

@@ -191,6 +191,7 @@ class c2c_vc_monitor;
           nbeats  = 0;
           stalled = 0;
           received[v]++;
+          if (ct != null) ct.delivered(dir, v, t_first);
           model.received(dir, m);
         end
       end
