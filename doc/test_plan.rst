@@ -394,20 +394,28 @@ of both ends).
 Test                    Intent, stimulus, checks                   Targets and derivation
 ======================  =========================================  ==================================
 ``ct_row0``             a bad flit with a message that began in    aborts from the lane model's
-``ct_last_row``         the flit before it: full load, sizes 1 to  record of the flits each message
-``ct_crc_field``        5 slots, six such flits per direction hit  spans and of the failed copies;
-                        in the header block (tags wrong too), the  one episode per flit (one NACK,
-                        last row's first block, or the last block  one replay)
-                        (CRC field); at least one straddling
-                        message aborted per direction
+``ct_last_row``         the flit before it with a whole beat of    record of the flits each message
+``ct_crc_field``        slots there: full load, sizes 1 to 5       spans and of the failed copies;
+                        slots, six such flits per direction hit    one episode per flit (one NACK,
+                        in the header block (SEQ damaged: the      one replay); ``ct_row0``: the
+                        flit streams nothing), the last row's      flit of a damaged SEQ streams no
+                        first block, or the last block (CRC        entry, so no abort (cut-through
+                        field); ``ct_row0``: no abort, each        page, slot stream)
+                        straddling message delivered once and at
+                        least one per direction begun before the
+                        bad flit's resend; the others: at least
+                        one straddling message aborted per
+                        direction
 ``ct_backpressure``     bad flits while every VC master is         a beat already presented is not
                         back-pressured (TREADY low half of the     withdrawn: the monitor counts its
                         cycles): an aborted message that met       transfer, then the abort
                         backpressure per direction
 ``ct_two_bad``          two new flits in a row hit, four times     one episode per pair (the second
                         per direction                              fails inside the first's)
-``ct_seq_wrap``         flits 1022 and 1023 hit on two wraps       replay runs across the wrap from
-                                                                   the probe, at least two
+``ct_seq_wrap``         flits up to 1022 and 1023 hit on two       replay runs across the wrap from
+                        wraps (SOCKET: a straddled flit among the  the probe, at least two; at
+                        48 before, 100 words of channel delay      least one abort per direction
+                        each way)
 ``ct_mixed``            A cut-through, B store-and-forward         aborts only where the receiving
                                                                    end is in cut-through
 ``ct_lane_death``       a lane of direction 0 dies under load      aborts allowed near the dead

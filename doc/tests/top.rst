@@ -899,11 +899,22 @@ Environment:
   per-VC ``RXB_ABORT`` events, codes 0x088 + VC, in the counter check: the ``ct_*`` tests plan
   them first, with ``MSG_OUT``, ``CRC_ERR``, ``NACK_SENT``, ``REPLAY`` and ``EPISODE``).
 * Placed flit errors: the next new data flit (or the next into whose slot 0 a message of the
-  flit before it straddles, or the flit of a given SEQ, or several new flits in a row), hit in
-  the header block (scrambled payload bit 5, as ``corrupt_seq``: SEQ bit 0 and two slot-code bits
-  after the descrambler) or in a block of a later block time (one scrambled payload bit of 0 to
-  5: the descrambler's copies stay in the block). Each is one CRC error of the receiver view and
-  one episode of the model.
+  flit before it straddles, optionally with at least a given number of its slots there; or the
+  flit of a given SEQ, or the first such straddled flit among a given number before it; or
+  several new flits in a row), hit in the header block (scrambled payload bit 5, as
+  ``corrupt_seq``: SEQ bit 0 and two slot-code bits after the descrambler) or in a block of a
+  later block time (one scrambled payload bit of 0 to 5: the descrambler's copies stay in the
+  block). Each is one CRC error of the receiver view and one episode of the model. The
+  straddled placements of ``ct_row0``, ``ct_last_row``, ``ct_crc_field``, ``ct_backpressure``,
+  ``ct_mixed`` and ``ct_mode`` ask for a message with a whole beat of slots (``ROW_W`` / 128:
+  four at SOCKET, one at TESTCHIP) in the flit before: its first beat can leave before the bad
+  flit's verdict. At SOCKET a tentative entry reaches the receive buffer only about three lane
+  cycles before its flit's verdict entry, so a message whose first beat needs slots of the bad
+  flit has in practice not begun egress at the rollback and is rolled back silently, which the
+  specification allows. The lane model records, per placed flit, the time its first resend
+  entered the channel; the abort check records each delivery of a message that straddles into a
+  placed flit and whether its first beat was presented before that resend (it had begun egress
+  and waited for the replay).
 * Cover: ``cg_abort`` in ``c2c_cov_if``: the beat the abort replaces (after the first, a middle,
   or in place of the last beat), backpressure during the message, the flits the message spans
   (one, two, three), crossed as position x backpressure and span x backpressure. A message of at
@@ -914,20 +925,29 @@ Environment:
 ==================  ========================================================  =====================
 Test                What                                                      Figure
 ==================  ========================================================  =====================
-ct_row0             full load, sizes 1 to 5 slots; per direction six new      straddling aborts
-                    flits hit in the header block, each one a message of the  per direction
-                    flit before straddles into: at least one such message
-                    aborted per direction, redelivered whole
-ct_last_row         the same, hit in the first block of the last row          as ct_row0
-ct_crc_field        the same, hit in the last block (errors at a bit of       as ct_row0
-                    slot 14's last bytes and two bits of the CRC field)
+ct_row0             full load, sizes 1 to 5 slots; per direction six new      straddling messages
+                    flits hit in the header block, each one a message with a  begun before the
+                    whole beat in the flit before straddles into; SEQ         resend, per direction
+                    damaged, so the flit streams nothing: no abort at all,
+                    each straddling message delivered once, at least one per
+                    direction begun before the bad flit's resend
+ct_last_row         the same placement, hit in the first block of the last    straddling aborts
+                    row: the flit streams and rolls back; at least one        per direction
+                    straddling message aborted per direction, redelivered
+                    whole
+ct_crc_field        as ct_last_row, hit in the last block (errors at a bit    as ct_last_row
+                    of slot 14's last bytes and two bits of the CRC field)
 ct_backpressure     as ct_last_row (eight flits), TREADY low half of the      back-pressured
                     cycles at every VC master: at least one aborted message   aborts
                     per direction met backpressure
 ct_two_bad          four times per direction two new flits in a row hit       aborts per direction
                     (one episode each pair): at least one abort
-ct_seq_wrap         two SEQ wraps per direction, flits 1022 and 1023 hit:     replay runs across
-                    two replay runs across the wrap, at least one abort       the wrap, aborts
+ct_seq_wrap         two SEQ wraps per direction, flits up to 1022 and 1023    replay runs across
+                    hit (at SOCKET, 100 words of channel delay each way: the  the wrap, aborts
+                    first of the 48 flits before that SEQ that a message
+                    with a whole beat before straddles into, else that SEQ's
+                    flit): two replay runs across the wrap, at least one
+                    abort
 ct_mixed            A in cut-through, B store-and-forward; flit errors both   aborts per direction
                     ways: aborts in direction 1 (at least one), none in 0
 ct_lane_death       full load, an active lane of direction 0 dies: retrain    lane cycles to link
@@ -952,30 +972,23 @@ ct_clean            random traffic with backpressure, no fault: no abort,     --
                     no replay; the planted bug's cut-through run
 ==================  ========================================================  =====================
 
-What was run (``JOBS=2 dv/bin/run_tests '^c2c$'`` with the TESTCHIP lines of ``runs.ct`` in
-``runs``, on the receive buffer's cut-through and the ``RX_CTRL`` field merged): all fourteen
-tests pass at TESTCHIP, seed 1. Figures of that run: ``ct_latency`` 80.9 / 91.5 / 102.3 core
-cycles (minimum, mean, worst, to the far TLAST; the latency test's first-beat figures of the same
-build 87.9 / 97.7 / 109.4 cycles at TESTCHIP are to the first beat); ``ct_tput`` 0.127 and 0.125
-messages per lane cycle; ``ct_loss`` 155 and 209 lane cycles lost (a clean rate of 0.07 messages
-per lane cycle at x2 with the 100-cycle round trip: about ten messages of noise per window,
-so at TESTCHIP the figure is only indicative); straddling aborts 9 and 8 for six bad flits per
-direction in ``ct_row0``, ``ct_last_row`` and ``ct_crc_field``; 34 and 43 back-pressured aborts
-in ``ct_backpressure``; no abort in the store-and-forward phases of ``ct_mode`` and in the
-store-and-forward direction of ``ct_mixed``. The same fourteen runs pass again with the abort
-check's look-ahead and the abort covergroup connected; ``cg_abort`` over them (read from their
-coverage files with ``verilator_coverage``): 429 aborts, every bin of position x backpressure
-hit (first 25, middle 139, last 265; 86 back-pressured), spans of one flit 182 and two flits 97
-(with and without backpressure), three flits never (no message of at most five slots met a
-flit of three slots or fewer). Before the RTL, the ``ct_*`` tests were run with
-``+ct=0`` (store-and-forward at both ends) on main's RTL: every check up to the scenario's
-abort counts passed (placements, NACK and replay counts, counters, ``LINK_STATUS``), and
-``ct_clean``, ``ct_lane_death`` and ``ct_tput`` passed whole. Not run: SOCKET (its build did not
-finish on the loaded machine), the regression seeds, the planted bug's cut-through line.
-``ct_random`` with ``+ct=0`` on main's RTL first failed the credit balance (a credit flit lost
-at the end of the bit errors is carried again only by a later flit, as the protocol page's
-credit rules give); it now sends clean traffic on every VC after its errors (its
-cut-through run above passes; the store-and-forward run was not repeated).
+What was run (each test's binary run alone, as ``dv/bin/run_tests`` runs it, seed 1, on the
+receive check's streaming rule, the receive buffer's link-reset ending and the replay's
+handshake merged): at TESTCHIP the fourteen tests pass (and ``ct_len``); at SOCKET all but two
+target misses, ``ct_latency`` (54.1 core cycles to the far TLAST, worst of the sweep, against
+52; 47.8 / 51.2 minimum and mean) and ``ct_loss`` (137.6 and 140.9 lane cycles lost against
+140). Figures: ``ct_row0`` no abort either way, each direction's six straddling messages
+delivered once, all six begun before the bad flit's resend, at both configurations;
+``ct_last_row`` and ``ct_crc_field`` six straddling aborts of six placed flits per direction at
+both configurations; ``ct_seq_wrap`` two replay runs across the wrap per direction, hit flits
+975 to 1009 at SOCKET (1022 and 1023 at TESTCHIP); ``ct_mixed`` eight aborts in direction 1 and
+none in direction 0 at both configurations; ``ct_tput`` 0.749 and 0.748 messages per lane cycle
+at SOCKET. The same binary, seed and plusargs give the same run (``ct_mixed`` twice at SOCKET:
+identical logs but for the wall and CPU times). With the straddled placements asking for any
+message that began in the flit before, ``ct_last_row`` and ``ct_crc_field`` had 0 and 3
+straddling aborts of six at SOCKET and ``ct_seq_wrap`` no abort in direction 1: there only a
+message with its whole first beat in the flit before had begun egress at the rollback.
+``cg_abort`` was not read again on these runs.
 
 Lane repair state, deskew, receive length, FEC lane loss, register and reset checks
 -----------------------------------------------------------------------------------

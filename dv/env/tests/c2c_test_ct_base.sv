@@ -6,7 +6,10 @@
 // data flit (the header block, or a block of a later block time of the flit, one scrambled
 // payload bit of 0 to 5 so that the descrambler's copies stay in that block); with straddle,
 // in the next new flit whose slot 0 continues a message that began in the flit before it, so
-// that a message whose first beats may already have left has part of it in the bad flit.
+// that a message whose first beats may already have left has part of it in the bad flit
+// (load_with_errors: a message with at least a whole beat of slots in the flit before, so that
+// its first beat can leave before the bad flit's verdict: at SOCKET's 64-byte rows an entry
+// reaches the receive buffer only a few core cycles before its flit's verdict).
 // Each placed flit far enough from the last is one error episode of the model (one NACK, one
 // replay run); the abort check (c2c_ct_check) allows each abort from the bench's record.
 class c2c_test_ct_base extends c2c_test_reg_base;
@@ -36,11 +39,19 @@ class c2c_test_ct_base extends c2c_test_reg_base;
     return FLIT_BLKS - 1;
   endfunction
 
+  // Slots of one egress beat (ROW_W / 128)
+  function int unsigned beat_slots();
+    return env.row_bytes / 16;
+  endfunction
+
   // Places n flit errors in direction d (one flit each, chain: n new flits in a row) at block
   // blk, and waits until all of them entered the channel; episodes: the model's error
-  // episodes they open.
+  // episodes they open. With straddle, lead: the straddling message's least slots in the flit
+  // before; with want_seq, win: the flits before it that may be taken when a message
+  // straddles into them (c2c_lane_if, placement).
   task automatic place(int unsigned d, int unsigned n, int unsigned blk, bit straddle,
-                       bit chain = 0, int want_seq = -1, int unsigned episodes = 1);
+                       bit chain = 0, int want_seq = -1, int unsigned episodes = 1,
+                       int unsigned lead = 0, int unsigned win = 0);
     longint unsigned t;
     int unsigned n_before;
     if ((blk != 0) && (blk < (1 << env.probe[d].tx_width))) begin
@@ -50,6 +61,8 @@ class c2c_test_ct_base extends c2c_test_reg_base;
     env.lane[d].ct_place_blk = blk;
     env.lane[d].ct_place_bit = env.pick(6);
     env.lane[d].ct_place_straddle = straddle;
+    env.lane[d].ct_place_lead = lead;
+    env.lane[d].ct_place_want_win = win;
     env.lane[d].ct_place_chain = chain;
     env.lane[d].ct_place_copies = 1;
     env.lane[d].ct_place_want_seq = want_seq;
@@ -68,13 +81,15 @@ class c2c_test_ct_base extends c2c_test_reg_base;
       $display("[%0t] %s: dir %0d: flit %0d (SEQ %0d) hit in block %0d%s", $time, name, d,
                env.lane[d].ct_placed_ord[i], env.lane[d].ct_placed_seq[i], blk,
                (env.lane[d].ct_placed_vc[i] >= 0) ? $sformatf
-               (", VC %0d message %0d straddles into it", env.lane[d].ct_placed_vc[i],
-                env.lane[d].ct_placed_msg[i]) : "");
+               (", VC %0d message %0d straddles into it (%0d slots before it)",
+                env.lane[d].ct_placed_vc[i], env.lane[d].ct_placed_msg[i],
+                env.lane[d].ct_placed_lead[i]) : "");
     end
   endtask
 
   // Full load both ways with random sizes (aborts need messages of two beats or more), n
-  // straddled flit errors per direction at block blk, SPACING apart; both directions at once.
+  // straddled flit errors per direction at block blk, SPACING apart, each straddled by a
+  // message with a whole beat in the flit before; both directions at once.
   task automatic load_with_errors(int unsigned n, int unsigned blk, int unsigned poison_pct = 5);
     fork
       begin
@@ -84,8 +99,8 @@ class c2c_test_ct_base extends c2c_test_reg_base;
     env.lane_cycles(2000);
     for (int i = 0; i < int'(n); i++) begin
       fork
-        place(0, 1, blk, 1);
-        place(1, 1, blk, 1);
+        place(0, 1, blk, 1, 0, -1, 1, beat_slots());
+        place(1, 1, blk, 1, 0, -1, 1, beat_slots());
       join
       env.lane_cycles(SPACING);
     end
@@ -100,6 +115,29 @@ class c2c_test_ct_base extends c2c_test_reg_base;
     if (env.ct.straddle_aborted[d] < n) begin
       $fatal(1, "%s: dir %0d: %0d aborts of a message straddling into a bad flit, %s %0d", name, d,
              env.ct.straddle_aborted[d], "the scenario needs at least", n);
+    end
+  endfunction
+
+  // A placed flit that streams nothing (its SEQ damaged: no tentative entry, no rollback): in
+  // direction d no abort at all, each message straddling into a placed flit delivered whole,
+  // and at least n of them begun (first beat presented) before the placed flit's resend.
+  function void need_straddle_waits(int unsigned d, int unsigned n);
+    int unsigned straddlers;
+    straddlers = 0;
+    foreach (env.lane[d].ct_placed_vc[i]) if (env.lane[d].ct_placed_vc[i] >= 0) straddlers++;
+    $display("MEASURED %s dir%0d_straddle_waits %0d of %0d delivered, %0d placed", name, d,
+             env.ct.straddle_waited[d], env.ct.straddle_done[d], straddlers);
+    if (env.ct.total(d) != 0) begin
+      $fatal(1, "%s: dir %0d: %0d aborts, none expected (a flit whose SEQ is not E %s)", name, d,
+             env.ct.total(d), "streams no entry");
+    end
+    if (env.ct.straddle_done[d] != straddlers) begin
+      $fatal(1, "%s: dir %0d: %0d of %0d messages straddling into a placed flit delivered", name,
+             d, env.ct.straddle_done[d], straddlers);
+    end
+    if (env.ct.straddle_waited[d] < n) begin
+      $fatal(1, "%s: dir %0d: %0d straddling messages begun before the replay, %s %0d", name, d,
+             env.ct.straddle_waited[d], "the scenario needs at least", n);
     end
   endfunction
 

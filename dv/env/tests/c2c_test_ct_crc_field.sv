@@ -1,4 +1,4 @@
-// c2c_test_ct_crc_field: as ct_row0, the error in the flit's last block, whose upper half is
+// c2c_test_ct_crc_field: as ct_last_row, the error in the flit's last block, whose upper half is
 // the CRC field: a scrambled bit of 0 to 5 gives descrambled errors at that bit (the last bytes
 // of slot 14) and 39 and 58 bits later, both in the CRC field (a wire error always spans 59
 // bits after the descrambler, so the CRC field cannot be hit alone). Every slot's data is as

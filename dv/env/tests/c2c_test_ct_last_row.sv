@@ -1,6 +1,11 @@
-// c2c_test_ct_last_row: as ct_row0, the error in the first block of the flit's last row (a
-// slot's data; the header and its tags are right): every tentative entry of the flit has left
-// before its verdict, which rolls them back.
+// c2c_test_ct_last_row: cut-through at both ends, full load both ways; per direction FLITS
+// flits hit in the first block of the last row (a slot's data; SEQ and tags right), each the
+// next new flit into which a message straddles from the flit before it with a whole beat of
+// its slots there. The flit streams: every tentative entry of it has left before its verdict,
+// which is 0 and rolls them back. Expected: each bad flit answered by one NACK and one replay
+// run; the messages whose first beats had left end with an abort beat and come again whole and
+// in order; at least one such straddling message per direction is aborted (the scenario was
+// reached).
 class c2c_test_ct_last_row extends c2c_test_ct_base;
   localparam int unsigned FLITS = 6;
 

@@ -4,7 +4,7 @@
 // blocks alike, so the model predicts no episode count (as the ber test); aborts are allowed
 // from the lane model's records (failed copies, faults it cannot place). Expected: every
 // message once and in order, the credit balanced (clean traffic on every VC after the errors),
-// each end replayed at least once.
+// each end replayed at least once (the errors go on at full load until each has).
 class c2c_test_ct_random extends c2c_test_ct_base;
   localparam int unsigned MSGS_PER_ROUND = 150;
   localparam int unsigned MAX_GAP_PCT = 40;
@@ -13,6 +13,14 @@ class c2c_test_ct_random extends c2c_test_ct_base;
 
   function new(c2c_env env);
     super.new(env, "ct_random");
+  endfunction
+
+  // Each receiver has seen a CRC error and each sender has replayed.
+  function bit errors_seen();
+    for (int d = 0; d < 2; d++) begin
+      if ((env.probe[d].n_crc_err == 0) || (env.probe[d].n_replay == 0)) return 0;
+    end
+    return 1;
   endfunction
 
   virtual task body();
@@ -33,15 +41,23 @@ class c2c_test_ct_random extends c2c_test_ct_base;
       end
       env.lane_cycles($urandom_range(3000, 500));
     end
-    // The errors go on until each receiver has seen a CRC error (the replay checks need one)
+    // The errors go on until each receiver has seen a CRC error and each sender has replayed
+    // (the replay checks need both), with the link at full load: a NACK that arrives with
+    // nothing outstanding starts no replay (replay unit page), and at x8 the streams leave the
+    // link idle so often that every error of a direction may hit a flit sent with nothing
+    // outstanding.
     extra = 0;
-    while ((extra < MAX_EXTRA) && ((env.probe[0].n_crc_err == 0) || (env.probe[1].n_crc_err == 0)))
-    begin
-      if ((env.drv[0].backlog() < 20) || (env.drv[1].backlog() < 20)) begin
-        for (int d = 0; d < 2; d++) env.send_random(d, 50, 1, 5, '1, 5);
+    if (!errors_seen()) begin
+      fork
+        begin
+          env.keep_fed(4, 1, 5, '1, 5);
+        end
+      join_none
+      while ((extra < MAX_EXTRA) && !errors_seen()) begin
+        env.lane_cycles(2000);
+        extra++;
       end
-      env.lane_cycles(2000);
-      extra++;
+      env.stop_feeding();
     end
     for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < int'(num_lanes); p++) env.lane[d].ber_ppm[p] = 0;

@@ -1,9 +1,12 @@
 // c2c_test_ct_row0: cut-through at both ends, full load both ways; per direction FLITS flits
-// hit in row 0 (the header block: SEQ bit 0 and two slot-code bits, so the tentative tags of
-// the flit are wrong too), each the next new flit into which a message straddles from the flit
-// before it. Expected: each bad flit answered by one NACK and one replay run; the messages
-// whose first beats had left end with an abort beat and come again whole and in order; at
-// least one such straddling message per direction is aborted (the scenario was reached).
+// hit in row 0 (the header block: SEQ bit 0 and two slot-code bits), each the next new flit
+// into which a message straddles from the flit before it with a whole beat of its slots there.
+// The damaged SEQ is not E, so the bad flit streams no entry (cut-through page, slot stream):
+// no tentative slot, no verdict, no rollback. Expected: each bad flit answered by one NACK and
+// one replay run; no abort beat in either direction; each straddling message delivered once,
+// whole and in order, and at least one per direction had begun egress (first beat presented)
+// before the bad flit's resend entered the channel, so it waited for the replay with no abort
+// (the scenario was reached).
 class c2c_test_ct_row0 extends c2c_test_ct_base;
   localparam int unsigned FLITS = 6;
 
@@ -18,6 +21,6 @@ class c2c_test_ct_row0 extends c2c_test_ct_base;
 
   virtual task run();
     super.run();
-    for (int d = 0; d < 2; d++) need_straddle_aborts(d, 1);
+    for (int d = 0; d < 2; d++) need_straddle_waits(d, 1);
   endtask
 endclass

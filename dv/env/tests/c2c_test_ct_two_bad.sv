@@ -1,6 +1,7 @@
 // c2c_test_ct_two_bad: cut-through at both ends, full load; per direction ROUNDS times two new
-// flits in a row hit (the first one straddled into, both in the last row's first block). The
-// second fails inside the episode the first opened: one NACK and one replay run for the pair.
+// flits in a row hit (the first one straddled into by a message with a whole beat of slots in
+// the flit before, both in the last row's first block). The second fails inside the episode
+// the first opened: one NACK and one replay run for the pair.
 // Expected: the messages of both flits whose egress began are aborted and come again whole and
 // in order after the one replay; at least one abort per direction.
 class c2c_test_ct_two_bad extends c2c_test_ct_base;
@@ -20,8 +21,8 @@ class c2c_test_ct_two_bad extends c2c_test_ct_base;
     env.lane_cycles(2000);
     for (int i = 0; i < int'(ROUNDS); i++) begin
       fork
-        place(0, 2, last_row_block(), 1, 1);
-        place(1, 2, last_row_block(), 1, 1);
+        place(0, 2, last_row_block(), 1, 1, -1, 1, beat_slots());
+        place(1, 2, last_row_block(), 1, 1, -1, 1, beat_slots());
       join
       env.lane_cycles(SPACING);
     end

@@ -405,18 +405,14 @@ Missed targets, open items and features not built:
   until a link reset). Fixed: gys_train's `o_tx_up` keeps the transmit side up through the
   drain, and a cut flit empties the encoder.
 - Cut-through receive with late poison (next release): built (features above), with the
-  `rx_path` bench's cut-through tests and fourteen top-level `ct_*` tests at both
-  configurations. All fourteen pass at TESTCHIP; at SOCKET three pass (`ct_clean`,
-  `ct_lane_death`, `ct_tput`) and eleven are known failures (`dv/known_failures`): nine stop on
-  the design assertion `a_l2c_never_full` (gys_c2c) around a bad flit, the lane-to-core FIFO
-  filling although the specification sizes it never to fill (an entry lost there would lose the
-  slots of a CRC-good flit that was acknowledged: data loss, cause not analysed); `ct_latency`
-  misses its target (54.1 core cycles to the far TLAST, worst of the sweep A to B, against 52);
-  `ct_random` stops in the reference model (bit errors injected in direction 0 and no replay;
-  not analysed). The planted double-replay bug in cut-through (`dv/planted/bugs.ct.tsv`, kept
-  out of `bugs.tsv`) stops on the same assertion instead of the scoreboard's message. Only the
-  `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is not
-  tested. Cut-through is not for use until these are fixed.
+  `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests at both
+  configurations. All fifteen pass at TESTCHIP, seed 1; at SOCKET two are known failures
+  (`dv/known_failures`), both target misses: `ct_latency` (54.1 core cycles to the far TLAST,
+  worst of the sweep A to B, against 52) and `ct_loss` (140.9 lane cycles lost for one bad flit
+  at full load with a 100-lane-cycle round trip, against 140). The planted double-replay bug in
+  cut-through (`dv/planted/bugs.ct.tsv`, kept out of `bugs.tsv`) was not run on this RTL. Only
+  the `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is
+  not tested.
 - Low-power link state with its quiesce handshake (next release): specified
   (`doc/spec/low_power.rst`, with the planned register fields, events, ports and tests), not
   built; nothing of it is in the RTL or the environment, and none of its tests has run.
