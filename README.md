@@ -405,14 +405,22 @@ Missed targets, open items and features not built:
   until a link reset). Fixed: gys_train's `o_tx_up` keeps the transmit side up through the
   drain, and a cut flit empties the encoder.
 - Cut-through receive with late poison (next release): built (features above), with the
-  `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests at both
-  configurations. All fifteen pass at TESTCHIP, seed 1; at SOCKET two are known failures
-  (`dv/known_failures`), both target misses: `ct_latency` (54.1 core cycles to the far TLAST,
-  worst of the sweep A to B, against 52) and `ct_loss` (140.9 lane cycles lost for one bad flit
-  at full load with a 100-lane-cycle round trip, against 140). The planted double-replay bug in
-  cut-through (`dv/planted/bugs.ct.tsv`, kept out of `bugs.tsv`) was not run on this RTL. Only
-  the `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is
-  not tested.
+  `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests (with `ct_len`) at both
+  configurations. The lane-to-core FIFO no longer fills at SOCKET: the receive check streams the
+  entries of a data flit only when its SEQ (read from row 0) is E, so the flits discarded in an
+  error episode cost the receive buffer no rollback (cut-through page, Sizing of the
+  lane-to-core FIFO). All fifteen pass at TESTCHIP, seed 1; at SOCKET two are known failures
+  (`dv/known_failures`), both target misses: `ct_loss` (140.9 lane cycles lost for one bad flit
+  at full load with a 100-lane-cycle round trip, against 140) and `ct_latency` (54.1 core
+  cycles to the far TLAST, worst of the sweep A to B, against 52). The planted double-replay bug
+  in cut-through (`dv/planted/bugs.ct.tsv`, kept out of `bugs.tsv`) was not run again. Only the
+  `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is not
+  tested. A residual sizing limit: at TESTCHIP a rollback of 13 to 15 pages followed at once by
+  a streamed flit (a second fault within a round trip) would fill the FIFO.
+- `fec_lane_fail` at SOCKET (`dv/known_failures`): the test's stimulus (single wire bit errors
+  every 150 lane cycles on random lanes) fails no lane by BIP in its second round over nine
+  lanes, so its scenario is not reached; it passes at TESTCHIP. Its twin `fec_lane_death` (a lane
+  dying in FEC mode, which showed the FEC verdict assertion of the receive check) passes at both.
 - Low-power link state with its quiesce handshake (next release): specified
   (`doc/spec/low_power.rst`, with the planned register fields, events, ports and tests), not
   built; nothing of it is in the RTL or the environment, and none of its tests has run.
@@ -559,14 +567,17 @@ Verification gaps:
   while LINK_DISABLE holds the link down and does not predict replay or NACK counts during the
   loopback; the muted PHY word is not checked under transmit polarity inversion.
 - Not tested at the top level: the far end's near-end loopback. The event counters are compared
-  at the end of every top-level test but `far_reset`, `reg_loopback`, `reg_credit_thresh` and
-  `sb_crc_inject` (reasons on the bench page, Counters); per run the events the bench cannot
+  at the end of every top-level test but `far_reset`, `far_reset_stagger`, `block_reset_idle`,
+  `reg_loopback`, `reg_credit_thresh`, `sb_crc_inject` and `link_disable` (reasons on the bench
+  page, Counters); per run the events the bench cannot
   predict are set aside and printed: the receive-side counts under faults the lane model cannot
   place in a flit (random errors, dying lanes, corrupted AMs, payload flips, register
   injections), RETRAIN once a channel trained (the wire shows training phases, not retrain
   starts), ALIGN_LOST, LANE_FAIL and LINK_DOWN with a lane fault, PACK_FLIT and RX_DATA across a
   link reset, TIMER_EXPIRY under random errors; after a retrain the transmit counts are only
-  bounded from below (the framer counts flits that the retrain drops in the transmit pipeline).
+  bounded from below, except in `retrain_counts`, which compares them with the flits on the
+  wire; every transmit count may lag the lane model by the flits of its own channel between
+  their header's entry and their count (a flit time and the counter pipeline).
   Each test's own events (PACK_TIMEOUT, CREDIT_REQ, the sideband events, CREDIT_STALL,
   TOKEN_EMPTY, INJ_POISON, RXB_LEN_ERR, the per-lane groups, AM_BAD, RXB_ABORT) are selected
   in the tests that cause them and predicted exactly or within a stated range (bench page,
