@@ -176,9 +176,9 @@ Each has its own bench or top-level tests, both configurations:
   (INJ_FEC), corrected and uncorrectable flits, the histogram and corrected symbols per physical
   lane in the counters.
 - Cut-through receive with late poison (a feature of the next release; its unit and top-level
-  tests pass at TESTCHIP, while at SOCKET most top-level ones stop on a design fault, known
-  issues, so the mode is not for use yet): RX_CTRL.CUT_THROUGH (a link-reset field; the core domain takes the lane
-  domain's latched copy, so both units run one mode) and LINK_STATUS.CUT_THROUGH; the receive
+  tests pass at both configurations on seed 1 but two target misses at SOCKET, known issues):
+  RX_CTRL.CUT_THROUGH (a link-reset field; the core domain takes the lane domain's latched copy,
+  so both units run one mode) and LINK_STATUS.CUT_THROUGH; the receive
   check's tentative entries and verdicts through the lane-to-core FIFO; the receive buffer's
   tentative slots, commit at the verdict, rollback from a page log of the open flit (no search
   over pages, at most NUM_PAGES_FLIT + 2 cycles), TLAST held until its slots are committed, the
