@@ -231,7 +231,7 @@ names; targets are those of the requirements.
 | counter pipeline, core event to counter value | 5 core cycles | -- | `dbg` (unit page) |
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
-| trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles | within -64..8 / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
+| trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement (RTL with the FEC mode, before the cut-through ports) | core -43.7 ps, TNS -6,626.1 ps (the packer's placement, fill to prefix slot data: not met); lane 444.9 ps, receive 926.3 ps, APB 1085.9 ps; before the FEC mode core 201.3 ps, TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same RTL) | 1,379,631 cells (1,506,895 with fanout buffers), 183,836 flops, 62 RAM macros; before the FEC mode 1,206,351 cells, 172,903 flops, 50 macros | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
@@ -265,43 +265,38 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, 2026-12-20: `taskset -c 0,1 bash .ci/run` from a clean clone with an empty HOME
-(`env -i HOME= PATH=$PATH`), so `JOBS=2` and an empty `build/ccache`, cores 0 and 1 to itself
-(layouts on cores 4 to 7, diagnosis runs on cores 2 and 3 for its last half hour), on the commit
-before the last changes: those are the FEC drain fix (`o_tx_up`), the cut-through check's
-allowance for a fault of either direction, the known-failure list, and documents; the per-landing
-runs were run again on the final RTL and bench (below). `make ci` took 4,725 s wall (78.8
-minutes; `.ci/run` 78 m 52 s with its tool checks), 9,260 s of CPU (user + sys), against the 60
-minutes asked of two cores and the half hour aimed at (known issues). Its parts: the test runner
-4,028 s wall and 7,495 s of CPU (builds 2,618 s: verilate 323 s, C++ 2,276 s, of which the
-SOCKET and TESTCHIP top-level benches 525 s and 336 s; runs 4,876 s, of which the 67 SOCKET
-top-level runs 3,439 s and the 67 TESTCHIP ones 997 s), then the planted bug (92 s), the
-mutants (685 s wall) and the coverage report; formal 140 s, lint and elab beside the runs.
-Results:
-- lint (Verilator -Wall and slang at both configurations and `gys_fec` at three widths, Verible
-  on 407 files, gcc on `sw/`), elab (Yosys, both configurations and the three `gys_fec` widths)
-  and formal (30 tasks) passed;
-- 403 per-landing runs: 390 passed, 13 failed: the 11 SOCKET cut-through runs and SOCKET
-  `am_biterr_fec`, all now in `dv/known_failures` (known issues), and TESTCHIP `ct_lane_death`,
-  a gap of the cut-through check (an abort of the direction without the fault after a retrain),
-  fixed after the run;
-- the planted double-replay bug was caught; every bin of the six top-level covergroups was hit
-  (97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race and 17 abort bins);
-- mutants: 28 killed (6 by a design assertion, 11 by the model, 9 by a scoreboard, 2 by a
-  cycle bound), 2 waived (M04, M27), no survivor;
-- the coverage report failed on the missing coverage files of the failed runs; from the same
-  runs with those runs listed as known failures: lines 7,022 of 7,089 (99.1 %), branches 3,120 of
-  3,177 (98.2 %), `rtl/fec` 90.6 / 90.1 %, every other unit above 97 %.
+Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
+on six of the eight cores of the shared machine (`taskset -c 2-7`, so `JOBS=6`; a layout and
+other builds ran beside it), on the commit before the last changes: those are the counter check's
+allowance for the transmit events counted at a flit's last row (`am_far`), the trace check's
+transmit window (`dbg_trace`), `link_disable` set aside from the counter check, the known-failure
+list, a mutant row's expected message, and documents. The test runner: 473 runs, 3,727 s wall,
+13,099 s of CPU (builds 4,594 s, runs 8,504 s); 454 passed, 7 failed: `am_far` at both
+configurations (a transmit count one below the lane model's, the flit counted now one lane cycle
+after its last row), `link_disable` at both (the far end's link reset without a training, which
+the lane model does not see), TESTCHIP `dbg_trace` (a TX_CTRL trace entry 20 core cycles after
+the bench's observation, outside the window of the events counted at the flit's start), SOCKET
+`fec_lane_fail` (now in `dv/known_failures`) and TESTCHIP `ct_row0` (its abort demand, since
+changed to the specified outcome: no abort); 8 known failures as listed then, 4 listed
+cut-through runs passing again. The cut-through tests' demands and placements were then reworked
+for the streaming rule: `ct_row0`, `ct_last_row`, `ct_crc_field`, `ct_seq_wrap`, `ct_mixed`,
+`ct_random`, `ct_two_bad`, `ct_backpressure` and `ct_mode` pass at both configurations on seed 1
+(the changed ones also at TESTCHIP seeds 2 and 3), on the final RTL. lint, elab and formal (30
+tasks) passed; the planted double-replay bug was caught; mutants (800 s wall): 27 killed, 2
+waived (M04, M27), M01 reported as a survivor:
+its run failed with another message than its row's (the apply test's first reset value checked
+changed), which the row now accepts (`run_mutants --one M01`: killed); the coverage report failed on the missing coverage files of the failed runs; the
+covergroups: 97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race bins all hit, 16 of
+17 abort bins (`middle_x_none` not hit once the SOCKET cut-through runs that hit it became known
+failures). After the changes, on the final RTL and bench: `am_far`, `dbg_trace`, `link_disable`,
+`retrain_counts`, `crc_error` and `linkup` passed at TESTCHIP and `am_far`, `retrain_counts`,
+`crc_error` and `linkup` at SOCKET (seed 1; the SOCKET build of `link_disable`'s change was not
+run). `make ci` took 4,529 s wall on the six cores and failed on test, coverage and mutants for
+the reasons above; it was not run again, and not on two cores.
 
-The per-landing runs again on the final RTL and bench (`dv/bin/run_tests`, the same 403 runs,
-the top-level bench on four cores and the unit benches on four others, with the compiler cache
-of the run above): 392 passed, and the 11 SOCKET cut-through runs of `dv/known_failures` failed
-as listed; SOCKET `am_biterr_fec` and TESTCHIP `ct_lane_death` pass. Lint and elab passed on
-the final RTL; formal, the planted bug, the mutants and the coverage report were not run again
-(the RTL fix after the measured run touches no proved block; two mutant rows were re-anchored
-by `run_mutants --reanchor` and checked at their lines).
-
-The earlier runs, for comparison: on the 8-core machine (`JOBS=8`) `.ci/run` took 55.8 minutes
+The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
+`make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
+(`JOBS=8`) `.ci/run` took 55.8 minutes
 and 17,900 s of CPU before the changes of the CI time item below; on two cores (45.6 minutes,
 5,399 s of CPU) before the FEC top-level tests.
 
@@ -360,7 +355,11 @@ Missed targets, open items and features not built:
   FEC on.
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
-  cores and the half hour aimed at; within CI's limit of 120 minutes. The same suite before this
+  cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 70
+  runs more (473 per landing: the new top-level tests of link resets, lane repair, deskew, the
+  PRBS count, the register rules and the corrupted-flit loss, one seed per configuration each, and
+  their unit tests); its test runner took 13,099 s of CPU on six loaded cores (Checks of make ci),
+  not measured on two cores. The same suite before this
   round would have taken about two and a half hours on two cores (17,900 s of CPU at `JOBS=8`).
   Done: the TESTCHIP top-level seeds 2 and 3 and the `fec` bench's 1024-bit build moved to the
   regression (test plan, Run sets; the same tests and checks run per landing on seed 1); the
@@ -416,9 +415,9 @@ Missed targets, open items and features not built:
   in cut-through (`dv/planted/bugs.ct.tsv`, kept out of `bugs.tsv`) was not run again. Only the
   `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is not
   tested. A residual sizing limit: at TESTCHIP a rollback of 13 to 15 pages followed at once by
-  a streamed flit (a second fault within a round trip) would fill the FIFO. The placement of `ct_seq_wrap` at SOCKET finds a
-  suitable straddled flit before the wrap with about 92 % chance per wrap; otherwise its abort is
-  left to chance (only seed 1 run at SOCKET).
+  a streamed flit (a second fault within a round trip) would fill the FIFO. The placement of `ct_seq_wrap` at SOCKET
+  finds a suitable straddled flit before the wrap with about 92 % chance per wrap; otherwise its
+  abort is left to chance (only seed 1 run at SOCKET).
 - `fec_lane_fail` at SOCKET (`dv/known_failures`): the test's stimulus (single wire bit errors
   every 150 lane cycles on random lanes) fails no lane by BIP in its second round over nine
   lanes, so its scenario is not reached; it passes at TESTCHIP. Its twin `fec_lane_death` (a lane
