@@ -381,11 +381,11 @@ wrong) was enough before.
 Top-level cut-through tests
 ---------------------------
 
-The cut-through receive mode (Cut-through receive with late poison) at the top level: fifteen
+The cut-through receive mode (Cut-through receive with late poison) at the top level: sixteen
 tests in ``dv/env/tests`` (``c2c_test_ct_*``), the bench page's "Cut-through receive" section
 (environment, abort check, placed flit errors, cover; ``ct_len`` in the section after it).
-Runs: in ``dv/top/c2c/runs``, seed 1 at each configuration per landing (30 runs) and seeds 2
-and 3 of each in the regression (60). Each test also runs every test's checks (every
+Runs: in ``dv/top/c2c/runs``, seed 1 at each configuration per landing (32 runs) and seeds 2
+and 3 of each in the regression (64). Each test also runs every test's checks (every
 message once and in order, counts and data; credit balance; NACK and replay counts from the
 model's episodes; the counter check with the per-VC ``RXB_ABORT`` events; ``LINK_STATUS`` bit 16
 of both ends).
@@ -412,6 +412,15 @@ Test                    Intent, stimulus, checks                   Targets and d
                         backpressure per direction
 ``ct_two_bad``          two new flits in a row hit, four times     one episode per pair (the second
                         per direction                              fails inside the first's)
+``ct_mid_abort``        a bad flit that ends with a message        a beat without the message's end
+                        straddling out of it (three or four of     leaves tentatively, the next
+                        its five slots in it), the flit's only     flit streams nothing behind the
+                        message of its VC: full load on the        bad verdict, so beats are missing
+                        other VCs, one five-slot message at a      beyond the TLAST beat at the
+                        time on the last VC, six such flits per    rollback (cut-through page,
+                        direction; at TESTCHIP at least one        receive buffer); SOCKET: two
+                        abort per direction at a middle beat       beats a message, no middle beat,
+                        with no backpressure                       the demand skipped
 ``ct_seq_wrap``         flits up to 1022 and 1023 hit on two       replay runs across the wrap from
                         wraps (SOCKET: a straddled flit among the  the probe, at least two; at
                         48 before, 100 words of channel delay      least one abort per direction

@@ -859,7 +859,7 @@ Cut-through receive
 -------------------
 
 Tests of the cut-through receive mode (Cut-through receive with late poison) at the top level:
-fourteen tests in ``dv/env/tests`` (``c2c_test_ct_*``, one per file), their runs in
+fifteen tests in ``dv/env/tests`` (``c2c_test_ct_*``, one per file), their runs in
 ``dv/top/c2c/runs`` (seed 1 at both configurations per landing, seeds 2 and 3 in the
 regression). Expected values come from the specification page, the reference
 model and the lane model's own record of the wire, never from the design's state.
@@ -919,7 +919,15 @@ Environment:
   flit's verdict. At SOCKET a tentative entry reaches the receive buffer only about three lane
   cycles before its flit's verdict entry, so a message whose first beat needs slots of the bad
   flit has in practice not begun egress at the rollback and is rolled back silently, which the
-  specification allows. The lane model records, per placed flit, the time its first resend
+  specification allows. A message that straddles into the bad flit keeps only its TLAST beat
+  back for the verdict (its other beats, in the bad flit's first slots, have left by then), so
+  with no backpressure its abort beat replaces its last beat. The straddling-out
+  placement (``ct_mid_abort``) is chosen once both header blocks are in (the receiver view takes
+  that flit then, and the error lies in a later block time): the flit's last slot holds a
+  message of a given VC that began in the flit with a given range of its slots there, continues
+  into the next flit (which streams nothing behind the bad verdict) and is the flit's only
+  message of that VC, so that no earlier end of the VC waits for the verdict ahead of it.
+  The lane model records, per placed flit, the time its first resend
   entered the channel; the abort check records each delivery of a message that straddles into a
   placed flit and whether its first beat was presented before that resend (it had begun egress
   and waited for the replay).
@@ -927,8 +935,10 @@ Environment:
   or in place of the last beat), backpressure during the message, the flits the message spans
   (one, two, three), crossed as position x backpressure and span x backpressure. A message of at
   most five slots in 15-slot flits spans three flits only around a flit of three slots or fewer.
-  ``dv/bin/cover_report`` lists the five groups of the per-landing runs; ``cg_abort`` is read
-  from the ``ct_*`` runs' coverage files with ``verilator_coverage``.
+  A middle beat with no backpressure needs a message with beats missing at the rollback beyond
+  its TLAST beat: at TESTCHIP ``ct_mid_abort`` reaches it (and demands it); at SOCKET a message
+  has at most two beats. ``dv/bin/cover_report`` lists the five groups of the per-landing runs;
+  ``cg_abort`` is read from the ``ct_*`` runs' coverage files with ``verilator_coverage``.
 
 ==================  ========================================================  =====================
 Test                What                                                      Figure
@@ -950,6 +960,14 @@ ct_backpressure     as ct_last_row (eight flits), TREADY low half of the      ba
                     per direction met backpressure
 ct_two_bad          four times per direction two new flits in a row hit       aborts per direction
                     (one episode each pair): at least one abort
+ct_mid_abort        full load on every VC but the last (1 to 4 slots), one    middle-beat aborts
+                    five-slot message at a time on the last VC; per           without backpressure
+                    direction six flits hit in the last row's first block,    per direction
+                    each ending with a last-VC message that began in it with
+                    three or four slots and is its only message of that VC:
+                    at TESTCHIP at least one such message per direction
+                    aborted at a middle beat with no backpressure; skipped
+                    at SOCKET (four slots a beat: no middle beat)
 ct_seq_wrap         two SEQ wraps per direction, flits up to 1022 and 1023    replay runs across
                     hit (at SOCKET, 100 words of channel delay each way: the  the wrap, aborts
                     first of the 48 flits before that SEQ that a message
@@ -982,7 +1000,7 @@ ct_clean            random traffic with backpressure, no fault: no abort,     --
 
 What was run (each test's binary run alone, as ``dv/bin/run_tests`` runs it, seed 1, on the
 receive check's streaming rule, the receive buffer's link-reset ending and the replay's
-handshake merged): at TESTCHIP the fourteen tests pass (and ``ct_len``); at SOCKET all but two
+handshake merged): at TESTCHIP the fifteen tests pass (and ``ct_len``); at SOCKET all but two
 target misses, ``ct_latency`` (54.1 core cycles to the far TLAST, worst of the sweep, against
 52; 47.8 / 51.2 minimum and mean) and ``ct_loss`` (137.6 and 140.9 lane cycles lost against
 140). Figures: ``ct_row0`` no abort either way, each direction's six straddling messages
@@ -996,7 +1014,11 @@ identical logs but for the wall and CPU times). With the straddled placements as
 message that began in the flit before, ``ct_last_row`` and ``ct_crc_field`` had 0 and 3
 straddling aborts of six at SOCKET and ``ct_seq_wrap`` no abort in direction 1: there only a
 message with its whole first beat in the flit before had begun egress at the rollback.
-``cg_abort`` was not read again on these runs.
+``ct_mid_abort``: at TESTCHIP each direction's six messages straddling out of the placed flits
+aborted, six and four of them at a middle beat with no backpressure (52 us simulated); at
+SOCKET no abort (those messages had not begun egress at the rollback), the demand skipped.
+``cg_abort`` over the ``ct_*`` runs of both configurations: 17 of 17 bins, ``middle_x_none``
+hit 10 times, all in ``ct_mid_abort`` at TESTCHIP.
 
 Lane repair state, deskew, receive length, FEC lane loss, register and reset checks
 -----------------------------------------------------------------------------------

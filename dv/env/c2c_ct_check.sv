@@ -46,6 +46,12 @@ class c2c_ct_check;
   longint unsigned straddle_aborted[2];
   longint unsigned straddle_done[2];
   longint unsigned straddle_waited[2];
+  // Aborts of the message that straddles out of each placed flit (c2c_lane_if ct_placed_out_*),
+  // and of them those at a middle beat with no backpressure; aborts of an expected message at a
+  // middle beat with no backpressure (any message)
+  longint unsigned out_aborted[2];
+  longint unsigned out_mid_free[2];
+  longint unsigned aborts_mid_free[2];
   // Spans of faults the lane model cannot place in a flit, per direction
   realtime unt_t0[2][$];
   realtime unt_t1[2][$];
@@ -76,6 +82,9 @@ class c2c_ct_check;
       straddle_aborted[d] = 0;
       straddle_done[d] = 0;
       straddle_waited[d] = 0;
+      out_aborted[d] = 0;
+      out_mid_free[d] = 0;
+      aborts_mid_free[d] = 0;
       unt_t0[d].delete();
       unt_t1[d].delete();
       lane[d].ct_clear_req = 1'b1;
@@ -176,6 +185,7 @@ class c2c_ct_check;
     int pos;
     int span;
     int k;
+    bit out;
     if (!ct_rx[d]) begin
       $fatal(1, "dir %0d vc %0d: abort beat, but the receiving end runs in store-and-forward", d,
              v);
@@ -202,6 +212,7 @@ class c2c_ct_check;
     t0   = t_first - lead(d);
     what = "";
     span = 0;
+    out  = 0;
     if (head) begin
       int unsigned n;
       int f0;
@@ -227,6 +238,17 @@ class c2c_ct_check;
           straddle_aborted[d]++;
           $display("[%0t] dir %0d vc %0d: message %0d, %0d slots before placed flit %0d: %s",
                    $time, d, v, n, lane[d].ct_placed_lead[i], lane[d].ct_placed_ord[i], "aborted");
+          break;
+        end
+      end
+      for (int i = 0; i < lane[d].ct_placed_ord.size(); i++) begin
+        if ((lane[d].ct_placed_out_vc[i] == int'(v)) && (lane[d].ct_placed_out_msg[i] == int'(n)))
+        begin
+          out = 1;
+          out_aborted[d]++;
+          $display("[%0t] dir %0d vc %0d: message %0d, %0d slots in placed flit %0d, %s", $time, d,
+                   v, n, lane[d].ct_placed_out_n[i], lane[d].ct_placed_ord[i],
+                   "the rest in the next flit: aborted");
           break;
         end
       end
@@ -262,6 +284,10 @@ class c2c_ct_check;
       else if (beats == 1) pos = CT_POS_FIRST;
     end else if (beats == 1) begin
       pos = CT_POS_FIRST;
+    end
+    if (head && (pos == CT_POS_MIDDLE) && !stalled) begin
+      aborts_mid_free[d]++;
+      if (out) out_mid_free[d]++;
     end
     if (cov != null) cov.sample_abort(pos, stalled, span);
     $display("[%0t] dir %0d vc %0d: abort after %0d beats (%s, %s%s), allowed by: %s", $time, d, v,

@@ -113,6 +113,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_ct_crc_field.sv"
   `include "tests/c2c_test_ct_backpressure.sv"
   `include "tests/c2c_test_ct_two_bad.sv"
+  `include "tests/c2c_test_ct_mid_abort.sv"
   `include "tests/c2c_test_ct_seq_wrap.sv"
   `include "tests/c2c_test_ct_mixed.sv"
   `include "tests/c2c_test_ct_lane_death.sv"

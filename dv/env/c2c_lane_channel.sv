@@ -321,8 +321,58 @@ module c2c_lane_channel #(
   bit ct_arm_on;  // a later block of flit ct_arm_key is to be hit
   longint unsigned ct_arm_key;
   int unsigned ct_arm_blk;
+  // A new flit (key ct_dfr_key, SEQ, hit so far, header time) whose placement waits for its
+  // second header block (c2c_lane_if, straddling out): the receiver view takes it then, or at
+  // the next header if the flit was cut short before its block 1.
+  bit ct_dfr_on;
+  longint unsigned ct_dfr_key;
+  int ct_dfr_seq;
+  bit ct_dfr_hit;
+  realtime ct_dfr_t;
 
-  initial ct_arm_on = 1'b0;
+  initial begin
+    ct_arm_on = 1'b0;
+    ct_dfr_on = 1'b0;
+  end
+
+  // The receiver view of a deferred flit that is not the one of key k (a header of another
+  // flit is entering): it was cut short, no placement.
+  function automatic void ct_dfr_flush(longint unsigned k);
+    if (!ct_dfr_on || (ct_dfr_key == k)) return;
+    ct_dfr_on = 1'b0;
+    ctl.data_flit(ct_dfr_seq, ct_dfr_hit, ct_dfr_t);
+    if (ct_h0_verdict.exists(ct_dfr_key)) ct_h0_verdict[ct_dfr_key] = ctl.ct_last_verdict;
+  endfunction
+
+  // The deferred flit of key k with both header blocks in (TYPE typ, slot codes codes): the
+  // straddling-out placement (block ct_place_blk armed), then the receiver view.
+  function automatic void ct_dfr_decide(longint unsigned k, int unsigned typ, logic [59:0] codes);
+    int vc;
+    int unsigned n;
+    ct_dfr_on = 1'b0;
+    if (ctl.ct_straddles_out(typ, codes, vc, n) && (ctl.ct_place_req != 0)) begin
+      ctl.ct_place_req--;
+      ctl.ct_place_seq  = ct_dfr_seq;
+      ctl.ct_place_left = ctl.ct_place_copies - 1;
+      ctl.ct_chain_next = 1'b0;
+      ctl.ct_placed_ord.push_back(ct_h0_ord[k]);
+      ctl.ct_placed_seq.push_back(ct_dfr_seq);
+      ctl.ct_placed_t.push_back(ct_dfr_t);
+      ctl.ct_placed_vc.push_back(-1);
+      ctl.ct_placed_msg.push_back(-1);
+      ctl.ct_placed_lead.push_back(0);
+      ctl.ct_placed_out_vc.push_back(vc);
+      ctl.ct_placed_out_msg.push_back(ctl.ct_msg_f0[vc].size());  // its first flit is this one
+      ctl.ct_placed_out_n.push_back(n);
+      ctl.ct_placed_rt.push_back(0.0);
+      ct_dfr_hit = 1'b1;
+      ct_arm_on  = 1'b1;
+      ct_arm_key = k;
+      ct_arm_blk = ctl.ct_place_blk;
+    end
+    ctl.data_flit(ct_dfr_seq, ct_dfr_hit, ct_dfr_t);
+    ct_h0_verdict[k] = ctl.ct_last_verdict;
+  endfunction
 
   function automatic void ct_try(longint unsigned k);
     longint unsigned j;
@@ -338,6 +388,7 @@ module c2c_lane_channel #(
       ct_h0_t.delete(j);
     end
     if (!ct_h0_ord.exists(k) || !ct_h1.exists(k)) return;
+    if (ct_dfr_on && (ct_dfr_key == k)) ct_dfr_decide(k, ct_h0_typ[k], {ct_h1[k], ct_h0_codes[k]});
     ctl.ct_flit(ct_h0_ord[k], ct_h0_typ[k], {ct_h1[k], ct_h0_codes[k]}, ct_h0_first[k],
                 ct_h0_verdict[k], ct_h0_t[k]);
     ct_h0_ord.delete(k);
@@ -361,10 +412,13 @@ module c2c_lane_channel #(
     int msg;
     int unsigned lead;
     int unsigned ord;
+    bit defer;
+    ct_dfr_flush(k);
     seq = int'(d[14:5]);
     is_new = (seq == (ctl.tx_high + 1) % 1024);
     ord = ctl.ct_number(seq);
     place = 1'b0;
+    defer = 1'b0;
     msg = -1;
     lead = 0;
     in_win = (ctl.ct_place_want_seq < 0) ||
@@ -372,6 +426,8 @@ module c2c_lane_channel #(
     if (!is_new) ctl.ct_resend(seq);
     if ((ctl.ct_place_left != 0) && (seq == ctl.ct_place_seq) && !is_new) begin
       place = 1'b1;  // a resend of the flit placed last
+    end else if (is_new && (ctl.ct_place_req != 0) && (ctl.ct_place_out_max != 0)) begin
+      defer = 1'b1;  // decided with the header's second block (ct_dfr_decide)
     end else if (is_new && (ctl.ct_place_req != 0) && in_win) begin
       if (ctl.ct_chain_next || !ctl.ct_place_straddle) place = 1'b1;
       else if (ctl.ct_straddles(ord, d[39:36], ctl.ct_place_lead, msg, lead)) place = 1'b1;
@@ -387,6 +443,9 @@ module c2c_lane_channel #(
         ctl.ct_placed_vc.push_back((msg >= 0) ? int'(d[38:36]) : -1);
         ctl.ct_placed_msg.push_back(msg);
         ctl.ct_placed_lead.push_back(lead);
+        ctl.ct_placed_out_vc.push_back(-1);
+        ctl.ct_placed_out_msg.push_back(-1);
+        ctl.ct_placed_out_n.push_back(0);
         ctl.ct_placed_rt.push_back(0.0);
       end
     end else if (is_new) begin
@@ -403,12 +462,20 @@ module c2c_lane_channel #(
         ct_arm_blk = ctl.ct_place_blk;
       end
     end
-    ctl.data_flit(seq, hit);
+    if (defer) begin
+      ct_dfr_on  = 1'b1;
+      ct_dfr_key = k;
+      ct_dfr_seq = seq;
+      ct_dfr_hit = hit;
+      ct_dfr_t   = $realtime;
+    end else begin
+      ctl.data_flit(seq, hit);
+    end
     ct_h0_ord[k] = ord;
     ct_h0_typ[k] = int'(d[3:0]);
     ct_h0_codes[k] = d[63:36];
     ct_h0_first[k] = is_new;
-    ct_h0_verdict[k] = ctl.ct_last_verdict;
+    ct_h0_verdict[k] = ctl.ct_last_verdict;  // a deferred flit's: set by ct_dfr_decide
     ct_h0_t[k] = $realtime;
     ct_try(k);
   endfunction
@@ -666,6 +733,8 @@ module c2c_lane_channel #(
             // FEC mode: the receiver view follows once the flit is complete
             if (!ctl.fec_on) ct_data_flit(cur_key, d, raw, hit);
           end else begin
+            // A deferred data flit cut short takes the receiver view before this flit
+            if (!ctl.fec_on) ct_dfr_flush(cur_key);
             if ((d[7:4] == gys_pkg::CK_NACK) && (ctl.corrupt_nack_cnt != 0)) begin
               raw[7] ^= 1'b1;
               ctl.corrupt_nack_cnt--;

@@ -205,9 +205,17 @@ interface c2c_lane_if;
   // 0 to 5, so that the descrambler's copies stay in the block), in that copy and in
   // ct_place_copies - 1 resends of it. With ct_place_want_seq, only a flit of SEQ
   // ct_place_want_seq - ct_place_want_win to ct_place_want_seq, and with ct_place_straddle the
-  // flit of ct_place_want_seq itself whether a message straddles into it or not. Placed flits:
-  // their number, SEQ, time, the message (VC, number on the VC) that straddles into them and
-  // its slots in the flit before, and the time their first resend entered (0: none yet).
+  // flit of ct_place_want_seq itself whether a message straddles into it or not. With
+  // ct_place_out_max above 0 (straddling out, in place of ct_place_straddle): the next new flit
+  // whose last slot holds a message that continues into the next flit, began in this flit with
+  // ct_place_out_min to ct_place_out_max of its slots here, is the flit's only message of its
+  // VC (no earlier message end of that VC in the flit waits for the flit's verdict) and, with
+  // ct_place_out_vc >= 0, is of that VC; the flit is chosen once both header blocks are in
+  // (the receiver view takes it then), so ct_place_blk must lie in a later block time. Placed
+  // flits: their number, SEQ, time, the message (VC, number on the VC) that straddles into them
+  // and its slots in the flit before, the message (VC, number on the VC) that straddles out of
+  // them and its slots in them (-1, -1 and 0: not asked for), and the time their first resend
+  // entered (0: none yet).
   int unsigned ct_place_req;
   bit ct_place_straddle;
   int unsigned ct_place_lead;
@@ -216,6 +224,9 @@ interface c2c_lane_if;
   int unsigned ct_place_bit;
   int unsigned ct_place_copies;
   int ct_place_want_seq;  // only a flit with this SEQ (-1: any)
+  int unsigned ct_place_out_min;
+  int unsigned ct_place_out_max;
+  int ct_place_out_vc;
   bit ct_place_chain;  // after a placed flit, the next new flits too while ct_place_req lasts
   bit ct_chain_next;  // the last new flit was placed in a chain
   int ct_place_seq;  // SEQ of the flit placed last (-1: none), while copies remain
@@ -226,6 +237,9 @@ interface c2c_lane_if;
   int ct_placed_vc[$];  // -1: no straddling message asked for
   int ct_placed_msg[$];
   int unsigned ct_placed_lead[$];
+  int ct_placed_out_vc[$];
+  int ct_placed_out_msg[$];
+  int unsigned ct_placed_out_n[$];
   realtime ct_placed_rt[$];
   localparam int CT_V_ACC = 0;
   localparam int CT_V_CRC = 1;
@@ -291,6 +305,9 @@ interface c2c_lane_if;
     ct_place_bit = 0;
     ct_place_copies = 1;
     ct_place_want_seq = -1;
+    ct_place_out_min = 0;
+    ct_place_out_max = 0;
+    ct_place_out_vc = -1;
     ct_place_chain = 1'b0;
     ct_chain_next = 1'b0;
     ct_place_seq = -1;
@@ -301,6 +318,9 @@ interface c2c_lane_if;
     ct_placed_vc.delete();
     ct_placed_msg.delete();
     ct_placed_lead.delete();
+    ct_placed_out_vc.delete();
+    ct_placed_out_msg.delete();
+    ct_placed_out_n.delete();
     ct_placed_rt.delete();
     ct_last_verdict = CT_V_ACC;
   endfunction
@@ -330,6 +350,33 @@ interface c2c_lane_if;
     msg = ct_msg_f0[v].size() - 1;
     n   = ct_open_n[v];
     return 1;
+  endfunction
+
+  // Whether the last slot of a new flit (TYPE typ, slot codes codes) holds a message that
+  // continues into the next flit, began in this flit with ct_place_out_min to ct_place_out_max
+  // of its slots here, is the flit's only message of its VC and is of ct_place_out_vc (when
+  // that is 0 or more): its VC and its slots in the flit. The slots of one message are
+  // contiguous in the flits (flit format).
+  function automatic bit ct_straddles_out(int unsigned typ, logic [59:0] codes, output int vc,
+                                          output int unsigned n);
+    int last;
+    int i;
+    vc = -1;
+    n = 0;
+    last = ((typ > 15) ? 15 : int'(typ)) - 1;
+    if (last < 0) return 0;
+    if (codes[4*last+3] || (int'(codes[4*last+:3]) >= gys_cfg_pkg::MAX_VCS)) return 0;
+    vc = int'(codes[4*last+:3]);
+    if ((ct_place_out_vc >= 0) && (vc != ct_place_out_vc)) return 0;
+    i = last - 1;
+    n = 1;
+    while ((i >= 0) && (int'(codes[4*i+:3]) == vc) && !codes[4*i+3]) begin
+      n++;
+      i--;
+    end
+    if (i < 0) return 0;  // it began in an earlier flit
+    for (int j = 0; j <= i; j++) if (int'(codes[4*j+:3]) == vc) return 0;
+    return (n >= ct_place_out_min) && (n <= ct_place_out_max);
   endfunction
 
   // A copy of an earlier flit with SEQ seq entering now: the first resend of a placed flit.

@@ -48,14 +48,26 @@ class c2c_test_ct_base extends c2c_test_reg_base;
   // blk, and waits until all of them entered the channel; episodes: the model's error
   // episodes they open. With straddle, lead: the straddling message's least slots in the flit
   // before; with want_seq, win: the flits before it that may be taken when a message
-  // straddles into them (c2c_lane_if, placement).
+  // straddles into them; with out_max above 0 (in place of straddle, want_seq and chain): a
+  // flit whose last slot holds a message of VC out_vc (any: -1) that began in it with out_min
+  // to out_max slots, continues into the next flit and is its only message of that VC
+  // (c2c_lane_if, placement).
   task automatic place(int unsigned d, int unsigned n, int unsigned blk, bit straddle,
                        bit chain = 0, int want_seq = -1, int unsigned episodes = 1,
-                       int unsigned lead = 0, int unsigned win = 0);
+                       int unsigned lead = 0, int unsigned win = 0, int unsigned out_min = 0,
+                       int unsigned out_max = 0, int out_vc = -1);
     longint unsigned t;
     int unsigned n_before;
     if ((blk != 0) && (blk < (1 << env.probe[d].tx_width))) begin
       $fatal(1, "%s: block %0d is in the header's block time at this width", name, blk);
+    end
+    // Chosen with the header's second block (block time 1 at x1, else 0): the error must lie
+    // in a later block time
+    if ((out_max != 0) && ((blk < 2) || (blk < (1 << env.probe[d].tx_width)))) begin
+      $fatal(1, "%s: block %0d is too early for a placement straddling out", name, blk);
+    end
+    if ((out_max != 0) && (straddle || chain || (want_seq >= 0))) begin
+      $fatal(1, "%s: a placement straddling out takes no straddle, chain or SEQ", name);
     end
     n_before = env.lane[d].ct_placed_ord.size();
     env.lane[d].ct_place_blk = blk;
@@ -66,6 +78,9 @@ class c2c_test_ct_base extends c2c_test_reg_base;
     env.lane[d].ct_place_chain = chain;
     env.lane[d].ct_place_copies = 1;
     env.lane[d].ct_place_want_seq = want_seq;
+    env.lane[d].ct_place_out_min = out_min;
+    env.lane[d].ct_place_out_max = out_max;
+    env.lane[d].ct_place_out_vc = out_vc;
     env.lane[d].ct_place_req = n;
     t = 0;
     while (env.lane[d].ct_place_req != 0) begin
@@ -76,14 +91,19 @@ class c2c_test_ct_base extends c2c_test_reg_base;
                env.lane[d].ct_place_req, n, PLACE_MAX);
       end
     end
+    env.lane[d].ct_place_out_max = 0;
     env.model.episodes[d] += episodes;
     for (int i = n_before; i < env.lane[d].ct_placed_ord.size(); i++) begin
-      $display("[%0t] %s: dir %0d: flit %0d (SEQ %0d) hit in block %0d%s", $time, name, d,
+      $display("[%0t] %s: dir %0d: flit %0d (SEQ %0d) hit in block %0d%s%s", $time, name, d,
                env.lane[d].ct_placed_ord[i], env.lane[d].ct_placed_seq[i], blk,
                (env.lane[d].ct_placed_vc[i] >= 0) ? $sformatf
                (", VC %0d message %0d straddles into it (%0d slots before it)",
                 env.lane[d].ct_placed_vc[i], env.lane[d].ct_placed_msg[i],
-                env.lane[d].ct_placed_lead[i]) : "");
+                env.lane[d].ct_placed_lead[i]) : "",
+               (env.lane[d].ct_placed_out_vc[i] >= 0) ? $sformatf
+               (", VC %0d message %0d straddles out of it (%0d slots in it)",
+                env.lane[d].ct_placed_out_vc[i], env.lane[d].ct_placed_out_msg[i],
+                env.lane[d].ct_placed_out_n[i]) : "");
     end
   endtask
 

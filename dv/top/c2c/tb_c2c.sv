@@ -581,6 +581,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "ct_mid_abort": begin
+        c2c_test_ct_mid_abort t;
+        t = new(env);
+        test = t;
+      end
       "ct_seq_wrap": begin
         c2c_test_ct_seq_wrap t;
         t = new(env);
