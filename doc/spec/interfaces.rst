@@ -232,7 +232,8 @@ gys_replay (lane)
   flit itself.
 * ``i_rx_ack_valid``/``i_rx_ack``: ACK field of each CRC-good non-null flit from the far end;
   ``i_rx_nack`` marks that flit as a NACK. ``i_rx_init_valid`` with ``i_rx_init``: a CK_INIT
-  received. ``i_rx_other_valid``: a CRC-good flit that is neither null nor CK_INIT.
+  received. ``i_rx_other_valid``: a CRC-good flit that is neither null, CK_INIT nor CK_RESYNC
+  (a far end not yet initialized sends those two only).
   ``i_local_acc``: a data flit accepted in order (``i_local_ack`` already updated);
   ``i_nack_req``: a new error episode, one NACK wanted.
 * ``i_retrain`` high: finish the current flit, send nothing more; when it falls (lanes up
@@ -340,8 +341,8 @@ gys_rx_check (lane)
   exactly one ``o_nack_req`` per episode.
 * ``o_fe_credit[v]`` moves forward only (``credit_fwd``), from data-flit CREDIT fields (VC =
   SEQ mod NUM_VCS) and control-flit counts; zero after reset.
-* ``o_rx_ack_valid`` for every CRC-good non-null flit; ``o_local_ack``/``o_local_acc`` per
-  accepted flit.
+* ``o_rx_ack_valid`` for every CRC-good non-null flit; ``o_rx_other_valid`` with it for every
+  one that is neither CK_INIT nor CK_RESYNC; ``o_local_ack``/``o_local_acc`` per accepted flit.
 * FEC mode (``i_fec_mode``, gys_train's ``o_fec_mode``; it changes only while the lanes are
   down, with no flit in the unit): the rows come from gys_fec's decoder in the framer form, and
   ``i_vrd_valid`` gives the verdict of each copy one lane cycle after its last row, for every

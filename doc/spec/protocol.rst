@@ -127,9 +127,11 @@ with these fields (flit format page, slot 1):
 An end is initialized when, since its link reset, it has received a current CK_INIT with
 ``SEEN = 1`` and has sent a CK_INIT with ``SEEN = 1``; only then does it send data flits. It
 records the far end's EPOCH from the current CK_INIT with ``SEEN = 1`` that it received. Until it
-receives any other CRC-good non-null flit it sends CK_INIT wherever it would send a null idle
-flit. After initialization, a CK_INIT with ``SEEN = 0``, or with an EPOCH other than the
-recorded one, means the far end took a link reset: this end takes a link reset too.
+receives any CRC-good non-null flit other than CK_INIT and CK_RESYNC it sends CK_INIT wherever
+it would send a null idle flit: an end not yet initialized sends CK_RESYNC after a retrain too,
+so only the other kinds tell that the far end is initialized. After initialization, a CK_INIT
+with ``SEEN = 0``, or with an EPOCH other than the recorded one, means the far end took a link
+reset: this end takes a link reset too.
 
 Why a CK_INIT of an older link never completes the handshake: the far end sends SEEN = 1 with
 the EPOCH of this end's old link as its ECHO until it learns of this end's link reset, and after

@@ -140,7 +140,9 @@ fewer than 3 rows owed, not stopped), in this order:
    the same flit; otherwise a replay in progress continues with the next SEQ, skipping flits
    that ACKs released meanwhile.
 4. A new data flit from the stage, once initialized.
-5. CK_INIT, until another CRC-good non-null flit has been received (``i_rx_other_valid``).
+5. CK_INIT, until a CRC-good non-null flit other than CK_INIT and CK_RESYNC has been received
+   once initialized (``i_rx_other_valid``; a far end not yet initialized sends CK_RESYNC after
+   a retrain too).
 6. CK_ACK when the ACK is due (``ack_coal_count`` acceptances, or ``ack_coal_timer`` lane
    cycles since the first unsent one), else CK_CREDIT on ``i_credit_flit_req``.
 7. Nothing: gys_mlane sends the null idle flit.

@@ -242,7 +242,9 @@ Receiver rules at the decision
   fields in the null idle flit) or a CK_INIT with another CFG_ID: bad control flit,
   ``o_evt_bad_ctrl``, nothing taken. The null idle flit gives nothing. Others: ACK to
   ``o_rx_ack``, ``o_rx_nack`` for CK_NACK, ``o_rx_init_valid`` with the fields for CK_INIT,
-  ``o_rx_other_valid`` for the rest, all credit counts as forward moves, ``o_evt_rx_ctrl``.
+  ``o_rx_other_valid`` for the rest but CK_RESYNC (a far end not yet initialized sends it after
+  a retrain too, so it must not end CK_INIT in place of null flits at gys_replay), all credit
+  counts as forward moves, ``o_evt_rx_ctrl``.
 * CRC-good data flit, once initialized: ACK to ``o_rx_ack``, ``o_rx_other_valid``, its CREDIT
   for VC = SEQ mod NUM_VCS as a forward move; SEQ = E accepted (L = E, episode
   closed, ``o_local_acc``, ``o_evt_rx_data``, slots out unless a bad slot code, which gives

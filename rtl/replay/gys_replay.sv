@@ -194,7 +194,7 @@ module gys_replay #(
   logic seen_r;  // a current CK_INIT received since the link reset
   logic rcvd_seen1_r;  // a current CK_INIT with SEEN = 1 received
   logic sent_seen1_r;  // a CK_INIT with SEEN = 1 sent
-  logic other_rcvd_r;  // another CRC-good non-null flit received
+  logic other_rcvd_r;  // since initialized, a CRC-good non-null flit not CK_INIT or CK_RESYNC
   logic rx_current;  // the CK_INIT received belongs to this end's present link
   logic rx_seen1;  // a current CK_INIT with SEEN = 1 received now
   logic rx_far_reset;  // a CK_INIT received now tells of a link reset of the far end

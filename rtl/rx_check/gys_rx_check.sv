@@ -203,6 +203,7 @@ module gys_rx_check #(
   logic                         take_fields;  // ACK and credit taken
   logic                         is_null;
   logic                         is_init;
+  logic                         is_resync;
   logic                         d_accept;
   logic                         d_error;
   logic                         d_dup;
@@ -434,6 +435,9 @@ module gys_rx_check #(
   // flits sent after this end is initialized carry the counts again (cumulative values).
   assign is_init     = c2_ctrl_r && (c2_kind_r == CK_INIT);
   assign take_fields = good && !is_null && (i_init_done || is_init);
+  // o_rx_other_valid, which ends CK_INIT in place of null flits at gys_replay, is for neither
+  // CK_INIT nor CK_RESYNC: a far end not yet initialized sends CK_RESYNC after a retrain too.
+  assign is_resync   = c2_ctrl_r && (c2_kind_r == CK_RESYNC);
   // Data flits count for sequencing only once the link is initialized.
   assign d_accept    = good && !c2_ctrl_r && i_init_done && c2_eq_r;
   assign d_error     = c2_live && i_init_done && (!crc_ok || (good && !c2_ctrl_r && c2_gap_r));
@@ -490,7 +494,7 @@ module gys_rx_check #(
       rx_ack_valid_r  <= take_fields;
       rx_nack_r       <= take_fields && c2_ctrl_r && (c2_kind_r == CK_NACK);
       rx_init_valid_r <= take_fields && c2_ctrl_r && (c2_kind_r == CK_INIT);
-      rx_other_r      <= take_fields && !is_init;
+      rx_other_r      <= take_fields && !is_init && !is_resync;
       local_acc_r     <= d_accept;
       nack_req_r      <= d_open;
       evt_rx_data_r   <= d_accept;
@@ -644,6 +648,12 @@ module gys_rx_check #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!rx_nack_r || rx_ack_valid_r) && !(rx_init_valid_r && rx_other_r))
   else $error("gys_rx_check: NACK without its ACK, or CK_INIT reported as another flit");
+
+  // Neither CK_INIT nor CK_RESYNC, which a far end sends before it is initialized, is reported
+  // as another flit.
+  a_rx_other_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_init || is_resync) |=> !rx_other_r)
+  else $error("gys_rx_check: CK_INIT or CK_RESYNC reported as another flit");
 
   // Slot entries: known tags when offered, only for accepted flits.
   a_slot_known :

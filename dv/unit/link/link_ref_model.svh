@@ -297,10 +297,12 @@ class link_ref_model;
       x.t = t;
       exp_init.push_back(x);
       r_init++;
-    end else begin
+    end else if (k != FK_RESYNC) begin
+      // The other flits (neither CK_INIT nor CK_RESYNC, which a far end not yet initialized
+      // sends too: protocol page). Before the handshake only CK_INIT flits are reported (any
+      // other flit may be one of the far end's old link session): the design may leave these
+      // out.
       r_other++;
-      // Before the handshake only CK_INIT flits are reported (any other flit may be one of
-      // the far end's old link session): the design may leave these out.
       if (!init_done) r_preinit++;
     end
     if (k != FK_DATA) return 1'b1;
