@@ -35,7 +35,8 @@ link_ct_mon.svh        slot stream of one receiving end in cut-through, against 
 link_l2c_mon.svh       model of the lane-to-core FIFO and the receive buffer's intake behind
                        one receiving end: the stream must never fill the FIFO
 link_test_ct.svh       the cut-through sequences (``+test=ct``)
-link_test_init.svh     the link-init race sweep (``+test=init_race``)
+link_test_init.svh     the link-init race sweep (``+test=init_race``) and the lost CK_INIT
+                       with SEEN = 1 before a retrain (``+test=init_lost_seen1``)
 link_test_flush.svh    the flit events at retrains under load (``+test=retrain_flush``)
 =====================  ====================================================================
 
@@ -53,7 +54,8 @@ Stimulus
   flit itself, as ``gys_mlane`` does. Rows reach the far ``gys_rx_check`` after a programmable
   delay. Faults: a single bit flipped (CRC error) in chosen or random flits, null flits
   included; a data flit or an ACK, NACK or credit flit dropped (sent as a null idle flit) by
-  rule (SEQ and transmission number, or kind and occurrence) or at random; everything dropped.
+  rule (SEQ and transmission number, or kind and occurrence) or at random; everything dropped;
+  every CK_INIT with SEEN = 1 a CRC failure (its SEEN bit inverted in the row that holds it).
 * Train stand-in: lanes up some cycles after a reset; on ``o_retrain_req`` a retrain
   (``i_retrain`` high, the current flit finishes, lanes down 200 cycles, flits in flight lost,
   partial flits at the receiver, lanes up with ``i_retrain`` low); on ``o_far_reset`` a link
@@ -143,8 +145,10 @@ Receiver model (applied to the flits as they reach the far end):
   TYPE 15 that the model accepts in FEC mode, never ahead of the model and equal at the end.
 * ``o_local_acc``/``o_local_ack`` per accepted flit in order; ``o_rx_ack_valid`` with
   ``o_rx_ack``/``o_rx_nack`` per CRC-good non-null flit in order (flits before
-  ``i_init_done`` other than CK_INIT may be left out); ``o_rx_init_valid`` with the SEEN,
-  EPOCH and CFG_ID fields per CK_INIT; ``o_rx_other_valid`` counted.
+  ``i_init_done`` other than CK_INIT may be left out: passed over when the pulse comes with
+  ``o_rx_init_valid`` or with other values); ``o_rx_init_valid`` with the SEEN, EPOCH and
+  CFG_ID fields per CK_INIT; ``o_rx_other_valid`` counted against the model's CRC-good non-null
+  flits that are neither CK_INIT nor CK_RESYNC.
 * Sender events: ``o_evt_nack_rcvd`` equals the NACK flits delivered good to an end that is
   initialized two cycles after the last row (the receive check's decision cycle; before the
   link-init handshake it reports no NACK), less at most those delivered in the 16 cycles
@@ -202,11 +206,12 @@ wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per 
 Sequences
 ---------
 
-A run without ``+test`` executes all of them but ``retrain_end``, ``init_race`` and
-``retrain_flush`` in this order (``runs``: CONFIG 0 seeds 1, 2, 3; CONFIG 1 seeds 1, 2; ``make
-test`` runs seed 1 of each configuration, ``make regress`` all five). ``+test=retrain_end``,
-``+test=init_race`` and ``+test=retrain_flush`` run ``init`` and then that sequence (``runs``:
-seed 1 at each configuration in both sets; ``init_race`` also seed 2 in the regression).
+A run without ``+test`` executes all of them but ``retrain_end``, ``init_race``,
+``retrain_flush`` and ``init_lost_seen1`` in this order (``runs``: CONFIG 0 seeds 1, 2, 3;
+CONFIG 1 seeds 1, 2; ``make test`` runs seed 1 of each configuration, ``make regress`` all
+five). ``+test=retrain_end``, ``+test=init_race``, ``+test=retrain_flush`` and
+``+test=init_lost_seen1`` run ``init`` and then that sequence (``runs``: seed 1 at each
+configuration in both sets; ``init_race`` also seed 2 in the regression).
 
 ==============  ===========================================================================
 Sequence        Content and directed expectations
@@ -275,6 +280,21 @@ retrain_flush   both ends at full load, delays 4 to 24, ACK coalescing 1, grants
                 flushed new data flits (a SEQ held, never whole on the wire) and control
                 flits (reported to the credit unit, never on the wire)
 ==============  ===========================================================================
+
+Sequence ``init_lost_seen1`` (``0 1 +test=init_lost_seen1``, ``1 1 +test=init_lost_seen1``):
+a fresh link, idle, channel delays 4 to 40 each way; every CK_INIT with SEEN = 1 from A fails
+its CRC on the way to B, so A is initialized and B is not, though B has sent SEEN = 1 (at least
+two of A's lost, B not initialized a round trip after A). Then a retrain of both ends that the
+bench starts, A's CK_INIT flits lost until the lanes go down, the channel clean from then on.
+After it B sends CK_RESYNC and then only CK_INIT; by the protocol page neither ends A's CK_INIT
+in place of null flits, so A's next CK_INIT with SEEN = 1, echoing B's EPOCH, initializes B.
+Expected: B initialized within the bench's init bound from the lanes up after the retrain
+(measured, ``init_lost_seen1_cycles``), then bodies both ways (20 each at SOCKET, 8 at
+TESTCHIP), every one accepted and delivered once and in order with every count of the sequence
+checked; one retrain, one CK_RESYNC from each end, no link reset. With a receive check that
+reports CK_RESYNC as the other flit, A stops sending CK_INIT when B's CK_RESYNC arrives and the
+run stops at the bound (``B not initialized 1176 cycles after the retrain`` at SOCKET seed 1,
+1800 at TESTCHIP).
 
 FEC mode (``+test=fec``)
 ------------------------

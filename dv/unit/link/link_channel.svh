@@ -5,7 +5,8 @@
 // when o_row_valid is low at a flit boundary, as the interfaces page gives for gys_mlane.
 // Rows reach the far gys_rx_check DELAY lane cycles after they were taken. Faults: a bit flip
 // (CRC error) in chosen or random flits, and a dropped flit (sent as a null idle flit instead)
-// for chosen or random data flits and ACK, NACK and credit control flits.
+// for chosen or random data flits and ACK, NACK and credit control flits; optionally every
+// CK_INIT with SEEN = 1 fails its CRC (the SEEN bit inverted in the row that holds it).
 class link_channel;
 
   typedef enum int {
@@ -54,6 +55,7 @@ class link_channel;
   bit corrupt_null = 1'b0;
   int unsigned p_drop_data = 0;
   int unsigned p_drop_ctrl = 0;
+  bit corrupt_seen1 = 1'b0;
   rule_t rules[$];
 
   // Source side
@@ -98,6 +100,7 @@ class link_channel;
   int unsigned n_drop_data = 0;
   int unsigned n_drop_ctrl = 0;
   int unsigned n_dropped_all = 0;
+  int unsigned n_seen1_corrupt = 0;  // CK_INIT flits with SEEN = 1 made CRC failures
   int unsigned n_cut = 0;  // flits cut by a reset or lanes down after their first row
   int unsigned n_cut_kind[8];  // the same by kind
   int unsigned n_first = 0;  // real flits whose first row was taken (not cleared per phase)
@@ -179,6 +182,17 @@ class link_channel;
       link_log::note($sformatf("%s %s seq %0d fate %0d", name, kind_name(kind), seq, fate));
   endfunction
 
+  // With corrupt_seen1: a CK_INIT with SEEN = 1 (flit bit 224) that would pass fails its CRC,
+  // decided at the row that holds the bit (row 0 at SOCKET, row 1 at TESTCHIP).
+  function void seen1_fault(int unsigned r);
+    if (!corrupt_seen1 || (fate != FATE_PASS) || (src_kind != FK_INIT)) return;
+    if ((r != 224 / g.row_w) || !src_flit[224]) return;
+    fate = FATE_CORRUPT;
+    bad_row = r;
+    bad_bit = 224 % g.row_w;
+    n_seen1_corrupt++;
+  endfunction
+
   function void emit(row_t data, int unsigned r, longint unsigned t);
     lrow_t x;
     row_t  d;
@@ -234,6 +248,7 @@ class link_channel;
             src_t_first = t;
             src_kind = classify(src_flit);
             decide(src_kind, f_seq(src_flit));
+            seen1_fault(0);
             n_first++;
             emit(data, 0, t);
             row_idx = 1;
@@ -262,6 +277,7 @@ class link_channel;
             end
             if (first) link_log::fail($sformatf("%s: o_row_first high inside a flit", name));
             src_flit |= flit_t'(data) << (row_idx * g.row_w);
+            seen1_fault(row_idx);
             emit(data, row_idx, t);
             row_idx++;
             if (row_idx == g.rows) begin

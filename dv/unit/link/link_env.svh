@@ -729,8 +729,10 @@ class link_env;
     end
     if (o.rx_ack_valid && !rx_ackv_off[y]) begin
       link_ref_model::ackv_t a;
+      // Flits that may be left out (never CK_INIT) are passed over when the pulse is of a
+      // CK_INIT (o_rx_init_valid with it) or carries other values.
       while (r.exp_ackv.size() > 0 && r.exp_ackv[0].opt &&
-             (r.exp_ackv[0].ack != o.rx_ack || r.exp_ackv[0].nack != o.rx_nack))
+             (o.rx_init_valid || r.exp_ackv[0].ack != o.rx_ack || r.exp_ackv[0].nack != o.rx_nack))
       void'(r.exp_ackv.pop_front());
       if (r.exp_ackv.size() == 0)
         link_log::fail($sformatf("end %0d: o_rx_ack_valid with no good flit received", y));

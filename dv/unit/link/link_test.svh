@@ -5,7 +5,7 @@
 // everything, long random traffic with errors across a sequence-number wrap, slot overflow,
 // a far-end reset and a link reset under traffic. +test=<name> runs link init and one
 // directed test instead (retrain_end: link_test_rt; fec: link_test_fec; ct: link_test_ct;
-// init_race: link_test_init; retrain_flush: link_test_flush).
+// init_race, init_lost_seen1: link_test_init; retrain_flush: link_test_flush).
 class link_test;
 
   link_env         env;
@@ -65,6 +65,7 @@ class link_test;
       env.ch[d].p_drop_ctrl = 0;
       env.ch[d].drop_all = 1'b0;
       env.ch[d].corrupt_null = 1'b0;
+      env.ch[d].corrupt_seen1 = 1'b0;
       env.m[d].strict_retrain = 1'b0;
       env.gen[d].full_load = 1'b0;
       env.gen[d].p_bubble = 0;
@@ -420,6 +421,13 @@ class link_test;
           link_test_init ir;
           ir = new(env, this);
           ir.run();
+        end
+        "init_lost_seen1": begin
+          // A initialized, B not (A's CK_INIT with SEEN = 1 lost), then a retrain
+          // (link_test_init).
+          link_test_init ir;
+          ir = new(env, this);
+          ir.run_lost_seen1();
         end
         "retrain_flush": begin
           // Flit events at retrains under load (link_test_flush).

@@ -11,6 +11,12 @@
 // resets since the block reset, and of the resetting end one more than before the reset (0
 // after its block reset); ECHO and SEEN follow their definitions (link_env checks every
 // CK_INIT sent). The delays are swept over a range per case, the resetting end alternates.
+// +test=init_lost_seen1 (run_lost_seen1): every CK_INIT with SEEN = 1 from A fails its CRC on
+// the way to B, so A is initialized and B is not, B having sent SEEN = 1; then a retrain of
+// both ends, the channel clean from the lanes going down on. B sends CK_RESYNC first and then
+// CK_INIT (it is not initialized), which must not end A's CK_INIT in place of null flits
+// (protocol page): both ends initialized within the bench's bound after the lanes come up,
+// then bodies both ways, each delivered once and in order, one retrain, no link reset.
 class link_test_init;
 
   typedef enum int {
@@ -136,6 +142,82 @@ class link_test_init;
                        n_far,
                        3 * delays.size()
                        ));
+  endtask
+
+  task automatic run_lost_seen1();
+    int unsigned     d0;
+    int unsigned     d1;
+    int unsigned     n_bodies;
+    int unsigned     resets0;
+    longint unsigned t0;
+    longint unsigned t_up;
+    t.begin_phase("init_lost_seen1");
+    d0 = link_log::range(4, 40);
+    d1 = link_log::range(4, 40);
+    link_log::note($sformatf("delays %0d %0d", d0, d1));
+    // Fresh link; from A's first CK_INIT with SEEN = 1 on, none reaches B whole.
+    env.link_reset(2'b11, 1'b1, 40);
+    t.set_delay(d0, d1);
+    env.ch[0].corrupt_seen1 = 1'b1;
+    resets0 = env.n_link_resets;
+    t0 = env.t;
+    t.wait_cycles(2);
+    while (env.init_t[0] == env.NEVER) begin
+      @(env.tick_ev);
+      if (env.t > t0 + 40 + env.init_bound) link_log::fail("A was not initialized");
+    end
+    // B is kept from its handshake here: its bound runs from the lanes up after the retrain.
+    env.init_wait[1] = 1'b0;
+    // A little longer: A sends more CK_INIT with SEEN = 1, all lost.
+    t.wait_cycles(d0 + d1 + 8 * env.g.rows);
+    if (env.init_t[1] != env.NEVER)
+      link_log::fail("B initialized, every CK_INIT with SEEN = 1 from A lost");
+    if (env.sent1_t[1] == env.NEVER) link_log::fail("B sent no CK_INIT with SEEN = 1");
+    if (env.ch[0].n_seen1_corrupt < 2)
+      link_log::fail(
+          $sformatf(
+          "%0d CK_INIT with SEEN = 1 from A lost, expected 2 or more", env.ch[0].n_seen1_corrupt));
+    // Retrain of both ends; A's CK_INIT flits stay lost until the lanes go down.
+    env.start_retrain(1'b1);
+    while (env.rt_state != link_env::RT_DOWN) @(env.tick_ev);
+    env.ch[0].corrupt_seen1 = 1'b0;
+    link_log::note($sformatf("%0d CK_INIT with SEEN = 1 from A lost", env.ch[0].n_seen1_corrupt));
+    while (env.rt_state != link_env::RT_IDLE) @(env.tick_ev);
+    t_up = env.t;
+    while (env.init_t[1] == env.NEVER) begin
+      @(env.tick_ev);
+      if (env.t > t_up + env.init_bound)
+        link_log::fail($sformatf(
+                       "B not initialized %0d cycles after the retrain (A initialized: %0d)",
+                       env.init_bound,
+                       env.init_t[0] != env.NEVER
+                       ));
+    end
+    link_log::measured("init_lost_seen1_cycles", env.init_t[1] - t_up, "lane_cycles", $sformatf(
+                       "<= %0d from lanes up after the retrain", env.init_bound));
+    // Bodies both ways, each delivered once and in order (scoreboards, counts at the end).
+    n_bodies = (env.g.rows == 4) ? 20 : 8;
+    for (int x = 0; x < 2; x++) begin
+      env.gen[x].budget  = n_bodies;
+      env.gen[x].p_start = 500;
+    end
+    t.end_phase();
+    if (env.n_link_resets != resets0 || env.c[0].far_reset + env.c[1].far_reset != 0)
+      link_log::fail($sformatf(
+                     "%0d link resets, %0d far-end resets",
+                     env.n_link_resets - resets0,
+                     env.c[0].far_reset + env.c[1].far_reset
+                     ));
+    if (env.n_retrains != 1) link_log::fail($sformatf("%0d retrains, expected 1", env.n_retrains));
+    for (int x = 0; x < 2; x++) begin
+      if (env.kinds[x][FK_RESYNC] != 1)
+        link_log::fail($sformatf(
+                       "end %0d: %0d CK_RESYNC sent, expected 1", x, env.kinds[x][FK_RESYNC]));
+      if (env.sb[x].n_accepted != env.sb[x].n_new || env.sb[x].n_new < n_bodies)
+        link_log::fail(
+            $sformatf(
+            "end %0d: %0d new flits sent, %0d accepted", x, env.sb[x].n_new, env.sb[x].n_accepted));
+    end
   endtask
 
 endclass
