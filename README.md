@@ -114,7 +114,9 @@ Each has its own bench or top-level tests, both configurations:
   new data, link-init, ACK/credit, null idle), CRC-32 in two stages, ACK coalescing, go-back-N on
   NACK or timer, replay count to retrain, CK_RESYNC; the link-init handshake with each end's
   EPOCH (its link resets) and the echo of the far end's, so a CK_INIT sent before the far end's
-  link reset never completes the new handshake; the flit events (data, replay, control, NACK)
+  link reset never completes the new handshake, and CK_INIT in place of null idle flits until a
+  flit other than CK_INIT or CK_RESYNC arrives, so a retrain during the handshake cannot leave
+  the far end uninitialized (`link` init_lost_seen1); the flit events (data, replay, control, NACK)
   counted when a flit's last row is taken by the lanes, so a flit that a retrain flushes is not
   counted; receive CRC, header and sequence checks, error episodes with one NACK, duplicates,
   protocol-error counts.
@@ -480,12 +482,6 @@ Design weaknesses:
   last message end), with `o_slot_ready` low for 3 to 11 core cycles; a message dropped so is
   counted by no event (an aborted one by RXB_ABORT). A link reset that starts while a cut still
   runs makes the router's entry old, so it is dropped (rare).
-- Link-init handshake: a retrain during the handshake can leave it stuck: if an end is
-  initialized and every CK_INIT with SEEN 1 it sent is lost with the lanes going down before the
-  far end receives one, the far end's CK_RESYNC after the retrain counts at this end as another
-  non-null flit, this end stops sending CK_INIT, and the far end never initializes (until a link
-  reset). Not seen in a test; the rule change (no CK_RESYNC before initialization, or CK_RESYNC
-  not stopping CK_INIT) is not made.
 - Lane return: a stale repair request that arrives within about 130 + 2L lane cycles of a clear,
   before the far end's TS with its new generation, is still taken, and the far-end return then
   undoes it at once (the clear holds at both ends, one extra retrain); a lane that corrupts TS
