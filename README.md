@@ -267,34 +267,18 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME (`env -i HOME= PATH=$PATH`),
-on six of the eight cores of the shared machine (`taskset -c 2-7`, so `JOBS=6`; a layout and
-other builds ran beside it), on the commit before the last changes: those are the counter check's
-allowance for the transmit events counted at a flit's last row (`am_far`), the trace check's
-transmit window (`dbg_trace`), `link_disable` set aside from the counter check, the known-failure
-list, a mutant row's expected message, and documents. The test runner: 473 runs, 3,727 s wall,
-13,099 s of CPU (builds 4,594 s, runs 8,504 s); 454 passed, 7 failed: `am_far` at both
-configurations (a transmit count one below the lane model's, the flit counted now one lane cycle
-after its last row), `link_disable` at both (the far end's link reset without a training, which
-the lane model does not see), TESTCHIP `dbg_trace` (a TX_CTRL trace entry 20 core cycles after
-the bench's observation, outside the window of the events counted at the flit's start), SOCKET
-`fec_lane_fail` (now in `dv/known_failures`) and TESTCHIP `ct_row0` (its abort demand, since
-changed to the specified outcome: no abort); 8 known failures as listed then, 4 listed
-cut-through runs passing again. The cut-through tests' demands and placements were then reworked
-for the streaming rule: `ct_row0`, `ct_last_row`, `ct_crc_field`, `ct_seq_wrap`, `ct_mixed`,
-`ct_random`, `ct_two_bad`, `ct_backpressure` and `ct_mode` pass at both configurations on seed 1
-(the changed ones also at TESTCHIP seeds 2 and 3), on the final RTL. lint, elab and formal (30
-tasks) passed; the planted double-replay bug was caught; mutants (800 s wall): 27 killed, 2
-waived (M04, M27), M01 reported as a survivor:
-its run failed with another message than its row's (the apply test's first reset value checked
-changed), which the row now accepts (`run_mutants --one M01`: killed); the coverage report failed on the missing coverage files of the failed runs; the
-covergroups: 97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race bins all hit, 16 of
-17 abort bins (`middle_x_none` not hit once the SOCKET cut-through runs that hit it became known
-failures). After the changes, on the final RTL and bench: `am_far`, `dbg_trace`, `link_disable`,
-`retrain_counts`, `crc_error` and `linkup` passed at TESTCHIP and `am_far`, `retrain_counts`,
-`crc_error` and `linkup` at SOCKET (seed 1; the SOCKET build of `link_disable`'s change was not
-run). `make ci` took 4,529 s wall on the six cores and failed on test, coverage and mutants for
-the reasons above; it was not run again, and not on two cores.
+Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
+(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=8`) while four unit
+layouts and the flow's synthesis ran beside it at a lower priority (load average 15 to 19), on
+the final RTL and bench of this landing less the README. `make ci` passed in 2,846 s wall:
+lint, elab, formal (30 tasks, 257.5 s) passed; the test runner: 477 runs, 2,141 s wall, 11,659 s
+of CPU (builds 3,950 s, runs 7,709 s), 473 passed, 0 failed, 4 known failures (`dv/known_failures`:
+SOCKET `crc_loss`, `ct_loss`, `ct_latency`, `fec_lane_fail`); the planted double-replay bug was
+caught; coverage: lines 99.2 %, branches 98.2 % of the RTL, every covergroup bin hit (97
+message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race, 17 abort bins); mutants (704 s
+wall): 28 killed, 2 waived (M04, M27), no survivor. Not measured this round: the time on two
+cores; at this suite's CPU (11,659 s in the runner) two cores would take well over the 60
+minutes asked (the CI time item under Known issues).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
@@ -357,11 +341,11 @@ Missed targets, open items and features not built:
   FEC on.
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
-  cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 70
-  runs more (473 per landing: the new top-level tests of link resets, lane repair, deskew, the
-  PRBS count, the register rules and the corrupted-flit loss, one seed per configuration each, and
-  their unit tests); its test runner took 13,099 s of CPU on six loaded cores (Checks of make ci),
-  not measured on two cores. The same suite before this
+  cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 74
+  runs more (477 per landing: the new top-level tests of link resets, lane repair, deskew, the
+  PRBS count, the register rules, the corrupted-flit loss and the middle-beat abort, one seed per
+  configuration each, and their unit tests); its test runner took 11,659 s of CPU on the loaded
+  8-core machine (Checks of make ci), not measured on two cores. The same suite before this
   round would have taken about two and a half hours on two cores (17,900 s of CPU at `JOBS=8`).
   Done: the TESTCHIP top-level seeds 2 and 3 and the `fec` bench's 1024-bit build moved to the
   regression (test plan, Run sets; the same tests and checks run per landing on seed 1); the
