@@ -388,76 +388,39 @@ gys_dbg             56,352    8,658.3     2
 gys_regs            15,968    2,308.4     0
 ==================  ========  ==========  ======
 
-Layout results (``make pnr``, after detailed route, extracted parasitics):
+Layout results (``make pnr``, after detailed route, extracted parasitics). "Current" rows are
+the RTL and unit SDC of this release (hold at every port, the port delays from the clock's
+arrival at a register); "earlier" rows an earlier RTL of the unit and the unit SDC before the
+hold at the ports, so they do not stand for this release:
 
-============  ======  ==========  =====  ==============  ==============  ===  ========
-unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted
+============  ======  ==========  =====  ==============  ==============  ===  ========  =======
+unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted  RTL
                                          WC / BC         WC / BC
-============  ======  ==========  =====  ==============  ==============  ===  ========
-gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0
-gys_train     3,387   438.3       47.8%  27.2 / 190.1    84.5 / 16.6     0    0
-gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0
-gys_mlane     10,771  1,405.5     47.2%  293.8 / 664.8   84.6 / 17.0     0    0
-gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0
-gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0
-============  ======  ==========  =====  ==============  ==============  ===  ========
+============  ======  ==========  =====  ==============  ==============  ===  ========  =======
+gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         current
+gys_train     4,009   542.1       45.3%  171.8 / 259.8   37.8 / 7.9      0    0         current
+gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0         current
+gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0         earlier
+gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0         earlier
+gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0         earlier
+============  ======  ==========  =====  ==============  ==============  ===  ========  =======
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive. ``gys_credit`` is laid out on
-the current RTL and unit SDC (hold at every port, the port delays from the clock's arrival at a
-register; 39 minutes on the shared machine under a load average of 20 to 30): its clock
-insertion delay is 134 to 158 ps at WC and 67 to 82 ps at BC. The other rows are earlier RTL
-and an earlier unit SDC, without hold at the ports (the paragraphs below); the units whose RTL
-changed since (``gys_train``, ``gys_mlane``, ``gys_pcs``, ``gys_regs``) have not been laid out
-again. ``gys_train`` and
-``gys_mlane`` pass (hold margin 20 ps, an earlier RTL). ``gys_pcs`` passes with its 30 ps hold
-repair margin (the RTL before the FEC mode; gys_pcs has not changed since); at a 20 ps margin
-its fast-corner hold after routing had been -0.9 ps. Its layout took 3 h 10 min on three of the
-shared machine's cores (load average 10 to 22).
+not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays of the
+current rows (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and
+67 to 82 ps at BC; ``gys_train`` 124 to 150 ps and 63 to 74 ps; ``gys_mlane`` 152 to 194 ps and
+85 to 107 ps. Wall time on the shared 8-core machine, two cores a layout, several layouts and
+the test suite beside them (load average 10 to 19): ``gys_train`` 27 minutes, ``gys_mlane``
+2 h 2 min, ``gys_credit`` 39 minutes (load 20 to 30). ``gys_pcs`` passed with its 30 ps hold
+repair margin; ``gys_sb`` with 10 ps leaves +4.6 ps at the fast corner.
 
-``gys_regs`` passes in its second attempt (the RTL and unit SDC of commit b45edb0, before the
-``RX_CTRL`` field, hold margin 10 ps, 3 h 30 min on the shared machine), after the unit SDC put
-its lane-domain FEC injection outputs in the lane clock. ``gys_fec`` and ``gys_tx_qos`` (the same
-commit) were stopped in detailed routing, and ``gys_rx_check`` (commit cd4bbb2) was still in
-detailed routing when this was written.
-
-``gys_credit`` passed in its third attempt (the RTL of commit b45edb0, WC setup +82.0 ps, BC
-hold +9.2 ps) on an SDC that took the output delay of ``o_avail`` down by the unit's clock
-insertion delay while ``gys_tx_qos`` kept its whole share at ``i_credit_avail``, so the two
-shares admitted a joined path one insertion delay longer than the period; the port delays from
-the clock's arrival at a register replace that correction (above). The second attempt, after the credit loop was registered (hold margin
-20 ps), had WC setup TNS -966.9 ps, every failing path a register to the ``o_avail`` ports: the
-unit's clock insertion delay (154 ps, propagated clock at the launch, none at the port's
-external capture) and the flop's clock-to-output (114 ps) against the 15 % that the SDC gives a
-registered driver (300 ps less the 50 ps uncertainty). The first attempt missed by -219.5 ps on
-the credit loop itself (an 11-bit subtract, the arbitration and an 11-bit add in one cycle);
-that loop now meets before placement: ``gys_credit`` +33.3 ps and ``gys_tx_qos`` +19.2 ps
-(OpenROAD, WC, fanout buffered, no wires), and ``gys_flit_pack``'s registered message ready
-+143.4 ps on that port (+107.2 ps its worst path, 68,052 cells; -243.2 ps before).
-
-Units not laid out to the end (``make pnr``, the hold margins of ``syn/pnr.mk``): with a 20 ps
-margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stopped at the
-repair's buffer cap (hold endpoints above a fifth of the cells), which the 10 ps margin cleared
-(4,389, 4,651 and 5,031 hold buffers); ``gys_rx_check`` then showed -69.3 ps of WC setup after
-the clock tree (the flow's own report, before routing), ``gys_regs`` -0.3 ps, ``gys_dbg``
-+101.5 ps and ``gys_rx_buf`` +66.0 ps. ``gys_replay``, ``gys_rx_check`` and ``gys_regs`` were in
-detailed routing when these figures were written; ``gys_dbg`` and ``gys_rx_buf`` were stopped in
-global routing, ``gys_flit_pack`` and ``gys_tx_qos`` in placement, to free the machine for the
-checks; ``gys_sb`` was not run again. In a second attempt on the RTL before the FEC mode
-(``PNR_CORES=3``, two layouts at a time, the machine shared with other builds) ``gys_tx_qos``
-reached detailed routing and ``gys_flit_pack`` the clock tree in about 4 h 20 min and 1 h 15 min
-when the run was stopped; ``gys_fec`` (new in the list) has not been laid out. A third run,
-on the RTL with the FEC mode (before the cut-through ports), two layouts at a time with two
-cores each on the shared machine (load average 9 to 25): ``gys_sb`` passes (2 h 23 min; its
-10 ps repair margin leaves +4.6 ps at the fast corner). ``gys_regs`` (17,471 cells, 3 h 19 min)
-routes with 0 DRC and holds at both corners (BC hold +7.7 ps) but misses setup by 1,257.8 ps at
-WC (TNS -31,385.4 ps) and 1,117.2 ps at BC, every failing path ending at the FEC injection
-outputs ``o_inj_fec*``: the unit SDC left these new lane-domain outputs in the core clock's
-default group, so each was timed as a path to a core-clock capture from a launch in another
-clock. The SDC now puts them with the other lane-domain injection outputs; not laid out again.
-``gys_fec`` (with the first feedthrough shares of ``syn/pnr_unit.sdc``) showed -360 ps in the
-clock-tree step's repair on its row outputs: its mode and width inputs still had the default
-half period, so the mode's select of the pass had no share; they are now registered inputs
-(gys_train's registers) in the SDC, not laid out again. ``gys_rx_check`` started, ``gys_rx_buf``,
-``gys_replay`` and ``gys_dbg`` were queued behind it when these figures were written.
-
+Not laid out to the end on the current RTL and SDC: ``gys_regs``, ``gys_replay``,
+``gys_rx_check``, ``gys_dbg``, ``gys_rx_buf``, ``gys_pcs``, ``gys_tx_qos``, ``gys_fec``,
+``gys_flit_pack`` and ``gys_sb``. ``gys_fec``, ``gys_tx_qos``, ``gys_flit_pack``, ``gys_replay``,
+``gys_dbg`` and ``gys_rx_buf`` have never been laid out to the end on any RTL (earlier attempts
+stopped in placement, the clock tree, global or detailed routing, for want of machine time).
+With a 20 ps hold margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg``
+stopped at the repair's buffer cap (hold endpoints above a fifth of the cells); the 10 ps
+margin of ``syn/pnr.mk`` clears it. Before placement (the flow's synthesis, WC, fanout buffered,
+no wires) ``gys_credit`` has +33.3 ps, ``gys_tx_qos`` +19.2 ps and ``gys_flit_pack`` +107.2 ps
+(68,052 cells) on the credit loop and the registered message ready.

@@ -315,30 +315,29 @@ Missed targets, open items and features not built:
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
-- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and the
-  units whose RTL changed with the link-reset, link-init, deskew, lane-return, receive-buffer,
-  cut-through stream, PRBS count and register fixes (`gys_rx_buf`, `gys_rx_check`, `gys_replay`,
-  `gys_mlane`, `gys_train`, `gys_pcs`, `gys_regs`, `gys_dbg`) have not been laid out on that RTL.
-  The unit SDC now times every port between units from the clock's arrival at a register of the
-  unit, maximum and minimum (so the clock insertion delay counts once on each side of a joined
-  path and the shares add up to the period), with minimum delays at every port for hold, and
-  the block SDC gives every port a minimum delay; the layouts that passed before this SDC
-  (`gys_train`, `gys_mlane`, `gys_pcs`, `gys_sb`, `gys_regs`) were timed without hold at their
-  ports. On the current RTL and SDC: `gys_credit` passes (WC setup +24.4 ps, BC hold +6.4 ps,
-  0 DRC, every net routed; `o_avail` at its plain 15 % share); `gys_tx_qos` was still in the
-  flow when this was written. Not laid out to the end on any RTL: `gys_fec`, `gys_tx_qos`,
-  `gys_rx_check`, `gys_flit_pack`, `gys_replay`, `gys_dbg`, `gys_rx_buf`. The top level's glue
-  (the two row FIFOs with their first-word fall-through read across the crossing, the reset
-  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is
-  in no unit of the layout: it is never laid out or timed with wires. Layouts take 1 to 3 hours
-  each on the shared machine. State per unit: `doc/integration.rst`, Layout.
-- `make synth` and `make gl` were not run on the RTL of this landing (the figures above and
-  below are of earlier RTL, as stated).
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not
+  every unit has been laid out on the RTL and unit SDC of this release (hold at every port, the
+  port delays from the clock's arrival at a register). On them `gys_credit`, `gys_train` and
+  `gys_mlane` pass at both corners (WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 /
+  +5.7 ps, 0 DRC, every net routed). `gys_regs`, `gys_replay`, `gys_rx_check` and `gys_dbg` were
+  still in the flow when this was written; `gys_rx_buf`, `gys_pcs`, `gys_tx_qos`, `gys_fec`,
+  `gys_flit_pack` and `gys_sb` were not started. `gys_pcs`, `gys_sb` and `gys_regs` passed on
+  earlier RTL without hold at their ports; `gys_fec`, `gys_tx_qos`, `gys_flit_pack`,
+  `gys_replay`, `gys_dbg` and `gys_rx_buf` have never been laid out to the end. The top level's
+  glue (the two row FIFOs with their first-word fall-through read across the crossing, the reset
+  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in
+  no unit of the layout: it is never laid out or timed with wires. Layouts take 30 minutes to
+  over 3 hours each on the shared machine. State per unit: `doc/integration.rst`, Layout.
+- `make synth` and `make gl` were not run to the end on the RTL of this release (the figures
+  above are of earlier RTL, as stated). The flow's synthesis of TESTCHIP on the RTL before the
+  CK_RESYNC rule of `gys_rx_check` (one gate) gave 480,125 cells (70,022 um2); on that netlist
+  `gl_reset` passed (Icarus, from X: every control output known from the first cycle after each
+  domain's reset release); the Verilator build of the netlist for `linkup` was killed by the
+  machine's memory limit (7.8 GB, beside layouts and the synthesis) and started again.
 - `make gl` passed on the TESTCHIP netlist of the RTL with the FEC mode (before the cut-through
-  ports and the FEC fixes of the last landing: `linkup` on the netlist in Verilator, FEC off, 40
-  and 40 messages checked by the model; `gl_reset` in Icarus from X; the netlist's Verilator
-  build took 966 s to verilate and 4,788 s of C++ on the shared machine). No gate-level run with
-  FEC on.
+  ports and the FEC fixes: `linkup` on the netlist in Verilator, FEC off, 40 and 40 messages
+  checked by the model; the netlist's Verilator build took 966 s to verilate and 4,788 s of C++
+  on the shared machine). No gate-level run with FEC on.
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
   cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 74
