@@ -241,7 +241,7 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL with the FEC mode, 447,720 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL with the FEC mode, FEC off) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route (units laid out so far) | `gys_train`, `gys_mlane`, `gys_pcs` and `gys_sb` pass (`gys_pcs` BC hold +23.4 ps at its 30 ps repair margin; `gys_sb` WC setup +142.3 ps, BC hold +4.6 ps); `gys_credit` passes (WC setup +82.0 ps, BC hold +9.2 ps, its `o_avail` output delay less its clock insertion delay); `gys_regs` passes (WC setup +26.2 ps, BC hold +7.6 ps, the RTL before the RX_CTRL field); 0 DRC, every net routed in each | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL and unit SDC (units laid out so far) | `gys_credit`, `gys_train`, `gys_mlane` pass: WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 / +5.7 ps, 0 DRC, every net routed; `gys_pcs`, `gys_sb` and `gys_regs` passed on earlier RTL and SDC (`doc/integration.rst`, Layout); the rest not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
