@@ -359,13 +359,14 @@ switch $unit {
   }
   gys_regs {
     # APB slave (a port of the block); the lane-domain tuning values and receive mode,
-    # controls, status, events and injection hooks; the interrupts are ports of the block.
+    # controls, status, PRBS counts and their clear, events and injection hooks; the interrupts
+    # are ports of the block.
     set apb {i_apb_* o_apb_*}
     gys_io_blk clk_apb $apb
     set lane {o_replay_cfg* o_lane_cfg* o_rx_mode i_lane_status*
-              o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_inj_flit_crc
-              o_inj_seq o_inj_ack_drop o_inj_nack_drop o_inj_bit_flip* o_inj_bit* o_inj_prbs_err*
-              o_inj_fec*}
+              o_sw_retrain o_clear_failed o_force_fail* o_link_disable o_prbs_cnt_clr*
+              i_prbs_cnt* o_inj_flit_crc o_inj_seq o_inj_ack_drop o_inj_nack_drop
+              o_inj_bit_flip* o_inj_bit* o_inj_prbs_err* o_inj_fec*}
     gys_io clk_lane $io_unit $lane
     set irq {o_irq_err o_irq_link o_irq_dbg}
     gys_io_blk clk_core $irq
