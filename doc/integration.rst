@@ -403,6 +403,8 @@ gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0 
 gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0         earlier
 gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0         earlier
 gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0         earlier
+gys_regs      19,917  2,813.5     44.3%  -1191.4 /       8.5 / -16.8     0    0         current
+                                         -1071.6
 ============  ======  ==========  =====  ==============  ==============  ===  ========  =======
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
@@ -414,7 +416,16 @@ the test suite beside them (load average 10 to 19): ``gys_train`` 27 minutes, ``
 2 h 2 min, ``gys_credit`` 39 minutes (load 20 to 30). ``gys_pcs`` passed with its 30 ps hold
 repair margin; ``gys_sb`` with 10 ps leaves +4.6 ps at the fast corner.
 
-Not laid out to the end on the current RTL and SDC: ``gys_regs``, ``gys_replay``,
+``gys_regs`` on the current RTL (3 h 7 min) does not pass. Setup: every failing path (WC TNS
+-58,987.6 ps) ends at or starts from the PRBS count ports to and from ``gys_pcs``
+(``o_prbs_cnt_clr``, ``i_prbs_cnt``, ``i_prbs_cnt_busy``), which that run's unit SDC left in the
+core clock's default group, so each was timed as a path between the lane and core clocks; the
+SDC now puts them in the lane clock, and the unit has not been laid out again on it. Hold at BC:
+-16.8 ps at ``o_apb_prdata`` (the block port's minimum output delay of minus 5 % of the APB
+period, after routing, with the 10 ps repair margin) and -13.5 ps at the PRBS count inputs (the
+same SDC fault). Clock insertion delays: 125 to 198 ps at WC, 71 to 115 ps at BC.
+
+Not laid out to the end on the current RTL and SDC: ``gys_regs`` (above), ``gys_replay``,
 ``gys_rx_check``, ``gys_dbg``, ``gys_rx_buf``, ``gys_pcs``, ``gys_tx_qos``, ``gys_fec``,
 ``gys_flit_pack`` and ``gys_sb``. ``gys_fec``, ``gys_tx_qos``, ``gys_flit_pack``, ``gys_replay``,
 ``gys_dbg`` and ``gys_rx_buf`` have never been laid out to the end on any RTL (earlier attempts

@@ -238,8 +238,8 @@ names; targets are those of the requirements.
 | size (the same RTL) | 1,379,631 cells (1,506,895 with fanout buffers), 183,836 flops, 62 RAM macros; before the FEC mode 1,206,351 cells, 172,903 flops, 50 macros | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (RTL with the FEC mode, 447,720 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
-| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (RTL with the FEC mode, FEC off) | link up after 332 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL before the CK_RESYNC rule of `gys_rx_check`, 480,125 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP layout, unit by unit, after detailed route, on this release's RTL and unit SDC (units laid out so far) | `gys_credit`, `gys_train`, `gys_mlane` pass: WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 / +5.7 ps, 0 DRC, every net routed; `gys_pcs`, `gys_sb` and `gys_regs` passed on earlier RTL and SDC (`doc/integration.rst`, Layout); the rest not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
@@ -319,25 +319,24 @@ Missed targets, open items and features not built:
   every unit has been laid out on the RTL and unit SDC of this release (hold at every port, the
   port delays from the clock's arrival at a register). On them `gys_credit`, `gys_train` and
   `gys_mlane` pass at both corners (WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 /
-  +5.7 ps, 0 DRC, every net routed). `gys_regs`, `gys_replay`, `gys_rx_check` and `gys_dbg` were
-  still in the flow when this was written; `gys_rx_buf`, `gys_pcs`, `gys_tx_qos`, `gys_fec`,
-  `gys_flit_pack` and `gys_sb` were not started. `gys_pcs`, `gys_sb` and `gys_regs` passed on
-  earlier RTL without hold at their ports; `gys_fec`, `gys_tx_qos`, `gys_flit_pack`,
-  `gys_replay`, `gys_dbg` and `gys_rx_buf` have never been laid out to the end. The top level's
-  glue (the two row FIFOs with their first-word fall-through read across the crossing, the reset
+  +5.7 ps, 0 DRC, every net routed). `gys_regs` fails: WC setup -1,191.4 ps on the PRBS count
+  ports to and from `gys_pcs`, which that run's unit SDC left in the core clock (the SDC now puts
+  them in the lane clock; not laid out again), and BC hold -16.8 ps at `o_apb_prdata` (the block
+  port's minimum output delay, after routing). `gys_replay`, `gys_rx_check`, `gys_dbg` and
+  `gys_tx_qos` were still in the flow when this was written; `gys_rx_buf`, `gys_pcs`, `gys_fec`,
+  `gys_flit_pack` and `gys_sb` were not started. `gys_pcs` and `gys_sb` passed on earlier RTL
+  without hold at their ports; `gys_fec`, `gys_tx_qos`, `gys_flit_pack`, `gys_replay`,
+  `gys_dbg` and `gys_rx_buf` have never been laid out to the end. The top level's glue (the two
+  row FIFOs with their first-word fall-through read across the crossing, the reset
   synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in
   no unit of the layout: it is never laid out or timed with wires. Layouts take 30 minutes to
   over 3 hours each on the shared machine. State per unit: `doc/integration.rst`, Layout.
-- `make synth` and `make gl` were not run to the end on the RTL of this release (the figures
-  above are of earlier RTL, as stated). The flow's synthesis of TESTCHIP on the RTL before the
-  CK_RESYNC rule of `gys_rx_check` (one gate) gave 480,125 cells (70,022 um2); on that netlist
-  `gl_reset` passed (Icarus, from X: every control output known from the first cycle after each
-  domain's reset release); the Verilator build of the netlist for `linkup` was killed by the
-  machine's memory limit (7.8 GB, beside layouts and the synthesis) and started again.
-- `make gl` passed on the TESTCHIP netlist of the RTL with the FEC mode (before the cut-through
-  ports and the FEC fixes: `linkup` on the netlist in Verilator, FEC off, 40 and 40 messages
-  checked by the model; the netlist's Verilator build took 966 s to verilate and 4,788 s of C++
-  on the shared machine). No gate-level run with FEC on.
+- `make gl` passed on the TESTCHIP netlist of the RTL before the CK_RESYNC rule of
+  `gys_rx_check` (one gate; everything else of this release is in it): 480,125 cells, 70,022
+  um2; `gl_reset` (Icarus, from X: every control output known from the first cycle after each
+  domain's reset release) and `linkup` on the netlist at both ends in Verilator (link up after
+  333 lane cycles, 40 and 40 messages checked by the model; verilating 717 s, C++ 1,218 s wall
+  at `JOBS=3`). No gate-level run with FEC on.
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
   cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 74
