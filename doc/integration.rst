@@ -309,20 +309,21 @@ that wire in Verilator read the flop's value, and an unmapped cell failed the sc
 The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
 left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
 
-Measured (``make gl``) on the RTL before the FEC mode (the FEC unit and its wiring are not in
-this netlist), on the shared machine (load average 10 to 22 on eight cores, the run under
-``nice``):
+Measured (``make gl``) on this release's RTL before the CK_RESYNC rule of ``gys_rx_check`` (one
+gate; the rest of the release is in the netlist), on the shared machine (load average 10 to 19
+on eight cores, layouts and the synthesis beside it, the run under ``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 38 min wall, 1,747 s of
-  CPU, 1.4 GB. 365,846 cells, 55,772.5 um2 (16 RAM macros, ``fakeram7_128x64``), 61,249 flops
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 50 min wall, 1,962 s of
+  CPU, 1.9 GB. 480,125 cells, 70,022.0 um2 (16 RAM macros, ``fakeram7_128x64``), 69,927 flops
   (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
-  muxes), no clock gate or latch.
-* Flat netlist (``dv/gl/gl_flat.tcl``): 260 s wall, 223 s of CPU; ``gl_probes`` found every
+  muxes).
+* Flat netlist (``dv/gl/gl_flat.tcl``): 419 s wall, 242 s of CPU; ``gl_probes`` found every
   probed bit.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 694 s wall (594 s of CPU), the C++
-  compile 3,778 s wall (3,630 s of CPU), then the ``linkup`` test on seed 1 in 11 s: link up
-  after 332 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
-  model, the credit balance held: passed.
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 717 s wall (695 s of CPU; the first
+  attempt was killed by the machine's memory limit at 7.8 GB beside two layouts and the
+  synthesis), the C++ compile 1,218 s wall (3,266 s of CPU), then the ``linkup`` test on seed 1
+  in 15 s: link up after 333 lane cycles, 40 and 40 messages delivered both ways and checked by
+  the reference model, the credit balance held: passed.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
 
