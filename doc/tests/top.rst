@@ -933,8 +933,8 @@ Environment:
   and waited for the replay).
 * Cover: ``cg_abort`` in ``c2c_cov_if``: the beat the abort replaces (after the first, a middle,
   or in place of the last beat), backpressure during the message, the flits the message spans
-  (one, two, three), crossed as position x backpressure and span x backpressure. A message of at
-  most five slots in 15-slot flits spans three flits only around a flit of three slots or fewer.
+  (one or two: a message of at most five slots cannot span three flits of 14 or 15 slots),
+  crossed as position x backpressure and span x backpressure.
   A middle beat with no backpressure needs a message with beats missing at the rollback beyond
   its TLAST beat: at TESTCHIP ``ct_mid_abort`` reaches it (and demands it); at SOCKET a message
   has at most two beats. ``dv/bin/cover_report`` lists the five groups of the per-landing runs;
