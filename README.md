@@ -234,8 +234,8 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (RTL with the FEC mode, before the cut-through ports) | core -43.7 ps, TNS -6,626.1 ps (the packer's placement, fill to prefix slot data: not met); lane 444.9 ps, receive 926.3 ps, APB 1085.9 ps; before the FEC mode core 201.3 ps, TNS 0 | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size (the same RTL) | 1,379,631 cells (1,506,895 with fanout buffers), 183,836 flops, 62 RAM macros; before the FEC mode 1,206,351 cells, 172,903 flops, 50 macros | -- | `make synth` |
+| worst setup slack, slow corner, before placement (this release's RTL before the CK_RESYNC rule of `gys_rx_check`) | core -136.9 ps, TNS -1,242.3 ps (`gys_rx_buf_egress`: occupancy to the fetch offset and the message count; `gys_dbg_trace` -54.1 ps: not met; the packer's placement path no longer among the failing ones); lane 450.8 ps, receive 926.3 ps, APB 1083.0 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size (the same RTL) | 1,477,107 cells (1,620,248 with fanout buffers), 191,867 flops, 62 RAM macros, 221,197.6 um2 | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL before the CK_RESYNC rule of `gys_rx_check`, 480,125 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
@@ -300,18 +300,15 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET misses on the RTL with the FEC mode (first attempt): core WNS -43.7 ps,
-  TNS -6,626.1 ps at the slow corner before placement, all on the packer's placement path from
-  the fill register through the slot arithmetic and the fanout of the 512-bit slot selects into
-  the prefix slots (`gys_flit_pack_place` to `pre_r`). Second attempt, in the RTL now: each
-  position's write enable, source and slot code come from two registered sums and a constant
-  region end, the FEC mode selected after the compares with constants (unit page, Per-position
-  writes); `gys_flit_pack` alone at SOCKET parameters (flow synthesis, slow corner, unit SDC)
-  went from +317.2 to +657.2 ps on its worst register-to-register path (fill to `pre_r`,
-  41 to 32 cells) and +322.9 to +692.6 ps from the fill to the flit buffers, for 17.6 % more
-  area (8,728.0 to 10,266.1 um2). The unit alone did not show the block's miss, and the block
-  has not been synthesized again (the flow's synthesis step took 2 h 0 min on the shared
-  machine), so the miss stands until `make synth` shows otherwise.
+- `make synth` at SOCKET misses (this release's RTL before the CK_RESYNC rule of `gys_rx_check`,
+  one gate; the flow's synthesis step took 2 h 46 min on the shared machine): core WNS
+  -136.9 ps, TNS -1,242.3 ps at the slow corner before placement. The failing endpoints are in
+  `gys_rx_buf_egress` (the fetch offset `foff_r`, -136.9 ps, and the message count `msgs_r`,
+  -113.8 to -53.6 ps, from the occupancy register through the beat decision and the
+  truncation's counts, which the link-reset cut now shares with the rollback) and one in
+  `gys_dbg_trace` (`o_held`, -54.1 ps). The packer's placement path, the miss of the earlier
+  RTL (-43.7 ps), is no longer among them after its per-position writes. No attempt at the
+  new paths yet.
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
