@@ -236,7 +236,7 @@ names; targets are those of the requirements.
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
 | worst setup slack, slow corner, before placement (this release's RTL before the CK_RESYNC rule of `gys_rx_check`) | core -136.9 ps, TNS -1,242.3 ps (`gys_rx_buf_egress`: occupancy to the fetch offset and the message count; `gys_dbg_trace` -54.1 ps: not met; the packer's placement path no longer among the failing ones); lane 450.8 ps, receive 926.3 ps, APB 1083.0 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same RTL) | 1,477,107 cells (1,620,248 with fanout buffers), 191,867 flops, 62 RAM macros, 221,197.6 um2 | -- | `make synth` |
-| flops per unit (hierarchical pass / netlist, the same RTL) | 173,239 / 172,853 in all: rx_buf 41,604, tx_qos 32,008, dbg 21,517, pcs 9 x 2,028, row and failure FIFOs 12,892, mlane 11,040, replay 10,253 (table in `doc/integration.rst`) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| flops per unit (hierarchical pass / netlist, the same RTL) | 192,157 / 191,805 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,828, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL before the CK_RESYNC rule of `gys_rx_check`, 480,125 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
