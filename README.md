@@ -319,8 +319,10 @@ Missed targets, open items and features not built:
   +5.7 ps, 0 DRC, every net routed). `gys_regs` fails: WC setup -1,191.4 ps on the PRBS count
   ports to and from `gys_pcs`, which that run's unit SDC left in the core clock (the SDC now puts
   them in the lane clock; not laid out again), and BC hold -16.8 ps at `o_apb_prdata` (the block
-  port's minimum output delay, after routing). `gys_replay`, `gys_rx_check`, `gys_dbg` and
-  `gys_tx_qos` were still in the flow when this was written; `gys_rx_buf`, `gys_pcs`, `gys_fec`,
+  port's minimum output delay, after routing). `gys_rx_check` was killed by the machine's memory
+  limit in detailed routing (8.0 GB, beside three other layouts and the synthesis);
+  `gys_replay`, `gys_dbg` and `gys_tx_qos` were still in the flow when this was written;
+  `gys_rx_buf`, `gys_pcs`, `gys_fec`,
   `gys_flit_pack` and `gys_sb` were not started. `gys_pcs` and `gys_sb` passed on earlier RTL
   without hold at their ports; `gys_fec`, `gys_tx_qos`, `gys_flit_pack`, `gys_replay`,
   `gys_dbg` and `gys_rx_buf` have never been laid out to the end. The top level's glue (the two
