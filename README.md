@@ -399,8 +399,8 @@ Missed targets, open items and features not built:
   `ct_*` tests run in cut-through, not the whole top-level suite; cut-through with FEC on is not
   tested. A residual sizing limit: at TESTCHIP a rollback of 13 to 15 pages followed at once by
   a streamed flit (a second fault within a round trip) would fill the FIFO. The placement of
-  `ct_seq_wrap` at SOCKET finds a suitable straddled flit before the wrap with about 92 % chance per wrap; otherwise its
-  abort is left to chance (only seed 1 run at SOCKET).
+  `ct_seq_wrap` at SOCKET finds a suitable straddled flit before the wrap with about 92 %
+  chance per wrap; otherwise its abort is left to chance (only seed 1 run at SOCKET).
 - `fec_lane_fail` at SOCKET (`dv/known_failures`): the test's stimulus (single wire bit errors
   every 150 lane cycles on random lanes) fails no lane by BIP in its second round over nine
   lanes, so its scenario is not reached; it passes at TESTCHIP. Its twin `fec_lane_death` (a lane
