@@ -355,16 +355,9 @@ module c2c_lane_channel #(
       ctl.ct_place_seq  = ct_dfr_seq;
       ctl.ct_place_left = ctl.ct_place_copies - 1;
       ctl.ct_chain_next = 1'b0;
-      ctl.ct_placed_ord.push_back(ct_h0_ord[k]);
-      ctl.ct_placed_seq.push_back(ct_dfr_seq);
-      ctl.ct_placed_t.push_back(ct_dfr_t);
-      ctl.ct_placed_vc.push_back(-1);
-      ctl.ct_placed_msg.push_back(-1);
-      ctl.ct_placed_lead.push_back(0);
-      ctl.ct_placed_out_vc.push_back(vc);
-      ctl.ct_placed_out_msg.push_back(ctl.ct_msg_f0[vc].size());  // its first flit is this one
-      ctl.ct_placed_out_n.push_back(n);
-      ctl.ct_placed_rt.push_back(0.0);
+      // The straddling-out message's number on its VC: its first flit is this one
+      ctl.ct_note_placed(ct_h0_ord[k], ct_dfr_seq, ct_dfr_t, -1, -1, 0, vc,
+                         ctl.ct_msg_f0[vc].size(), n);
       ct_dfr_hit = 1'b1;
       ct_arm_on  = 1'b1;
       ct_arm_key = k;
@@ -437,16 +430,8 @@ module c2c_lane_channel #(
         ctl.ct_place_seq  = seq;
         ctl.ct_place_left = ctl.ct_place_copies;
         ctl.ct_chain_next = ctl.ct_place_chain && (ctl.ct_place_req != 0);
-        ctl.ct_placed_ord.push_back(ord);
-        ctl.ct_placed_seq.push_back(seq);
-        ctl.ct_placed_t.push_back($realtime);
-        ctl.ct_placed_vc.push_back((msg >= 0) ? int'(d[38:36]) : -1);
-        ctl.ct_placed_msg.push_back(msg);
-        ctl.ct_placed_lead.push_back(lead);
-        ctl.ct_placed_out_vc.push_back(-1);
-        ctl.ct_placed_out_msg.push_back(-1);
-        ctl.ct_placed_out_n.push_back(0);
-        ctl.ct_placed_rt.push_back(0.0);
+        ctl.ct_note_placed(ord, seq, $realtime, (msg >= 0) ? int'(d[38:36]) : -1, msg, lead, -1, -1,
+                           0);
       end
     end else if (is_new) begin
       ctl.ct_chain_next = 1'b0;

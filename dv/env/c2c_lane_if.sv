@@ -379,6 +379,25 @@ interface c2c_lane_if;
     return (n >= ct_place_out_min) && (n <= ct_place_out_max);
   endfunction
 
+  // Records a placed flit (number ord, SEQ seq, entered at t): the message that straddles into
+  // it (VC vc, number msg on the VC, lead slots before it; -1, -1, 0: none asked for), the one
+  // that straddles out of it (out_vc, out_msg, out_n slots in it; -1, -1, 0: none asked for),
+  // no resend yet.
+  function automatic void ct_note_placed(int unsigned ord, int seq, realtime t, int vc, int msg,
+                                         int unsigned lead, int out_vc, int out_msg,
+                                         int unsigned out_n);
+    ct_placed_ord.push_back(ord);
+    ct_placed_seq.push_back(seq);
+    ct_placed_t.push_back(t);
+    ct_placed_vc.push_back(vc);
+    ct_placed_msg.push_back(msg);
+    ct_placed_lead.push_back(lead);
+    ct_placed_out_vc.push_back(out_vc);
+    ct_placed_out_msg.push_back(out_msg);
+    ct_placed_out_n.push_back(out_n);
+    ct_placed_rt.push_back(0.0);
+  endfunction
+
   // A copy of an earlier flit with SEQ seq entering now: the first resend of a placed flit.
   function automatic void ct_resend(int seq);
     for (int i = ct_placed_seq.size() - 1; i >= 0; i--) begin
