@@ -270,15 +270,16 @@ checked delivered exactly once and in order, and the credit balance at the end.
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
 (`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=8`) while four unit layouts
 and the flow's synthesis ran beside it at a lower priority (load average 15 to 19), on the final RTL
-and bench of this landing (only documents and the unit SDC changed after it). `make ci` passed in
-2,846 s wall: lint, elab, formal (30 tasks, 257.5 s) passed; the test runner: 477 runs, 2,141 s
-wall, 11,659 s of CPU (builds 3,950 s, runs 7,709 s), 473 passed, 0 failed, 4 known failures
-(`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`, `fec_lane_fail`); the planted
-double-replay bug was caught; coverage: lines 99.2 %, branches 98.2 % of the RTL, every covergroup
-bin hit (97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race, 17 abort bins); mutants
-(704 s wall): 28 killed, 2 waived (M04, M27), no survivor. Not measured this round: the time on two
-cores; at this suite's CPU (11,659 s in the runner) two cores would take well over the 60 minutes
-asked (the CI time item under Known issues).
+and bench of this landing (after it only documents, the unit SDC and a bench function that records
+the lane model's placed flits changed; every ct_* run at both configurations passed again on that
+bench, but for the listed ones). `make ci` passed in 2,846 s wall: lint, elab, formal (30 tasks,
+257.5 s) passed; the test runner: 477 runs, 2,141 s wall, 11,659 s of CPU (builds 3,950 s, runs
+7,709 s), 473 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`,
+`ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %,
+branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
+lane-event, 5 race, 17 abort bins); mutants (704 s wall): 28 killed, 2 waived (M04, M27), no
+survivor. Not measured this round: the time on two cores; at this suite's CPU (11,659 s in the
+runner) two cores would take well over the 60 minutes asked (the CI time item under Known issues).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
