@@ -454,7 +454,9 @@ module gys_dbg_trace #(
     sel_bit     = ffs16(cur_chunks[sel_chunk]);
     emit_code   = {sel_chunk, sel_bit};
     emit        = cur_valid_r && capturing;
-    emit_marker = emit && (emit_code == EVT_NONE);
+    // The marker is bit 0, so the find returns its code exactly when that bit is set: taken
+    // from the register, apart from the find, for the ring accounting behind it.
+    emit_marker = emit && cur_chunks[0][0];
   end
 
   always_comb begin : c_head
@@ -647,6 +649,16 @@ module gys_dbg_trace #(
   a_emit_capturing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> capturing && cur_valid_r)
   else $error("gys_dbg_trace: entry written while not capturing");
+
+  // A current vector always has a code left, and the marker is its lowest one.
+  a_cur_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_valid_r |-> (cur_nz != '0))
+  else $error("gys_dbg_trace: current vector with no code");
+
+  a_marker_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit |-> (cur_chunks[0][0] == (emit_code == EVT_NONE)))
+  else $error("gys_dbg_trace: marker bit and emitted code disagree");
 
   // A marker is written at most once per arm, and only while armed.
   a_marker_armed :
