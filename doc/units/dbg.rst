@@ -142,9 +142,11 @@ also fits the ring at the largest useful density (``CAP_DEPTH`` is at most an ei
 
 The serializer holds the head vector and writes one entry per cycle, lowest code first (so the
 marker leads its cycle's events). The find is two-level (first nonzero chunk of 16, first bit in
-it); "more than one left" comes from the register directly (two nonzero chunks, or a chunk with
-two bits), so the next vector loads in the cycle the last entry of this one leaves: one entry
-per cycle with no gap between vectors. The RAM is written one cycle later.
+it); the marker, bit 0, is emitted exactly when that bit is set, which the ring accounting takes
+from the register rather than from the find. "More than one left" comes from the register
+directly (two nonzero chunks, or a chunk with two bits), so the next vector loads in the cycle
+the last entry of this one leaves: one entry per cycle with no gap between vectors. The RAM is
+written one cycle later.
 
 States and ring
 ~~~~~~~~~~~~~~~
