@@ -289,8 +289,10 @@ rollback starts (cycle *A*); then:
    chain, whose tail goes back to the tail checkpoint, then from the head queue: a logged page
    the list no longer holds was read, and freed, by egress); each egress cuts its queue at the
    commit point (the read returning in this cycle included) and sets its fetch offset to the
-   slots of the restored tail page that its queue holds. The pages returned (pending ones and
-   dropped ones) go to the router's free count in this cycle.
+   slots of the restored tail page that its queue holds. No read is granted and no copy made
+   in this cycle, so the read returning is the only push, and its registered count is the
+   one the truncation's arithmetic takes (not the room check's). The pages returned (pending
+   ones and dropped ones) go to the router's free count in this cycle.
 2. *A + 2* on, the log walk: one log entry per cycle, and the entries each VC dropped (rank at
    or above ``logged - dropped``) go back to their bank's free list (no read is made meanwhile,
    so each bank takes the free). The walk takes ``max(n, 1)`` cycles for ``n`` logged pages.
@@ -530,7 +532,8 @@ Assertions
   message are never released, but by a cut); a truncation removes popped slots only of a begun
   message and never sets the fetch offset beyond the restored fill; a cut removes at most the
   open message's slots and comes with no rollback, and a begun message it finds is the open one;
-  no fetch during a rollback or cut; the queue never ahead of the slots staged.
+  no fetch during a rollback or cut, and a truncation or cut only with the fetch stopped
+  (``a_trunc_frozen``); the queue never ahead of the slots staged.
 
 Reset
 -----

@@ -161,6 +161,7 @@ module gys_rx_buf_egress #(
   srec_t [SPR-1:0] page;
   srec_t [SPR-1:0] src;
   cnt_t push_cnt;
+  cnt_t push_ret;  // slots of a page read returning now (the only push during a truncation)
   srec_t mem_r[CAP];
   ptr_t wp_r;
   ptr_t rp_r;
@@ -172,6 +173,8 @@ module gys_rx_buf_egress #(
   seq_t wseq_nxt;
   msg_t msgs_r;  // whole messages stored and not yet loaded into a beat
   msg_t msgs_nxt;
+  msg_t msgs_add;  // stored whole messages with this edge's committed ends
+  msg_t msgs_add_m1;
   msg_t tends_r;  // message ends in tentative slots (cut-through)
   msg_t tends_nxt;
   msg_t ends_cmt;  // ends committed at this edge
@@ -258,16 +261,22 @@ module gys_rx_buf_egress #(
   // The link-reset cut does the same at the last message end: the message being delivered
   // (begun, no whole message before it) is the open one, so its kept slots are above that end
   // and go with the rest, after the abort beat, instead of being sent again.
+  // Timing: a truncation comes only with i_freeze (both sequencers are busy in their truncation
+  // cycle), so no page read is granted and no pending or staging copy is made in it; the only
+  // push is a read granted in the cycle before, whose count is registered. The truncation
+  // arithmetic takes that count (push_ret), not push_cnt, which comes from the room check.
+  assign push_ret = ret_r ? ret_cnt_r : '0;
+
   always_comb begin : c_trunc
     seq_t d;
     seq_t c;
     trunc    = i_trunc || i_cut;
     tseq     = i_cut ? i_cut_seq : i_cp_seq;
     tfill    = i_cut ? i_cut_fill : i_cp_fill;
-    d        = wseq_r + seq_t'(push_cnt) - tseq;
+    d        = wseq_r + seq_t'(push_ret) - tseq;
     excess   = int'($signed(d));
     ex_pos   = (excess > 0) ? excess : 0;
-    c        = wseq_r + seq_t'(push_cnt) - seq_t'(ex_pos) - (tseq - seq_t'(tfill));
+    c        = wseq_r + seq_t'(push_ret) - seq_t'(ex_pos) - (tseq - seq_t'(tfill));
     catch_up = int'($signed(c));
     ab_now   = begun_r && !abort_r && (msgs_r == '0) && ((i_trunc && i_vt) || i_cut);
   end
@@ -381,10 +390,17 @@ module gys_rx_buf_egress #(
     pop_cnt    = load ? len : '0;
   end
 
+  // The committed ends are added before the beat decision is known; the beat's end only
+  // selects between the two sums.
+  always_comb begin : c_msgs
+    msgs_add    = msgs_r + ends_cmt;
+    msgs_add_m1 = msgs_add - msg_t'(1);
+    msgs_nxt    = (load && has_end) ? msgs_add_m1 : msgs_add;
+  end
+
   always_comb begin : c_occ
     occ_nxt   = occ_t'(int'(occ_r) + int'(push_cnt) - int'(pop_cnt));
     hold_nxt  = hold_r;
-    msgs_nxt  = msgs_r + ends_cmt - msg_t'(load && has_end);
     tends_nxt = (i_commit || i_trunc) ? '0 : tends_r + ends_tnt;
     wp_nxt    = wp_r + ptr_t'(push_cnt);
     rp_nxt    = rp_r + ptr_t'(pop_cnt);
@@ -400,15 +416,15 @@ module gys_rx_buf_egress #(
       begun_nxt = 1'b0;
     end
     if (trunc) begin
-      wp_nxt   = wp_r + ptr_t'(push_cnt) - ptr_t'(ex_pos);
-      wseq_nxt = wseq_r + seq_t'(push_cnt) - seq_t'(ex_pos);
+      wp_nxt   = wp_r + ptr_t'(push_ret) - ptr_t'(ex_pos);
+      wseq_nxt = wseq_r + seq_t'(push_ret) - seq_t'(ex_pos);
       if (ab_now) begin
         rp_nxt    = rp_r - ptr_t'(hold_r);
-        occ_nxt   = occ_t'(int'(hold_r) + int'(occ_r) + int'(push_cnt) - ex_pos);
+        occ_nxt   = occ_t'(int'(hold_r) + int'(occ_r) + int'(push_ret) - ex_pos);
         hold_nxt  = '0;
         abort_nxt = 1'b1;
       end else begin
-        occ_nxt = occ_t'(int'(occ_r) + int'(push_cnt) - ex_pos);
+        occ_nxt = occ_t'(int'(occ_r) + int'(push_ret) - ex_pos);
       end
     end
   end
@@ -647,6 +663,12 @@ module gys_rx_buf_egress #(
   a_cut_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> ex_pos <= int'(i_cut_len))
   else $error("gys_rx_buf_egress: cut removes more slots than the open message holds");
+
+  // The truncation arithmetic takes the returning read as the cycle's only push.
+  a_trunc_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trunc |-> i_freeze && !pnd_go && !stg_go && (push_cnt == push_ret))
+  else $error("gys_rx_buf_egress: truncation without the fetch stopped");
 
   a_ct_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
