@@ -132,9 +132,10 @@ Each bank does one access per cycle (single port). Per cycle:
   one of the VCs that ask for one of its pages, round robin (``gys_rr_arb`` per bank). Up to four
   reads per cycle, one per bank.
 * **Write to a bank nobody reads.** The writer picks a VC with a pending page (round robin, VCs
-  whose pending queue is full first) and a bank that has a free page and that no VC asks to
-  read this cycle (round robin over banks, which also spreads the pages over the banks). The
-  page comes from that bank's free list, so the write never collides with a read.
+  whose pending queue is full first; a VC whose fetcher copies its pending page in this cycle is
+  skipped, section "Egress") and a bank that has a free page and that no VC asks to read this
+  cycle (round robin over banks, which also spreads the pages over the banks). The page comes
+  from that bank's free list, so the write never collides with a read.
 * **How a conflict queues.** If every bank with a free page is being read, the write waits. The
   cycle after a write waited, the writer takes a bank with a free page whatever the readers
   want, and the reads of that bank wait one cycle (their requests are held). So a write waits at
@@ -155,9 +156,12 @@ Per VC (``gys_rx_buf_egress``):
   room for the page's slots, counting the read still in flight (at most one: a read granted in
   cycle *t* returns in *t+1*, so one read per cycle is possible). The head page is read less the
   ``foff`` slots already taken from staging. When the VC has no written page left (list empty,
-  pending queue empty, no read in flight), it copies the slots of the partial tail page from
-  the staging flops that it has not taken yet; ``foff`` then records how many slots of that page
-  it holds, and the page, once full and written, is read with those slots skipped. The copy waits
+  no read in flight) and a full page is pending, it copies the pending queue's head page, less
+  the ``foff`` slots, straight from the stage's flops when the queue has room for it, and pops it
+  (``o_pend_take``); the bank writer skips the VC in that cycle, so the page is never written.
+  With the pending queue empty too, it copies the slots of the partial tail page from the
+  staging flops that it has not taken yet; ``foff`` then records how many slots of that page it
+  holds, and the page, once full, is read or copied with those slots skipped. The copies wait
   for the read in flight so that slots enter the queue in order.
 * **Realigner.** A beat is formed at the queue head from up to SPR slots, ending at the first
   slot that ends a message; so every message starts at byte 0 of a beat. A beat is formed only

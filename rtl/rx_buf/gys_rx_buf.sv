@@ -1,28 +1,23 @@
 // gys_rx_buf: shared receive buffer, message reassembly and per-VC AXI4-Stream egress.
 //
 // Function:   RXBUF_BYTES of pages of one row (SPR slots) on NUM_BANKS single-port RAM banks.
-//             Ingress: input register, router (VC, rank, grant check, page commit, overrun),
-//             per-VC tail-page staging (two-page pending queue), bank writer, per-VC page lists.
-//             Egress per VC: fetcher, slot queue, realigner, beat register. A VC holding n slots
-//             uses at most ceil(n/SPR) pages. Cut-through (i_cut_thru): entries are tentative
-//             until their flit's verdict entry; beats without an end slot leave at once, a TLAST
-//             beat once its end is committed; a bad or lost verdict or a link reset with the flit
-//             open rolls every VC back (sequencer and page log, at most NUM_PAGES_FLIT + 2
-//             cycles), with the abort beat where a message had begun; slots freed at TLAST.
-//             After every link reset (both modes) the cut removes each VC's open message, whose
-//             rest the link reset lost: its slots and pages are dropped and freed, or, begun in
-//             cut-through, it ends with the abort beat.
+//             Ingress: input register, router (grant check, page commit, overrun), per-VC
+//             tail-page staging, bank writer, page lists; egress per VC: fetcher, slot queue,
+//             realigner, beat register. A VC holding n slots uses at most ceil(n/SPR) pages.
+//             Cut-through (i_cut_thru): a TLAST beat leaves once its end is committed; a bad or
+//             lost verdict or a link reset with the flit open rolls every VC back (the abort
+//             beat ends a begun message). The link reset clears the grant counts; the buffer
+//             keeps its whole messages, not the entries offered in it or held in the router
+//             through all of it, nor the open messages, which the cut after it drops.
 // Latency:    accepting edge to o_m_tvalid: 5 cycles (end in the tail page, staging copy), 8 to
 //             9 (one page read). Cut-through: good verdict entry accepted to the TVALID of a
 //             TLAST beat waiting for it: 2 cycles.
 // Handshakes: i_slot_valid/o_slot_ready (AXI rules; the link reset may withdraw an offered
-//             entry). o_slot_ready falls while a full pending queue would take a page, or while
-//             a rollback is due or runs; it comes from flops through a few gates. AXI4-Stream
-//             masters per VC, independent. o_rcvd_slots, o_freed_slots and the events are
-//             registered pulses. The link reset clears the grant counts; the buffer keeps the
-//             whole messages it holds, but not entries offered in it, one held in the router
-//             through all of it, or the open messages; o_slot_ready is low from its end until
-//             the cut is done (3 cycles, at most NUM_VCS x NPM + 3 with pages to drop).
+//             entry). o_slot_ready, from flops through a few gates, is low while a full pending
+//             queue would take a page, while a rollback is due or runs (at most NUM_PAGES_FLIT
+//             + 2 cycles), and from a link reset's end until the cut is done (3 cycles, at most
+//             NUM_VCS x NPM + 3). AXI4-Stream masters per VC, independent. Registered pulses:
+//             o_rcvd_slots, o_freed_slots (cut-through: a message's, at its good TLAST), events.
 module gys_rx_buf #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,

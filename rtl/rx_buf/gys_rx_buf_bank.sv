@@ -1,5 +1,4 @@
-// gys_rx_buf_bank: page RAM banks and their schedule (one access per bank per cycle: each bank
-// is a single-port RAM).
+// gys_rx_buf_bank: page RAM banks (single port: one access per bank per cycle), their schedule.
 //
 // Function:   page p lives in bank p mod NUM_BANKS at index p / NUM_BANKS. Reads come first:
 //             each bank grants one of the VCs that ask for one of its pages (round robin).

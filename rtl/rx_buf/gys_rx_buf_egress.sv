@@ -1,38 +1,23 @@
 // gys_rx_buf_egress: fetcher, slot queue, realigner and AXI4-Stream master of one VC.
 //
-// Function:   the fetcher copies the VC's slots, in order, into a slot queue of CAP slots
-//             (flops): whole pages from the RAM (the head page less the foff slots already
-//             taken from staging); once no written page is left, the head of the pending queue
-//             straight from its flops (the page is then never written); once no pending page is
-//             left either, the partial tail page from the staging flops. A copy or page read is
-//             made only when the queue has room for it, counting the read in flight. The realigner
-//             forms beats from the queue head: up to SPR slots, ending at the first slot that
-//             ends a message, so every message starts at byte 0 of a beat. A beat is formed only
-//             while at least one whole message is in the buffer (a message is eligible once its
-//             end slot is in), and only with all its slots in the queue.
-//             Cut-through (i_cut_thru): a beat without an end slot is formed as soon as its slots
-//             are in the queue, tentative or not; the beat with the end slot only once that end
-//             is committed (a count of committed ends, and the tentative ends that i_commit
-//             commits). The slots of the message being delivered stay in the queue until its
-//             TLAST beat is loaded, and its slots are reported freed when that beat transfers.
-//             A rollback (i_trunc) cuts the queue back to the commit point (i_cp_seq, in the
-//             VC's slot count) and restores the fetch offset; when it removes slots of a message
-//             whose first beat is loaded, the queue is rewound to that message's first slot and
-//             the abort beat (TLAST, TUSER, TKEEP and TDATA zero) follows the beat in the
-//             register. i_freeze stops every fetch during the rollback.
-//             Link-reset cut (i_cut, both modes): the queue is cut back at the VC's last message
-//             end (i_cut_seq) in the same way; a begun message (cut-through) takes the abort beat
-//             and is not sent again (its kept slots go too), and the open message's slots
-//             (i_cut_len) are reported freed.
+// Function:   the fetcher copies the VC's slots, in order, into a slot queue of CAP slots:
+//             written pages from the RAM, then the pending queue's head page and the partial
+//             tail page straight from the stage's flops, each only with room in the queue. The
+//             realigner forms beats of up to SPR slots at the queue head, ending at the first
+//             slot that ends a message (every message starts at byte 0 of a beat), only while a
+//             whole message is stored and with all the beat's slots in the queue. Cut-through
+//             (i_cut_thru): a rollback (i_trunc, to i_cp_seq) or the link-reset cut (i_cut, to
+//             i_cut_seq) cuts the queue back; a begun message that loses slots ends with the
+//             abort beat (TLAST, TUSER, TKEEP and TDATA zero). Unit page, Egress, Cut-through.
 // Latency:    page read granted in cycle t: slots in the queue at t+2, beat valid at t+3.
 //             Pending or staging copy in cycle t: beat valid at t+2. Cut-through: a TLAST beat
 //             waiting for its commit is loaded at the edge of i_commit.
 // Handshakes: o_rd_req/i_rd_gnt per page (request held until granted); o_pend_take pops the
-//             pending queue (the bank writer skips the VC in that cycle); AXI4-Stream master:
-//             payload held while o_tvalid && !i_tready. TKEEP whole 16-byte groups from byte 0
-//             on the last beat, all ones on other beats; TUSER the poison on the TLAST beat,
-//             zero on other beats. o_freed, o_evt_msg_out and o_evt_abort are registered, one
-//             cycle after the transfer.
+//             pending queue (the bank writer skips the VC in that cycle); i_freeze stops every
+//             fetch. AXI4-Stream master: payload held while o_tvalid && !i_tready; TKEEP whole
+//             16-byte groups from byte 0; TUSER the poison, on the TLAST beat only. Registered,
+//             one cycle after the transfer: o_evt_msg_out, o_evt_abort, o_freed (a beat's slots;
+//             cut-through: its message's, at the TLAST; i_cut_len added the cycle after a cut).
 module gys_rx_buf_egress #(
     parameter int unsigned ROW_W = 512,
     parameter int unsigned NUM_BANKS = 4,

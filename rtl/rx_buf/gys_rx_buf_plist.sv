@@ -3,19 +3,15 @@
 // Function:   each VC's written pages form a chain in write order: head and tail registers per
 //             VC and a next-page link RAM (one link per page). The chain feeds a short per-VC
 //             queue of page numbers (HQ_DEPTH, flops) that the egress fetcher reads, so the
-//             fetcher never waits for a link read. Moving a page from the chain to the queue:
-//             a chain of one page moves without a link read (any number of VCs per cycle); a
-//             longer chain needs the next link, one link read per cycle, round robin over the
-//             VCs. The link read data is the VC's new head in the next cycle and can move at
-//             once, so one VC alone moves one page per cycle.
-//             Cut-through: i_freeze stops the moves during a rollback; its truncation edge
-//             (i_trunc) removes the i_drop youngest pages of each VC (the open flit's pages
-//             not yet read), first from the chain, whose tail goes back to the last page
-//             appended before the flit's first tentative page, then from the head queue.
-//             Link-reset cut (i_cut): the same removal of the i_cut_drop youngest pages, the
-//             tail going back to the page appended before them (a history of the last NPM
-//             tails per VC, NPM the most pages an open message fills; o_tail and o_prev name the
-//             pages removed).
+//             fetcher never waits for a link read: a chain of one page moves to the queue
+//             without a link read (any number of VCs per cycle), a longer one needs its next
+//             link, one link read per cycle, round robin over the VCs; one VC alone moves one
+//             page per cycle. Cut-through: i_freeze stops the moves during a rollback; its
+//             truncation edge (i_trunc) removes the i_drop youngest pages of each VC, first from
+//             the chain, whose tail goes back to the last page appended before the open flit's
+//             first tentative page, then from the head queue. Link-reset cut (i_cut): the same
+//             for the i_cut_drop youngest pages, the tail going back through a history of the
+//             last NPM tails (o_tail and o_prev name the pages removed).
 // Latency:    a page appended in cycle t can be in the queue at t+1 and popped from t+2.
 // Handshakes: one append per cycle (i_app_valid); o_hq_valid/i_hq_pop is a first-word
 //             fall-through queue per VC. o_empty: the VC has no written page not yet popped.

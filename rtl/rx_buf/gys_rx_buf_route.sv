@@ -2,33 +2,22 @@
 //
 // Function:   classifies one entry of SPR slot positions: each position's VC, its rank among
 //             the entry's slots of that VC, and per VC the slot count and whether the VC's tail
-//             page fills (at most one page per VC per entry: an entry has at most SPR slots and
-//             the fill is below SPR). Grant check: per VC the slots stored since the link reset
-//             are kept against this end's cumulative grant; the slot of rank k is admitted while
-//             the remaining grant less k is in 1..CREDIT_WINDOW, later slots of the VC are
-//             dropped (overrun of that VC only). Each filling page is then committed against a
-//             count of uncommitted free pages, in VC order; a VC whose page cannot be committed
-//             has all its slots of the entry dropped (overrun). The free count lags the commits
-//             by one cycle (registered counts keep the adders off the decision path); a margin
-//             covers the lag. An entry still waiting here when a link reset ends is dropped.
-//             Cut-through (i_cut_thru): tentative slots are admitted like committed ones and
-//             counted in a per-VC tentative count until the flit's verdict; a good verdict entry
-//             reports them in o_rcvd. A bad verdict, a tentative entry of the other flit_tgl
-//             while the flit is open (lost verdict) or a link reset with the flit open asks for
-//             a rollback (o_rb_req) and holds the entry here (o_hold); the rollback's truncation
-//             edge (i_rb_trunc) restores the fills and the remaining grants of the open flit's
-//             first entry. A bad verdict entry, and a tentative one during a link reset, leave
-//             without advancing (their slots are never admitted). After a link reset, until the
-//             buffer's cut of the open messages (i_cut_due), an open flit is rolled back too;
-//             the cut (i_cut) sets every VC's fill to its cut point.
+//             page fills (at most one page per VC per entry). Grant check: the slot of rank k
+//             is admitted while the VC's remaining grant (i_grant_cum less the slots stored
+//             since the link reset) less k is in 1..CREDIT_WINDOW; later slots of the VC are
+//             dropped. Each filling page is then committed against the uncommitted free pages,
+//             in VC order; a VC whose page fails loses all its slots of the entry (o_overrun,
+//             of that VC only). Cut-through: tentative slots are reported at their flit's good
+//             verdict entry; a bad or lost verdict, or a link reset or i_cut_due with the flit
+//             open, asks for a rollback (o_rb_req), whose truncation (i_rb_trunc) restores fills
+//             and grants; i_cut sets the fills to the cut points. Unit page, Ingress pipeline.
 // Latency:    one cycle: outputs are registered at the edge where the entry advances, o_rcvd
-//             counts the slots stored at that edge (cut-through: the flit's slots at its good
-//             verdict entry). The check of an entry uses the grant of the cycle the entry was
-//             taken in, and every slot stored before it.
-// Handshakes: i_adv is the stage-1 advance; the entry moves when i_adv is high. Stage-2
-//             outputs hold while i_adv is low (stage 2 empties when i_s2_fire without i_adv);
-//             o_rcvd is a pulse. o_drop: the entry leaves without advancing (the caller clears
-//             its valid). o_hold: the entry must not advance (a rollback is due or running).
+//             counts the slots stored at that edge. An entry's check uses the grant of the
+//             cycle the entry was taken in, and every slot stored before it.
+// Handshakes: the entry moves when i_adv is high; stage-2 outputs hold while i_adv is low (stage
+//             2 empties when i_s2_fire without i_adv); o_rcvd is a pulse. o_drop: the entry
+//             leaves without advancing (the caller clears its valid). o_hold: the entry must
+//             not advance (a rollback is due or running).
 module gys_rx_buf_route #(
     parameter int unsigned NUM_VCS = 8,
     parameter int unsigned ROW_W = 512,

@@ -1,31 +1,23 @@
 // gys_rx_buf_stage: tail-page staging and message framing of one VC (receive buffer stage 2).
 //
-// Function:   takes this VC's slots of one entry (positions selected by i_mask, in position
-//             order, rank i_rank) and packs them behind the VC's partial tail page held in
-//             flops. The slot at staging position (fill + rank) mod SPR lands there; when the
-//             tail page fills, the full page (old staged slots below the old fill, new slots
-//             above) is pushed into a two-page pending queue for the bank writer, and the
-//             remaining slots start the next tail page. Message framing: a slot ends its message
-//             on EOM or when it is the fifth slot (length rule: poisoned, o_evt_len_err).
-//             Each stored slot keeps its end and poison bits beside its data.
-//             Cut-through: while no flit is open (i_ck_en) a checkpoint follows the staging row,
-//             fill, open-message length and slot count; the tentative pages pushed in the open
-//             flit are counted in the pending queue (they are its youngest). i_commit (the good
-//             verdict entry fires) makes every slot committed; i_trunc (rollback) restores the
-//             checkpoint and removes the tentative pending pages. A length error of tentative
-//             slots is held until the commit and forgotten at a rollback.
-//             Link-reset cut (i_cut): the open message (slots after the last end) is removed:
-//             the fill and slot count go back to the cut point (o_cut_*), the pending pages
-//             holding its slots are dropped, and the staging row takes the boundary page from
-//             the pending queue, or later from a RAM read-back (i_rbk_ld) when it was written.
+// Function:   packs this VC's slots of one entry (positions i_mask, ranks i_rank) behind the
+//             VC's partial tail page held in flops: the slot of rank k lands at staging
+//             position (fill + k) mod SPR; when the tail page fills, the full page is pushed
+//             into a two-page pending queue for the bank writer and the remaining slots start
+//             the next tail page. Framing: a slot ends its message on EOM or as the fifth slot
+//             (poisoned, o_evt_len_err); each stored slot keeps its end and poison bits.
+//             Cut-through: a checkpoint follows the state while no flit is open (i_ck_en);
+//             i_commit commits every slot, i_trunc restores the checkpoint and drops the
+//             tentative pending pages. Link-reset cut (i_cut): fill and slot count go back to
+//             the cut point (o_cut_*), the open message's pending pages are dropped and the
+//             staging row takes the boundary page (pending, or i_rbk_ld). Unit page, Ingress.
 // Latency:    staging and pending queue update at the edge of i_fire; o_ends and o_evt_len_err
 //             are registered and pulse the cycle after (o_ends_tent: the ends were tentative;
 //             committed length errors of one commit pulse in consecutive cycles).
-// Handshakes: i_fire must not push a page while the pending queue is full (the caller stalls
-//             the entry, see o_pend_full); o_pend_valid/i_pend_pop is a first-word fall-through
-//             queue read by the bank writer. i_trunc and i_cut never come with i_fire or
-//             i_pend_pop; o_cut_seq, o_cut_fill, o_cut_len and o_cut_np are one cycle old, so
-//             i_cut must follow a cycle without i_fire.
+// Handshakes: i_fire must not push a page while the pending queue is full (see o_pend_full);
+//             o_pend_valid/i_pend_pop is a first-word fall-through queue for the bank writer.
+//             i_trunc and i_cut never come with i_fire or i_pend_pop; o_cut_* are one cycle
+//             old, so i_cut must follow a cycle without i_fire.
 module gys_rx_buf_stage #(
     parameter int unsigned ROW_W = 512,
     localparam int unsigned SPR = ROW_W / gys_pkg::SLOT_W,
