@@ -5,11 +5,9 @@
 //             NACK, a replayed flit (go-back-N from the oldest unacknowledged), a new data flit,
 //             CK_INIT (handshake), a standalone ACK or credit flit, or nothing (gys_mlane then
 //             sends the null idle flit); gys_replay_tx sends it with ACK, CREDIT and CRC written
-//             at send time (bits from gys_replay_patch). ACKs from the far end release entries
-//             as forward moves within the outstanding window (round trips in gys_replay_rtt);
-//             NACK and replay-timer expiry start go-back-N; replays without ACK progress are
-//             counted up to replay_limit, which requests a retrain (gys_replay_timer). ACK
-//             coalescing, credit-flit spacing and the credit report: gys_replay_ack. Link-init
+//             at send time. ACKs from the far end release entries as forward moves within the
+//             outstanding window; NACK and replay-timer expiry start go-back-N; replays without
+//             ACK progress are counted up to replay_limit, which requests a retrain. Link-init
 //             handshake with EPOCH (this end's link resets, kept through them) and ECHO.
 // Latency:    i_nack_req, i_rx_nack (with its ACK) and a timer expiry act in the cycle they
 //             arrive when it is a framer boundary (else at the next one); the chosen flit's
