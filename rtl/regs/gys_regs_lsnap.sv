@@ -1,5 +1,4 @@
-// gys_regs_lsnap: lane-domain status of gys_regs: the PRBS error counts and the continuous
-// snapshot of the lane status into the core domain.
+// gys_regs_lsnap: lane-domain status of gys_regs: PRBS error counts, lane-status snapshot.
 //
 // Function:   the PRBS error count of each physical lane is kept by its gys_pcs (wrong bits
 //             counted in the receive clock, 16 bits, saturating) and read here as a value. A
