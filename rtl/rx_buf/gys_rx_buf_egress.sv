@@ -5,19 +5,19 @@
 //             tail page straight from the stage's flops, each only with room in the queue. The
 //             realigner forms beats of up to SPR slots at the queue head, ending at the first
 //             slot that ends a message (every message starts at byte 0 of a beat), only while a
-//             whole message is stored and with all the beat's slots in the queue. Cut-through
-//             (i_cut_thru): a rollback (i_trunc, to i_cp_seq) or the link-reset cut (i_cut, to
+//             whole message is stored and with all the beat's slots in the queue. A rollback
+//             (cut-through, i_trunc, to i_cp_seq) or the link-reset cut (both modes, i_cut, to
 //             i_cut_seq) cuts the queue back; a begun message that loses slots ends with the
 //             abort beat (TLAST, TUSER, TKEEP and TDATA zero). Unit page, Egress, Cut-through.
 // Latency:    page read granted in cycle t: slots in the queue at t+2, beat valid at t+3.
 //             Pending or staging copy in cycle t: beat valid at t+2. Cut-through: a TLAST beat
 //             waiting for its commit is loaded at the edge of i_commit.
 // Handshakes: o_rd_req/i_rd_gnt per page (request held until granted); o_pend_take pops the
-//             pending queue (the bank writer skips the VC in that cycle); i_freeze stops every
-//             fetch. AXI4-Stream master: payload held while o_tvalid && !i_tready; TKEEP whole
-//             16-byte groups from byte 0; TUSER the poison, on the TLAST beat only. Registered,
-//             one cycle after the transfer: o_evt_msg_out, o_evt_abort, o_freed (a beat's slots;
-//             cut-through: its message's, at the TLAST; i_cut_len added the cycle after a cut).
+//             pending queue (the bank writer skips the VC then); i_freeze stops every fetch.
+//             AXI4-Stream master: payload held while o_tvalid && !i_tready; TKEEP all ones but
+//             on the TLAST beat (whole 16-byte groups from byte 0); TUSER the poison on TLAST.
+//             Registered, one cycle after the transfer: o_evt_msg_out, o_evt_abort, o_freed (a
+//             beat's slots; cut-through: its message's, at the TLAST; and i_cut_len after a cut).
 module gys_rx_buf_egress #(
     parameter int unsigned ROW_W = 512,
     parameter int unsigned NUM_BANKS = 4,
