@@ -69,10 +69,11 @@ set_max_delay -ignore_clock_latency $xing_max -from $bus_src
 set_false_path -hold -from $bus_src
 
 # gys_async_fifo (the two row FIFOs, the debug unit's lane-event FIFO, the two lane-repair
-# FIFOs of the sideband) and the elastic buffer (gys_pcs_eb) storage to the read side: the entry read
-# was written at least STAGES read cycles before its pointer arrived (the FIFO's timing note),
-# so one read period bounds the storage-to-read-register path.
-set fifo_mem [gys_cells {.*(u_c2l_fifo|u_l2c_fifo|u_lane_fifo|u_fail_rep_fifo|u_far_fail_fifo|u_eb)\.mem_r.*}]
+# FIFOs of the sideband) and the elastic buffer (gys_pcs_eb) storage to the read side: the entry
+# read was written at least STAGES read cycles before its pointer arrived (the FIFO's timing
+# note), so one read period bounds the storage-to-read-register path.
+set fifo_re {.*(u_c2l_fifo|u_l2c_fifo|u_lane_fifo|u_fail_rep_fifo|u_far_fail_fifo|u_eb)\.mem_r.*}
+set fifo_mem [gys_cells $fifo_re]
 set_max_delay -ignore_clock_latency $xing_max -from $fifo_mem
 set_false_path -hold -from $fifo_mem
 

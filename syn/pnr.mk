@@ -42,7 +42,8 @@ VERILOG_TOP_PARAMS_gys_dbg = NUM_LANES 2 NUM_VCS 2 TRACE_DEPTH 64 NUM_COUNTERS 8
   AXI_ID_W 4
 VERILOG_TOP_PARAMS_gys_regs = NUM_LANES 2 NUM_VCS 2 REPLAY_DEPTH 8 RXBUF_BYTES 2048 \
   TRACE_DEPTH 64 NUM_COUNTERS 8 DESKEW_DEPTH 4
-GYS_UNITS = gys_tx_qos gys_flit_pack gys_replay gys_fec gys_credit gys_rx_check gys_rx_buf gys_mlane \
+GYS_UNITS = gys_tx_qos gys_flit_pack gys_replay gys_fec gys_credit gys_rx_check gys_rx_buf \
+            gys_mlane \
             gys_pcs gys_train gys_sb gys_dbg gys_regs
 ifeq ($(filter $(GYS_UNIT),gys_c2c $(GYS_UNITS)),)
 $(error pnr.mk: GYS_UNIT $(GYS_UNIT) is not a unit of the layout)

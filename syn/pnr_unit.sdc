@@ -176,10 +176,10 @@ set io_evt_in 0.7
 # neighbour's clock has arrived plus the uncertainty (zero); the two add up to the joined path's
 # hold check (launch insertion + clock-to-output + both sides' wire and logic against the
 # capture insertion + hold), with the uncertainty counted on both sides, less hold_cq. At a
-# port of the block the other side is a register of another block on its own tree, given at the pin: its
-# clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of the period
-# is the hold the far register needs after the edge at the pin (minimum output delay of minus
-# that).
+# port of the block the other side is a register of another block on its own tree, given at the
+# pin: its clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of
+# the period is the hold the far register needs after the edge at the pin (minimum output delay
+# of minus that).
 set hold_blk 0.05
 set hold_cq 30.0
 

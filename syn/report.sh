@@ -18,14 +18,16 @@ for f in "$sta_log" "$stat" "$netlist" "$hier"; do
 done
 grep -q '^=== design hierarchy ===' "$hier" || { echo "report: no hierarchy in $hier"; exit 1; }
 for s in summary clocks paths worst_path unconstrained end; do
-  grep -q "^GYS_SECTION $s\$" "$sta_log" || { echo "report: section $s missing in $sta_log"; exit 1; }
+  grep -q "^GYS_SECTION $s\$" "$sta_log" ||
+    { echo "report: section $s missing in $sta_log"; exit 1; }
 done
 grep -q 'Chip area' "$stat" || { echo "report: no area in $stat"; exit 1; }
 val() { awk -v k="$1" '$1 == k {print $2; exit}' "$sta_log"; }
 echo "make synth: $config on ASAP7, slow corner (WC), before placement" \
   "(ideal clocks, no placement parasitics)"
-echo "  cells $(val GYS_CELLS) ($(val GYS_CELLS_BUFFERED) with fanout buffers)  flops $(val GYS_FLOPS)" \
-  " RAM macros $(val GYS_MACROS)  $(grep -m1 'Chip area' "$stat" | sed 's/^ *//')"
+area=$(grep -m1 'Chip area' "$stat" | sed 's/^ *//')
+echo "  cells $(val GYS_CELLS) ($(val GYS_CELLS_BUFFERED) with fanout buffers)" \
+  " flops $(val GYS_FLOPS)  RAM macros $(val GYS_MACROS)  $area"
 echo "  worst setup slack $(val GYS_WORST_SETUP) ps, total negative slack $(val GYS_TNS) ps" \
   "($(val GYS_WORST_SETUP_UNBUFFERED) ps before fanout buffering)"
 echo "  per clock (worst slack ps, worst path):"

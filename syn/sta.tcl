@@ -4,10 +4,11 @@
 #   GYS_LIBS     Liberty files of the corner (standard cells and RAM macros)
 #   GYS_NETLIST  netlist from the flow's synthesis step
 #   GYS_SDC      syn/gys_c2c.sdc
-# Before placement: clocks ideal, no placement parasitics (the library's wire-load model). The synthesized netlist leaves the flop outputs
-# with their full fanout (a 16-entry read mux select drives thousands of pins), which the
-# placement steps buffer; repair_design builds those buffer trees here (fanout at most 24),
-# so that the figures are the logic depth against the period. Not a sign-off.
+# Before placement: clocks ideal, no placement parasitics (the library's wire-load model). The
+# synthesized netlist leaves the flop outputs with their full fanout (a 16-entry read mux select
+# drives thousands of pins), which the placement steps buffer; repair_design builds those buffer
+# trees here (fanout at most 24), so that the figures are the logic depth against the period.
+# Not a sign-off.
 foreach lef $::env(GYS_LEFS) {
   read_lef $lef
 }

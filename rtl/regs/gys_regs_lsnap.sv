@@ -214,7 +214,8 @@ module gys_regs_lsnap #(
 
   // One set in flight: a set is handed over only after the previous one was seen done.
   a_one_set :
-  assert property (@(posedge i_clk_core) disable iff (!i_rst_core_n) clr_xfer |-> (clr_fly_r == '0));
+  assert property (@(posedge i_clk_core) disable iff (!i_rst_core_n)
+      clr_xfer |-> (clr_fly_r == '0));
 
   // A written lane reads zero from the next cycle until its clear is seen in a snapshot.
   for (genvar p = 0; p < NUM_PHY; p++) begin : g_a_stale

@@ -2,12 +2,13 @@
 //
 // Function:   from the registered per-VC requests and credit flags, grants the best and the
 //             second-best VC with both set (a VC without credit is not ranked, so it never
-//             blocks another). The class of a requesting VC is {prio, tokens for the whole message}; a higher
-//             class wins; within a class the least recently granted VC wins (an age matrix,
-//             which is round-robin for any set of requesters). A VC is granted on port 0 when
-//             no other requesting VC outranks it, on port 1 when exactly one does and that one
-//             is of the same class, or has a small message (i_req_big low), or i_pair_any is
-//             set. Work conserving: every requesting VC is ranked, tokens only order it.
+//             blocks another). The class of a requesting VC is {prio, tokens for the whole
+//             message}; a higher class wins; within a class the least recently granted VC wins
+//             (an age matrix, which is round-robin for any set of requesters). A VC is granted
+//             on port 0 when no other requesting VC outranks it, on port 1 when exactly one does
+//             and that one is of the same class, or has a small message (i_req_big low), or
+//             i_pair_any is set. Work conserving: every requesting VC is ranked, tokens only
+//             order it.
 //             Granted VCs become the most recent, the port 1 VC after the port 0 VC.
 // Latency:    combinational grant from the registered requests and flags; the age matrix is
 //             registered.
