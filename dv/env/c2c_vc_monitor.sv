@@ -68,7 +68,8 @@ class c2c_vc_monitor;
     end
     kv = vif.cb.m_tkeep;
     dv = vif.cb.m_tdata;
-    if (held && ((kv[v] != held_keep) || (dv[v] != held_data) || ({last, user} != held_flags))) begin
+    if (held && ((kv[v] != held_keep) || (dv[v] != held_data) ||
+                 ({last, user} != held_flags))) begin
       $fatal(1, "egress dir %0d vc %0d: a presented beat changed before its handshake", dir, v);
     end
     held = !took;

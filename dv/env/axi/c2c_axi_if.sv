@@ -1,6 +1,7 @@
 // c2c_axi_if: the AXI4 write-master port of one gys_c2c (trace drain) in that end's core
-// clock, with the end's block reset. Clocking block cb samples one step before the clock edge; the slave model drives its
-// READY and B signals with nonblocking assignments right after the edge.
+// clock, with the end's block reset. Clocking block cb samples one step before the clock edge;
+// the slave model drives its READY and B signals with nonblocking assignments right after the
+// edge.
 `timescale 1ps / 1fs
 interface c2c_axi_if (
     input logic clk

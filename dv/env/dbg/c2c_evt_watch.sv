@@ -5,8 +5,8 @@
 // cycle, with the lane cycle and the core cycle of the end at that edge (core cycles counted
 // from the release of the end's block reset, as the trace timestamp is). Codes (the event
 // table): TX_DATA, REPLAY, REPLAY_FLIT, TIMER_EXPIRY, NACK_SENT, NACK_RCVD, CRC_ERR, DUP,
-// RETRAIN, LANE_FAIL (a lane newly in the failed set). It also counts the new SEQs sent, which the far end must accept in
-// order once each (RX_DATA there).
+// RETRAIN, LANE_FAIL (a lane newly in the failed set). It also counts the new SEQs sent, which
+// the far end must accept in order once each (RX_DATA there).
 class c2c_evt_watch;
   typedef struct {
     logic [8:0] code;

@@ -2,9 +2,9 @@
 // (CMD.SW_RETRAIN) at end A; then a forced failure of an active physical lane of end A
 // (FORCE_FAIL): the spare substitutes, LANE_FAILED shows the lane and the link comes back at
 // full width; with do_clear (test reg_clear_failed) then CLEAR_FAILED: the failed set empties
-// and the link retrains at the widest width. Every message is delivered once and in order throughout (the flits lost in each
-// retrain come back by the resynchronization's replay); IRQ_LINK_RAW shows the retrains and
-// the lane failure. Each recovery time is printed.
+// and the link retrains at the widest width. Every message is delivered once and in order
+// throughout (the flits lost in each retrain come back by the resynchronization's replay);
+// IRQ_LINK_RAW shows the retrains and the lane failure. Each recovery time is printed.
 class c2c_test_reg_repair extends c2c_test_reg_base;
   bit do_clear;
 

@@ -187,7 +187,8 @@ module fv_sb_link (
                     (seq_t'(p_seq - base_r) < count)));
 
   a_send_tracked :
-  assert property (@(posedge i_clk) !i_rst_n || !p_seqd || !up || !trk_live || (p_seq != trk_seq_r) ||
+  assert property (@(posedge i_clk) !i_rst_n || !p_seqd || !up || !trk_live ||
+                   (p_seq != trk_seq_r) ||
                    ((p_type == trk_msg_r.ptype) && (p_pay == trk_msg_r.pay)));
 
   // Invariants over the internal state, for the induction step (proved as well): the unit's

@@ -3,7 +3,8 @@
 // FIFO (cut-through page, "Sizing of the lane-to-core FIFO"; the receive buffer unit page,
 // "Rollback sequence"). The bench drives i_slot_ready high; this model only judges the stream.
 // * Clocks: lane 390.625 MHz (2,560 ps), core 500 MHz (2,000 ps), the core edges at a phase
-//   set per run from its seed. An entry offered in lane cycle t is pushed at the lane edge that ends t.
+//   set per run from its seed. An entry offered in lane cycle t is pushed at the lane edge
+//   that ends t.
 // * FIFO (gys_async_fifo, DEPTH 16, STAGES 2): each side's pointer register crosses through two
 //   flops of the other clock; the write side's level counts the pops it has seen, the read
 //   side pops only the pushes it has seen, one per core edge while the buffer is ready.

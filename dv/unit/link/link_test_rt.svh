@@ -1,21 +1,20 @@
-// link_test_rt: retrain ends at every phase of the flit grid (+test=retrain_end). Both ends
-// send at full load over a short channel; the bench starts each retrain itself, k lane cycles
-// after the first row of a flit of A on the wire, keeps the lanes up for a drain time and down
-// for a down time, then raises them with i_retrain low. Per repetition the fall of i_retrain
-// comes at every offset of the flit time from that first row (k drawn, drain 0 to a flit time
-// + 2, drain + down up to two flit times), so it falls inside and after the drain of a new
-// flit cut by the lanes going down; then one retrain per offset k with a drain of a flit time
-// + 2 and 200 cycles down. Two sequences: full width (the bodies come in at the rate the rows leave)
-// and half width (the stage fills). Before each retrain A holds unacknowledged flits and both
-// ends' grants grow past the credit-flit threshold, so a credit request, the replay, staged new
-// data (every retrain at half width) and an ACK all compete with CK_RESYNC for the first
-// boundary. Checks, from the wire: after each retrain the first non-null flit of each end is
-// CK_RESYNC (link_env), within the replay bound; the replay of every outstanding flit comes
-// before any new SEQ (link_ref_model); no error episode, NACK or timer expiry (the receiver
-// drops the partial flit and go-back-N leaves no gap); one CK_RESYNC per retrain and end, and
-// a replay after every retrain that left flits outstanding unless ACKs released them first;
-// every body taken sent once as a new flit and accepted once, every slot delivered once in
-// order (scoreboards, counts at the end of each sequence).
+// link_test_rt: retrain ends at every phase of the flit grid (+test=retrain_end). Both ends send at
+// full load over a short channel; the bench starts each retrain itself, k lane cycles after the
+// first row of a flit of A on the wire, keeps the lanes up for a drain time and down for a down
+// time, then raises them with i_retrain low. Per repetition the fall of i_retrain comes at every
+// offset of the flit time from that first row (k drawn, drain 0 to a flit time + 2, drain + down up
+// to two flit times), so it falls inside and after the drain of a new flit cut by the lanes going
+// down; then one retrain per offset k with a drain of a flit time + 2 and 200 cycles down. Two
+// sequences: full width (the bodies come in at the rate the rows leave) and half width (the stage
+// fills). Before each retrain A holds unacknowledged flits and both ends' grants grow past the
+// credit-flit threshold, so a credit request, the replay, staged new data (every retrain at half
+// width) and an ACK all compete with CK_RESYNC for the first boundary. Checks, from the wire: after
+// each retrain the first non-null flit of each end is CK_RESYNC (link_env), within the replay
+// bound; the replay of every outstanding flit comes before any new SEQ (link_ref_model); no error
+// episode, NACK or timer expiry (the receiver drops the partial flit and go-back-N leaves no gap);
+// one CK_RESYNC per retrain and end, and a replay after every retrain that left flits outstanding
+// unless ACKs released them first; every body taken sent once as a new flit and accepted once,
+// every slot delivered once in order (scoreboards, counts at the end of each sequence).
 class link_test_rt;
 
   link_env         env;

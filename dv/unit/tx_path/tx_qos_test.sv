@@ -10,15 +10,15 @@
 //   L < t in which that stage moved (empty or handed over, visible at the ports), and granted
 //   in [L', L - 1], L' the stage's move before L. The table must allow its VC in some cycle of
 //   that window; when L' = L - 1 the window is the grant cycle itself, an exact check.
-// * token_return: VC a has a small token rate and every other VC tokens without limit, all at
-//   one priority; a sends 64-byte messages, the others one-beat messages of a row of slots,
-//   one per cycle each (a beat or more each, so under congestion the second grant never goes
-//   to a lower class, and the others always request): a is served on its tokens only. Many times over a long
+// * token_return: VC a has a small token rate and every other VC tokens without limit, all at one
+//   priority; a sends 64-byte messages, the others one-beat messages of a row of slots, one per
+//   cycle each (a beat or more each, so under congestion the second grant never goes to a lower
+//   class, and the others always request): a is served on its tokens only. Many times over a long
 //   window, a link reset takes the credit away while a message of a waits in the output stage
-//   (granted, paid, not handed over), so the flush returns it and it is granted again (a's
-//   credit comes back a little after the others', once the packer is full again). a's
-//   handed-over slots over the window must match the model's reserved share (rate times
-//   cycles), within the bucket depth and two messages: a message returned pays once.
+//   (granted, paid, not handed over), so the flush returns it and it is granted again (a's credit
+//   comes back a little after the others', once the packer is full again). a's handed-over slots
+//   over the window must match the model's reserved share (rate times cycles), within the bucket
+//   depth and two messages: a message returned pays once.
 // * poison: poison injections at random times on random VCs under random traffic: the
 //   scoreboard's model poisons the next good message of the VC whose TLAST beat follows the
 //   request, checks it at the port, and the done events must equal the injections it made.
@@ -144,7 +144,10 @@ class tx_qos_test extends tx_test_base;
         for (longint g = lp; g < l; g++) ok |= env.qm.ts_allowed(v, g);
         if (!ok)
           tx_log::fail($sformatf(
-                       "ts_exact: VC %0d handed over in cycle %0d, granted in %0d..%0d, not allowed",
+                       {
+                         "ts_exact: VC %0d handed over in cycle %0d, ",
+                         "granted in %0d..%0d, not allowed"
+                       },
                        v,
                        t,
                        lp,
@@ -246,7 +249,10 @@ class tx_qos_test extends tx_test_base;
                    "token_return: only %0d link resets with a message of VC %0d held", n_ret, a));
     if (real'(got) < exp_slots - tol || real'(got) > exp_slots + tol)
       tx_log::fail($sformatf(
-                   "token_return: VC %0d handed over %0d slots in %0d cycles, reserved %0.1f +- %0.1f",
+                   {
+                     "token_return: VC %0d handed over %0d slots in %0d cycles, ",
+                     "reserved %0.1f +- %0.1f"
+                   },
                    a,
                    got,
                    env.cyc - t0,
