@@ -1,14 +1,14 @@
 Events
 ======
 
-Every event output of every unit reaches the debug unit (counters, trace) and the register
-unit (interrupt causes) through two structs of ``gys_evt_pkg``: ``evt_core_t`` (core clock) and
-``evt_lane_t`` (lane clock; the receive-clock events of gys_pcs arrive there already crossed
-without loss). Each field is a single-cycle pulse per event, except ``slots_in``, which carries
-the slot count of the message accepted in that cycle, and ``fec_sym``, which carries the
-corrected symbols of each physical lane in the cycle of a corrected flit (0 to 8). Codes are 9 bits, fixed at the largest
-configuration (eight VCs, nine physical lanes): a code means the same event in every
-configuration, and codes of absent VCs or lanes never fire.
+Every event output of every unit reaches the debug unit (counters, trace) and the register unit
+(interrupt causes) through two structs of ``gys_evt_pkg``: ``evt_core_t`` (core clock) and
+``evt_lane_t`` (lane clock; the receive-clock events of gys_pcs arrive there already crossed without
+loss). Each field is a single-cycle pulse per event, except ``slots_in``, which carries the slot
+count of the message accepted in that cycle, and ``fec_sym``, which carries the corrected symbols of
+each physical lane in the cycle of a corrected flit (0 to 8). Codes are 9 bits, fixed at the largest
+configuration (eight VCs, nine physical lanes): a code means the same event in every configuration,
+and codes of absent VCs or lanes never fire.
 
 Singletons
 ----------

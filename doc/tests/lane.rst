@@ -328,10 +328,10 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        2,000 quiet lane cycles, 10 words, then 20 words with a clear in their middle.
      - B's count (``o_prbs_cnt``, what PRBS_ERR_CNT reads) equals the wrong bits sent 24 lane
        cycles after a burst (1,320; a count rising by one per lane cycle, as the register's did
-       before, would be at most about 265); a clear is busy from the cycle after its pulse and at most 64 lane
-       cycles; zero when the clear is done and 2,000 lane cycles later on the clean line; the
-       burst after it counted exactly; after the clear inside a burst no more than the bits
-       sent since the pulse and no fewer than those sent after busy fell; PRBS lock kept.
+       before, would be at most about 265); a clear is busy from the cycle after its pulse and at
+       most 64 lane cycles; zero when the clear is done and 2,000 lane cycles later on the clean
+       line; the burst after it counted exactly; after the clear inside a burst no more than the
+       bits sent since the pulse and no fewer than those sent after busy fell; PRBS lock kept.
    * - ``loopback``
      - Near-end loopback on one random lane of A whose incoming pair is dead (random bits);
        PRBS-31 on that lane, then PRBS off, then loopback off.

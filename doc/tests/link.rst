@@ -195,13 +195,12 @@ Link init and reset:
 * ``o_far_reset`` exactly when a CK_INIT with SEEN = 0, or with an EPOCH other than the one of
   the CK_INIT that initialized it, reaches an initialized end.
 
-Assertions (tb_link.sv, both ends): row output held while not taken (AXI rules, outside
-retrain and lanes down); ``o_far_reset`` only
-when initialized; ``o_body_ready`` low while the lanes are down; ``o_outstanding`` at most
-REPLAY_DEPTH; ``o_local_acc`` only when initialized; ``o_rx_init_valid`` and
-``o_rx_other_valid`` never together, ``o_rx_nack`` only with ``o_rx_ack_valid``; position 0
-of every store-and-forward slot entry valid. The channel fails on ``o_row_valid`` low inside a flit and on a
-wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per sequence.
+Assertions (tb_link.sv, both ends): row output held while not taken (AXI rules, outside retrain and
+lanes down); ``o_far_reset`` only when initialized; ``o_body_ready`` low while the lanes are down;
+``o_outstanding`` at most REPLAY_DEPTH; ``o_local_acc`` only when initialized; ``o_rx_init_valid``
+and ``o_rx_other_valid`` never together, ``o_rx_nack`` only with ``o_rx_ack_valid``; position 0 of
+every store-and-forward slot entry valid. The channel fails on ``o_row_valid`` low inside a flit and
+on a wrong ``o_row_first``. A cycle watchdog (3,000,000 lane cycles) and a limit per sequence.
 
 Sequences
 ---------
@@ -356,15 +355,15 @@ at the first retrain (``FEC verdict without a copy whose last row came the cycle
 Cut-through sequences
 ---------------------
 
-The ``ct`` lines of ``runs`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the
-regression) run the init sequence and then the cut-through sequences (Cut-through page, "Slot
-stream in cut-through"). Both per-landing lines pass against ``gys_rx_check``'s cut-through mode
-(``dv/bin/run_tests link``); against the store-and-forward stub that came before it
-(``o_slot_ctl`` zero) they failed at the first data flit (``B rx: entry 0 due at cycle 264 not
-sent`` at SOCKET seed 1: nothing left before the flit's CRC). ``i_rx_mode`` of each end changes only in a link reset of both ends with the lanes down.
-For an end in cut-through, ``link_ct_mon`` follows the rows at its ``gys_rx_check`` input and
-its entries, both at the bench's sample point (the same cycle numbering in which
-store-and-forward sends a flit's first entry 3 lane cycles after its last row):
+The ``ct`` lines of ``runs`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the regression)
+run the init sequence and then the cut-through sequences (Cut-through page, "Slot stream in
+cut-through"). Both per-landing lines pass against ``gys_rx_check``'s cut-through mode
+(``dv/bin/run_tests link``); against the store-and-forward stub that came before it (``o_slot_ctl``
+zero) they failed at the first data flit (``B rx: entry 0 due at cycle 264 not sent`` at SOCKET seed
+1: nothing left before the flit's CRC). ``i_rx_mode`` of each end changes only in a link reset of
+both ends with the lanes down. For an end in cut-through, ``link_ct_mon`` follows the rows at its
+``gys_rx_check`` input and its entries, both at the bench's sample point (the same cycle numbering
+in which store-and-forward sends a flit's first entry 3 lane cycles after its last row):
 
 * a data flit (TYPE of the received row 0 not zero) streams when its received SEQ is E of the
   receiver model at its row 0 (the model has decided every flit complete before it); any other

@@ -81,9 +81,9 @@ target can hold its answer.
    * - ``status``
      - Random lane and core status; each FEC status bit alone; PRBS error bursts per lane;
        FRAME_ERR flags and W1C; CMD, FORCE_FAIL, CONTROL writes.
-     - Every STATUS field (FEC_STATUS: ACTIVE, OFFER, FAR_OFFER); PRBS counts, cleared by a write with a byte enabled, kept by one
-       without; clear pulses per VC; one retrain and one clear pulse per command bit, the failed
-       set, the link-disable level in the lane domain.
+     - Every STATUS field (FEC_STATUS: ACTIVE, OFFER, FAR_OFFER); PRBS counts, cleared by a write
+       with a byte enabled, kept by one without; clear pulses per VC; one retrain and one clear
+       pulse per command bit, the failed set, the link-disable level in the lane domain.
    * - ``wr_rd``
      - Every PRBS_ERR_CNT word (absent lanes included): a burst of errors, then a clearing write
        with random data and byte enables and a read in the next transfer, on the APB and on the

@@ -874,38 +874,38 @@ Environment:
   both ends against it. The register model has ``RX_CTRL`` (RW, bit 0, reset 0) and
   ``LINK_STATUS`` bit 16.
 * Egress monitor: a beat with TLAST, TUSER and TKEEP all zero is the abort beat; its TDATA must be
-  zero. The beats before it are dropped from the received record and handed to the abort check
-  with the count of beats that transferred, whether TREADY was low while TVALID was high during
-  the message, and the time its first beat was presented; the model keeps the message expected, so its
-  redelivery goes through the exactly-once, in-order check of every message (data, length,
-  poison, counts). A message poisoned at its source must end with TKEEP non-zero (the beat rules
-  of every test).
+  zero. The beats before it are dropped from the received record and handed to the abort check with
+  the count of beats that transferred, whether TREADY was low while TVALID was high during the
+  message, and the time its first beat was presented; the model keeps the message expected, so its
+  redelivery goes through the exactly-once, in-order check of every message (data, length, poison,
+  counts). A message poisoned at its source must end with TKEEP non-zero (the beat rules of every
+  test).
 * Lane model record (``c2c_lane_if``, ``ct_*``): every new data flit entering the channel gets a
   number; from the slot codes of its two header blocks (EOM and VC per slot) the record keeps,
   per VC and message, the first and last flit that hold its slots; the receiver view's verdict of
   every copy (CRC error placed by the lane model, sequence gap, duplicate) is kept with the time
   the copy entered and the VCs of its slots.
 * Abort check (``c2c_ct_check``): an abort is a failure in a direction received in
-  store-and-forward, before any beat of the message transferred, after its last data beat, or
-  when no failed copy of a flit holding part of the message entered the channel between
-  shortly before its first beat was presented (the rest of a flit at x1, the channel's delay
-  and 80 lane cycles of receive path: a copy older than that was rolled back before the first
-  beat; a beat presented at the rollback transfers before the abort beat, so the presentation
-  and not the handshake counts) and the abort; a duplicate copy with slots of the VC in that
-  window also allows it (a duplicate's tentative slots copy messages already taken). The
-  abort's beats are matched against the first bytes of the next eight expected messages of the
-  VC (the head may have been rolled back before its egress began, and a later message's slots
-  taken from a flit after the failed one); beats that are no expected message's first bytes
-  (a duplicate, a damaged header's wrong tags, or a message's committed first part continued
-  with a later flit's tentative slots after a rollback) are allowed by any failed copy or fault
-  of the direction in the window. A message may be aborted more than once: after a rollback
-  its egress may start again on the tentative slots of a flit that fails in turn. Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
+  store-and-forward, before any beat of the message transferred, after its last data beat, or when
+  no failed copy of a flit holding part of the message entered the channel between shortly before
+  its first beat was presented (the rest of a flit at x1, the channel's delay and 80 lane cycles of
+  receive path: a copy older than that was rolled back before the first beat; a beat presented at
+  the rollback transfers before the abort beat, so the presentation and not the handshake counts)
+  and the abort; a duplicate copy with slots of the VC in that window also allows it (a duplicate's
+  tentative slots copy messages already taken). The abort's beats are matched against the first
+  bytes of the next eight expected messages of the VC (the head may have been rolled back before its
+  egress began, and a later message's slots taken from a flit after the failed one); beats that are
+  no expected message's first bytes (a duplicate, a damaged header's wrong tags, or a message's
+  committed first part continued with a later flit's tentative slots after a rollback) are allowed
+  by any failed copy or fault of the direction in the window. A message may be aborted more than
+  once: after a rollback its egress may start again on the tentative slots of a flit that fails in
+  turn. Faults the lane model cannot place in a flit (random and one-shot word flips, data-block
   flips, dead lanes, trainings) allow aborts on any VC of their direction in the same window. An
-  abort whose beats are not the first bytes of the expected message (slots of a duplicate, or
-  taken with the wrong tags of a damaged header) needs a failed copy or fault in the window on
-  any VC of the direction. Each abort is counted per direction and VC (the prediction of the
-  per-VC ``RXB_ABORT`` events, codes 0x088 + VC, in the counter check: the ``ct_*`` tests plan
-  them first, with ``MSG_OUT``, ``CRC_ERR``, ``NACK_SENT``, ``REPLAY`` and ``EPISODE``).
+  abort whose beats are not the first bytes of the expected message (slots of a duplicate, or taken
+  with the wrong tags of a damaged header) needs a failed copy or fault in the window on any VC of
+  the direction. Each abort is counted per direction and VC (the prediction of the per-VC
+  ``RXB_ABORT`` events, codes 0x088 + VC, in the counter check: the ``ct_*`` tests plan them first,
+  with ``MSG_OUT``, ``CRC_ERR``, ``NACK_SENT``, ``REPLAY`` and ``EPISODE``).
 * Placed flit errors: the next new data flit (or the next into whose slot 0 a message of the
   flit before it straddles, optionally with at least a given number of its slots there; or the
   flit of a given SEQ, or the first such straddled flit among a given number before it; or

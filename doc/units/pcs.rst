@@ -54,10 +54,10 @@ receive clock                   ``gys_clk_mux``
 ==============================  ==========================================================
 
 Loopback words: the transmit loopback register (the word sent, before the PHY mute) feeds the
-receive word register through the source select. In loopback the receive clock is ``i_clk`` through the clock mux, so this is
-a same-clock path (the mux insertion delay is balanced in clock tree synthesis); with loopback
-off the select (synchronized, changed only in receive reset) keeps the path unselected, and it
-is constrained as a false path, as are the PHY inputs while in loopback.
+receive word register through the source select. In loopback the receive clock is ``i_clk`` through
+the clock mux, so this is a same-clock path (the mux insertion delay is balanced in clock tree
+synthesis); with loopback off the select (synchronized, changed only in receive reset) keeps the
+path unselected, and it is constrained as a false path, as are the PHY inputs while in loopback.
 
 Transmit path
 -------------
@@ -97,12 +97,12 @@ mute.
 * Scrambler state resets to all ones (a chosen seed; the far-end descrambler is
   self-synchronizing).
 * Bit-flip injection: a pulse on ``i_inj_bit_flip`` arms a one-shot and registers
-  ``i_inj_bit_idx`` (a pulse while armed merges and its index is ignored). In the next cycle
-  the one-shot acts: a 66-bit one-hot mask decoded from the registered index (0, 1 the header
-  bits, 2 to 65 payload bit idx - 2; above 65 no bit) is XORed into the word after the
-  scrambler, PRBS and polarity, and the done event is registered with that word, so
-  ``o_evt_inj_bit_flip`` is high in the cycle the flipped word is on ``o_phy_tx_*`` (two lane
-  cycles after the pulse; in loopback the flipped word is the looped one). A header bit gives one sync-header error at a locked far end; a
+  ``i_inj_bit_idx`` (a pulse while armed merges and its index is ignored). In the next cycle the
+  one-shot acts: a 66-bit one-hot mask decoded from the registered index (0, 1 the header bits, 2 to
+  65 payload bit idx - 2; above 65 no bit) is XORed into the word after the scrambler, PRBS and
+  polarity, and the done event is registered with that word, so ``o_evt_inj_bit_flip`` is high in
+  the cycle the flipped word is on ``o_phy_tx_*`` (two lane cycles after the pulse; in loopback the
+  flipped word is the looped one). A header bit gives one sync-header error at a locked far end; a
   payload bit gives three descrambled bit errors there (the descrambler taps 39 and 58).
 
 Latency: **1 lane cycle** from ``i_tx_blk_*`` to ``o_phy_tx_*`` and to the loopback register.
@@ -207,15 +207,15 @@ Receive reset and loopback switch
 
 A lane-clock state machine runs the sequence after the block reset and at every change of
 ``i_loopback``: ``LB_HOLD`` (receive reset requested, 16 lane cycles), ``LB_SWITCH`` (the
-``gys_clk_mux`` select takes the new value, 16 lane cycles, well beyond the mux switch time of
-3 cycles of each clock), ``LB_RUN`` (reset released). The clock select changes only while the
-receive domain is held in reset. The lane side of the crossings (buffer read side, event
-destination counters) is reset over the same interval: it enters reset before the receive
-domain does (the receive reset takes 2 receive cycles through ``gys_rst_sync``), so it never
-sees the write pointer jump back, and it leaves reset before the receive domain, whose pointers
-are still zero. The same select mutes the PHY transmit word (Transmit path), so the far end
-loses the lane from the switch into loopback until the switch back. The receive reset request is ANDed with ``i_rst_n`` so that it is low from the
-first cycle of the block reset.
+``gys_clk_mux`` select takes the new value, 16 lane cycles, well beyond the mux switch time of 3
+cycles of each clock), ``LB_RUN`` (reset released). The clock select changes only while the receive
+domain is held in reset. The lane side of the crossings (buffer read side, event destination
+counters) is reset over the same interval: it enters reset before the receive domain does (the
+receive reset takes 2 receive cycles through ``gys_rst_sync``), so it never sees the write pointer
+jump back, and it leaves reset before the receive domain, whose pointers are still zero. The same
+select mutes the PHY transmit word (Transmit path), so the far end loses the lane from the switch
+into loopback until the switch back. The receive reset request is ANDed with ``i_rst_n`` so that it
+is low from the first cycle of the block reset.
 
 Usage rule: the receive clock (``i_phy_rx_clk``) must run while the block reset or the hold
 is applied, as for ``gys_rst_sync`` and ``gys_clk_mux``; a domain without a clock cannot be
@@ -239,25 +239,25 @@ that cycle, so neither is lost.
 PRBS error count
 ----------------
 
-The PRBS_ERR_CNT register reads ``o_prbs_cnt``, the wrong bits counted since the last clear or
-the receive reset sequence (16 bits, saturating). The event crossing gives at most one pulse per
-lane cycle, while a word may carry 66 wrong bits: a count built from those pulses would lag the
-wire by one lane cycle per wrong bit beyond the first of each word, and its clear could not
-reach the bits still waiting in the pending count. So the count is kept in the receive clock
-(``rx_tot_r``, the checker's count of each word added) and crosses as a value through a
-``gys_bus_sync`` offered every receive cycle (``u_prbs_snap``): ``o_prbs_cnt`` is at most one
-round trip of it old, about 6 to 10 lane cycles behind the checker. The clear
-(``i_prbs_cnt_clr``, a lane-clock pulse) flips a lane-clock toggle that crosses the other way
-through a ``gys_sync`` (``u_prbs_clr_sync``) and acts in the receive clock at its change: the
-count restarts from the wrong bits of the word checked in that cycle, so no bit found before
-the clear reached the receive clock is counted after it. The receive side's copy of the toggle
-crosses back with the count; ``o_prbs_cnt_busy`` is high while a clear waits or the count
-shown carries the other toggle, that is from the cycle after the pulse until ``o_prbs_cnt`` is
-a count taken after the clear (10 to 11 lane cycles in the ``lane`` bench). A clear is handed
-over only when the previous one is shown, so the toggle changes a full round trip apart and a
-level synchronizer carries it (the receive side needs no handshake cell, whose destination
-checks would need the receive domain known from its first cycles after power-up). Both sides restart from zero with the receive reset sequence (block reset, every
-loopback change), which also ends a clear in flight: the count is zero then.
+The PRBS_ERR_CNT register reads ``o_prbs_cnt``, the wrong bits counted since the last clear or the
+receive reset sequence (16 bits, saturating). The event crossing gives at most one pulse per lane
+cycle, while a word may carry 66 wrong bits: a count built from those pulses would lag the wire by
+one lane cycle per wrong bit beyond the first of each word, and its clear could not reach the bits
+still waiting in the pending count. So the count is kept in the receive clock (``rx_tot_r``, the
+checker's count of each word added) and crosses as a value through a ``gys_bus_sync`` offered every
+receive cycle (``u_prbs_snap``): ``o_prbs_cnt`` is at most one round trip of it old, about 6 to 10
+lane cycles behind the checker. The clear (``i_prbs_cnt_clr``, a lane-clock pulse) flips a
+lane-clock toggle that crosses the other way through a ``gys_sync`` (``u_prbs_clr_sync``) and acts
+in the receive clock at its change: the count restarts from the wrong bits of the word checked in
+that cycle, so no bit found before the clear reached the receive clock is counted after it. The
+receive side's copy of the toggle crosses back with the count; ``o_prbs_cnt_busy`` is high while a
+clear waits or the count shown carries the other toggle, that is from the cycle after the pulse
+until ``o_prbs_cnt`` is a count taken after the clear (10 to 11 lane cycles in the ``lane`` bench).
+A clear is handed over only when the previous one is shown, so the toggle changes a full round trip
+apart and a level synchronizer carries it (the receive side needs no handshake cell, whose
+destination checks would need the receive domain known from its first cycles after power-up). Both
+sides restart from zero with the receive reset sequence (block reset, every loopback change), which
+also ends a clear in flight: the count is zero then.
 
 Latency summary
 ---------------

@@ -110,11 +110,11 @@ TS_TABLE             wrap        double-buffered here, see below
 ===================  ==========  ===========================================================
 
 *Link reset* fields: the domain's copy (``core_lr_r``: reserves and caps; ``lane_lr_r``: AM
-interval, lane enable, loopback, the FEC offer and the receive mode) loads from the applied register in
-every cycle in which that domain's link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is
-low, and holds otherwise (assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset
-holds the link reset low, so the reset values load. An apply that arrives in the last cycle of a
-link reset waits for the next one.
+interval, lane enable, loopback, the FEC offer and the receive mode) loads from the applied register
+in every cycle in which that domain's link reset (``i_link_rst_core_n``, ``i_link_rst_lane_n``) is
+low, and holds otherwise (assertions ``a_core_lr_hold``, ``a_lane_lr_hold``). The block reset holds
+the link reset low, so the reset values load. An apply that arrives in the last cycle of a link
+reset waits for the next one.
 
 Receive mode. RX_CTRL.CUT_THROUGH goes with the lane set and is latched in ``lane_lr_r`` as
 above; ``o_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain) is that copy. The core domain does
@@ -205,22 +205,22 @@ Injection
 ---------
 
 ``INJ_CMD.GO`` makes one request, or with ``INJ_CTRL.REPEAT`` starts a request every
-``max(INJ_SPACING, 64)`` APB cycles until STOP or REPEAT is cleared. A request carries the
-kind, lane, bit and VC of ``INJ_CTRL`` and the fields of ``INJ_FEC`` at that moment to the
-domain of its unit through a ``gys_bus_sync`` (lane: flit CRC, SEQ, ACK drop, NACK drop, lane
-bit flip, PRBS error, FEC symbols; core: poison, sideband CRC); the destination gives one
-registered pulse on the hook (per lane for bit flip and PRBS error, per VC for poison).
-FEC symbols (kind 8): the request takes the INJ_FEC count and value already mapped (count 0 as
-1 and above 16 as 16, value 0 as 0x01: a compare and a mux in the APB domain), so the lane
-domain only registers them. ``o_inj_fec`` pulses and ``o_inj_fec_lane``, ``_pos``, ``_count``
-and ``_val`` load in the same lane cycle from their own registers, enabled by that pulse only:
-the crossing register is shared by every lane kind and changes with a request of another kind,
-so the FEC fields are copied out of it and hold from their pulse to the next one (assertion
-``a_fec_hold``); they reset to lane 0, byte 0, count 1, value 0x01, so the count is 1 to 16 and
-the value nonzero in every cycle (``a_fec_range``). A request while the previous one of its domain is
-crossing replaces it (requests merge, as the units merge pending injections). The crossing is
-free again after about STAGES + 1 destination and STAGES APB cycles, well inside the 64-cycle
-minimum spacing. ``INJ_COUNT`` counts requests; kinds 9 to 15 count and inject nothing.
+``max(INJ_SPACING, 64)`` APB cycles until STOP or REPEAT is cleared. A request carries the kind,
+lane, bit and VC of ``INJ_CTRL`` and the fields of ``INJ_FEC`` at that moment to the domain of its
+unit through a ``gys_bus_sync`` (lane: flit CRC, SEQ, ACK drop, NACK drop, lane bit flip, PRBS
+error, FEC symbols; core: poison, sideband CRC); the destination gives one registered pulse on the
+hook (per lane for bit flip and PRBS error, per VC for poison). FEC symbols (kind 8): the request
+takes the INJ_FEC count and value already mapped (count 0 as 1 and above 16 as 16, value 0 as 0x01:
+a compare and a mux in the APB domain), so the lane domain only registers them. ``o_inj_fec`` pulses
+and ``o_inj_fec_lane``, ``_pos``, ``_count`` and ``_val`` load in the same lane cycle from their own
+registers, enabled by that pulse only: the crossing register is shared by every lane kind and
+changes with a request of another kind, so the FEC fields are copied out of it and hold from their
+pulse to the next one (assertion ``a_fec_hold``); they reset to lane 0, byte 0, count 1, value 0x01,
+so the count is 1 to 16 and the value nonzero in every cycle (``a_fec_range``). A request while the
+previous one of its domain is crossing replaces it (requests merge, as the units merge pending
+injections). The crossing is free again after about STAGES + 1 destination and STAGES APB cycles,
+well inside the 64-cycle minimum spacing. ``INJ_COUNT`` counts requests; kinds 9 to 15 count and
+inject nothing.
 
 Controls and status
 -------------------
@@ -283,21 +283,20 @@ of one destination period, as the cell's header says).
 Assertions
 ----------
 
-gys_regs_apb: one-cycle store access, one core request and one remote access at a time, a
-remote access waits at most one cycle for the port (the APB4 hold rules of the master are
-checked at the block's pins, gys_c2c, where the unsynchronized reset input is seen).
-gys_regs_store: one block per decoded address, no write to an unmapped word, TUNE words keep
-only their field bits. gys_regs_apply: both crossings loaded together, link-reset fields stable
-outside the link reset, the core copy of the receive mode stable outside the core link reset and
-its hold, the active table changes only at a swap.
-gys_regs_store: INJ_FEC keeps only its field bits. gys_regs_core: one grant at a
-time, answers only from targets with a request outstanding, one local request at a time, the
-remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending
-lane causes kept until handed over, outputs follow STATUS. gys_regs_inj: one hook pulse at a
-time per domain, the FEC fields in range and held between their pulses. gys_regs_ctrl, gys_regs_lsnap: single-cycle pulses; absent lanes' counters zero;
-one clear set in flight and no clear set while the previous one waits for gys_pcs; a written
-lane reads zero until its clear is seen. gys_regs_stat: one request at a time, a clearing write
-answered only after its clear was seen done.
+gys_regs_apb: one-cycle store access, one core request and one remote access at a time, a remote
+access waits at most one cycle for the port (the APB4 hold rules of the master are checked at the
+block's pins, gys_c2c, where the unsynchronized reset input is seen). gys_regs_store: one block per
+decoded address, no write to an unmapped word, TUNE words keep only their field bits.
+gys_regs_apply: both crossings loaded together, link-reset fields stable outside the link reset, the
+core copy of the receive mode stable outside the core link reset and its hold, the active table
+changes only at a swap. gys_regs_store: INJ_FEC keeps only its field bits. gys_regs_core: one grant
+at a time, answers only from targets with a request outstanding, one local request at a time, the
+remote request held until accepted. gys_regs_irq: core causes in RAW the next cycle, pending lane
+causes kept until handed over, outputs follow STATUS. gys_regs_inj: one hook pulse at a time per
+domain, the FEC fields in range and held between their pulses. gys_regs_ctrl, gys_regs_lsnap:
+single-cycle pulses; absent lanes' counters zero; one clear set in flight and no clear set while the
+previous one waits for gys_pcs; a written lane reads zero until its clear is seen. gys_regs_stat:
+one request at a time, a clearing write answered only after its clear was seen done.
 
 Verification
 ------------

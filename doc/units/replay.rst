@@ -362,18 +362,18 @@ Assertions
 In ``gys_replay``: outstanding count equals the SEQ pointers and never exceeds ``REPLAY_DEPTH``; no
 new flit into a full buffer; a staged flit's SEQ equals the next SEQ to send; SEQs assigned stay
 within the window; a replayed SEQ is outstanding; flit starts are one-hot; nothing starts while
-stopped; no data before the handshake; the first flit of any kind after a retrain is CK_RESYNC,
-the cycle ``i_retrain`` falls included; the go-back-N is wanted from the cycle after that fall;
-a standalone credit flit only when due (on request and with the spacing); no body taken while
-stopped; initialized only by a current CK_INIT with SEEN = 1, whose EPOCH is the one recorded;
-EPOCH changes only by one step at a link reset. In ``gys_replay_ack``: every non-null control flit started is reported with its counts.
-In ``gys_replay_timer``: ``o_retrain_req`` is a pulse; a counted replay is a go-back-N start. In
-``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the body port; stage
-never overflows nor underflows (so every pop of an early offered flit finds its row); a flit starts
-only once its last row is taken; row reservation equals the rows held; CRC pipeline in step with the
-row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary; owed rows equal the rows
-held and never exceed the output FIFO; rows of a flit back to back at the output; AXI hold on the
-row port (an offered row stays until it is taken or a flush discards it: a drop, or a stop at a flit
-boundary, which below full width can find a first row waiting for its pull); drain only inside a new
-flit; replayed rows known; every flit started has room for its tag, every last row taken finds
-one, and no row is issued or owed without a tag (but for a drain).
+stopped; no data before the handshake; the first flit of any kind after a retrain is CK_RESYNC, the
+cycle ``i_retrain`` falls included; the go-back-N is wanted from the cycle after that fall; a
+standalone credit flit only when due (on request and with the spacing); no body taken while stopped;
+initialized only by a current CK_INIT with SEEN = 1, whose EPOCH is the one recorded; EPOCH changes
+only by one step at a link reset. In ``gys_replay_ack``: every non-null control flit started is
+reported with its counts. In ``gys_replay_timer``: ``o_retrain_req`` is a pulse; a counted replay is
+a go-back-N start. In ``gys_replay_prep``: body last flag matches ``ROWS_PER_FLIT``; AXI hold on the
+body port; stage never overflows nor underflows (so every pop of an early offered flit finds its
+row); a flit starts only once its last row is taken; row reservation equals the rows held; CRC
+pipeline in step with the row delay. In ``gys_replay_tx``: one start per cycle, only at a boundary;
+owed rows equal the rows held and never exceed the output FIFO; rows of a flit back to back at the
+output; AXI hold on the row port (an offered row stays until it is taken or a flush discards it: a
+drop, or a stop at a flit boundary, which below full width can find a first row waiting for its
+pull); drain only inside a new flit; replayed rows known; every flit started has room for its tag,
+every last row taken finds one, and no row is issued or owed without a tag (but for a drain).

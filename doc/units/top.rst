@@ -126,24 +126,24 @@ Interfaces between the sub-blocks
   receive mode), so the two units always run one mode; each changes only during its domain's
   link reset (the core value also in the two core cycles after it, when no entry can arrive).
 * Others to the management side: the core status, core trace context and core events from the
-  fabric side; outstanding flits, ACK round trip, both ACKs and the link layer's lane events
-  from the link layer; training state, widths, maps, failed lanes, lock states, the FEC mode
-  and offers and the physical side's lane events from the physical side; the failed-lane reports each way between
-  gys_train and the sideband's FIFOs.
+  fabric side; outstanding flits, ACK round trip, both ACKs and the link layer's lane events from
+  the link layer; training state, widths, maps, failed lanes, lock states, the FEC mode and offers
+  and the physical side's lane events from the physical side; the failed-lane reports each way
+  between gys_train and the sideband's FIFOs.
 
 Status and event gathering
 --------------------------
 
-Each sub-block gathers its own units' events into the domain's event struct of
-``gys_evt_pkg`` and leaves the fields of other sub-blocks zero: the fabric side fills the core
-struct except the sideband's fields, the link layer and the physical side each fill their part
-of the lane struct (the FEC events come from the link layer, whose ``gys_c2c_link`` moves the
-decoder's corrected-symbol counts from logical to physical lanes with the receive map). ``gys_c2c_mgmt`` fills in the sideband's core events and merges the two lane
-halves with an OR (an assertion checks that the halves never overlap); the merged structs go to
-gys_regs (interrupt causes) and gys_dbg (counters, trace). The core status and the core trace
-context come whole from the fabric side; the lane status and the lane trace context are built in
-``gys_c2c_mgmt`` from the link layer's and the physical side's signals. Fields of absent VCs and
-lanes stay zero.
+Each sub-block gathers its own units' events into the domain's event struct of ``gys_evt_pkg`` and
+leaves the fields of other sub-blocks zero: the fabric side fills the core struct except the
+sideband's fields, the link layer and the physical side each fill their part of the lane struct (the
+FEC events come from the link layer, whose ``gys_c2c_link`` moves the decoder's corrected-symbol
+counts from logical to physical lanes with the receive map). ``gys_c2c_mgmt`` fills in the
+sideband's core events and merges the two lane halves with an OR (an assertion checks that the
+halves never overlap); the merged structs go to gys_regs (interrupt causes) and gys_dbg (counters,
+trace). The core status and the core trace context come whole from the fabric side; the lane status
+and the lane trace context are built in ``gys_c2c_mgmt`` from the link layer's and the physical
+side's signals. Fields of absent VCs and lanes stay zero.
 
 Flops outside the units
 -----------------------

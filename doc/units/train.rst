@@ -464,17 +464,17 @@ lane failed.
 
 A repair request from the far end (``i_far_fail_valid``) counts only when its generation
 (``i_far_fail_lsg``, the far end's generation when it made the request) equals the far end's
-generation in its last TS, and not before the first far-end TS since the block reset: a
-request made before the far end's last clear, link reset or return of a lane names a lane the
-far end has trained again since, and is ignored. That covers a request made before this end's
-clear as well: the far end failed the lane because this end had stopped training it; this
-end's TS1 after the clear carry its new generation, the far end takes the lane back on them
-and steps, and its TS with the new value reach this end about 130 + 2 *L* cycles after the
-clear (section Latency from each retrain cause to lanes up), against the sideband's packet time of about 1,000 lane cycles.
-Delivered after them the request is ignored (lane bench ``req_after_clear``); delivered
-before, it fails the lane here (FAR_REQ), and the far end's TS1 of its new generation return it
-at once (far-end return): either way the clear is in force at both ends. The in-band training
-repairs whatever an ignored request would have.
+generation in its last TS, and not before the first far-end TS since the block reset: a request made
+before the far end's last clear, link reset or return of a lane names a lane the far end has trained
+again since, and is ignored. That covers a request made before this end's clear as well: the far end
+failed the lane because this end had stopped training it; this end's TS1 after the clear carry its
+new generation, the far end takes the lane back on them and steps, and its TS with the new value
+reach this end about 130 + 2 *L* cycles after the clear (section Latency from each retrain cause to
+lanes up), against the sideband's packet time of about 1,000 lane cycles. Delivered after them the
+request is ignored (lane bench ``req_after_clear``); delivered before, it fails the lane here
+(FAR_REQ), and the far end's TS1 of its new generation return it at once (far-end return): either
+way the clear is in force at both ends. The in-band training repairs whatever an ignored request
+would have.
 
 Why a change cannot hide. Let X be the far end, Y this end, with lane *p* failed at Y and the
 generation *g* of the last TS that Y received from X before the failure recorded for it. A
