@@ -343,7 +343,7 @@ across the crossing, the reset synchronizers, the credit and failure crossings o
 ``gys_c2c_fabric`` and ``gys_c2c_mgmt``) is in no unit and is not laid out or timed with wires.
 
 Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, hold repair margin
-10 ps (30 ps for ``gys_pcs``; the reasons in ``syn/pnr.mk``), slow corner WC
+10 ps (30 ps for ``gys_pcs`` and ``gys_regs``; the reasons in ``syn/pnr.mk``), slow corner WC
 for the flow's optimization and both WC and BC defined, ``NUM_CORES=2`` per layout and at most
 two layouts at a time. ``syn/pnr_unit.sdc`` gives each unit the clocks it has (core 2,000 ps;
 lane and receive 2,560 ps; APB 10,000 ps), the crossings of the block's SDC, and an input or

@@ -234,7 +234,7 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (this release's RTL before the CK_RESYNC rule of `gys_rx_check`) | core -136.9 ps, TNS -1,242.3 ps (`gys_rx_buf_egress`: occupancy to the fetch offset and the message count; `gys_dbg_trace` -54.1 ps: not met; the packer's placement path no longer among the failing ones); lane 450.8 ps, receive 926.3 ps, APB 1083.0 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| worst setup slack, slow corner, before placement (an RTL before the CK_RESYNC rule of `gys_rx_check` and before the timing changes of `gys_rx_buf_egress` and `gys_dbg_trace` below) | core -136.9 ps, TNS -1,242.3 ps (`gys_rx_buf_egress`: occupancy to the fetch offset and the message count; `gys_dbg_trace` -54.1 ps: not met; the packer's placement path no longer among the failing ones); lane 450.8 ps, receive 926.3 ps, APB 1083.0 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
 | size (the same RTL) | 1,477,107 cells (1,620,248 with fanout buffers), 191,867 flops, 62 RAM macros, 221,197.6 um2 | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist, the same RTL) | 192,157 / 191,805 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,828, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
@@ -301,15 +301,19 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET misses (this release's RTL before the CK_RESYNC rule of `gys_rx_check`,
-  one gate; the flow's synthesis step took 2 h 46 min on the shared machine): core WNS
-  -136.9 ps, TNS -1,242.3 ps at the slow corner before placement. The failing endpoints are in
-  `gys_rx_buf_egress` (the fetch offset `foff_r`, -136.9 ps, and the message count `msgs_r`,
-  -113.8 to -53.6 ps, from the occupancy register through the beat decision and the
-  truncation's counts, which the link-reset cut now shares with the rollback) and one in
-  `gys_dbg_trace` (`o_held`, -54.1 ps). The packer's placement path, the miss of the earlier
-  RTL (-43.7 ps), is no longer among them after its per-position writes. No attempt at the
-  new paths yet.
+- `make synth` at SOCKET misses (an RTL before the CK_RESYNC rule of `gys_rx_check`, one gate,
+  and before the attempt below; the flow's synthesis step took 2 h 46 min on the shared
+  machine): core WNS -136.9 ps, TNS -1,242.3 ps at the slow corner before placement. The failing
+  endpoints are in `gys_rx_buf_egress` (the fetch offset `foff_r`, -136.9 ps, and the message
+  count `msgs_r`, -113.8 to -53.6 ps, from the occupancy register through the beat decision and
+  the truncation's counts, which the link-reset cut now shares with the rollback) and one in
+  `gys_dbg_trace` (`o_held`, -54.1 ps). The packer's placement path, the miss of the earlier RTL
+  (-43.7 ps), is no longer among them after its per-position writes. First attempt, in this
+  release: the truncation takes the registered count of the returning page read (no other fetch
+  runs in a truncation cycle, an assertion holds it), the message count selects between two sums
+  by the beat's end, and the trace takes its marker from the register instead of the find.
+  `make synth` has not been run again on this RTL, so the figures above are still those of the
+  RTL before it.
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
