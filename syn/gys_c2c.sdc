@@ -93,17 +93,18 @@ set_false_path -hold -to $cmux_first
 # ---------------------------------------------------------------------------------------------
 set io_frac 0.4
 # Hold at the ports: the other side's register is on its own clock tree, given at the pin; its
-# clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of the period
-# is the hold that the far register needs after the edge at the pin (minimum output delay of
-# minus that).
-set hold_frac 0.05
+# clock-to-output and wire, hold_ps, is the minimum input delay, and hold_ps is also the hold
+# that the far register needs after the edge at the pin with the skew between the two trees
+# (minimum output delay of minus that). Neither scales with the period: one figure, 5 % of the
+# core period, for the ports of every clock.
+set hold_ps 100.0
 proc gys_in {clk period ports} {
   set_input_delay [expr {$::io_frac * $period}] -clock $clk $ports
-  set_input_delay -min [expr {$::hold_frac * $period}] -clock $clk $ports
+  set_input_delay -min $::hold_ps -clock $clk $ports
 }
 proc gys_out {clk period ports} {
   set_output_delay [expr {$::io_frac * $period}] -clock $clk $ports
-  set_output_delay -min [expr {-$::hold_frac * $period}] -clock $clk $ports
+  set_output_delay -min [expr {-$::hold_ps}] -clock $clk $ports
 }
 
 proc gys_ports {pat} {

@@ -177,10 +177,11 @@ set io_evt_in 0.7
 # hold check (launch insertion + clock-to-output + both sides' wire and logic against the
 # capture insertion + hold), with the uncertainty counted on both sides, less hold_cq. At a
 # port of the block the other side is a register of another block on its own tree, given at the
-# pin: its clock-to-output and wire, 5 % of the period, is the minimum input delay, and 5 % of
-# the period is the hold the far register needs after the edge at the pin (minimum output delay
-# of minus that).
-set hold_blk 0.05
+# pin: its clock-to-output and wire, hold_blk, is the minimum input delay, and hold_blk is also
+# the hold the far register needs after the edge at the pin with the skew between the two trees
+# (minimum output delay of minus that). Neither scales with the period: one figure, 5 % of the
+# core period, for the ports of every clock.
+set hold_blk 100.0
 set hold_cq 30.0
 
 proc gys_period {clk} {
@@ -226,7 +227,7 @@ proc gys_io {clk frac pats} {
 # The same for the ports of the block: the block's share (io_block), its hold (hold_blk).
 proc gys_io_blk {clk pats} {
   set d [expr {$::io_block * [gys_period $clk]}]
-  set h [expr {$::hold_blk * [gys_period $clk]}]
+  set h $::hold_blk
   foreach p $pats {
     foreach port [gys_ports $p] {
       if {[get_property $port direction] == "input"} {
