@@ -162,9 +162,9 @@ commit point are *tentative*. Tentative slots always are the youngest slots of e
   first slot, whole and in order, once the replay has brought its rolled-back slots; a first
   part that came in an earlier good flit (which go-back-N does not resend) is still there.
 * **Freed slots.** In cut-through a message's slots are reported in ``o_freed_slots`` when its
-  good TLAST beat transfers (all of them, at most five); in store-and-forward per beat, as
-  before. An aborted message's beats free nothing; the slots of a message ended after a link
-  reset are freed then (both modes).
+  good TLAST beat transfers (all of them, at most five); in store-and-forward each beat's slots
+  when the beat transfers. An aborted message's beats free nothing; the slots of a message ended
+  after a link reset are freed then (both modes).
 * Every message completes exactly once and in order per VC, but a message whose rest a link
   reset lost, which never completes; the credit balance holds.
 * **Length rule.** A fifth slot without EOM counts in ``o_evt_len_err`` once it is committed;
@@ -184,9 +184,9 @@ gys_rx_check    ``o_slot_ctl``              ``entry_ctl_t`` of the entry at ``o_
 gys_rx_buf      ``i_cut_thru``              cut-through egress rules, core domain
 gys_rx_buf      ``i_slot_ctl``              ``entry_ctl_t`` of the entry at ``i_slot_*``
 gys_rx_buf      ``o_evt_abort[v]``          abort beat transferred on VC *v*
-gys_rx_buf      ``o_rcvd_slots[v]``,        now ``gys_pkg::RX_CNT_W`` bits per VC
+gys_rx_buf      ``o_rcvd_slots[v]``,        ``gys_pkg::RX_CNT_W`` bits per VC
                 ``o_freed_slots[v]``
-gys_credit      ``i_rcvd_slots[v]``,        now ``gys_pkg::RX_CNT_W`` bits per VC
+gys_credit      ``i_rcvd_slots[v]``,        ``gys_pkg::RX_CNT_W`` bits per VC
                 ``i_freed_slots[v]``
 ==============  ==========================  ====================================================
 

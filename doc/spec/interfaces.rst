@@ -850,8 +850,11 @@ gys_rx_buf (core)
 * Cut-through (``i_cut_thru``, ``i_slot_ctl``, ``o_evt_abort``): the rules of the cut-through
   page, "Receive buffer in cut-through" (tentative slots, commit, rollback, the abort beat and
   the redelivery); with ``i_cut_thru`` low every entry is committed and ``o_evt_abort`` stays
-  zero. The slot counts are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report;
-  in store-and-forward they carry at most ``SLOTS_PER_ROW`` per cycle, as before.
+  zero. The slot counts are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report.
+  In store-and-forward ``o_rcvd_slots`` carries at most ``SLOTS_PER_ROW`` per cycle, and
+  ``o_freed_slots`` a beat's slots (at most ``SLOTS_PER_ROW``) plus, in the cycle after the
+  truncation of a link-reset cut, the VC's open message (at most four slots): at most
+  ``SLOTS_PER_ROW + 4`` per cycle.
 
 * Pages of one row (``SLOTS_PER_ROW`` slots) on single-port RAM banks; a free list of pages,
   per-VC page lists, per-VC tail-page staging. Each VC's slots are packed contiguously, so a VC

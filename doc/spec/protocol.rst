@@ -104,7 +104,13 @@ Link initialization, link reset, retrain
 Link reset clears the link layer: the packer, both row FIFOs, the replay unit (buffer, SEQ, ACK
 state), the receive check, and the cumulative counts of the credit unit. It does not clear the
 ingress queues, the receive buffer, the registers or the debug unit. Flits held in the packer,
-the FIFOs and the replay buffer are lost and counted. A link reset follows the block reset, the
+the FIFOs and the replay buffer are lost and counted. The receive buffer keeps its whole
+messages, and after every link reset it ends each VC's open message (the VC's slots after its
+last message end, whose rest the link reset lost): those slots are dropped and their space is
+released, silently in store-and-forward (no beat of a message leaves before its end is stored),
+and in cut-through with the abort beat when a beat of the message has already been presented
+(that beat transfers first; cut-through page, "Link reset"). The open message is never
+delivered, and the VC's next slot starts a new message. A link reset follows the block reset, the
 PHY's transmit ready low on an enabled lane (and a later drop sets a sticky flag), repeated
 retrain failure, and a far-end link reset seen in the handshake.
 

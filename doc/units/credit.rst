@@ -191,12 +191,12 @@ pair bench, egress frozen                                     no overrun
 At TESTCHIP the reset values give a cap of 64 slots per VC (half the 128-slot buffer); over a
 205-cycle round trip one VC then carries about 0.31 slots per core cycle.
 
-These figures predate the reserve floor and the larger margin. The rx_path bench (gys_rx_buf with
-gys_credit), run on this version at SOCKET with the reset values: one VC over a 285.75-lane-cycle
-credit loop held 16,384 bytes of credit (12,436 needed) and carried 0.853 messages per lane
-cycle; the standalone credit-flit request rose 100 to 344 cycles after credit became unreturned
-(credit timer 89 in that test); a 384-message backlog built with every egress stopped was held
-with no overrun.
+The smoke-bench figures above are of the unit without the reserve floor and with a smaller margin.
+The rx_path bench (gys_rx_buf with gys_credit), at SOCKET with the reset values: one VC over a
+285.75-lane-cycle credit loop held 16,384 bytes of credit (12,436 needed) and carried 0.853
+messages per lane cycle; the standalone credit-flit request rose 100 to 344 cycles after credit
+became unreturned (credit timer 89 in that test); a 384-message backlog built with every egress
+stopped was held with no overrun.
 
 Choices where the specification is silent
 -----------------------------------------

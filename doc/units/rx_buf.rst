@@ -54,7 +54,7 @@ Structures
   (two 3-bit counts).
 * **Per-VC egress**: a slot queue of ``max(4 x SPR, 8)`` slot records (16 at SOCKET, 8 at
   TESTCHIP, flops: 2,080 bits per VC at SOCKET; store-and-forward uses ``4 x SPR`` of them, so
-  4 at TESTCHIP as before), the beat register, a count of whole messages stored.
+  4 at TESTCHIP), the beat register, a count of whole messages stored.
 * **Cut-through state** (section "Cut-through"): per VC a checkpoint of the staging row, fill,
   open-message length and slot count (SPR x 130 + 18 flops: 538 per VC at SOCKET), the tail
   checkpoint of the page list, counts of tentative slots, pages and ends; the page log of
@@ -257,7 +257,7 @@ staged, the egress the slots pushed into its slot queue, both modulo ``2^SEQ_W``
   follows the live state in every cycle in which no flit is open in stage 2, so that at the open
   flit's first entry it holds the state before it; a flag "tentative slots staged"; the count of
   tentative pages in the two-page pending queue (its youngest entries: the queue is a small flop
-  queue of the stage, no longer ``gys_fifo``).
+  queue of the stage, which can drop them).
 * Page lists, per VC: a tail checkpoint, following the tail while the VC has no tentative page
   written, so it holds the last page written before the open flit's first tentative one. The
   head queues are flop queues of the module that can drop their youngest entries.
@@ -387,8 +387,8 @@ egress, VC 0 released with a full backlog           2.5 beats per cycle
 TESTCHIP, one slot per entry                        1.000 entry, 0.998 beat per cycle
 ==================================================  ============
 
-The smoke-bench figures above predate the grant check. The rx_path bench (gys_rx_buf with
-gys_credit, reference model and scoreboard), run on this version, measured at SOCKET: input 1.000
+The smoke-bench figures above are of the buffer without the grant check. The rx_path bench
+(gys_rx_buf with gys_credit, reference model and scoreboard) measures at SOCKET: input 1.000
 entry and 3.75 slots per cycle with ``o_slot_ready`` high in 100 % of the offered cycles; egress
 1.50 beats per cycle on all VCs, 8.0 beats per cycle at the release of a 384-message backlog,
 1.00 beat per cycle for one VC; 5 cycles from the accepting edge to TVALID for a message ending
@@ -398,7 +398,7 @@ per cycle out, 5 cycles. With the grant check all its runs pass in both configur
 stored, 426 overrun events; the other VC was never dropped).
 
 Cut-through figures (rx_path bench, the ``ct_*`` runs of ``RUN_SET=regress dv/bin/run_tests
-rx_path``, seeds 1 to 3, this version; SOCKET / TESTCHIP):
+rx_path``, seeds 1 to 3; SOCKET / TESTCHIP):
 
 ==================================================  ==================  ==================
 Figure                                              SOCKET              TESTCHIP
@@ -420,8 +420,7 @@ At TESTCHIP the input carries at most 15 slots in 16 entries in cut-through (the
 each flit), which bounds the egress there. The last three rows were counted with a temporary
 count in ``gys_rx_buf_rb`` over those runs (not kept in the source); ``a_rb_len`` checks the
 bound in every run. No run at SOCKET filled more than 3 pages in one flit, so the 12-cycle bound
-was not approached there. All 99 lines of the rx_path runs pass on the version with the
-link-reset cut, at both configurations.
+was not approached there.
 
 Choices where the specification is silent
 -----------------------------------------

@@ -245,7 +245,8 @@ module gys_rx_buf_cut #(
     else $error("gys_rx_buf_cut: VC %0d open message over more pages than it fills", v);
   end
 
-  // The walk, its start cycle and the load included, lasts at most NUM_VCS * NPM + 2 cycles.
+  // The cut, its start cycle, the truncation and the last read-back's load included, lasts at
+  // most NUM_VCS * NPM + 3 cycles.
   int unsigned len_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
