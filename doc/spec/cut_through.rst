@@ -60,9 +60,11 @@ whose SEQ a bit error turned away from E gives nothing, its CRC failing as well.
   cycles after the flit's last row). So at most one entry per lane cycle leaves, flits back to
   back at x8 included.
 * ``i_slot_ready`` low when an entry is offered is an overflow, as in store-and-forward (counted,
-  the entry lost; the FIFO is sized so that it does not happen, section "Sizing of the
-  lane-to-core FIFO"): the flit of a lost tentative entry gets the verdict 0. A lost verdict
-  entry is found by the receive buffer from the next tentative entry's ``flit_tgl``.
+  the entry lost; the FIFO is sized so that it does not happen with one fault per round trip,
+  and at SOCKET not at all; at TESTCHIP a second fault within a round trip can fill it, section
+  "Sizing of the lane-to-core FIFO", worst case): the flit of a lost tentative entry gets the
+  verdict 0. A lost verdict entry is found by the receive buffer from the next tentative
+  entry's ``flit_tgl``.
 
 In FEC mode a flit that needs correction first comes as a *drop* copy: if it streams, its
 entries leave tentatively and its verdict is 0 with no NACK; the corrected copy follows as a new

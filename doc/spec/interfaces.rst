@@ -336,7 +336,8 @@ gys_rx_check (lane)
   sent (but cut-through verdict entries). ``slot_tag_t`` gives valid, EOM, poison (on the EOM
   slot of a poisoned flit's last message) and VC. ``i_slot_ready`` low when an entry is offered
   is an overflow: counted, the entry is lost (the FIFO is sized so that it does not happen at
-  line rate).
+  line rate with one fault per round trip; in cut-through at TESTCHIP a second fault within a
+  round trip can fill it: cut-through page, "Sizing of the lane-to-core FIFO").
 * Data flits before ``i_init_done`` are discarded. The receiver rules of the protocol page apply:
   exactly one ``o_nack_req`` per episode.
 * ``o_fe_credit[v]`` moves forward only (``credit_fwd``), from data-flit CREDIT fields (VC =
@@ -356,15 +357,16 @@ gys_rx_check (lane)
 * Receive mode ``i_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain; it changes only during the
   link reset, with no flit in the unit). Store-and-forward (``RXM_STORE_FWD``): the entries
   above, ``o_slot_ctl`` all zero. Cut-through (``RXM_CUT_THRU``, cut-through page, "Slot stream
-  in cut-through"): each data flit's entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot
-  leave ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; entry
+  in cut-through"): only a data flit that streams (SEQ = E, cut-through page) sends entries, any
+  other flit none. Its entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot leave
+  ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; its entry
   ``ROWS_PER_FLIT-1`` always leaves with ``tentative``, ``verdict`` and ``good`` (accepted in
   order with its slots, no tentative entry of it lost to an overflow) in the cycle the first
   store-and-forward entry would (3 lane cycles after the last row); a flit cut short after it
   sent an entry gets a verdict entry with ``good`` 0 and no valid slot, 2 lane cycles after the
   cut; ``flit_tgl`` alternates per flit that sends entries. At most one entry per lane cycle;
-  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the
-  same cycle.
+  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the same
+  cycle.
 
 gys_mlane (lane)
 ----------------

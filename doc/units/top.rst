@@ -159,7 +159,12 @@ Assertions
 Assertion                 Module                  Checks
 ========================  ======================  ================================================
 ``a_c2l_flit_rows``       ``gys_c2c``             a last row every flit into the row FIFO
-``a_l2c_never_full``      ``gys_c2c``             the slot FIFO never refuses an entry
+``a_l2c_never_full``      ``gys_c2c``             the slot FIFO never refuses an entry (sized for
+                                                  one fault per round trip: in cut-through at
+                                                  TESTCHIP a second fault within a round trip
+                                                  can fill it, and the assertion fires then;
+                                                  cut-through page, "Sizing of the
+                                                  lane-to-core FIFO")
 ``a_rx_mode_agree``       ``gys_c2c``             an entry reaches gys_rx_buf only with the core
                                                   receive mode equal to the lane one
 ``a_l2c_sf_ctl``          ``gys_c2c``             store-and-forward entries carry no entry
