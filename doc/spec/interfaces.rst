@@ -248,15 +248,18 @@ gys_replay (lane)
   their cause.
 * ``o_rtt``: lane cycles from a flit's first sending to the ACK that releases it, one sample per
   ACK progress (the newest flit released).
-* ``o_credit_flit_sent`` pulses once for every non-null control flit sent, one cycle after its
-  start (every one carries all counts, whether ``i_credit_flit_req`` was high or not);
-  ``o_credit_sent_cum`` holds, from that pulse until the next, the counts of ``i_credit_cum``
-  that flit carried. A standalone credit flit goes only while ``i_credit_flit_req`` is high,
-  16 lane cycles or more after the last control flit started while it was high.
+* ``o_credit_flit_sent`` pulses once for every non-null control flit started, one cycle after
+  its start, a flit that a flush then discards included (every one carries all counts, whether
+  ``i_credit_flit_req`` was high or not); ``o_credit_sent_cum`` holds, from that pulse until the
+  next, the counts of ``i_credit_cum`` that flit carried. A standalone credit flit goes only
+  while ``i_credit_flit_req`` is high, 16 lane cycles or more after the last control flit
+  started while it was high.
 * Error injection: each ``i_inj_*`` pulse arms a one-shot that acts on the next eligible item
-  at a framer boundary; ``o_evt_inj_*`` pulses one cycle after it acts. A pulse while armed, or
-  in the cycle it acts, merges with the armed injection (one alteration, one event). The link
-  reset disarms.
+  at a framer boundary. ``o_evt_inj_ack_drop`` and ``o_evt_inj_nack_drop`` pulse one cycle
+  after it acts; ``o_evt_inj_crc`` and ``o_evt_inj_seq`` are flit events (above): one cycle
+  after the altered flit's last row is taken, none for a flit that a flush discards. A pulse
+  while armed, or in the cycle it acts, merges with the armed injection (one alteration, at most
+  one event). The link reset disarms.
 
   ===============  ==========================================================================
   input            acts on

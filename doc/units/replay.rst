@@ -187,9 +187,12 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 ``gys_replay_inj`` holds four one-shots (CRC, SEQ, ACK drop, NACK drop). A pulse arms one; it
-acts on the next eligible item at a framer decision and gives its ``o_evt_inj_*`` pulse one
-cycle later; a pulse while armed, or in the cycle it acts, merges with it. The link reset
-disarms them.
+acts on the next eligible item at a framer decision; a pulse while armed, or in the cycle it
+acts, merges with it. The link reset disarms them. The ACK and NACK drops pulse
+``o_evt_inj_ack_drop`` and ``o_evt_inj_nack_drop`` one cycle after the decision (no flit
+starts). ``o_evt_inj_crc`` and ``o_evt_inj_seq`` come from the tag of the flit sent with the
+error, one cycle after that flit's last row is taken at ``o_row_*``, and never for a flit that a
+flush discards (flit events, below).
 
 * CRC: the next data flit started (new or replay) is sent with CRC bit 0 inverted. The flag is
   taken with the start by ``gys_replay_tx`` and XORed into the CRC field of the last row after

@@ -24,7 +24,8 @@ module gys_replay #(
     parameter int unsigned REPLAY_DEPTH = 64,
     parameter logic [7:0] CFG_ID = 8'h77
 ) (
-    // Clock and resets: the link reset, and the block reset of the lane domain (EPOCH only)
+    // Clock and resets: the link reset, and the block reset of the lane domain (EPOCH and its
+    // edge flag only)
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
     input  logic                                               i_blk_rst_n,
@@ -510,8 +511,10 @@ module gys_replay #(
   // Link-init handshake
   // ---------------------------------------------------------------------------------------
   // EPOCH counts this end's link resets: 0 after the block reset (which holds the link reset
-  // too), one more at every later assertion of the link reset. It is the one register here
-  // under the block reset: the link reset clears everything else.
+  // too), one more at every later assertion of the link reset. EPOCH and link_run_r (the link
+  // reset released in the cycle before, which finds each assertion) are the registers here
+  // under the block reset; far_epoch_r has no reset (it is read only once initialized, and the
+  // CK_INIT that initializes this end loads it); the link reset clears every other register.
   always_ff @(posedge i_clk) begin
     if (!i_blk_rst_n) begin
       epoch_r    <= '0;
