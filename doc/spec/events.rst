@@ -126,7 +126,11 @@ base   group  name                source      meaning
 0x170  7      BAD_BLK             mlane       bad control block
 0x180  8      INJ_BIT_FLIP        pcs         injected lane bit error applied
 0x190  9      BIP_ERR             mlane       BIP-8 error on a logical lane
-0x1A0  10     DESKEW_OVF          mlane       deskew FIFO overflow on a logical lane
+0x1A0  10     DESKEW_OVF          mlane       deskew FIFO overflow, on each logical lane it
+                                              names: while hunting the lanes too late, while
+                                              aligned those whose FIFO is empty; none for an
+                                              overflow that names no lane (lane format page,
+                                              Deskew)
 0x1B0  11     FEC_HIST            fec         corrected flit with k corrected symbols, index
                                               k - 1 (bins 0 to 7 for k = 1 to 8), with
                                               EVT_FEC_CORR

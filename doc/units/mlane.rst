@@ -129,7 +129,7 @@ Cycle A (from the ``gys_pcs`` output registers to the classification register):
   compared with ``AM_TOL_BITS``: six levels of adds of at most 6 bits, then the compare, no
   carry chain across the 40 bits.
 * Classification register, per physical lane: the kept flag (reset), and with it the 64-bit
-  block and its AM kind (loaded with each kept block). The mismatch count no longer feeds the
+  block and its AM kind (loaded with each kept block). The mismatch count does not feed the
   FIFO write and pop decision in the same cycle, and every lane, AM or data, takes the same
   cycle, so the lanes stay in step. FIFO entry flag, ``gys_pkg::am_kind_e`` (2 bits):
   ``AMK_DATA`` 0 (not an AM), ``AMK_GOOD`` 1, ``AMK_DAMAGED`` 2; 3 is never written
