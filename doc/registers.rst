@@ -28,8 +28,8 @@ receive clock, and the cleared count has come back to the core domain (about six
 more). An access to the remote window waits for the far end's answer or for the remote timeout.
 PSLVERR on an unmapped address, on a write to a RO register and on a remote access that fails
 (timeout, retry exhaustion, the far end's PSLVERR, sideband down). PPROT is recorded
-(``LAST_ACCESS``) and does not restrict access. A write with PSTRB all zero does nothing and
-completes without error.
+(``LAST_ACCESS``) and does not restrict access. A write with PSTRB all zero to a mapped word
+does nothing and completes without error.
 
 Remote accesses from the far end (carried by the sideband) share the register file with the
 local APB: they are served between local accesses, one at a time, in arrival order. A remote

@@ -56,9 +56,11 @@ one register in one cycle, so every unit of a domain switches to the new set tog
 ``APPLY_STATUS.BUSY`` is high while either crossing has not returned its acknowledge (each
 acknowledge leaves the destination in the cycle it takes the set); a GO while BUSY is ignored
 and sets IGNORED, which the next accepted GO clears; the count of applies completes when both
-acknowledges are back. The crossing's destination register has no reset, so each domain keeps
-its own applied register with the reset values (``gys_pkg::*_cfg_default``, through the same
-word format, so reset and applied values agree on the absent VCs and lanes).
+acknowledges are back. The crossing's destination register is reset by the destination domain's
+block reset to zero (``RESET_VAL`` of ``gys_bus_sync``, 0 in both crossings), not to the reset
+values, so each domain keeps its own applied register with the reset values
+(``gys_pkg::*_cfg_default``, through the same word format, so reset and applied values agree on
+the absent VCs and lanes).
 
 The effect column of the map, from how each unit uses the field:
 
