@@ -68,10 +68,11 @@ set bus_src [gys_cells {.*_sync\.src_data_r.*}]
 set_max_delay -ignore_clock_latency $xing_max -from $bus_src
 set_false_path -hold -from $bus_src
 
-# gys_async_fifo (the two row FIFOs, the debug unit's lane-event FIFO, the two lane-repair
-# FIFOs of the sideband) and the elastic buffer (gys_pcs_eb) storage to the read side: the entry
-# read was written at least STAGES read cycles before its pointer arrived (the FIFO's timing
-# note), so one read period bounds the storage-to-read-register path.
+# gys_async_fifo (the two row FIFOs, the debug unit's lane-event FIFO, gys_c2c_mgmt's two
+# failed-lane FIFOs between gys_train and the sideband) and the elastic buffer (gys_pcs_eb)
+# storage to the read side: the entry read was written at least STAGES read cycles before its
+# pointer arrived (the FIFO's timing note), so one read period bounds the storage-to-read-register
+# path.
 set fifo_re {.*(u_c2l_fifo|u_l2c_fifo|u_lane_fifo|u_fail_rep_fifo|u_far_fail_fifo|u_eb)\.mem_r.*}
 set fifo_mem [gys_cells $fifo_re]
 set_max_delay -ignore_clock_latency $xing_max -from $fifo_mem

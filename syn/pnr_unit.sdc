@@ -142,12 +142,12 @@ if {$unit == "gys_pcs"} {
 #   register of gys_credit (gys_credit_tx's avail_r) that gys_tx_qos compares into its
 #   registered credit flags and the credit-stall events, so it is a registered driver (15 % at
 #   gys_tx_qos' input, 85 % at gys_credit's output); a consumption is gys_tx_qos' hand-over,
-#   the packer's ready (a port between two units, 50 %) through an AND with registered flags,
-#   the per-VC select and the buffers of the hand-over's fanout (the queue commits), into
-#   gys_credit's subtract of at most five slots from the available-credit register, whose
-#   abc mapping puts the consumption through the carry chain: the remaining half of the
-#   period is split 22.5 % in gys_tx_qos, 27.5 % in gys_credit (27.5 % at gys_tx_qos'
-#   outputs, 72.5 % at gys_credit's inputs);
+#   the packer's ready (gys_flit_pack's ready_r, a registered driver: 15 % at gys_tx_qos'
+#   input, above) through an AND with registered flags, the per-VC select and the buffers of
+#   the hand-over's fanout (the queue commits), into gys_credit's subtract of at most five
+#   slots from the available-credit register, whose abc mapping puts the consumption through
+#   the carry chain: the remaining 85 % of the period is split 57.5 % in gys_tx_qos, 27.5 % in
+#   gys_credit (27.5 % at gys_tx_qos' outputs, 72.5 % at gys_credit's inputs);
 # - at a reset input (io_reset, 25 %): the output of a reset synchronizer of the top level
 #   (gys_rst_sync, a register in the reset's domain; the core link reset adds one AND gate)
 #   and the reset's buffer tree across the block; no other logic.

@@ -341,14 +341,17 @@ Timing
 
 TESTCHIP, the flow's synthesis step (``syn/pnr.mk`` with ``GYS_UNIT=gys_tx_qos``) timed against
 ``syn/pnr_unit.sdc`` before placement (OpenROAD, WC, fanout buffered by ``repair_design``, ideal
-clocks, no wires), as on the integration page, section Layout: 46,273 cells, worst setup slack
-+19.2 ps, TNS 0. The worst path is ``i_msg_ready`` (the packer's ready, at its 50 % budget)
-through the hand-over AND, the per-VC select and the buffers of the hand-over's fanout to
-``o_credit_consume`` (27.5 % output budget; +69.2 ps at 25 %). The credit loop itself has wide
+clocks, no wires), as on the integration page, section Layout, with ``i_msg_ready`` at the 50 % of
+a port between two units: 46,273 cells, worst setup slack +19.2 ps, TNS 0. The worst path is
+``i_msg_ready`` (the packer's ready) through the hand-over AND, the per-VC select and the buffers
+of the hand-over's fanout to ``o_credit_consume`` (27.5 % output budget; +69.2 ps at 25 %), 22.5 %
+of the period in this unit. ``syn/pnr_unit.sdc`` gives ``i_msg_ready`` the 15 % of a registered
+driver (``io_reg_in``: gys_flit_pack's ``ready_r``), which leaves this unit 57.5 % of the period on
+that path; the unit has not been synthesized against that budget. The credit loop itself has wide
 margins: from ``i_credit_avail`` (a register of gys_credit, 15 % budget) the latest endpoint, a
 credit flag of ``gys_tx_qos_vc``, meets by 1,272.3 ps; from ``i_link_rst_n`` by 1,318.1 ps. The
-compares end in registered flags, so the available credit no longer runs through the
-arbitration and the consumption within one cycle.
+compares end in registered flags, so the available credit does not run through the arbitration and
+the consumption within one cycle.
 
 Known limitations
 -----------------
