@@ -349,8 +349,7 @@ cycle). Expected: no assertion of ``gys_rx_check`` (``a_vrd_flit`` allows the ve
 whose last row came with the lanes down), exactly three copies whose last row came with the
 lanes down, none of them delivered (every count of the receive check against the model, which
 never saw them; the replay after each retrain brings the flit), six retrains, every body
-delivered once. Against the receive check before ``a_vrd_flit`` took such a copy, the run stops
-at the first retrain (``FEC verdict without a copy whose last row came the cycle before``).
+delivered once.
 
 Cut-through sequences
 ---------------------
@@ -438,10 +437,7 @@ by then). Expected: at B exactly two bad verdicts and two rollbacks in the FIFO 
 two corrupted flits stream), at least 20 (5) data flits discarded with no entry, two error
 episodes, two NACKs received at A, at SOCKET one of them during the replay, no timer expiry, no
 bad verdict at A; the FIFO model's write-side level at both ends at most 5 (the page's level of a
-clean stream, ``MEASURED link ct_episode_l2c_level_max_*``). Against the receive check that
-streamed every data flit, the SOCKET run stops at B's first flit after the corrupted one
-(``entry ... of a flit to be discarded``) and, with that check taken out of the monitor, the
-FIFO model fills (one bad verdict and one rollback for each flit of the episode).
+clean stream, ``MEASURED link ct_episode_l2c_level_max_*``).
 
 Before the mode landed, the sequences were checked against a stand-in of the mode built around
 the store-and-forward unit outside the repository (tentative entries from the rows, the verdict

@@ -289,19 +289,6 @@ Figure                                        SOCKET             TESTCHIP
 ``latency_entry_to_tvalid_page`` / ``_tail``  5 / 5 (8)          5 / none (8)
 ============================================  =================  =================
 
-All 99 lines of ``runs`` (the 48 per-landing runs and the ``regress`` ones) pass at both
-configurations on this version. ``reset_entry`` fails on the version before the fix of the
-link reset (report of the stored slots at stage 2, no drop, grants in the first round after the
-reset): at SOCKET a VC held 244 slots granted and held against its entitlement of 240, at
-TESTCHIP 61 against 60. On the version before the link-reset cut (the buffer kept each VC's
-open message across the link reset), seed 1: ``link_reset_open`` fails at SOCKET with ``VC 0:
-message 2 delivered with 4 slots, expected 1`` (the cut message's slots and the next message's
-one delivered as one message; TESTCHIP the same), ``ct_link_reset_open`` with ``VC 1: message 1
-delivered with 5 slots, expected 1`` (TESTCHIP: 5 for 3), and ``ct_len_rollback`` (before the
-length event waited for the commit) with ``VC 0: 2 length events for slots that a rollback
-removed`` at both configurations; ``link_reset``, ``ct_link_reset`` and ``reset_entry`` fail
-there too, the model now dropping the open messages.
-
 Bench self-test: ``+bench_mutate=NAME`` corrupts one model so that the run must fail:
 ``data`` (one predicted bit), ``poison`` (one predicted poison), ``drop`` (one predicted
 message missing, as for a design that delivers a message twice), ``credit`` (the far end sends

@@ -549,9 +549,12 @@ are taken as that write starts and again after the reads. Flits may cross a chan
 between (a standalone credit or ACK flit; at the end of SOCKET ``degrade``, seed 1, a retrain
 of end A and one control flit after it; with no data to send the link streams control flits,
 about 500 per direction during a SOCKET snapshot), and the reads take about 6.5 us at SOCKET.
-The transmit counts lead the wire (the framer counts a flit before it enters the channel), so
-an exact one must lie between its predictions from the two views (equal on a quiet link), and
-a lower bound holds from the first view; an event with no prediction in either view is set
+The transmit counts lag the wire (an end counts a flit one lane cycle after its last row is
+taken by the lanes, after the lane model has counted it at its header block's entry into the
+channel, above), so the prediction from the first view of a transmit count is lowered by the
+flits of the end's own channel in that window (``c2c_cnt_wire::tx_in_flight``): an exact count
+must lie between that lowered prediction and the prediction from the second view, and a lower
+bound holds from the lowered first view; an event with no prediction in either view is set
 aside.
 
 A receive count follows the wire: the receiving end counts a flit only once it has crossed that
@@ -561,11 +564,12 @@ the far channel's flits (RX_DATA, RX_CTRL, CRC_ERR, SEQ_GAP, DUP, EPISODE, NACK_
 therefore lowered by the most flits that can be between the channel entry and the counters at
 that view, N = ceil(L / F); the prediction from the second view stays the upper end, with
 nothing added, since every flit counted at the latch entered the channel before it. The range is
-one-sided: a receive count can lag the channel, never lead it. No other count gets an allowance
-(transmit counts, those of the reference model and of the register agents). F is the flit time,
-32 blocks over the width (4 lane cycles at x8, 8 at x4, 16 at x2, 32 at x1); flit headers enter
-the channel at least F apart. L is the latency from the lane model's view of a flit's header
-block, as it enters the channel, to its event in the counter value that a snapshot latches:
+one-sided: a receive count can lag the channel, never lead it. No count but these and the
+transmit counts gets an allowance (those of the reference model and of the register agents get
+none). F is the flit time, 32 blocks over the width (4 lane cycles at x8, 8 at x4, 16 at x2,
+32 at x1); flit headers enter the channel at least F apart. L is the latency from the lane
+model's view of a flit's header block, as it enters the channel, to its event in the counter
+value that a snapshot latches:
 
 =========================================  ==========  ==========  ==========================
 Stage                                      lane        core        from

@@ -205,9 +205,7 @@ Tests
    others fill the empty packer first and the path is congested again when *a* competes.
    Over 12,000 cycles (36,000 at TESTCHIP) *a*'s handed-over slots must equal the model's
    reserved share, rate times cycles over 256 (``tx_qos_model::reserved_slots``), within the
-   bucket depth plus two messages; at least 20 link resets must have returned a message. With
-   the refund at the flush taken out of the unit the test fails at both configurations
-   (0.0890 [0.1083] slots per cycle against 0.1094, ``+test=token_return`` seed 1).
+   bucket depth plus two messages; at least 20 link resets must have returned a message.
 ``rst_tvalid``
    Only with ``+test=rst_tvalid``, alone. One VC slave (``gys_tx_qos_ingress``, a queue of one)
    whose reset is a block reset input through ``gys_rst_sync``, as at the top level, with the
