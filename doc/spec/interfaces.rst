@@ -248,15 +248,18 @@ gys_replay (lane)
   their cause.
 * ``o_rtt``: lane cycles from a flit's first sending to the ACK that releases it, one sample per
   ACK progress (the newest flit released).
-* ``o_credit_flit_sent`` pulses once for every non-null control flit sent, one cycle after its
-  start (every one carries all counts, whether ``i_credit_flit_req`` was high or not);
-  ``o_credit_sent_cum`` holds, from that pulse until the next, the counts of ``i_credit_cum``
-  that flit carried. A standalone credit flit goes only while ``i_credit_flit_req`` is high,
-  16 lane cycles or more after the last control flit started while it was high.
+* ``o_credit_flit_sent`` pulses once for every non-null control flit started, one cycle after
+  its start, a flit that a flush then discards included (every one carries all counts, whether
+  ``i_credit_flit_req`` was high or not); ``o_credit_sent_cum`` holds, from that pulse until the
+  next, the counts of ``i_credit_cum`` that flit carried. A standalone credit flit goes only
+  while ``i_credit_flit_req`` is high, 16 lane cycles or more after the last control flit
+  started while it was high.
 * Error injection: each ``i_inj_*`` pulse arms a one-shot that acts on the next eligible item
-  at a framer boundary; ``o_evt_inj_*`` pulses one cycle after it acts. A pulse while armed, or
-  in the cycle it acts, merges with the armed injection (one alteration, one event). The link
-  reset disarms.
+  at a framer boundary. ``o_evt_inj_ack_drop`` and ``o_evt_inj_nack_drop`` pulse one cycle
+  after it acts; ``o_evt_inj_crc`` and ``o_evt_inj_seq`` are flit events (above): one cycle
+  after the altered flit's last row is taken, none for a flit that a flush discards. A pulse
+  while armed, or in the cycle it acts, merges with the armed injection (one alteration, at most
+  one event). The link reset disarms.
 
   ===============  ==========================================================================
   input            acts on
@@ -336,7 +339,8 @@ gys_rx_check (lane)
   sent (but cut-through verdict entries). ``slot_tag_t`` gives valid, EOM, poison (on the EOM
   slot of a poisoned flit's last message) and VC. ``i_slot_ready`` low when an entry is offered
   is an overflow: counted, the entry is lost (the FIFO is sized so that it does not happen at
-  line rate).
+  line rate with one fault per round trip; in cut-through at TESTCHIP a second fault within a
+  round trip can fill it: cut-through page, "Sizing of the lane-to-core FIFO").
 * Data flits before ``i_init_done`` are discarded. The receiver rules of the protocol page apply:
   exactly one ``o_nack_req`` per episode.
 * ``o_fe_credit[v]`` moves forward only (``credit_fwd``), from data-flit CREDIT fields (VC =
@@ -356,15 +360,16 @@ gys_rx_check (lane)
 * Receive mode ``i_rx_mode`` (``gys_pkg::rx_mode_e``, lane domain; it changes only during the
   link reset, with no flit in the unit). Store-and-forward (``RXM_STORE_FWD``): the entries
   above, ``o_slot_ctl`` all zero. Cut-through (``RXM_CUT_THRU``, cut-through page, "Slot stream
-  in cut-through"): each data flit's entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot
-  leave ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; entry
+  in cut-through"): only a data flit that streams (SEQ = E, cut-through page) sends entries, any
+  other flit none. Its entries 0 to ``ROWS_PER_FLIT-2`` that hold a valid slot leave
+  ``tentative`` 2 lane cycles after their row *e+1* arrives, tags from the header; its entry
   ``ROWS_PER_FLIT-1`` always leaves with ``tentative``, ``verdict`` and ``good`` (accepted in
   order with its slots, no tentative entry of it lost to an overflow) in the cycle the first
   store-and-forward entry would (3 lane cycles after the last row); a flit cut short after it
   sent an entry gets a verdict entry with ``good`` 0 and no valid slot, 2 lane cycles after the
   cut; ``flit_tgl`` alternates per flit that sends entries. At most one entry per lane cycle;
-  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the
-  same cycle.
+  every ACK, credit, NACK, event and sequence decision is that of store-and-forward, in the same
+  cycle.
 
 gys_mlane (lane)
 ----------------
@@ -850,8 +855,11 @@ gys_rx_buf (core)
 * Cut-through (``i_cut_thru``, ``i_slot_ctl``, ``o_evt_abort``): the rules of the cut-through
   page, "Receive buffer in cut-through" (tentative slots, commit, rollback, the abort beat and
   the redelivery); with ``i_cut_thru`` low every entry is committed and ``o_evt_abort`` stays
-  zero. The slot counts are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report;
-  in store-and-forward they carry at most ``SLOTS_PER_ROW`` per cycle, as before.
+  zero. The slot counts are ``gys_pkg::RX_CNT_W`` bits wide for the cut-through commit report.
+  In store-and-forward ``o_rcvd_slots`` carries at most ``SLOTS_PER_ROW`` per cycle, and
+  ``o_freed_slots`` a beat's slots (at most ``SLOTS_PER_ROW``) plus, in the cycle after the
+  truncation of a link-reset cut, the VC's open message (at most four slots): at most
+  ``SLOTS_PER_ROW + 4`` per cycle.
 
 * Pages of one row (``SLOTS_PER_ROW`` slots) on single-port RAM banks; a free list of pages,
   per-VC page lists, per-VC tail-page staging. Each VC's slots are packed contiguously, so a VC
