@@ -708,7 +708,9 @@ module gys_c2c #(
       (pack_row_valid && pack_row_ready) |->
       (pack_row_last == (c2l_row_cnt_r == ROWS_PER_FLIT - 1)));
 
-  // The lane-to-core FIFO is sized never to fill: a full FIFO would drop accepted flits.
+  // The lane-to-core FIFO is sized not to fill with one fault per round trip (a full FIFO
+  // would drop accepted flits); at TESTCHIP in cut-through a second fault within a round trip
+  // can fill it (cut-through page, sizing of the lane-to-core FIFO), and this assertion fires.
   a_l2c_never_full :
   assert property (@(posedge i_clk_lane) disable iff (!link_rst_lane_n)
       slot_valid_lane |-> slot_ready_lane);
