@@ -295,6 +295,10 @@ switch $unit {
     # Fabric egress AXI4-Stream: ports of the block.
     gys_io_blk clk_core {o_m_* i_m_*}
     lappend other_ports {*}[get_ports o_m_*] {*}[get_ports i_m_*]
+    # The receive mode from gys_regs_apply's register (a registered driver, above); it reaches
+    # the slot ready and the stages', page lists' and router's next-state logic.
+    gys_io clk_core $io_reg_in {i_cut_thru}
+    lappend other_ports {*}[get_ports i_cut_thru]
   }
   gys_pcs {
     # PHY transmit (lane clock) and receive (receive clock): ports of the block. The signal
