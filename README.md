@@ -268,18 +268,19 @@ checked delivered exactly once and in order, and the credit balance at the end.
 ## Checks of make ci
 
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
-(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=8`) while four unit layouts
-and the flow's synthesis ran beside it at a lower priority (load average 15 to 19), on the final RTL
-and bench of this landing (after it only documents, the unit SDC and a bench function that records
-the lane model's placed flits changed; every ct_* run at both configurations passed again on that
-bench, but for the listed ones). `make ci` passed in 2,846 s wall: lint, elab, formal (30 tasks,
-257.5 s) passed; the test runner: 477 runs, 2,141 s wall, 11,659 s of CPU (builds 3,950 s, runs
-7,709 s), 473 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`,
-`ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %,
-branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
-lane-event, 5 race, 17 abort bins); mutants (704 s wall): 28 killed, 2 waived (M04, M27), no
-survivor. Not measured this round: the time on two cores; at this suite's CPU (11,659 s in the
-runner) two cores would take well over the 60 minutes asked (the CI time item under Known issues).
+(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=4`) while four unit
+layouts, the flow's synthesis of both configurations and the gate-level flattening ran beside it
+at a lower priority (load average 12 to 16), on the RTL and bench of this landing (after it
+only comments, documents and the layout's SDC and flow settings changed; `make lint` passed
+again on the final tree). `make ci` passed in 3,138 s wall: lint, elab, formal (30 tasks,
+164.5 s) passed; the test runner: 477 runs, 2,555 s wall, 9,130 s of CPU (builds 3,100 s, runs
+6,030 s), 473 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`,
+`ct_loss`, `ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage:
+lines 99.2 %, branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3
+replay-cause, 11 lane-event, 5 race, 17 abort bins); mutants (582 s wall): 28 killed, 2 waived
+(M04, M27), no survivor. Not measured this round: the time on two cores; at this suite's CPU
+(9,130 s in the runner) two cores would take over the 60 minutes asked (the CI time item under
+Known issues).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
@@ -346,7 +347,7 @@ Missed targets, open items and features not built:
   cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 74
   runs more (477 per landing: the new top-level tests of link resets, lane repair, deskew, the
   PRBS count, the register rules, the corrupted-flit loss and the middle-beat abort, one seed per
-  configuration each, and their unit tests); its test runner took 11,659 s of CPU on the loaded
+  configuration each, and their unit tests); its test runner took 9,130 s of CPU on the loaded
   8-core machine (Checks of make ci), not measured on two cores. The same suite before this
   round would have taken about two and a half hours on two cores (17,900 s of CPU at `JOBS=8`).
   Done: the TESTCHIP top-level seeds 2 and 3 and the `fec` bench's 1024-bit build moved to the
