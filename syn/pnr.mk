@@ -57,10 +57,11 @@ export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 # 20 ps margin the clock-tree step of gys_replay, gys_rx_check and gys_dbg stops at the repair's
 # buffer cap (a fifth of the cells: 6,911, 5,364 and 11,159 buffers for 5,611, 4,805 and 7,525
 # endpoints), at 10 ps gys_replay inserts 4,389. gys_pcs gets 30 ps: at 20 ps its fast-corner
-# hold after routing was -0.9 ps, 21 ps below the flow's own estimate. gys_sb gets 30 ps as
-# well: at 10 ps its sideband data output (a register straight to the block's pin, against the
-# pin's minimum output delay) was -1.7 ps at the fast corner after routing.
-GYS_HOLD_MARGIN = $(if $(filter gys_pcs gys_sb,$(GYS_UNIT)),30,10)
+# hold after routing was -0.9 ps, 21 ps below the flow's own estimate. gys_sb gets 20 ps: at
+# 10 ps its sideband data output (a register straight to the block's pin, against the pin's
+# minimum output delay) was -1.7 ps at the fast corner after routing, and at 30 ps its
+# clock-tree step stops at the buffer cap.
+GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,$(if $(filter gys_sb,$(GYS_UNIT)),20,10))
 export HOLD_SLACK_MARGIN = $(GYS_HOLD_MARGIN)
 # The repair's buffer cap (syn/pnr_repair.tcl), in the clock-tree and global-route steps.
 export PRE_CTS_TCL = $(GYS_ROOT)/syn/pnr_repair.tcl
