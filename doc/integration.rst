@@ -50,7 +50,10 @@ PHY ports
 Per physical lane (``NUM_LANES`` data lanes and one spare, the spare being the highest index):
 transmit data and sync header in ``i_clk_lane``; receive data and sync header with receive
 valid and signal detect in the lane's recovered clock. The receive words need not be aligned to
-block boundaries. Bit 0 of the header is sent first.
+block boundaries. Bit 0 of the header is sent first. The PHY keeps each lane's recovered clock
+running (on its reference when no signal arrives) while the block is out of reset: a
+``PRBS_ERR_CNT`` clearing write completes only once the lane's receive clock has taken the
+clear (README, known issues).
 
 Planned with the low-power link state (Low-power link state page; specified, not built):
 
@@ -126,9 +129,15 @@ domain (the far-end failure FIFO into gys_train's lane-state generation), 926.3 
 domains, 1080.8 ps in the APB domain, no negative slack (280.7 ps before the fanout buffers);
 1,206,351 cells (1,319,502 with the fanout buffers), 172,903 flops, 50 RAM macros. The flow's
 synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most of it in abc;
-the timing and the per-unit pass then ran side by side. The FEC mode adds ``gys_fec`` (two
-RS(128,120) codecs on the 512-bit row) and a few selects in the packer and the receive check;
-its synthesis at SOCKET has not run.
+the timing and the per-unit pass then ran side by side.
+
+Measured on this release's RTL (SOCKET, the FEC mode and cut-through in, ``make synth``, WC,
+before placement): worst setup slack 15.4 ps in the core domain (``gys_rx_buf``: a registered
+slot tag to the router's room count), 465.4 ps in the lane domain, 926.3 ps in the receive
+domains, 1043.2 ps in the APB domain, no negative slack (184.7 ps before the fanout buffers);
+1,478,122 cells (1,620,717 with the fanout buffers), 191,867 flops, 62 RAM macros, 221,313.9
+um2. The flow's synthesis step took 2 h 1 min wall (5,562 s of CPU, 5.1 GB) on the shared
+machine beside layouts and the test suite.
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
@@ -342,25 +351,28 @@ the TESTCHIP top gives it) and one SDC (``syn/pnr_unit.sdc``). ``gys_pcs`` is la
 across the crossing, the reset synchronizers, the credit and failure crossings of
 ``gys_c2c_fabric`` and ``gys_c2c_mgmt``) is in no unit and is not laid out or timed with wires.
 
-Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, hold repair margin
-10 ps (30 ps for ``gys_pcs`` and ``gys_regs``; the reasons in ``syn/pnr.mk``), slow corner WC
-for the flow's optimization and both WC and BC defined, ``NUM_CORES=2`` per layout and at most
-two layouts at a time. ``syn/pnr_unit.sdc`` gives each unit the clocks it has (core 2,000 ps;
-lane and receive 2,560 ps; APB 10,000 ps), the crossings of the block's SDC, and an input or
-output delay on every port, with the share of the period given to the other side and its
-reason in a comment: 50 % between two units by default, 40 % at a port of the block, 25 % at
-a reset input, and shares by connection where one side is a register and the other goes on
-through logic (a registered driver 15 % / 85 %, the register bus 35 % / 65 %, events 30 % /
-70 %, the QoS tuning values 35 % / 65 %, the credit loop between ``gys_credit`` and
-``gys_tx_qos``). Every delay of a port between units, maximum and minimum, is taken from the
-clock's arrival at a register of the unit (``-reference_pin``): the neighbour's registers sit
-on the same balanced core or lane tree, so the clock insertion delay counts once on each side
-of a joined path, at each corner, and the two shares add up to the period. The minimum delays
-time hold at the ports: 30 ps at a unit input (a register's clock-to-output, about 50 ps for
-a DFFHQx4 at BC), zero at a unit output (the neighbour's clock plus the uncertainty); at a
-port of the block (and in ``syn/gys_c2c.sdc``) 5 % of the period at an input and minus 5 %
-at an output, from the pin's clock. ``syn/pnr_sta.tcl`` reports each unit's clock insertion
-delays at both corners.
+Settings: core utilisation 40 %, placement density 0.60, RAM macro halo 2 um, hold repair margin 10
+ps (30 ps for ``gys_pcs``, 20 ps for ``gys_sb``; the reasons in ``syn/pnr.mk``), the repair's buffer
+cap at 30 % of the unit's cells in the clock-tree and global-route steps (``syn/pnr_repair.tcl``;
+the tool's own is a fifth, past which ``gys_pcs`` goes), slow corner WC for the flow's optimization
+and both WC and BC defined, ``NUM_CORES=2`` per layout and at most two layouts at a time.
+``syn/pnr_unit.sdc`` gives each unit the clocks it has (core 2,000 ps; lane and receive 2,560 ps;
+APB 10,000 ps), the crossings of the block's SDC, and an input or output delay on every port, with
+the share of the period given to the other side and its reason in a comment: 50 % between two units
+by default, 40 % at a port of the block, 25 % at a reset input, and shares by connection where one
+side is a register and the other goes on through logic (a registered driver 15 % / 85 %, the
+register bus 35 % / 65 %, events 30 % / 70 %, the QoS tuning values 35 % / 65 %, the credit loop
+between ``gys_credit`` and ``gys_tx_qos``). Every delay of a port between units, maximum and
+minimum, is taken from the clock's arrival at a register of the unit (``-reference_pin``): the
+neighbour's registers sit on the same balanced core or lane tree, so the clock insertion delay
+counts once on each side of a joined path, at each corner, and the two shares add up to the period.
+The minimum delays time hold at the ports: 30 ps at a unit input (a register's clock-to-output,
+about 50 ps for a DFFHQx4 at BC), zero at a unit output (the neighbour's clock plus the
+uncertainty); at a port of the block (and in ``syn/gys_c2c.sdc``) 100 ps at an input (the far
+register's clock-to-output and wire) and minus 100 ps at an output (the far register's hold and the
+skew between the two blocks' trees), from the pin's clock, one figure (5 % of the core period) for
+the ports of every clock, since neither scales with the period. ``syn/pnr_sta.tcl`` reports each
+unit's clock insertion delays at both corners.
 
 After the flow, ``syn/pnr_sta.tcl`` times each routed unit again against the unit SDC with the
 parasitics the flow extracted from the detailed routing and propagated clocks, at WC and BC,
@@ -389,50 +401,65 @@ gys_dbg             56,352    8,658.3     2
 gys_regs            15,968    2,308.4     0
 ==================  ========  ==========  ======
 
-Layout results (``make pnr``, after detailed route, extracted parasitics). "Current" rows are
-the RTL and unit SDC of this release (hold at every port, the port delays from the clock's
-arrival at a register); "earlier" rows an earlier RTL of the unit and the unit SDC before the
-hold at the ports, so they do not stand for this release:
+Layout results (``make pnr``, after detailed route, extracted parasitics), each on the RTL and
+unit SDC of this release (hold at every port, the port delays from the clock's arrival at a
+register, 100 ps at the block's ports) and the flow settings above, but ``gys_sb``, whose row
+is of its 10 ps hold margin:
 
-============  ======  ==========  =====  ==============  ==============  ===  ========  =======
-unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted  RTL
+============  ======  ==========  =====  ==============  ==============  ===  ========  ======
+unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted  result
                                          WC / BC         WC / BC
-============  ======  ==========  =====  ==============  ==============  ===  ========  =======
-gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         current
-gys_train     4,009   542.1       45.3%  171.8 / 259.8   37.8 / 7.9      0    0         current
-gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0         current
-gys_pcs       15,266  2,040.8     45.7%  733.2 / 943.1   103.0 / 23.4    0    0         earlier
-gys_sb        9,425   1,350.4     44.0%  142.3 / 257.2   68.8 / 4.6      0    0         earlier
-gys_regs      17,414  2,613.3     42.5%  26.2 / 206.4    69.9 / 7.6      0    0         earlier
-gys_regs      19,917  2,813.5     44.3%  -1191.4 /       8.5 / -16.8     0    0         current
-                                         -1071.6
-============  ======  ==========  =====  ==============  ==============  ===  ========  =======
+============  ======  ==========  =====  ==============  ==============  ===  ========  ======
+gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         pass
+gys_train     4,009   542.1       45.3%  171.8 / 259.8   37.8 / 7.9      0    0         pass
+gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0         pass
+gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0         pass
+gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
+gys_regs      19,123  2,749.2     43.3%  65.8 / 208.5    33.6 / 5.3      0    0         pass
+gys_sb        9,601   1,363.2     44.5%  142.0 / 257.1   42.5 / -1.7     0    0         fail
+============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays of the
-current rows (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and
-67 to 82 ps at BC; ``gys_train`` 124 to 150 ps and 63 to 74 ps; ``gys_mlane`` 152 to 194 ps and
-85 to 107 ps. Wall time on the shared 8-core machine, two cores a layout, several layouts and
-the test suite beside them (load average 10 to 19): ``gys_train`` 27 minutes, ``gys_mlane``
-2 h 2 min, ``gys_credit`` 39 minutes (load 20 to 30). ``gys_pcs`` passed with its 30 ps hold
-repair margin; ``gys_sb`` with 10 ps leaves +4.6 ps at the fast corner.
+not); area includes the taps; TNS is 0 wherever WNS is positive (``gys_sb``: BC hold TNS -1.7
+ps, one endpoint). Clock insertion delays (``syn/pnr_sta.tcl``, section ``latency``):
+``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps at BC; ``gys_train`` 124 to 150 ps and 63 to
+74 ps; ``gys_mlane`` 152 to 194 ps and 85 to 107 ps; ``gys_rx_check`` 184 to 237 ps and 110 to
+141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107 ps; ``gys_sb`` 148 to 187 ps and 82 to 100 ps;
+``gys_pcs`` at the rising edges 236 to 280 ps (lane clock) and 239 to 275 ps (receive clock) at
+WC, 131 to 154 ps and 127 to 149 ps at BC, at the falling edges up to 668 ps at WC. ``gys_train``'s
+figures are of its run on this SDC; an earlier run with 128 ps at its transmit-ready inputs gave
+the same. Wall time on
+the shared 8-core machine, two cores a layout, several layouts, the syntheses and the test
+suite beside them (load average 10 to 19): ``gys_train`` 27 and 37 minutes, ``gys_credit`` 39
+minutes, ``gys_sb`` 69 minutes, ``gys_pcs`` 1 h 43 min, ``gys_mlane`` 2 h 2 min, ``gys_regs``
+2 h 12 min; ``gys_rx_check``'s detailed routing 1 h 40 min at three threads (10.7 GB).
 
-``gys_regs`` on the current RTL (3 h 7 min) does not pass. Setup: every failing path (WC TNS
--58,987.6 ps) ends at or starts from the PRBS count ports to and from ``gys_pcs``
-(``o_prbs_cnt_clr``, ``i_prbs_cnt``, ``i_prbs_cnt_busy``), which that run's unit SDC left in the
-core clock's default group, so each was timed as a path between the lane and core clocks; the
-SDC now puts them in the lane clock, and the unit has not been laid out again on it. Hold at BC:
--16.8 ps at ``o_apb_prdata`` (the block port's minimum output delay of minus 5 % of the APB
-period, after routing, with the 10 ps repair margin) and -13.5 ps at the PRBS count inputs (the
-same SDC fault). Clock insertion delays: 125 to 198 ps at WC, 71 to 115 ps at BC.
+``gys_sb`` does not pass: BC hold -1.7 ps at ``o_sb_data``, a register straight to the block's
+pin against the pin's minimum output delay (100 ps after the edge, with the 50 ps uncertainty),
+with the 10 ps repair margin, 12 ps below the flow's estimate. At a 30 ps margin its clock-tree
+step stopped at the buffer cap (2,770 hold buffers); a run at 20 ps, the margin ``syn/pnr.mk``
+now gives it, was stopped in detailed routing to leave the machine's memory to
+``gys_rx_buf``'s. ``gys_regs`` with a 30 ps margin stopped at the buffer cap in its clock-tree
+step too (3,765 buffers), on the block-port hold of that run, minus 5 % of the period (500 ps at
+the APB read data); with the 100 ps of the SDC it passes at 10 ps.
 
-Not laid out to the end on the current RTL and SDC: ``gys_regs`` (above), ``gys_replay``,
-``gys_rx_check``, ``gys_dbg``, ``gys_rx_buf``, ``gys_pcs``, ``gys_tx_qos``, ``gys_fec``,
-``gys_flit_pack`` and ``gys_sb``. ``gys_fec``, ``gys_tx_qos``, ``gys_flit_pack``, ``gys_replay``,
-``gys_dbg`` and ``gys_rx_buf`` have never been laid out to the end on any RTL (earlier attempts
-stopped in placement, the clock tree, global or detailed routing, for want of machine time).
-With a 20 ps hold margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg``
-stopped at the repair's buffer cap (hold endpoints above a fifth of the cells); the 10 ps
-margin of ``syn/pnr.mk`` clears it. Before placement (the flow's synthesis, WC, fanout buffered,
-no wires) ``gys_credit`` has +33.3 ps, ``gys_tx_qos`` +19.2 ps and ``gys_flit_pack`` +107.2 ps
-(68,052 cells) on the credit loop and the registered message ready.
+``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was in detailed routing at
+the landing (its first pass left 9,535 violations; at four threads it takes over 14 GB): not
+signed off. After global routing the flow's own estimate (WC, global-route parasitics) has
++19.6 ps of setup slack and its hold repair met. Its first run this round showed -393 ps at
+placement on every path from ``i_cut_thru``, which the unit SDC left at the default 50 % share
+between units although it is ``gys_regs_apply``'s register: the SDC gives it 15 % (a
+registered driver), and the unit meets setup after placement and the clock tree. A second run
+was killed by the machine's memory limit in detailed routing (10.6 GB, beside three other
+layouts and the synthesis's timing).
+
+Not laid out to the end on any RTL: ``gys_replay``, ``gys_dbg``, ``gys_tx_qos``, ``gys_fec`` and
+``gys_flit_pack`` (earlier attempts stopped in placement, the clock tree, global or detailed
+routing, for want of machine time; ``gys_replay`` on this release's RTL reached a detailed
+routing with no violation before its run was stopped, without the timing at both corners). With a
+20 ps hold margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stopped
+at the repair's buffer cap (hold endpoints above a fifth of the cells); the 10 ps margin of
+``syn/pnr.mk`` clears it. Before placement (the flow's synthesis, WC, fanout buffered, no wires,
+an earlier unit SDC without hold at the ports and with the packer's ready at 50 % of the period
+at ``gys_tx_qos``) ``gys_credit`` has +33.3 ps, ``gys_tx_qos`` +19.2 ps and ``gys_flit_pack``
++107.2 ps (68,052 cells) on the credit loop and the registered message ready.

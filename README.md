@@ -234,14 +234,14 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement (an RTL before the CK_RESYNC rule of `gys_rx_check` and before the timing changes of `gys_rx_buf_egress` and `gys_dbg_trace` below) | core -136.9 ps, TNS -1,242.3 ps (`gys_rx_buf_egress`: occupancy to the fetch offset and the message count; `gys_dbg_trace` -54.1 ps: not met; the packer's placement path no longer among the failing ones); lane 450.8 ps, receive 926.3 ps, APB 1083.0 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size (the same RTL) | 1,477,107 cells (1,620,248 with fanout buffers), 191,867 flops, 62 RAM macros, 221,197.6 um2 | -- | `make synth` |
-| flops per unit (hierarchical pass / netlist, the same RTL) | 192,157 / 191,805 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,828, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| worst setup slack, slow corner, before placement | core +15.4 ps, TNS 0 (`gys_rx_buf`: a registered slot tag to the router's room count; 184.7 ps before fanout buffering); lane 465.4 ps, receive 926.3 ps, APB 1043.2 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size | 1,478,122 cells (1,620,717 with fanout buffers), 191,867 flops, 62 RAM macros, 221,313.9 um2 | -- | `make synth` |
+| flops per unit (hierarchical pass / netlist) | 192,157 / 191,805 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,828, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL before the CK_RESYNC rule of `gys_rx_check`, 480,125 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL and unit SDC (units laid out so far) | `gys_credit`, `gys_train`, `gys_mlane` pass: WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 / +5.7 ps, 0 DRC, every net routed; `gys_pcs`, `gys_sb` and `gys_regs` passed on earlier RTL and SDC (`doc/integration.rst`, Layout); the rest not laid out | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 ps, 0 DRC, every net routed); `gys_sb` at a 10 ps hold margin: BC hold -1.7 ps; `gys_rx_buf` in detailed routing at the landing (not signed off; +19.6 ps setup in the flow's estimate after global routing); the rest not laid out (`doc/integration.rst`, Layout) | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -302,40 +302,29 @@ Missed targets, open items and features not built:
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
   VC port itself bounds the rate at 2.5 slots per core cycle (0.64 messages per lane cycle).
-- `make synth` at SOCKET misses (an RTL before the CK_RESYNC rule of `gys_rx_check`, one gate,
-  and before the attempt below; the flow's synthesis step took 2 h 46 min on the shared
-  machine): core WNS -136.9 ps, TNS -1,242.3 ps at the slow corner before placement. The failing
-  endpoints are in `gys_rx_buf_egress` (the fetch offset `foff_r`, -136.9 ps, and the message
-  count `msgs_r`, -113.8 to -53.6 ps, from the occupancy register through the beat decision and
-  the truncation's counts, which the link-reset cut now shares with the rollback) and one in
-  `gys_dbg_trace` (`o_held`, -54.1 ps). The packer's placement path, the miss of the earlier RTL
-  (-43.7 ps), is no longer among them after its per-position writes. First attempt, in this
-  release: the truncation takes the registered count of the returning page read (no other fetch
-  runs in a truncation cycle, an assertion holds it), the message count selects between two sums
-  by the beat's end, and the trace takes its marker from the register instead of the find.
-  `make synth` has not been run again on this RTL, so the figures above are still those of the
-  RTL before it.
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
-- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not
-  every unit has been laid out on the RTL and unit SDC of this release (hold at every port, the
-  port delays from the clock's arrival at a register). On them `gys_credit`, `gys_train` and
-  `gys_mlane` pass at both corners (WC setup +24.4 / +171.8 / +202.5 ps, BC hold +6.4 / +7.9 /
-  +5.7 ps, 0 DRC, every net routed). `gys_regs` fails: WC setup -1,191.4 ps on the PRBS count
-  ports to and from `gys_pcs`, which that run's unit SDC left in the core clock (the SDC now puts
-  them in the lane clock; not laid out again), and BC hold -16.8 ps at `o_apb_prdata` (the block
-  port's minimum output delay, after routing). `gys_rx_check` was killed by the machine's memory
-  limit in detailed routing (8.0 GB, beside three other layouts and the synthesis);
-  `gys_replay`, `gys_dbg` and `gys_tx_qos` were still in the flow when this was written;
-  `gys_rx_buf`, `gys_pcs`, `gys_fec`,
-  `gys_flit_pack` and `gys_sb` were not started. `gys_pcs` and `gys_sb` passed on earlier RTL
-  without hold at their ports; `gys_fec`, `gys_tx_qos`, `gys_flit_pack`, `gys_replay`,
-  `gys_dbg` and `gys_rx_buf` have never been laid out to the end. The top level's glue (the two
-  row FIFOs with their first-word fall-through read across the crossing, the reset
-  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in
-  no unit of the layout: it is never laid out or timed with wires. Layouts take 30 minutes to
-  over 3 hours each on the shared machine. State per unit: `doc/integration.rst`, Layout.
+- `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not every
+  unit passes or has been laid out on the RTL, unit SDC and flow settings of this release. Pass at
+  both corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs` and `gys_regs` (WC
+  setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 /
+  +26.9 / +5.3 ps, 0 DRC, every net routed). `gys_sb` fails at BC hold by 1.7 ps at `o_sb_data` (a
+  register straight to the block's pin) with a 10 ps hold repair margin; at 30 ps its clock-tree
+  step stops at the repair's buffer cap; the run at the 20 ps that `syn/pnr.mk` now gives it was
+  stopped in detailed routing for the machine's memory. `gys_rx_buf` was in detailed routing at the
+  landing (not signed off; the flow's estimate after global routing +19.6 ps setup, hold met), after
+  a fault of its unit SDC, mended (its receive-mode input at the default 50 % share between units),
+  and a run killed by the memory limit. Not laid out to the end on any RTL: `gys_replay` (on this
+  release's RTL its detailed routing reached no violation before the run was stopped, without the
+  timing), `gys_dbg`, `gys_tx_qos`, `gys_fec` and `gys_flit_pack`: their earlier attempts stopped
+  short in placement, the clock tree or routing, for the machine's time and memory (a detailed
+  routing takes up to 11.5 GB and 2 hours beside the other runs), and none was started this round.
+  The top level's glue (the two row FIFOs with their first-word fall-through read across the
+  crossing, the reset synchronizers, the credit and failure crossings of `gys_c2c_fabric` and
+  `gys_c2c_mgmt`) is in no unit of the layout: it is never laid out or timed with wires. Layouts
+  take 30 minutes to over 3 hours each on the shared machine. State per unit: `doc/integration.rst`,
+  Layout.
 - `make gl` passed on the TESTCHIP netlist of the RTL before the CK_RESYNC rule of
   `gys_rx_check` (one gate; everything else of this release is in it): 480,125 cells, 70,022
   um2; `gl_reset` (Icarus, from X: every control output known from the first cycle after each
@@ -383,8 +372,8 @@ Missed targets, open items and features not built:
   tests' own counter plans against the lane model's reference decoder, not by the bench's
   general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
   attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
-  width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout), and
-  the packer's timing with the 14-slot mode (`make synth`, above). A design fault found by the
+  width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout); the
+  packer's timing with the 14-slot mode is met in `make synth` (above). A design fault found by the
   new `am_biterr_fec` test (SOCKET seed 1, TESTCHIP seeds 4 and 5): when a receive alignment
   loss started the drain, the link layer's lanes-up fell at once while the transmit lanes still
   sent data for the drain, so the framer cut its flit and the encoder held its rows: the rest
