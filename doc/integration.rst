@@ -443,9 +443,9 @@ now gives it, was stopped in detailed routing to leave the machine's memory to
 step too (3,765 buffers), on the block-port hold of that run, minus 5 % of the period (500 ps at
 the APB read data); with the 100 ps of the SDC it passes at 10 ps.
 
-``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was in detailed routing at
-the landing (its first pass left 9,535 violations; at four threads it takes over 14 GB): not
-signed off. After global routing the flow's own estimate (WC, global-route parasitics) has
+``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was stopped in detailed
+routing, in its second pass (the first left 9,535 violations in 45 minutes at four threads, over
+14 GB), to give the machine to the gate-level build: not signed off. After global routing the flow's own estimate (WC, global-route parasitics) has
 +19.6 ps of setup slack and its hold repair met. Its first run this round showed -393 ps at
 placement on every path from ``i_cut_thru``, which the unit SDC left at the default 50 % share
 between units although it is ``gys_regs_apply``'s register: the SDC gives it 15 % (a

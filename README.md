@@ -241,7 +241,7 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL before the CK_RESYNC rule of `gys_rx_check`, 480,125 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 ps, 0 DRC, every net routed); `gys_sb` at a 10 ps hold margin: BC hold -1.7 ps; `gys_rx_buf` in detailed routing at the landing (not signed off; +19.6 ps setup in the flow's estimate after global routing); the rest not laid out (`doc/integration.rst`, Layout) | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 ps, 0 DRC, every net routed); `gys_sb` at a 10 ps hold margin: BC hold -1.7 ps; `gys_rx_buf` stopped in detailed routing (not signed off; +19.6 ps setup in the flow's estimate after global routing); the rest not laid out (`doc/integration.rst`, Layout) | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -312,19 +312,19 @@ Missed targets, open items and features not built:
   +26.9 / +5.3 ps, 0 DRC, every net routed). `gys_sb` fails at BC hold by 1.7 ps at `o_sb_data` (a
   register straight to the block's pin) with a 10 ps hold repair margin; at 30 ps its clock-tree
   step stops at the repair's buffer cap; the run at the 20 ps that `syn/pnr.mk` now gives it was
-  stopped in detailed routing for the machine's memory. `gys_rx_buf` was in detailed routing at the
-  landing (not signed off; the flow's estimate after global routing +19.6 ps setup, hold met), after
-  a fault of its unit SDC, mended (its receive-mode input at the default 50 % share between units),
-  and a run killed by the memory limit. Not laid out to the end on any RTL: `gys_replay` (on this
-  release's RTL its detailed routing reached no violation before the run was stopped, without the
-  timing), `gys_dbg`, `gys_tx_qos`, `gys_fec` and `gys_flit_pack`: their earlier attempts stopped
-  short in placement, the clock tree or routing, for the machine's time and memory (a detailed
-  routing takes up to 11.5 GB and 2 hours beside the other runs), and none was started this round.
-  The top level's glue (the two row FIFOs with their first-word fall-through read across the
-  crossing, the reset synchronizers, the credit and failure crossings of `gys_c2c_fabric` and
-  `gys_c2c_mgmt`) is in no unit of the layout: it is never laid out or timed with wires. Layouts
-  take 30 minutes to over 3 hours each on the shared machine. State per unit: `doc/integration.rst`,
-  Layout.
+  stopped in detailed routing for the machine's memory. `gys_rx_buf` was stopped in detailed
+  routing, in its second pass, to give the machine to the gate-level build (not signed off; the
+  flow's estimate after global routing +19.6 ps setup, hold met), after a fault of its unit SDC,
+  mended (its receive-mode input at the default 50 % share between units), and a run killed by the
+  memory limit. Not laid out to the end on any RTL: `gys_replay` (on this release's RTL its detailed
+  routing reached no violation before the run was stopped, without the timing), `gys_dbg`,
+  `gys_tx_qos`, `gys_fec` and `gys_flit_pack`: their earlier attempts stopped short in placement,
+  the clock tree or routing, for the machine's time and memory (a detailed routing takes up to 11.5
+  GB and 2 hours beside the other runs), and none was started this round. The top level's glue (the
+  two row FIFOs with their first-word fall-through read across the crossing, the reset
+  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in no
+  unit of the layout: it is never laid out or timed with wires. Layouts take 30 minutes to over 3
+  hours each on the shared machine. State per unit: `doc/integration.rst`, Layout.
 - `make gl` passed on the TESTCHIP netlist of the RTL before the CK_RESYNC rule of
   `gys_rx_check` (one gate; everything else of this release is in it): 480,125 cells, 70,022
   um2; `gl_reset` (Icarus, from X: every control output known from the first cycle after each
