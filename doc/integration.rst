@@ -318,23 +318,23 @@ that wire in Verilator read the flop's value, and an unmapped cell failed the sc
 The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
 left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
 
-Measured (``make gl``) on this release's RTL before the CK_RESYNC rule of ``gys_rx_check`` (one
-gate; the rest of the release is in the netlist), on the shared machine (load average 10 to 19
-on eight cores, layouts and the synthesis beside it, the run under ``nice``):
+Measured (``make gl``) on this release's RTL, on the shared machine (layouts, the SOCKET
+synthesis and the test suite beside it, the run under ``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 50 min wall, 1,962 s of
-  CPU, 1.9 GB. 480,125 cells, 70,022.0 um2 (16 RAM macros, ``fakeram7_128x64``), 69,927 flops
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 53 min wall, 1,694 s of
+  CPU, 2.0 GB. 481,821 cells, 70,128.4 um2 (16 RAM macros, ``fakeram7_128x64``), 69,927 flops
   (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
   muxes).
-* Flat netlist (``dv/gl/gl_flat.tcl``): 419 s wall, 242 s of CPU; ``gl_probes`` found every
-  probed bit.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 717 s wall (695 s of CPU; the first
-  attempt was killed by the machine's memory limit at 7.8 GB beside two layouts and the
-  synthesis), the C++ compile 1,218 s wall (3,266 s of CPU), then the ``linkup`` test on seed 1
-  in 15 s: link up after 333 lane cycles, 40 and 40 messages delivered both ways and checked by
-  the reference model, the credit balance held: passed.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 281 s wall, 241 s of CPU.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
+* ``c2c`` (``dv/gl/run_gl c2c``): not completed. Its first build was killed by the machine's
+  memory limit while verilating (8.8 GB, beside three layouts and the synthesis); the second,
+  with ``JOBS=7``, had verilated and was in its C++ compile (about 730 files at 20 a minute) at
+  the landing. The last ``linkup`` run on a netlist is of the RTL before the CK_RESYNC rule of
+  ``gys_rx_check`` (one gate; 480,125 cells): link up after 333 lane cycles, 40 and 40 messages
+  delivered both ways and checked by the reference model, the credit balance held, passed
+  (verilating 717 s wall, the C++ compile 1,218 s wall at ``JOBS=3``).
 
 Layout
 ------
@@ -443,15 +443,15 @@ now gives it, was stopped in detailed routing to leave the machine's memory to
 step too (3,765 buffers), on the block-port hold of that run, minus 5 % of the period (500 ps at
 the APB read data); with the 100 ps of the SDC it passes at 10 ps.
 
-``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was stopped in detailed
-routing, in its second pass (the first left 9,535 violations in 45 minutes at four threads, over
-14 GB), to give the machine to the gate-level build: not signed off. After global routing the flow's own estimate (WC, global-route parasitics) has
-+19.6 ps of setup slack and its hold repair met. Its first run this round showed -393 ps at
-placement on every path from ``i_cut_thru``, which the unit SDC left at the default 50 % share
-between units although it is ``gys_regs_apply``'s register: the SDC gives it 15 % (a
-registered driver), and the unit meets setup after placement and the clock tree. A second run
-was killed by the machine's memory limit in detailed routing (10.6 GB, beside three other
-layouts and the synthesis's timing).
+``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was stopped in detailed routing,
+in its second pass (the first left 9,535 violations in 45 minutes at four threads, over 14 GB), to
+give the machine to the gate-level build: not signed off. After global routing the flow's own
+estimate (WC, global-route parasitics) has +19.6 ps of setup slack and its hold repair met. Its
+first run this round showed -393 ps at placement on every path from ``i_cut_thru``, which the unit
+SDC left at the default 50 % share between units although it is ``gys_regs_apply``'s register: the
+SDC gives it 15 % (a registered driver), and the unit meets setup after placement and the clock
+tree. A second run was killed by the machine's memory limit in detailed routing (10.6 GB, beside
+three other layouts and the synthesis's timing).
 
 Not laid out to the end on any RTL: ``gys_replay``, ``gys_dbg``, ``gys_tx_qos``, ``gys_fec`` and
 ``gys_flit_pack`` (earlier attempts stopped in placement, the clock tree, global or detailed
