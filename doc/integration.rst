@@ -328,13 +328,11 @@ synthesis and the test suite beside it, the run under ``nice``):
 * Flat netlist (``dv/gl/gl_flat.tcl``): 281 s wall, 241 s of CPU.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``): not completed. Its first build was killed by the machine's
-  memory limit while verilating (8.8 GB, beside three layouts and the synthesis); the second,
-  with ``JOBS=7``, had verilated and was in its C++ compile (about 730 files at 20 a minute) at
-  the landing. The last ``linkup`` run on a netlist is of the RTL before the CK_RESYNC rule of
-  ``gys_rx_check`` (one gate; 480,125 cells): link up after 333 lane cycles, 40 and 40 messages
-  delivered both ways and checked by the reference model, the credit balance held, passed
-  (verilating 717 s wall, the C++ compile 1,218 s wall at ``JOBS=3``).
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=7``): verilating 787 s wall (774 s of CPU; the first
+  attempt was killed by the machine's memory limit at 8.8 GB beside three layouts and the
+  synthesis), the C++ compile 735 s wall (4,460 s of CPU), then the ``linkup`` test on seed 1 in
+  14 s: link up after 333 lane cycles, 40 and 40 messages delivered both ways and checked by the
+  reference model, the credit balance held: passed.
 
 Layout
 ------
