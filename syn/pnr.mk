@@ -61,7 +61,9 @@ export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 # 10 ps its sideband data output (a register straight to the block's pin, against the pin's
 # minimum output delay) was -1.7 ps at the fast corner after routing, and at 30 ps its
 # clock-tree step stops at the buffer cap.
-GYS_HOLD_MARGIN = $(if $(filter gys_pcs,$(GYS_UNIT)),30,$(if $(filter gys_sb,$(GYS_UNIT)),20,10))
+GYS_HOLD_MARGIN_gys_pcs = 30
+GYS_HOLD_MARGIN_gys_sb = 20
+GYS_HOLD_MARGIN = $(or $(GYS_HOLD_MARGIN_$(GYS_UNIT)),10)
 export HOLD_SLACK_MARGIN = $(GYS_HOLD_MARGIN)
 # The repair's buffer cap (syn/pnr_repair.tcl), in the clock-tree and global-route steps.
 export PRE_CTS_TCL = $(GYS_ROOT)/syn/pnr_repair.tcl
