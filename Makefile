@@ -41,7 +41,7 @@ JOBS ?= $(shell nproc)
 # The checks of make ci; each leaves $(BUILD)/ci/<check>.ok when it passed.
 CI_CHECKS := test lint elab coverage formal mutants
 
-.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw elab test \
+.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format lint-sw lint-mutants elab test \
         test-checks test-runs test-planted test-cover test-verdict synth synth-netlist clean \
         regress coverage formal mutants gl pnr $(addprefix ci-,$(CI_CHECKS))
 
@@ -82,7 +82,7 @@ ci-mutants: test-runs
 FEC_FILES := rtl/pkg/gys_cfg_pkg.sv rtl/pkg/gys_pkg.sv -f rtl/common/common.f -f rtl/fec/gys_fec.f
 FEC_WIDTHS := 128 512 1024
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-mutants
 lint-verilator: $(addprefix lint-verilator-,$(CONFIGS)) \
                 $(addprefix lint-verilator-fec-,$(FEC_WIDTHS))
 lint-slang: $(addprefix lint-slang-,$(CONFIGS)) $(addprefix lint-slang-fec-,$(FEC_WIDTHS))
@@ -124,6 +124,10 @@ lint-slang-fec-%:
 	  > $(BUILD)/lint_slang_fec_$*.log 2>&1 || { cat $(BUILD)/lint_slang_fec_$*.log; exit 1; }; \
 	if grep -q 'warning:' $(BUILD)/lint_slang_fec_$*.log; then \
 	  cat $(BUILD)/lint_slang_fec_$*.log; exit 1; fi
+
+# A mutant row names its line: a change that moves the line is caught here, before the runs.
+lint-mutants:
+	@dv/mutants/run_mutants --check
 
 SW_CFLAGS := -std=c11 -Wall -Wextra -Werror
 
