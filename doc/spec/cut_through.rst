@@ -172,11 +172,11 @@ commit point are *tentative*. Tentative slots always are the youngest slots of e
 * **Length rule.** A fifth slot without EOM counts in ``o_evt_len_err`` once it is committed;
   no event is counted for slots that a rollback removes.
 
-Store-and-forward in gys_rx_buf is unchanged by this page but for the widths of
-``o_rcvd_slots`` and ``o_freed_slots``: a beat is formed only when its whole message is stored.
+In store-and-forward gys_rx_buf forms a beat only when its whole message is stored; the widths
+of ``o_rcvd_slots`` and ``o_freed_slots`` below serve both modes.
 
-Ports added
------------
+Ports of the mode
+-----------------
 
 ==============  ==========================  ====================================================
 Unit            Port                        Meaning

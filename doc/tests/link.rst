@@ -357,9 +357,7 @@ Cut-through sequences
 The ``ct`` lines of ``runs`` (``0 1 +test=ct``, ``1 1 +test=ct``; seeds 2 and 3 in the regression)
 run the init sequence and then the cut-through sequences (Cut-through page, "Slot stream in
 cut-through"). Both per-landing lines pass against ``gys_rx_check``'s cut-through mode
-(``dv/bin/run_tests link``); against the store-and-forward stub that came before it (``o_slot_ctl``
-zero) they failed at the first data flit (``B rx: entry 0 due at cycle 264 not sent`` at SOCKET seed
-1: nothing left before the flit's CRC). ``i_rx_mode`` of each end changes only in a link reset of
+(``dv/bin/run_tests link``). ``i_rx_mode`` of each end changes only in a link reset of
 both ends with the lanes down. For an end in cut-through, ``link_ct_mon`` follows the rows at its
 ``gys_rx_check`` input and its entries, both at the bench's sample point (the same cycle numbering
 in which store-and-forward sends a flit's first entry 3 lane cycles after its last row):
@@ -438,13 +436,6 @@ two corrupted flits stream), at least 20 (5) data flits discarded with no entry,
 episodes, two NACKs received at A, at SOCKET one of them during the replay, no timer expiry, no
 bad verdict at A; the FIFO model's write-side level at both ends at most 5 (the page's level of a
 clean stream, ``MEASURED link ct_episode_l2c_level_max_*``).
-
-Before the mode landed, the sequences were checked against a stand-in of the mode built around
-the store-and-forward unit outside the repository (tentative entries from the rows, the verdict
-from the store-and-forward unit's first entry): they passed at SOCKET seeds 1 to 6 and TESTCHIP
-seeds 1 to 4, with 1 to 6 verdicts of cut flits per end and sequence. Three faults put into
-that stand-in each failed (SOCKET seed 1) in the check meant for it: every verdict good, the
-tentative entries one cycle late, no verdict entry for a cut flit.
 
 Measured (``MEASURED link <name> <value>``)
 -------------------------------------------

@@ -423,16 +423,6 @@ freed).
    TESTCHIP, where the slot figure and the egress of 5-slot messages are 0.9375 x the
    store-and-forward figure by the format).
 
-Before the mode landed, the six tests were run against a behavioural stand-in of the buffer in
-cut-through outside the repository (unbounded per-VC slot queues, the grant check with the open
-flit's slots, commit and rollback, the abort beat after a presented beat, freed slots at TLAST),
-with gys_credit: all passed at both configurations, seeds 1 to 3, with 326 to 724 abort beats
-per random test at SOCKET seed 1, ``ct_latency_verdict_to_tlast`` 1 cycle and the rates above.
-Four faults put into that stand-in each failed ``ct_random`` (SOCKET seed 1) in the check meant
-for it: an abort of every begun message at any rollback (the abort check), a TLAST beat before
-the commit (none expected), no abort beat (a message longer than five slots), received slots
-reported for a bad flit (received above taken).
-
 Open points of the page that the tests leave open: whether a first beat presented but not yet
 transferred at a rollback takes the abort beat after it or goes on as the redelivery's first
 beat (both accepted); whether ``o_evt_msg_out`` counts an abort beat's TLAST (the tests expect

@@ -211,8 +211,7 @@ Tests
    whose reset is a block reset input through ``gys_rst_sync``, as at the top level, with the
    pin check ``gys_c2c_port_chk`` on that input: one message queued, a second beat kept waiting
    (TREADY low) for five cycles, then the reset input and TVALID fall together. AXI4-Stream
-   lets the source do that: no assertion may fire, and TREADY is back after the reset. With the
-   hold assertion inside the unit (disabled only by the synchronized reset) it fires.
+   lets the source do that: no assertion may fire, and TREADY is back after the reset.
 ``fec``
    Only with ``+test=fec``. ``i_fec_mode`` set in a link reset of a drained path (FEC page, "FEC
    mode in the block"); six random phases on all VCs (random sizes, gaps, long gaps in every

@@ -72,7 +72,7 @@ adds 1 to 5 per message, FEC_SYM 0 to 8 per lane (a corrected flit's symbols on 
 lane, all 8 on one lane at most): the increment is 4 bits wide, the low-half adder takes it
 unchanged (24 bits plus a 4-bit operand), and the weighted count's muxes (8:1 and 16:1, then
 2:1) are shallower than the 32:1 chunk mux beside them in S1, so the stage timing is that of
-the chunk mux as before. The FEC_SYM codes fill one chunk (0x1C0 to 0x1CF, lanes above 8
+the chunk mux. The FEC_SYM codes fill one chunk (0x1C0 to 0x1CF, lanes above 8
 zero), checked at elaboration. The value of a counter at
 any cycle is ``{hi + carry, lo}``. Latency from a core event at the unit's input to the
 low half: 4 cycles; to the full value: 5. A lane event adds the crossing (about 4 lane cycles

@@ -70,8 +70,7 @@ offered and row *k* at least *k* cycles later, finds every row there as long as 
 least 4 rows (``ROW_W`` at most 512; checked at elaboration). A started new flit never waits
 for the core-to-lane FIFO. Latency: with the rows taken on consecutive cycles, the flit is
 offered when its first row reaches the stage head, 4 lane cycles after that row's take (the
-rest of the flit no longer adds to it: R - 1 = 3 lane cycles saved at SOCKET against an offer
-after the last row is staged).
+rest of the flit does not add to it).
 
 Send path (in the error loop)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -393,9 +393,8 @@ entry and 3.75 slots per cycle with ``o_slot_ready`` high in 100 % of the offere
 1.50 beats per cycle on all VCs, 8.0 beats per cycle at the release of a 384-message backlog,
 1.00 beat per cycle for one VC; 5 cycles from the accepting edge to TVALID for a message ending
 in the tail page and for one read from a page. At TESTCHIP: 1.000 entry per cycle in, 1.00 beat
-per cycle out, 5 cycles. With the grant check all its runs pass in both configurations, the
-``overrun`` test included (at TESTCHIP the rule-breaking VC sent 455 slots on 29 granted: 29
-stored, 426 overrun events; the other VC was never dropped).
+per cycle out, 5 cycles. In the ``overrun`` test at TESTCHIP the rule-breaking VC sent 455 slots
+on 29 granted: 29 stored, 426 overrun events; the other VC was never dropped.
 
 Cut-through figures (rx_path bench, the ``ct_*`` runs of ``RUN_SET=regress dv/bin/run_tests
 rx_path``, seeds 1 to 3; SOCKET / TESTCHIP):
@@ -417,9 +416,9 @@ rollbacks in the runs                               11,763              2,959
 ==================================================  ==================  ==================
 
 At TESTCHIP the input carries at most 15 slots in 16 entries in cut-through (the verdict entry of
-each flit), which bounds the egress there. The last three rows were counted with a temporary
-count in ``gys_rx_buf_rb`` over those runs (not kept in the source); ``a_rb_len`` checks the
-bound in every run. No run at SOCKET filled more than 3 pages in one flit, so the 12-cycle bound
+each flit), which bounds the egress there. The last three rows come from a count in
+``gys_rx_buf_rb`` that is not in the source: the runs do not report them; ``a_rb_len`` checks
+the bound in every run. No run at SOCKET filled more than 3 pages in one flit, so the 12-cycle bound
 was not approached there.
 
 Choices where the specification is silent

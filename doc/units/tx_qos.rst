@@ -356,8 +356,9 @@ the consumption within one cycle.
 Known limitations
 -----------------
 
-* ``i_msg_ready`` comes from registers of gys_flit_pack through its placement arithmetic
-  (no path from the packer's inputs) and gates the hand-over, the grant enable and, through the
+* ``i_msg_ready`` comes from a register of gys_flit_pack (its stage 1 empty; no path from the
+  packer's inputs) and gates the hand-over, the grant enable and, through the
   grants, the next-request and bucket logic here: one register-to-register path through both
   units, with the output-stage enable fanning out to about 1,300 flops at SOCKET. At TESTCHIP
-  this unit meets its budgets before placement (Timing); SOCKET has not been timed on this RTL.
+  this unit meets its budgets before placement (Timing); at SOCKET ``make synth`` meets the core
+  clock with it (README, Results).
