@@ -368,17 +368,10 @@ Missed targets, open items and features not built:
   general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
   attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
   width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout); the
-  packer's timing with the 14-slot mode is met in `make synth` (above). A design fault found by the
-  new `am_biterr_fec` test (SOCKET seed 1, TESTCHIP seeds 4 and 5): when a receive alignment
-  loss started the drain, the link layer's lanes-up fell at once while the transmit lanes still
-  sent data for the drain, so the framer cut its flit and the encoder held its rows: the rest
-  of the flit went out as zeros (no CRC, no parity; the far end's CRC rejects it) and at
-  TESTCHIP the encoder's stale row stalled the framer after the retrain (only null idle flits
-  until a link reset). Fixed: gys_train's `o_tx_up` keeps the transmit side up through the
-  drain, and a cut flit empties the encoder.
+  packer's timing with the 14-slot mode is met in `make synth` (above).
 - Cut-through receive with late poison (next release): built (features above), with the
   `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests (with `ct_len`) at both
-  configurations. The lane-to-core FIFO no longer fills at SOCKET: the receive check streams the
+  configurations. At SOCKET the lane-to-core FIFO does not fill: the receive check streams the
   entries of a data flit only when its SEQ (read from row 0) is E, so the flits discarded in an
   error episode cost the receive buffer no rollback (cut-through page, Sizing of the
   lane-to-core FIFO). All fifteen pass at TESTCHIP, seed 1; at SOCKET two are known failures
