@@ -500,7 +500,9 @@ Verification gaps:
   a few core cycles; an APB read arrives later, mostly after the snapshot has caught up.
 - `make regress` has not been run whole since the run sets were split: its lines that were in
   the earlier per-landing set passed there, and the top-level runs on seeds 7 and 8 passed at
-  TESTCHIP; at SOCKET they and the new tests' regression seeds have not been run.
+  TESTCHIP; at SOCKET they and the new tests' regression seeds have not been run. On this
+  release's RTL the `rx_path` bench's whole regression set passed (99 runs, both configurations,
+  `RUN_SET=regress dv/bin/run_tests '^rx_path$'`).
 - The same bench and seed can take a different course with and without `--coverage-line`
   (seen in `tx_path`, whose poison test had a timing hole that this exposed and that is now
   closed); the cause is not known, so a seed's outcome may change with build flags.
