@@ -431,10 +431,11 @@ switch $unit {
     # compare of the top level (io_fec_tx_in, 35 %), and go on to gys_mlane's striper
     # (io_unit), 15 % left for the select; the ready goes back from gys_mlane's row ready to
     # gys_replay's FIFO pop through the same select: 40 % at each side (io_fec_rdy), 20 % left.
-    # The mode, the widths and the lanes-up level are gys_train's registers (o_fec_mode,
-    # o_tx_width, o_rx_width, o_lanes_up), which select the pass in the same cycle.
-    gys_io clk_lane $io_reg_in {i_mode i_tx_width* i_rx_width* i_rx_lanes_up}
-    lappend other_ports {*}[get_ports {i_mode i_tx_width* i_rx_width* i_rx_lanes_up}]
+    # The mode, the widths and the lanes-up levels are gys_train's registers (o_fec_mode,
+    # o_tx_width, o_rx_width, o_lanes_up, o_tx_up), which select the pass in the same cycle;
+    # the transmit-up level gates the transmit valid on its way to gys_mlane.
+    gys_io clk_lane $io_reg_in {i_mode i_tx_up i_tx_width* i_rx_width* i_rx_lanes_up}
+    lappend other_ports {*}[get_ports {i_mode i_tx_up i_tx_width* i_rx_width* i_rx_lanes_up}]
     gys_io clk_lane $io_reg_in {i_rx_valid i_rx_row* i_rx_first i_rx_last}
     gys_io clk_lane $io_fec_tx_in {i_tx_valid i_tx_row* i_tx_first i_tx_last}
     gys_io clk_lane $io_fec_rdy {i_tx_ready o_tx_ready}

@@ -268,19 +268,18 @@ checked delivered exactly once and in order, and the credit balance at the end.
 ## Checks of make ci
 
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
-(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=4`) while four unit
-layouts, the flow's synthesis of both configurations and the gate-level flattening ran beside it
-at a lower priority (load average 12 to 16), on the RTL and bench of this landing (after it
-only comments, documents and the layout's SDC and flow settings changed; `make lint` passed
-again on the final tree). `make ci` passed in 3,138 s wall: lint, elab, formal (30 tasks,
-164.5 s) passed; the test runner: 477 runs, 2,555 s wall, 9,130 s of CPU (builds 3,100 s, runs
-6,030 s), 473 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`,
-`ct_loss`, `ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage:
-lines 99.2 %, branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3
-replay-cause, 11 lane-event, 5 race, 17 abort bins); mutants (582 s wall): 28 killed, 2 waived
-(M04, M27), no survivor. Not measured this round: the time on two cores; at this suite's CPU
-(9,130 s in the runner) two cores would take over the 60 minutes asked (the CI time item under
-Known issues).
+(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while three to four
+unit layouts (eight to nine threads) ran beside it at a lower priority, on the RTL and bench
+of this landing (after it only documents changed). `make ci` passed in 5,465 s wall: lint
+(with every mutant row checked at its line), elab, formal (30 tasks, 269.7 s) passed; the test
+runner: 477 runs, 4,660 s wall, 12,439 s of CPU (builds 3,768 s, runs 8,671 s), 473 passed, 0
+failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
+`fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %, branches
+98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
+lane-event, 5 race, 17 abort bins); mutants (792 s wall): 28 killed, 2 waived (M04, M27), no
+survivor. Not measured: the time on two cores; at this suite's CPU (9,130 s in the runner on a
+less loaded machine, 12,439 s here) two cores would take over the 60 minutes asked (the CI time
+item under Known issues).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
@@ -306,25 +305,17 @@ Missed targets, open items and features not built:
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not every
-  unit passes or has been laid out on the RTL, unit SDC and flow settings of this release. Pass at
-  both corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs` and `gys_regs` (WC
-  setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 /
-  +26.9 / +5.3 ps, 0 DRC, every net routed). `gys_sb` fails at BC hold by 1.7 ps at `o_sb_data` (a
-  register straight to the block's pin) with a 10 ps hold repair margin; at 30 ps its clock-tree
-  step stops at the repair's buffer cap; the run at the 20 ps that `syn/pnr.mk` now gives it was
-  stopped in detailed routing for the machine's memory. `gys_rx_buf` was stopped in detailed
-  routing, in its second pass, to give the machine to the gate-level build (not signed off; the
-  flow's estimate after global routing +19.6 ps setup, hold met), after a fault of its unit SDC,
-  mended (its receive-mode input at the default 50 % share between units), and a run killed by the
-  memory limit. Not laid out to the end on any RTL: `gys_replay` (on this release's RTL its detailed
-  routing reached no violation before the run was stopped, without the timing), `gys_dbg`,
-  `gys_tx_qos`, `gys_fec` and `gys_flit_pack`: their earlier attempts stopped short in placement,
-  the clock tree or routing, for the machine's time and memory (a detailed routing takes up to 11.5
-  GB and 2 hours beside the other runs), and none was started this round. The top level's glue (the
-  two row FIFOs with their first-word fall-through read across the crossing, the reset
-  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in no
-  unit of the layout: it is never laid out or timed with wires. Layouts take 30 minutes to over 3
-  hours each on the shared machine. State per unit: `doc/integration.rst`, Layout.
+  unit has been signed off on the RTL, unit SDC and flow settings of this release. Pass at both
+  corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` and
+  `gys_sb` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
+  +7.9 / +5.7 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
+  stopped in detailed routing for the machine's time or memory (9 to over 14 GB and one to
+  several hours per unit at two threads, beside the other layouts), with the flow's estimate
+  after global routing (WC setup, hold): REPLAY_README. `gys_flit_pack` has not been laid out on
+  this release's RTL. The top level's glue (the two row FIFOs with their first-word fall-through
+  read across the crossing, the reset synchronizers, the credit and failure crossings of
+  `gys_c2c_fabric` and `gys_c2c_mgmt`) is in no unit of the layout: it is never laid out or timed
+  with wires. State per unit: `doc/integration.rst`, Layout.
 - No gate-level run with FEC on (`make gl` runs the TESTCHIP netlist with FEC off).
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
