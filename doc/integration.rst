@@ -380,29 +380,30 @@ fails on a missing report, section or figure, an unparsed line, or a unit that d
 (every net routed, no DRC violation, no negative setup or hold slack at either corner).
 ``PNR_UNITS`` picks units, ``PNR_STEP=report`` prints the summary of earlier runs.
 
-Units at TESTCHIP, synthesized by the flow (cells and area from its synthesis report):
+Units at TESTCHIP, synthesized by the flow (cells and area from its synthesis report; the rows
+marked * are of an earlier RTL, the others of this release's):
 
 ==================  ========  ==========  ======
 unit                cells     area um2    macros
 ==================  ========  ==========  ======
-gys_tx_qos          46,093    6,600.4     0
-gys_flit_pack       61,269    7,894.7     0
-gys_replay          34,408    5,428.7     2
-gys_credit          4,031     536.4       0
-gys_rx_check        26,674    3,887.1     0
-gys_rx_buf          25,886    7,776.6     12
-gys_mlane           8,687     1,194.1     0
-gys_pcs             13,064    1,792.2     0
-gys_train           2,684     370.0       0
-gys_sb              7,946     1,136.9     0
-gys_dbg             56,352    8,658.3     2
-gys_regs            15,968    2,308.4     0
+gys_tx_qos          46,273    6,620.1     0
+gys_flit_pack *     61,269    7,894.7     0
+gys_replay          35,009    5,517.7     2
+gys_credit *        4,031     536.4       0
+gys_rx_check *      26,674    3,887.1     0
+gys_rx_buf          38,918    9,470.5     12
+gys_mlane *         8,687     1,194.1     0
+gys_pcs             13,090    1,820.9     0
+gys_train           3,412     480.1       0
+gys_sb              8,574     1,230.3     0
+gys_dbg             59,192    9,068.3     2
+gys_fec             68,478    9,414.5     0
+gys_regs            17,826    2,544.3     0
 ==================  ========  ==========  ======
 
 Layout results (``make pnr``, after detailed route, extracted parasitics), each on the RTL and
 unit SDC of this release (hold at every port, the port delays from the clock's arrival at a
-register, 100 ps at the block's ports) and the flow settings above, but ``gys_sb``, whose row
-is of its 10 ps hold margin:
+register, 100 ps at the block's ports) and the flow settings above:
 
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  unrouted  result
@@ -414,50 +415,56 @@ gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0 
 gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0         pass
 gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
 gys_regs      19,123  2,749.2     43.3%  65.8 / 208.5    33.6 / 5.3      0    0         pass
-gys_sb        9,601   1,363.2     44.5%  142.0 / 257.1   42.5 / -1.7     0    0         fail
+gys_sb        10,846  1,454.0     47.4%  141.5 / 257.2   52.8 / 10.9     0    0         pass
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
-not); area includes the taps; TNS is 0 wherever WNS is positive (``gys_sb``: BC hold TNS -1.7
-ps, one endpoint). Clock insertion delays (``syn/pnr_sta.tcl``, section ``latency``):
-``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps at BC; ``gys_train`` 124 to 150 ps and 63 to
-74 ps; ``gys_mlane`` 152 to 194 ps and 85 to 107 ps; ``gys_rx_check`` 184 to 237 ps and 110 to
-141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107 ps; ``gys_sb`` 148 to 187 ps and 82 to 100 ps;
-``gys_pcs`` at the rising edges 236 to 280 ps (lane clock) and 239 to 275 ps (receive clock) at
-WC, 131 to 154 ps and 127 to 149 ps at BC, at the falling edges up to 668 ps at WC. ``gys_train``'s
-figures are of its run on this SDC; an earlier run with 128 ps at its transmit-ready inputs gave
-the same. Wall time on
-the shared 8-core machine, two cores a layout, several layouts, the syntheses and the test
-suite beside them (load average 10 to 19): ``gys_train`` 27 and 37 minutes, ``gys_credit`` 39
-minutes, ``gys_sb`` 69 minutes, ``gys_pcs`` 1 h 43 min, ``gys_mlane`` 2 h 2 min, ``gys_regs``
-2 h 12 min; ``gys_rx_check``'s detailed routing 1 h 40 min at three threads (10.7 GB).
+not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays
+(``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps
+at BC; ``gys_train`` 124 to 150 ps and 63 to 74 ps; ``gys_mlane`` 152 to 194 ps and 85 to 107
+ps; ``gys_rx_check`` 184 to 237 ps and 110 to 141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107
+ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_pcs`` at the rising edges 236 to 280 ps
+(lane clock) and 239 to 275 ps (receive clock) at WC, 131 to 154 ps and 127 to 149 ps at BC, at
+the falling edges up to 668 ps at WC. Wall time on the shared 8-core machine, two cores a
+layout, several layouts, the syntheses and the test suite beside them (load average 8 to 19):
+``gys_train`` 27 and 37 minutes, ``gys_credit`` 39 minutes, ``gys_pcs`` 1 h 43 min,
+``gys_mlane`` 2 h 2 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing 1 h 40 min
+at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
 
-``gys_sb`` does not pass: BC hold -1.7 ps at ``o_sb_data``, a register straight to the block's
-pin against the pin's minimum output delay (100 ps after the edge, with the 50 ps uncertainty),
-with the 10 ps repair margin, 12 ps below the flow's estimate. At a 30 ps margin its clock-tree
-step stopped at the buffer cap (2,770 hold buffers); a run at 20 ps, the margin ``syn/pnr.mk``
-now gives it, was stopped in detailed routing to leave the machine's memory to
-``gys_rx_buf``'s. ``gys_regs`` with a 30 ps margin stopped at the buffer cap in its clock-tree
-step too (3,765 buffers), on the block-port hold of that run, minus 5 % of the period (500 ps at
-the APB read data); with the 100 ps of the SDC it passes at 10 ps.
+``gys_sb``'s sideband data output is a register straight to the block's pin, against the pin's
+minimum output delay (100 ps after the edge, with the 50 ps uncertainty): its hold repair margin
+is 20 ps (``syn/pnr.mk``); at 10 ps its BC hold after routing was -1.7 ps, at 30 ps its
+clock-tree step stops at the buffer cap (2,770 hold buffers).
 
-``gys_rx_buf`` (42,510 cells after global routing, 12 RAM macros) was stopped in detailed routing,
-in its second pass (the first left 9,535 violations in 45 minutes at four threads, over 14 GB), to
-give the machine to the gate-level build: not signed off. After global routing the flow's own
-estimate (WC, global-route parasitics) has +19.6 ps of setup slack and its hold repair met. Its
-first run this round showed -393 ps at placement on every path from ``i_cut_thru``, which the unit
-SDC left at the default 50 % share between units although it is ``gys_regs_apply``'s register: the
-SDC gives it 15 % (a registered driver), and the unit meets setup after placement and the clock
-tree. A second run was killed by the machine's memory limit in detailed routing (10.6 GB, beside
-three other layouts and the synthesis's timing).
+Not signed off, each stopped for the machine's time or memory (a detailed routing of these units
+takes 9 to over 14 GB and one to several hours at two threads, beside the other layouts); the
+flow's own estimate after global routing (WC, global-route parasitics, after its repair) is
+given where the run got there:
 
-Not laid out to the end on any RTL: ``gys_replay``, ``gys_dbg``, ``gys_tx_qos``, ``gys_fec`` and
-``gys_flit_pack`` (earlier attempts stopped in placement, the clock tree, global or detailed
-routing, for want of machine time; ``gys_replay`` on this release's RTL reached a detailed
-routing with no violation before its run was stopped, without the timing at both corners). With a
-20 ps hold margin the clock-tree step of ``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stopped
-at the repair's buffer cap (hold endpoints above a fifth of the cells); the 10 ps margin of
-``syn/pnr.mk`` clears it. Before placement (the flow's synthesis, WC, fanout buffered, no wires,
-an earlier unit SDC without hold at the ports and with the packer's ready at 50 % of the period
-at ``gys_tx_qos``) ``gys_credit`` has +33.3 ps, ``gys_tx_qos`` +19.2 ps and ``gys_flit_pack``
-+107.2 ps (68,052 cells) on the credit loop and the registered message ready.
+==============  ============================================  ======================
+unit            furthest step                                 after global routing
+==============  ============================================  ======================
+gys_replay      detailed routing, pass 2: 316 violations      +214.3 ps, hold met
+gys_tx_qos      detailed routing, initial pass (9.5 GB)       +105.9 ps, hold met
+gys_dbg         detailed routing, pin access                  +49.8 ps, hold met
+gys_rx_buf      detailed routing, pass 2 (over 14 GB)         +19.6 ps, hold met
+gys_fec         global routing (clock tree: +21.6 ps, TNS 0)  --
+gys_flit_pack   not started on this release's RTL             --
+==============  ============================================  ======================
+
+``gys_replay``'s detailed routing ran 2 h 32 min at two threads to that point (11.1 GB; 7,371
+violations after the initial pass, 677 after the first, 316 after the second). ``gys_rx_buf``
+(42,510 cells after global routing, 12 RAM macros) left 9,535 violations after its first pass
+(45 minutes at four threads); its receive-mode input ``i_cut_thru`` is a register of
+``gys_regs_apply`` and has the 15 % share of a registered driver in the unit SDC (at the default
+50 % every path from it failed at placement, -393 ps). ``gys_fec`` (68,478 cells and 9,414.5 um2
+from the flow's synthesis, no macro) meets setup after placement (+45.4 ps) and after the clock
+tree (+21.6 ps, hold repaired); its transmit-up input, a register of ``gys_train`` that gates the
+transmit valid of the pass, has the registered driver's share (at the default 50 % that path
+failed by 297 ps after the clock tree). With a 20 ps hold margin the clock-tree step of
+``gys_replay``, ``gys_rx_check`` and ``gys_dbg`` stops at the repair's buffer cap (hold
+endpoints above a fifth of the cells); the 10 ps margin of ``syn/pnr.mk`` clears it. Before
+placement (the flow's synthesis, WC, fanout buffered, no wires, an earlier unit SDC without hold
+at the ports and with the packer's ready at 50 % of the period at ``gys_tx_qos``)
+``gys_flit_pack`` has +107.2 ps (68,052 cells) on the credit loop and the registered message
+ready.

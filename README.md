@@ -241,7 +241,7 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 481,821 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 ps, 0 DRC, every net routed); `gys_sb` at a 10 ps hold margin: BC hold -1.7 ps; `gys_rx_buf` stopped in detailed routing (not signed off; +19.6 ps setup in the flow's estimate after global routing); the rest not laid out (`doc/integration.rst`, Layout) | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -311,11 +311,14 @@ Missed targets, open items and features not built:
   +7.9 / +5.7 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
   stopped in detailed routing for the machine's time or memory (9 to over 14 GB and one to
   several hours per unit at two threads, beside the other layouts), with the flow's estimate
-  after global routing (WC setup, hold): REPLAY_README. `gys_flit_pack` has not been laid out on
-  this release's RTL. The top level's glue (the two row FIFOs with their first-word fall-through
-  read across the crossing, the reset synchronizers, the credit and failure crossings of
-  `gys_c2c_fabric` and `gys_c2c_mgmt`) is in no unit of the layout: it is never laid out or timed
-  with wires. State per unit: `doc/integration.rst`, Layout.
+  after global routing (WC setup, hold): `gys_replay` (316 violations left after its second
+  pass) +214.3 ps, `gys_tx_qos` +105.9 ps, `gys_dbg` +49.8 ps, `gys_rx_buf` +19.6 ps, hold met
+  in each; `gys_fec` stopped in global routing, +21.6 ps after the clock tree (WC, TNS 0, hold
+  repaired). `gys_flit_pack` has not been laid out on this release's RTL. The top level's glue
+  (the two row FIFOs with their first-word fall-through read across the crossing, the reset
+  synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in
+  no unit of the layout: it is never laid out or timed with wires. State per unit:
+  `doc/integration.rst`, Layout.
 - No gate-level run with FEC on (`make gl` runs the TESTCHIP netlist with FEC off).
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
@@ -356,9 +359,8 @@ Missed targets, open items and features not built:
   top-level tests write FEC_CTRL.REQ and apply it while the PHYs' transmit ready holds the link
   reset, which latches the offer; the FEC counters are checked by those
   tests' own counter plans against the lane model's reference decoder, not by the bench's
-  general counter check (which is off in them). Not done: the layout of `gys_fec` (a first
-  attempt was still in its clock-tree step, with -360 ps on the mode-off pass from its mode and
-  width inputs; the unit SDC now gives the pass its shares, `doc/integration.rst`, Layout); the
+  general counter check (which is off in them). Not done: the layout of `gys_fec` to the end
+  (stopped in global routing; +21.6 ps after the clock tree, `make pnr` item below); the
   packer's timing with the 14-slot mode is met in `make synth` (above).
 - Cut-through receive with late poison (next release): built (features above), with the
   `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests (with `ct_len`) at both
