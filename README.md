@@ -270,7 +270,8 @@ checked delivered exactly once and in order, and the credit balance at the end.
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
 (`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while three to four
 unit layouts (eight to nine threads) ran beside it at a lower priority, on the RTL and bench
-of this landing (after it only documents changed). `make ci` passed in 5,465 s wall: lint
+of this landing (after it only documents and one line of the layout's unit SDC changed,
+which `make ci` does not read). `make ci` passed in 5,465 s wall: lint
 (with every mutant row checked at its line), elab, formal (30 tasks, 269.7 s) passed; the test
 runner: 477 runs, 4,660 s wall, 12,439 s of CPU (builds 3,768 s, runs 8,671 s), 473 passed, 0
 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
@@ -360,7 +361,7 @@ Missed targets, open items and features not built:
   reset, which latches the offer; the FEC counters are checked by those
   tests' own counter plans against the lane model's reference decoder, not by the bench's
   general counter check (which is off in them). Not done: the layout of `gys_fec` to the end
-  (stopped in global routing; +21.6 ps after the clock tree, `make pnr` item below); the
+  (stopped in global routing; +21.6 ps after the clock tree, `make pnr` item above); the
   packer's timing with the 14-slot mode is met in `make synth` (above).
 - Cut-through receive with late poison (next release): built (features above), with the
   `rx_path` bench's cut-through tests and fifteen top-level `ct_*` tests (with `ct_len`) at both
