@@ -134,7 +134,10 @@ offset  name               effect      reset         fields
 0x120   JOIN_HOLD          apply       4096          [15:0] lane cycles
 0x124   WATCHDOG           apply       65536         [19:0] alignment watchdog, lane cycles
 0x128   BIP_THRESH         apply       4             [7:0] errored BIP bits per AM interval
-0x12C   LANE_ENABLE        link reset  all lanes     [NUM_PHY-1:0]
+0x12C   LANE_ENABLE        link reset  all lanes     [NUM_PHY-1:0]; taken at a link reset that
+                                                     keeps the lanes up (the far end's link
+                                                     reset), a change retrains the lanes on
+                                                     the new set (cause LANE_ENABLE)
 0x130   TX_INVERT          apply       0             [NUM_PHY-1:0] transmit polarity inversion
 0x134   LOOPBACK           link reset  0             [NUM_PHY-1:0] near-end loopback: the
                                                      lane receives its own transmit stream and
@@ -230,8 +233,9 @@ lost on a lane in use), 3 BIP (BIP errors over the threshold), 4 ALIGN_LOST, 5 W
 (alignment watchdog), 6 FAR_TS1 (the far end sent TS1: it restarted), 7 SW (software retrain),
 8 FORCE_FAIL (software failed a lane in use), 9 FAR_REQ (the far end asked to fail a lane in
 use), 10 LINK_DISABLE, 11 CLEAR_FAILED, 12 RETURN (a failed lane came back: return to full
-width), 13 FAR_FEC (the far end changed its FEC offer: link reset here, FEC page); 14 and 15
-are not used. Planned (low-power page, not built): 14 LP_EXIT (the lanes train again to leave
+width), 13 FAR_FEC (the far end changed its FEC offer: link reset here, FEC page), 15
+LANE_ENABLE (the enabled lanes changed at a link reset that kept the lanes up: LANE_ENABLE);
+14 is not used. Planned (low-power page, not built): 14 LP_EXIT (the lanes train again to leave
 the low-power state), and the training states 10 S_LP_EOT, 11 S_LP_IDLE and 12 S_LP_WAKE in
 LINK_STATUS[3:0].
 

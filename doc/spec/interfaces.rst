@@ -420,6 +420,8 @@ gys_mlane (lane)
      output logic [NUM_LANES:0]                               o_rx_ts_valid,
      output gys_pkg::ts_blk_t [NUM_LANES:0]                   o_rx_ts,
      output logic [NUM_LANES:0]                               o_rx_ts_inv,
+     // The far end sends wait LIDLE on the physical lane
+     output logic [NUM_LANES:0]                               o_rx_far_wait,
      output logic                                             o_rx_aligned,
      output logic                                             o_evt_align_lost,
      output logic [NUM_LANES-1:0]                             o_evt_bip_err,
@@ -436,7 +438,8 @@ gys_mlane (lane)
 
 * Transmit: each physical lane sends per ``i_tx_mode``: LIDLE, TS1 or TS2 (fields from
   ``i_tx_ts_*``, width ``i_tx_width``, physical lane number), data (striping of the rows over
-  the ``i_tx_width`` logical lanes, logical lane *l* on physical lane ``i_tx_map[l]``), or off.
+  the ``i_tx_width`` logical lanes, logical lane *l* on physical lane ``i_tx_map[l]``), off
+  (constant LIDLE), or wait (``LTX_WAIT``: constant wait LIDLE, lane format page).
   In data mode the unit sends an AM at once, then every ``am_interval`` data blocks at a flit
   boundary, and a SKIP on all lanes every ``skip_interval`` blocks. ``o_row_ready`` pulls one row
   each time the striper needs one. When no row is offered at a flit boundary the unit sends a
@@ -457,7 +460,8 @@ gys_mlane (lane)
   TS blocks are decoded on every physical lane whatever the map, with ``o_rx_ts_inv`` when the
   block arrives inverted (header SH_DATA and complemented payload); both kinds (TS1/TS2 and
   TS1F/TS2F) are decoded and ``o_rx_ts`` keeps the block type, so gys_train sees the far end's
-  offer. BIP errors per logical lane, one event per AM with a mismatch.
+  offer. ``o_rx_far_wait[p]``: the last block of physical lane *p* other than SKIP was a wait
+  LIDLE (registered). BIP errors per logical lane, one event per AM with a mismatch.
 * ``o_evt_am_bad[l]``: one pulse per failed AM check of logical lane *l* while aligned (a
   damaged AM, or a good AM naming another lane or width: lane format page, deskew),
   registered, one lane cycle after the AM check (the BIP event comes one cycle later);
@@ -591,6 +595,7 @@ gys_train (lane)
      input  logic [NUM_LANES:0]                            i_rx_ts_valid,
      input  gys_pkg::ts_blk_t [NUM_LANES:0]                i_rx_ts,
      input  logic [NUM_LANES:0]                            i_rx_ts_inv,
+     input  logic [NUM_LANES:0]                            i_rx_far_wait,
      input  logic                                          i_rx_aligned,
      input  logic                                          i_evt_align_lost,
      input  logic [NUM_LANES-1:0]                          i_evt_bip_err,
@@ -716,9 +721,10 @@ gys_train (lane)
     before any far-end TS since the block reset: the far end has trained its lanes again
     since, or taken back the lane after this end's clear (gys_train unit page, Far-end
     return).
-  * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, every
-    lane leaving the failed set otherwise: returns to full width and far-end returns; one step
-    at most between two TS or reports sent, modulo 256), sent in every TS.
+  * ``o_tx_ts_lsg``: this end's lane-state generation (software clears, link resets, changes
+    of the enabled lanes outside link reset, every lane leaving the failed set otherwise:
+    returns to full width and far-end returns; one step at most between two TS or reports
+    sent, modulo 256), sent in every TS.
   * ``o_fail_report_valid`` pulse with ``o_fail_report_lane``: a lane of this end failed for a
     reason other than FAR_REQ (so that a request never bounces back); the lane number is the
     far end's transmit physical lane on that wire, the last TS ``phy_lane`` received on it
@@ -735,13 +741,24 @@ gys_train (lane)
   It is not a retrain and not a link down (no ``o_evt_retrain``, no ``o_evt_link_down``, no
   sticky flag); ``o_retrain_cause`` keeps its rule. So software failing every training lane
   causes a link reset that clears those failures too.
+* Enabled lanes (``i_cfg.lane_enable``, a link-reset field): a change outside the link reset
+  state (the link-init handshake's link reset, ``i_far_reset``, keeps the lanes up) retrains
+  from the up state (cause LANE_ENABLE), restarts an attempt from state 4 to 7 (cause
+  LANE_ENABLE) and joins the lanes added to an attempt in states 1 to 3; it steps this end's
+  generation, so the far end takes back the lanes added (far-end return). The link then runs
+  on the new set.
+* Transmit mode of a failed lane: ``LTX_WAIT`` (wait LIDLE) while its reason is NO_TRAIN or
+  FAR_REQ, which wait on the far end; ``LTX_OFF`` for the other reasons and for disabled
+  lanes.
 * Return to full width: while the up state holds at a width below the widest the enabled lanes
   allow, each failed enabled lane whose reason is a fault of this end's receive wire (NO_LOCK,
   LOCK_LOST, SIG_LOST, BIP, ALIGN, NUM_TIMEOUT) with signal detect and block lock counts its
   stable lane cycles (the count restarts when either drops or the link leaves the up state).
-  A lane failed with NO_TRAIN, FAR_REQ or SW_FORCE is not counted: its lock may be on the far
-  end's lane-off blocks while the other direction is dead, or while the far end keeps it
-  failed. When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
+  A lane failed with NO_TRAIN or FAR_REQ counts only while ``i_rx_far_wait`` shows the far
+  end's wait LIDLE on it: the far end then waits on this end too, and neither would train it
+  again. Otherwise such a lane, and one failed with SW_FORCE, is not counted: its lock may be
+  on the far end's lane-off blocks while the other direction is dead, or while the far end
+  keeps it failed. When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
   the up state every such lane counted to 2048 or more leaves the failed set, and the far end
   takes it back on this end's TS1 (far-end return). Hold-off: after each such return of a
   lane since the last link reset or ``i_clear_failed``, its count runs at half the rate before
@@ -756,8 +773,9 @@ gys_train (lane)
   page (train, Far-end return) gives the ordering hazards.
 * ``o_retrain_cause`` (``gys_pkg::retrain_cause_e``), registered with ``o_evt_retrain``: the
   cause of the last retrain from the up state (first of LOCK_LOST, BIP, FORCE_FAIL, FAR_REQ,
-  CLEAR_FAILED, RETURN, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart in training
-  that has one (CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1, WATCHDOG, LOCK_LOST; a timeout
+  CLEAR_FAILED, RETURN, LANE_ENABLE, REPLAY, SW, FAR_TS1, ALIGN_LOST), or of the last restart
+  in training that has one (CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1, WATCHDOG, LOCK_LOST,
+  LANE_ENABLE; a timeout
   restart keeps the cause it belongs to), or FAR_FEC after the link reset for a changed far-end
   FEC offer, or LINK_DISABLE while and after the link is disabled. RC_NONE until the first one
   after the block reset.

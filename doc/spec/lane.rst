@@ -32,7 +32,11 @@ Control blocks
 ============  =====  ==========================================================================
 Type          Code   Payload
 ============  =====  ==========================================================================
-LIDLE         0x1E   bits 63:8 zero. Sent during training and on lanes not in use.
+LIDLE         0x1E   15:8 lane-off code, 63:16 zero. Sent during training and on lanes not in
+                     use, code 0x00 (``LOFF_NONE``); on a lane that the sender has failed for
+                     a reason that waits on the receiving end (not trained, or that end's
+                     repair request: gys_train unit page, Return to full width), code 0xA5
+                     (``LOFF_WAIT``, the *wait LIDLE*). A receiver takes any code as a LIDLE.
 SKIP          0x2D   bits 63:8 zero. Clock compensation; never reaches the deskew FIFOs.
 AM            0x4B   ``am_blk_t``: 11:8 logical lane, 13:12 zero, 15:14 width code, 23:16 BIP-8,
                      31:24 complement of BIP-8, 63:32 0xC3A50F96

@@ -253,7 +253,8 @@ Sending (gys_mlane, transmit mode ``LTX_EOT``, a new ``ltx_mode_e`` value 5):
   follows the EOT, as it follows an AM. ``o_tx_eot_sent`` pulses in the cycle the EOT blocks
   leave gys_mlane.
 * Unused training lanes (the spare when it is not in the map) send LIDLE as in data mode;
-  failed and disabled lanes stay ``LTX_OFF``.
+  failed and disabled lanes stay off (``LTX_OFF``, or ``LTX_WAIT`` for a failed lane waiting on
+  the far end).
 * ``EOT_TAIL`` = 16 lane cycles after ``o_tx_eot_sent``, gys_train raises
   ``o_tx_elec_idle[p]`` on every physical lane (*transmit idle*, below).
 
@@ -417,7 +418,7 @@ Exit sequence (gys_train):
 1. S_LP_WAKE, cycle 0: ``o_tx_clk_en`` rises; the gated logic gets its clock back from the
    next rising edge (``gys_clk_gate``'s latch).
 2. Cycle ``GATE_LEAD`` = 4: ``o_tx_elec_idle`` falls on every physical lane; training lanes
-   send TS1, failed and disabled lanes ``LTX_OFF``; an end that woke on its own (cause MSG or
+   send TS1, failed and disabled lanes off; an end that woke on its own (cause MSG or
    SW) asks gys_sb for a wake packet (``o_sb_wake_req``, with the epoch). An end woken by the
    far end (FAR_SIG, SB_WAKE) sends none.
 3. Cycle ``WAKE_CYCLES`` = 8: S_HOLD with ``o_retrain`` still high; from here the exit is a

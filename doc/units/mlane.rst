@@ -97,6 +97,8 @@ LTX_TS1/TS2  TS block: pattern, ``CFG_ID``, ``i_tx_ts_rx_good``, physical lane *
 LTX_DATA     the block of the active logical lane *l* with ``i_tx_map[l] = p`` (AM or data), or
              SKIP; LIDLE if no active logical lane maps to *p*
 LTX_OFF      constant LIDLE, no SKIP (the PCS scrambles it)
+LTX_WAIT     constant wait LIDLE (lane-off code ``LOFF_WAIT`` in bits 15:8), no SKIP: the lane
+             is failed here for a reason that waits on the far end (gys_train)
 ===========  ==================================================================================
 
 AM fields: logical lane, width (latched), BIP-8 and its complement, ``AM_PATTERN``. BIP-8 per
@@ -138,6 +140,11 @@ Cycle A (from the ``gys_pcs`` output registers to the classification register):
   ``is_ts2``) with ``TS_PATTERN`` gives ``o_rx_ts_valid`` (registered) with the block in
   ``o_rx_ts``, its type kept, so gys_train sees the far end's FEC offer; a data-header block
   whose complement is such a TS gives the complemented (true) fields with ``o_rx_ts_inv``.
+* Wait flag ``o_rx_far_wait[p]`` (registered, reset clear): set by a wait LIDLE (header SH_CTRL,
+  payload exactly ``{LOFF_WAIT, BT_LIDLE}``), cleared by any other valid block but SKIP, which
+  the far end never sends on a failed lane and the elastic buffer may repeat. A far end sends
+  one kind of block on a lane it has failed for as long as it stays failed, so the flag tells
+  gys_train what the far end holds the lane failed for.
   Inverted decode is off on the physical lanes that carry an active logical lane while
   aligned: their polarity was set during training, and a data block whose complement happens
   to match (the eight-bit type, one of four values, and the ten-bit pattern: about 6,000 per

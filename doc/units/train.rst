@@ -45,7 +45,8 @@ Lane sets
 
 * *Enabled*: ``i_cfg.lane_enable``.
 * *Failed*: ``o_lane_failed``, kept by the FSM. A failed lane is excluded from training in both
-  directions (``LTX_OFF``, not in the good receive set, not usable for transmit). The set is
+  directions (off: ``LTX_OFF``, or ``LTX_WAIT`` while its reason waits on the far end, section
+  Return to full width; not in the good receive set, not usable for transmit). The set is
   cleared by link reset (block reset, transmit ready drop, link down, link disable, no lane
   left to train, a far end's FEC offer changed in a retrain) and by ``i_clear_failed``; single
   lanes leave it by a return to full width or a far-end return (sections below). Each failed
@@ -211,7 +212,9 @@ Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
 ----------------------------------------------------------
 
 ``o_state`` gives the encoding. Transmit mode is per lane: training lanes as listed, failed
-and disabled lanes ``LTX_OFF`` (except in link reset, where every enabled lane sends LIDLE).
+and disabled lanes ``LTX_OFF`` (except in link reset, where every enabled lane sends LIDLE); a
+failed lane whose reason is NO_TRAIN or FAR_REQ is sent as ``LTX_WAIT`` instead of
+``LTX_OFF`` (``gys_train`` maps the state machine's mode with the reason register).
 
 =====  ============  ==============================================  ==========================
 Code   State         Lanes transmit                                  Leaves when
@@ -249,7 +252,8 @@ Restarts of an attempt (to S_HOLD, or to S_RESET when no training lane is left: 
   ``TS2_WAIT_MIN`` = 256 cycles;
 * S_ALIGN: alignment watchdog (``watchdog`` cycles not aligned), or lock lost on a receive
   lane in use (the lane fails);
-* S_SETTLE to S_ALIGN: a failed lane taken back by a far-end return (section Far-end return);
+* S_SETTLE to S_ALIGN: a failed lane taken back by a far-end return (section Far-end return),
+  or a change of the enabled lanes (section Enabled lanes);
 * any training state: attempt timer (``init_timeout`` cycles since the attempt start) expired;
   the training lanes without block lock fail (reason "no lock").
 
@@ -392,18 +396,32 @@ NO_TRAIN (lock, but the far end did not train it) or FAR_REQ (the far end's rece
 waits for the far end: it comes back when the far end trains it again (section Far-end return).
 A lane failed by software (SW_FORCE) stays failed until software clears it.
 
+Both ends waiting. A far end may hold the same lane failed for a reason that waits on this end
+(it was not trained there because this end did not train it, or this end's repair request
+failed it there), and then neither end would ever train it again. So each end sends a lane it
+holds failed with NO_TRAIN or FAR_REQ as the *wait LIDLE* (``LTX_WAIT``: LIDLE with lane-off
+code ``LOFF_WAIT``, lane format page), every other failed or disabled lane as the plain LIDLE
+(``LTX_OFF``), and gys_mlane tells gys_train which lanes receive the wait LIDLE
+(``i_rx_far_wait``). A lane failed here with NO_TRAIN or FAR_REQ on which the wait LIDLE
+arrives is counted like an own-wire lane: both ends wait, both count it from about the same
+time, and the first count to ``RETURN_CYCLES`` retrains with both taking the lane in (the other
+end's count is past half, or its far-end return takes it). A far end that failed the lane for
+its own receive wire, by software, or has it disabled sends the plain LIDLE: the lane is not
+counted here and costs no retrain. A lane whose TS still do not get through while both ends
+keep lock on it is returned and failed again at the hold-off's rate below.
+
 ``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP and the
-transmit or receive width is below the widest width of the enabled lanes, the count of a lane
-that is failed for an own-wire reason, enabled, with synchronized signal detect and block lock
-rises (saturating at 4096); otherwise it is zero. The cycle a count reaches 4096
-(``RETURN_CYCLES``) ``o_return_now`` pulses (registered) and the FSM retrains from S_UP (cause
-RETURN). At any retrain from S_UP, whatever its cause, every lane whose count is 2048 or more
-(``o_return_set``) leaves the failed set in that edge. The return steps this end's generation,
-so the far end, which has the lane failed as not trained (or by this end's request), takes it
-back on this end's TS1 (far-end return) in the same retrain. When both directions of a lane
-broke and came back together, both ends count their own wire from about the same time; the
-far end's count is then past half when this end's retrain reaches it as far-end TS1, and it
-takes the lane in at that retrain.
+transmit or receive width is below the widest width of the enabled lanes, the count of a lane that
+is failed for an own-wire reason (or waits on a far end that waits as well), enabled, with
+synchronized signal detect and block lock rises (saturating at 4096); otherwise it is zero. The
+cycle a count reaches 4096 (``RETURN_CYCLES``) ``o_return_now`` pulses (registered) and the FSM
+retrains from S_UP (cause RETURN). At any retrain from S_UP, whatever its cause, every lane whose
+count is 2048 or more (``o_return_set``) leaves the failed set in that edge. The return steps this
+end's generation, so the far end, which has the lane failed as not trained (or by this end's
+request), takes it back on this end's TS1 (far-end return) in the same retrain. When both directions
+of a lane broke and came back together, both ends count their own wire from about the same time; the
+far end's count is then past half when this end's retrain reaches it as far-end TS1, and it takes
+the lane in at that retrain.
 
 Hold-off: the count of a lane advances every cycle until the lane has returned by this rule,
 then every second cycle, after two returns every fourth, after three or more every eighth
@@ -413,11 +431,11 @@ after its lock, the next time 8192, then 16,384, then 32,768 (84 us), however of
 a lane that keeps failing costs ever fewer retrains and still returns once it stays good. A
 far-end return is never held off.
 
-A lane whose own wire came back while the other direction is still broken (both directions
-failed, one healed) returns here and costs one retrain: the far end receives nothing on it and
-keeps it failed, this end finds it not trained at its join end and fails it again with
-NO_TRAIN, which it does not count. It returns when the far end's count of the other wire
-returns it (far-end return).
+A lane whose own wire came back while the other direction is still broken (both directions failed,
+one healed) returns here and costs one retrain: the far end receives nothing on it and keeps it
+failed, this end finds it not trained at its join end and fails it again with NO_TRAIN, which it
+does not count (the far end sends the plain LIDLE). It returns when the far end's count of the other
+wire returns it (far-end return).
 
 Far-end return
 --------------
@@ -428,9 +446,10 @@ sends TS on a wire only while that lane is a training lane there, and ``LTX_OFF`
 lanes since this end failed the lane is told by the *lane-state generation*:
 
 * Each end keeps a generation (``o_tx_ts_lsg``, ``LSG_W`` = 8 bits, modulo 256) that steps at
-  the events after which it trains lanes it had failed: its ``i_clear_failed``, the first
-  cycle of each of its link resets, and every lane leaving its failed set otherwise (a return
-  to full width or a far-end return). The far-end return steps it too so that a repair
+  the events after which it trains lanes it had failed or had not trained: its
+  ``i_clear_failed``, the first cycle of each of its link resets, a change of its enabled lanes
+  outside link reset (section Enabled lanes), and every lane leaving its failed set otherwise
+  (a return to full width or a far-end return). The far-end return steps it too so that a repair
   request this end made for a lane before taking it back is stale at the far end (below). It
   steps only once its current value has left this
   end: in a TS block (some lane in a TS mode for ``PUB_CYCLES`` = 2 cycles since the last
@@ -530,16 +549,16 @@ clear, *L* the one-way latency of the section below):
   cycles) moves Y out of S_UP before the TS1 arrive: they reach Y in its drain, hold or join
   and return the lane there (a training lane of Y's attempt), or in a later state and restart
   Y's attempt with it. Both ends then train the lane (``clear_race``, far_retrain).
-* A lane broken one way. X to Y broken: Y receives no good TS1 on it and keeps it failed; X
-  finds it silent or not ready and fails it again at its join end, without extra delay. X's
-  lock on Y's ``LTX_OFF`` blocks is no return (NO_TRAIN is not counted): when the wire to Y
-  heals, Y's count returns the lane and X takes it back on Y's TS1 (``come_back``). Y to
-  X broken: Y takes the lane back and trains it; X has no lock on it at its hold end (NO_LOCK)
-  or no TS exchange at its join end (NO_TRAIN) and turns it off; Y then finds it silent and
-  fails it at its own join end (NO_TRAIN, or at the latest when the join hold expires). Each
-  further clear at X returns it at Y again with the same outcome, within the retrains the
-  clear costs anyway (``clear_one_way``). When the wire from Y heals, X's count returns the
-  lane (NO_LOCK and LOCK_LOST are own-wire reasons) and Y takes it back on X's TS1.
+* A lane broken one way. X to Y broken: Y receives no good TS1 on it and keeps it failed; X finds it
+  silent or not ready and fails it again at its join end, without extra delay. X's lock on Y's
+  ``LTX_OFF`` blocks is no return (NO_TRAIN under the plain LIDLE is not counted): when the wire to
+  Y heals, Y's count returns the lane and X takes it back on Y's TS1 (``come_back``). Y to X broken:
+  Y takes the lane back and trains it; X has no lock on it at its hold end (NO_LOCK) or no TS
+  exchange at its join end (NO_TRAIN) and turns it off; Y then finds it silent and fails it at its
+  own join end (NO_TRAIN, or at the latest when the join hold expires). Each further clear at X
+  returns it at Y again with the same outcome, within the retrains the clear costs anyway
+  (``clear_one_way``). When the wire from Y heals, X's count returns the lane (NO_LOCK and LOCK_LOST
+  are own-wire reasons) and Y takes it back on X's TS1.
 * Software failure: a lane failed by this end's software (SW_FORCE) is never returned; it
   stays failed and ``LTX_OFF`` until this end's software clears it, and the far end fails it
   again at its join end. A lane failed by the far end's software never carries TS from there,
@@ -557,26 +576,44 @@ clear, *L* the one-way latency of the section below):
   the same rule. A far end in link reset sends LIDLE, not TS1, so nothing returns before its
   training starts.
 
+Enabled lanes
+-------------
+
+``i_cfg.lane_enable`` is a link-reset field: the register unit applies it while
+``o_link_rst_n`` is low. Most link resets pass S_RESET, where the attempt that follows trains
+the new set. The link-init handshake's link reset (``i_far_reset``: the far end reset its link)
+keeps the lanes up, so the set changes in S_UP, and without a rule the lanes it adds would be
+neither trained nor failed here while the far end, which trains them, fails them as not
+trained. ``gys_train`` registers the set and flags a change outside S_RESET (``en_change``):
+from S_UP the link retrains (cause LANE_ENABLE); from S_SETTLE to S_ALIGN, where the lane sets
+of the attempt are settled, the attempt restarts (cause LANE_ENABLE); in S_HOLD, S_LOCK and
+S_JOIN the lanes added join the attempt and the lanes removed leave it. The change steps this
+end's generation, so a far end that holds the added lanes failed (NO_TRAIN, from when this end
+did not train them) takes them back on this end's TS1 (far-end return); a far end that holds a
+removed lane failed gets the plain LIDLE on it and does not count it. The link then runs on the
+new set (lane bench ``enable_far_reset``, top-level ``enable_return``).
+
 Retrain cause
 -------------
 
 ``o_retrain_cause`` is registered with the retrain event. From S_UP it names the first of:
 lock lost on a lane in use (LOCK_LOST), BIP (BIP), a software-failed lane in use
 (FORCE_FAIL), a far-end request for a lane in use (FAR_REQ), ``i_clear_failed``
-(CLEAR_FAILED), a return (RETURN), then the causes of ``gys_train``: ``i_retrain_req``
-(REPLAY), the software edge (SW), far-end TS1 on a lane in use (FAR_TS1), alignment lost
-(ALIGN_LOST). A restart in training loads CLEAR_FAILED, FORCE_FAIL, FAR_REQ, FAR_TS1
-(TS1 after TS2), WATCHDOG (S_ALIGN watchdog) or LOCK_LOST, in that order; timeout restarts
+(CLEAR_FAILED), a return (RETURN), a change of the enabled lanes (LANE_ENABLE), then the
+causes of ``gys_train``: ``i_retrain_req`` (REPLAY), the software edge (SW), far-end TS1 on a
+lane in use (FAR_TS1), alignment lost (ALIGN_LOST). A restart in training loads CLEAR_FAILED,
+FORCE_FAIL, FAR_REQ, FAR_TS1 (TS1 after TS2), WATCHDOG (S_ALIGN watchdog), LOCK_LOST or
+LANE_ENABLE, in that order; timeout restarts
 (attempt timer, numbering wait, no usable map) keep the cause. The link reset for a changed
 far-end FEC offer loads FAR_FEC (section FEC negotiation). While ``i_link_disable`` is high it
 is LINK_DISABLE. It is RC_NONE after the block reset.
 
-Retrain causes in S_UP (any of them moves to S_DRAIN and sets ``o_retrain``):
-``i_retrain_req``; rising edge of ``i_sw_retrain``; a good TS1 on a receive lane in use (far-end
-request); ``i_evt_align_lost`` or ``i_rx_aligned`` low; ``i_evt_lock_lost`` on a receive lane
-in use; the BIP monitor. In S_DRAIN the lanes stay in data mode so that gys_replay finishes the
-current flit (it stops at a flit boundary on ``o_retrain``; the longest flit is 32 block times
-at x1); then every training lane sends TS1.
+Retrain causes in S_UP (any of them moves to S_DRAIN and sets ``o_retrain``): ``i_retrain_req``;
+rising edge of ``i_sw_retrain``; a good TS1 on a receive lane in use (far-end request);
+``i_evt_align_lost`` or ``i_rx_aligned`` low; ``i_evt_lock_lost`` on a receive lane in use; the BIP
+monitor; a change of the enabled lanes. In S_DRAIN the lanes stay in data mode so that gys_replay
+finishes the current flit (it stops at a flit boundary on ``o_retrain``; the longest flit is 32
+block times at x1); then every training lane sends TS1.
 
 Retrain count: a retrain starts at each cause in S_UP and at each restart while ``o_retrain``
 is set. The retrain that brought the lanes up succeeded when ``i_progress`` was seen in S_UP,
@@ -691,7 +728,8 @@ Choices where the specification is silent
   second clause makes such a retrain count as failed when it comes within twice ``watchdog``
   cycles of lanes up.
 * ``i_far_reset`` resets the link layer only; the lanes stay up.
-* Changes of ``lane_enable`` take effect at the next attempt.
+* Changes of ``lane_enable`` take effect at the next link reset; one that keeps the lanes up
+  retrains them on the new set (section Enabled lanes).
 * BIP: the protocol page fails a lane on BIP errors over ``bip_thresh`` in one AM interval.
   gys_mlane compares the BIP-8 once per AM and gives, with the lane's mismatch event, the
   number of errored BIP-8 bit positions (``i_bip_err_bits``, 1 to 8); that number is the
@@ -720,12 +758,12 @@ In every module, inside ``ifndef SYNTHESIS``:
   S_RESET/S_DRAIN; disabled lanes off in the training states; a disabled link held in S_RESET
   with every lane off; a training state without a training lane only in the cycle after
   S_RESET or after a change of the enabled lanes, and then the next state is S_RESET.
-* gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes
-  failed for an own-wire reason; a return retrain always has a lane to take in; a far-end
-  return names failed enabled lanes not failed by software, never in S_RESET; a
-  far-end request is taken only with a known far-end generation; the far-end TS1 count stays
-  in range; this end's generation moves only at an event, by one, and only once its value has
-  left in a TS block or a report; the TS-mode count stays in range.
+* gys_train_ctl: one report at a time, of a legal lane; a return names failed enabled lanes failed
+  for an own-wire reason or waiting on a far end that waits too; a return retrain always has a lane
+  to take in; a far-end return names failed enabled lanes not failed by software, never in S_RESET;
+  a far-end request is taken only with a known far-end generation; the far-end TS1 count stays in
+  range; this end's generation moves only at an event, by one, and only once its value has left in a
+  TS block or a report; the TS-mode count stays in range.
 * gys_train: the good receive set has no bits past ``NUM_LANES``; each lane in data mode is in
   the transmit map; the latched receive map and the transmit map put each logical lane in use
   on a distinct legal physical lane of the used set, and the receive used set has one lane per
@@ -752,11 +790,6 @@ Known limitations
   no lock) while the far end's software clears 256 times, or a multiple of 256, and which then
   recovers before any other change at the far end, still sees the old generation and stays
   failed until the next clear or link reset at either end (section Far-end return).
-* Return to full width: a lane failed here with NO_TRAIN because its wire from the far end
-  corrupts TS while block lock holds (not a far end that stopped training it) is not counted
-  here, and the far end, finding it silent once this end sends ``LTX_OFF``, fails it with
-  NO_TRAIN as well: neither end counts it, and it stays failed until the next clear or link
-  reset at either end, also once the wire is good again.
 * NUM_TIMEOUT names only ready lanes without 16 identical TS2. A far end whose numbering is
   stable but inconsistent (two lanes carrying the same logical lane, each with 16 identical
   TS2) fails no lane at the numbering timeout: the attempt restarts with the same lanes until

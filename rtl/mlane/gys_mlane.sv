@@ -1,7 +1,8 @@
 // gys_mlane: multi-lane striping, markers and deskew.
 //
 // Function: transmit (gys_mlane_tx): per physical lane LIDLE, TS1/TS2 (TS1F/TS2F while this
-//           end offers FEC), striped data with AM and SKIP, or off; null idle flits where
+//           end offers FEC), striped data with AM and SKIP, off or wait LIDLE; null idle flits
+//           where
 //           gys_replay offers no flit (their line form in FEC mode). Receive:
 //           classification (good and damaged AMs kept) and TS decode per physical lane
 //           (gys_mlane_rx_class), lane map, SKIP removal, deskew FIFOs and AM alignment with
@@ -61,6 +62,8 @@ module gys_mlane #(
     output logic               [         NUM_LANES:0]                         o_rx_ts_valid,
     output gys_pkg::ts_blk_t   [         NUM_LANES:0]                         o_rx_ts,
     output logic               [         NUM_LANES:0]                         o_rx_ts_inv,
+    // The far end sends wait LIDLE on the physical lane (failed there, waiting on this end)
+    output logic               [         NUM_LANES:0]                         o_rx_far_wait,
     output logic                                                              o_rx_aligned,
     output logic                                                              o_evt_align_lost,
     output logic               [       NUM_LANES-1:0]                         o_evt_bip_err,
@@ -155,7 +158,8 @@ module gys_mlane #(
       .o_rx_ts_valid (o_rx_ts_valid),
       .o_rx_ts       (o_rx_ts),
       .o_rx_ts_inv   (o_rx_ts_inv),
-      .o_evt_bad_ctrl(o_evt_bad_ctrl)
+      .o_evt_bad_ctrl(o_evt_bad_ctrl),
+      .o_rx_far_wait (o_rx_far_wait)
   );
 
   gys_mlane_deskew #(

@@ -9,10 +9,12 @@
 //           kinds (TS1F and TS2F offer FEC) are decoded, also inverted ones (header SH_DATA,
 //           complemented payload), with the true fields, the type included, and o_rx_ts_inv.
 //           Inverted TS decode is off on the physical lanes that carry an aligned logical lane
-//           (i_no_inv): their data blocks must not be taken for inverted TS.
+//           (i_no_inv): their data blocks must not be taken for inverted TS. o_rx_far_wait:
+//           the last block of the lane other than SKIP was a wait LIDLE (lane-off code
+//           LOFF_WAIT, the rest of the payload zero).
 // Latency:  1 lane cycle for everything: the kept block with its kind (a register stage that
 //           takes the AM mismatch count off the deskew's pop path, all lanes alike), the TS
-//           outputs and the events.
+//           outputs, the wait flag and the events.
 // Handshakes: i_blk_valid marks a block; o_keep marks a block for the deskew. o_rx_ts_valid
 //           and o_evt_bad_ctrl are single-cycle pulses; o_rx_ts and o_rx_ts_inv hold until the
 //           next TS.
@@ -36,7 +38,9 @@ module gys_mlane_rx_class #(
     output logic               [NUM_PHY-1:0]       o_rx_ts_valid,
     output gys_pkg::ts_blk_t   [NUM_PHY-1:0]       o_rx_ts,
     output logic               [NUM_PHY-1:0]       o_rx_ts_inv,
-    output logic               [NUM_PHY-1:0]       o_evt_bad_ctrl
+    output logic               [NUM_PHY-1:0]       o_evt_bad_ctrl,
+    // The far end sends wait LIDLE on the lane (it holds the lane failed, waiting on this end)
+    output logic               [NUM_PHY-1:0]       o_rx_far_wait
 );
 
   import gys_pkg::*;
@@ -44,6 +48,8 @@ module gys_mlane_rx_class #(
   localparam int unsigned BLK_W = 64;
 
   typedef logic [BLK_W-1:0] blk_t;
+
+  localparam blk_t WAIT_BLK = blk_t'({LOFF_WAIT, BT_LIDLE});
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks
@@ -70,6 +76,8 @@ module gys_mlane_rx_class #(
   blk_t [NUM_PHY-1:0] blk_r;
   ts_blk_t [NUM_PHY-1:0] ts_pos_f;  // payload read as a TS
   ts_blk_t [NUM_PHY-1:0] ts_neg_f;  // complemented payload read as a TS
+  logic [NUM_PHY-1:0] far_wait_r;
+  logic [NUM_PHY-1:0] far_wait_nxt;
 
   always_comb begin : c_class
     for (int unsigned p = 0; p < NUM_PHY; p++) begin
@@ -103,15 +111,30 @@ module gys_mlane_rx_class #(
     end
   end
 
+  // Wait flag: a far end that fails a lane sends one block kind on it for as long as it stays
+  // failed, so the flag follows every block but SKIP (which the far end does not send on a
+  // failed lane, and which the elastic buffer may repeat or drop); an exact match only.
+  always_comb begin : c_far_wait
+    for (int unsigned p = 0; p < NUM_PHY; p++) begin
+      far_wait_nxt[p] = far_wait_r[p];
+      if (i_blk_valid[p]
+          && !((i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p][LOFF_LSB-1:0] == BT_SKIP))) begin
+        far_wait_nxt[p] = (i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p] == WAIT_BLK);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ts_valid_r <= '0;
       bad_ctrl_r <= '0;
       keep_r     <= '0;
+      far_wait_r <= '0;
     end else begin
       ts_valid_r <= ts_valid_nxt;
       bad_ctrl_r <= bad_ctrl_nxt;
       keep_r     <= keep_nxt;
+      far_wait_r <= far_wait_nxt;
     end
   end
 
@@ -143,6 +166,7 @@ module gys_mlane_rx_class #(
   assign o_rx_ts        = ts_r;
   assign o_rx_ts_inv    = ts_inv_r;
   assign o_evt_bad_ctrl = bad_ctrl_r;
+  assign o_rx_far_wait  = far_wait_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -157,6 +181,13 @@ module gys_mlane_rx_class #(
     a_bad_not_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_ctrl_nxt[p] |-> !keep_nxt[p])
     else $error("gys_mlane_rx_class: bad control block passed to deskew");
+
+    // The wait flag rises only with a wait LIDLE, never with a block kept for the deskew.
+    a_wait_blk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        far_wait_nxt[p] && !far_wait_r[p] |-> i_blk_valid[p] && !keep_nxt[p]
+        && (i_blk_data[p] == WAIT_BLK))
+    else $error("gys_mlane_rx_class: wait flag without a wait LIDLE");
 
     // A damaged AM is kept and never counted as a bad control block.
     a_damaged_not_bad :

@@ -7,10 +7,10 @@
 //           blocks (a SKIP due with an AM follows right after it), otherwise a data block.
 //           Data block times stripe the rows from gys_replay over the W = 2^width logical
 //           lanes: flit block j on logical lane j mod W, logical lane l on physical lane
-//           i_tx_map[l]. At a flit boundary without a row offered the null idle flit is sent.
-//           In FEC mode (i_fec_mode) the null idle flit is its line form (gys_fec_pkg). TS1/TS2
-//           and LIDLE blocks are built per physical lane; with i_fec_offer every TS1/TS2 is sent
-//           as TS1F/TS2F. BIP-8 per logical lane.
+//           i_tx_map[l]. At a flit boundary without a row offered the null idle flit is sent
+//           (its line form in FEC mode, gys_fec_pkg). TS1/TS2 (TS1F/TS2F with i_fec_offer) and
+//           LIDLE per physical lane; off: constant LIDLE, LTX_WAIT (failed, waiting for the
+//           far end): constant wait LIDLE (lane-off code LOFF_WAIT). BIP-8 per logical lane.
 // Latency:  1 lane cycle, row transfer to o_tx_blk registers (first block of the row).
 // Handshakes: o_row_ready (a register, masked when no lane is in data mode) pulls one row in
 //           each block time that starts a row (every 2^(log2 NUM_LANES - width) data block
@@ -70,11 +70,12 @@ module gys_mlane_tx #(
   typedef enum logic [1:0] {
     SLOT_NONE = 2'd0,  // no lane in data mode
     SLOT_AM   = 2'd1,  // AM on the data lanes
-    SLOT_SKIP = 2'd2,  // SKIP on every lane not off
+    SLOT_SKIP = 2'd2,  // SKIP on every lane not off or waiting
     SLOT_DATA = 2'd3   // a data block time of the current flit
   } slot_e;
 
   localparam blk_t LIDLE_BLK = blk_t'(BT_LIDLE);
+  localparam blk_t WAIT_BLK = blk_t'({LOFF_WAIT, BT_LIDLE});
   localparam blk_t SKIP_BLK = blk_t'(BT_SKIP);
   localparam blk_t NULL_LAST_BLK = {NULL_FLIT_CRC, {CRC_IN_BLK{1'b0}}};
   // Null idle flit in FEC mode, line form: bytes 0..235 zero, then the CRC field and the parity
@@ -390,6 +391,9 @@ module gys_mlane_tx #(
             tx_blk_nxt[p] = SKIP_BLK;
           end
         end
+        LTX_WAIT: begin
+          tx_blk_nxt[p] = WAIT_BLK;  // failed, waiting for the far end: no SKIP
+        end
         default: begin
           tx_blk_nxt[p] = LIDLE_BLK;  // off: constant LIDLE, no SKIP
         end
@@ -439,7 +443,7 @@ module gys_mlane_tx #(
 
     a_mode_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tx_mode[p] inside {LTX_IDLE, LTX_TS1, LTX_TS2, LTX_DATA, LTX_OFF})
+        i_tx_mode[p] inside {LTX_IDLE, LTX_TS1, LTX_TS2, LTX_DATA, LTX_OFF, LTX_WAIT})
     else $error("gys_mlane_tx: illegal lane mode");
   end
 

@@ -188,6 +188,13 @@ package gys_pkg;
     BT_TS2F  = 8'h78   // training sequence 2, FEC offered
   } btype_e;
 
+  // Lane-off code of a LIDLE block, payload bits 15:8 (bits 63:16 zero). LOFF_WAIT: the
+  // sender has the lane failed for a reason that waits on this end (not trained, or this
+  // end's repair request); every other LIDLE carries LOFF_NONE.
+  localparam int unsigned LOFF_LSB = 8;
+  localparam logic [7:0] LOFF_NONE = 8'h00;
+  localparam logic [7:0] LOFF_WAIT = 8'hA5;
+
   // Width code, the log2 of the number of active logical lanes.
   typedef enum logic [1:0] {
     WIDTH_X1 = 2'd0,
@@ -314,7 +321,8 @@ package gys_pkg;
     LTX_TS1  = 3'd1,
     LTX_TS2  = 3'd2,
     LTX_DATA = 3'd3,  // striped flits with AM and SKIP
-    LTX_OFF  = 3'd4   // lane not driven: constant BT_LIDLE, scrambled
+    LTX_OFF  = 3'd4,  // lane not driven: constant BT_LIDLE, scrambled
+    LTX_WAIT = 3'd6   // failed, waiting for the far end: constant wait LIDLE, scrambled
   } ltx_mode_e;
 
   // Reason a physical lane failed (gys_train o_lane_fail_reason), kept while it stays failed.
@@ -348,7 +356,8 @@ package gys_pkg;
     RC_LINK_DISABLE = 4'd10,  // link disabled by software
     RC_CLEAR_FAILED = 4'd11,  // software cleared the failed lanes
     RC_RETURN       = 4'd12,  // a failed lane came back: return to full width
-    RC_FAR_FEC      = 4'd13   // the far end changed its FEC offer (link reset here)
+    RC_FAR_FEC      = 4'd13,  // the far end changed its FEC offer (link reset here)
+    RC_LANE_ENABLE  = 4'd15   // the enabled lanes changed with the lanes up
   } retrain_cause_e;
 
   // PRBS test mode of a lane.

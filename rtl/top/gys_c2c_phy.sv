@@ -123,6 +123,7 @@ module gys_c2c_phy #(
   logic [NUM_LANES:0] rx_ts_valid;
   gys_pkg::ts_blk_t [NUM_LANES:0] rx_ts;
   logic [NUM_LANES:0] rx_ts_inv;
+  logic [NUM_LANES:0] rx_far_wait;
   logic rx_aligned;
   logic evt_align_lost;
   logic [NUM_LANES:0] align_bad;  // lanes named by an alignment loss
@@ -163,6 +164,7 @@ module gys_c2c_phy #(
       .i_rx_ts_valid         (rx_ts_valid),
       .i_rx_ts               (rx_ts),
       .i_rx_ts_inv           (rx_ts_inv),
+      .i_rx_far_wait         (rx_far_wait),
       .i_rx_aligned          (rx_aligned),
       .i_evt_align_lost      (evt_align_lost),
       .i_evt_bip_err         (evt_bip_err),
@@ -240,6 +242,7 @@ module gys_c2c_phy #(
       .o_rx_ts_valid   (rx_ts_valid),
       .o_rx_ts         (rx_ts),
       .o_rx_ts_inv     (rx_ts_inv),
+      .o_rx_far_wait   (rx_far_wait),
       .o_rx_aligned    (rx_aligned),
       .o_evt_align_lost(evt_align_lost),
       .o_evt_bip_err   (evt_bip_err),

@@ -5,19 +5,18 @@
 //           lanes, polarity, join hold, width negotiation and lane map, TS2 numbering, receive
 //           map, data mode and alignment); keeps the lanes up and retrains on the specified
 //           causes (replay count, lock lost, BIP errors, alignment lost, alignment watchdog,
-//           far-end TS1, software), excluding failed lanes so that the spare substitutes and
-//           the width degrades when no spare is left; keeps a failure reason per failed lane;
-//           takes the link down after three retrains in a row without lanes up and ACK
-//           progress; negotiates the FEC mode, with a link reset when the far end's offer
-//           changed in a retrain (gys_train_fec). Unit page (train): states, timers, timing.
+//           far-end TS1, software, a change of the enabled lanes), excluding failed lanes so
+//           that the spare substitutes and the width degrades when no spare is left; keeps a
+//           failure reason per failed lane; takes the link down after three retrains in a row
+//           without lanes up and ACK progress; negotiates the FEC mode, with a link reset when
+//           the far end's offer changed in a retrain (gys_train_fec). Unit page (train).
 // Latency:  control outputs are registered: one cycle after the state that sets them. A
 //           retrain cause reaches o_retrain in one cycle and the lanes leave data mode after
 //           DRAIN_CYCLES; a transmit ready drop reaches o_link_rst_n in two cycles.
 // Handshakes: none; i_sw_retrain acts on its rising edge, i_link_disable is a level; the other
 //           inputs (software and far-end lane controls, i_evt_*) are single-cycle strobes, as
 //           are o_evt_* and o_fail_report_valid; i_fail_report_ready is a level (a report
-//           leaves only while it is high). Software, sideband and return-to-width
-//           controls, fail reports and the retrain cause: unit page (train).
+//           leaves only while it is high).
 module gys_train #(
     parameter int unsigned NUM_LANES = 8,
     parameter logic [7:0]  CFG_ID    = 8'h77
@@ -44,6 +43,7 @@ module gys_train #(
     input logic [NUM_LANES:0] i_rx_ts_valid,
     input gys_pkg::ts_blk_t [NUM_LANES:0] i_rx_ts,
     input logic [NUM_LANES:0] i_rx_ts_inv,
+    input logic [NUM_LANES:0] i_rx_far_wait,  // the far end sends wait LIDLE on the lane
     input logic i_rx_aligned,
     input logic i_evt_align_lost,
     input logic [NUM_LANES-1:0] i_evt_bip_err,
@@ -111,11 +111,27 @@ module gys_train #(
   // Lane sets
   // ---------------------------------------------------------------------------------------
   logic [NUM_PHY-1:0] en_mask;
+  logic [NUM_PHY-1:0] en_d_r;
+  logic en_change;
   logic [NUM_PHY-1:0] trainable;
   logic tx_ready_all;
 
   assign en_mask = i_cfg.lane_enable[NUM_PHY-1:0];
   assign tx_ready_all = &(i_phy_tx_ready | ~en_mask);
+
+  // The enabled set is a link-reset field. A link reset with the lanes up (the link-init
+  // handshake's, i_far_reset) changes it outside S_RESET: the state machine then retrains, or
+  // restarts the attempt, on the new set, and the generation steps so that the far end takes
+  // back the lanes this end had not trained.
+  assign en_change = (en_mask != en_d_r) && (o_state != STATE_RESET);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_d_r <= '0;
+    end else begin
+      en_d_r <= en_mask;
+    end
+  end
 
   // Tuning fields used by gys_pcs, gys_mlane and gys_fec only (this end's AM and SKIP
   // intervals, transmit polarity, loopback, PRBS, the uncorrectable-flit interrupt), and the
@@ -376,6 +392,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
   logic fec_reset;
+  ltx_mode_e [NUM_PHY-1:0] fsm_tx_mode;
 
   gys_train_fsm #(
       .NUM_LANES(NUM_LANES)
@@ -406,6 +423,7 @@ module gys_train #(
       .i_bip_fail            (bip_fail_phy),
       .i_progress            (i_progress),
       .i_far_reset           (i_far_reset),
+      .i_en_change           (en_change),
       .i_fec_reset           (fec_reset),
       .i_link_disable        (i_link_disable),
       .i_clear_failed        (i_clear_failed),
@@ -426,7 +444,7 @@ module gys_train #(
       .o_rx_latch            (rx_latch),
       .o_rx_keep             (rx_keep),
       .o_bip_en              (bip_en),
-      .o_tx_mode             (o_tx_mode),
+      .o_tx_mode             (fsm_tx_mode),
       .o_rx_align_en         (o_rx_align_en),
       .o_link_rst_n          (o_link_rst_n),
       .o_lanes_up            (o_lanes_up),
@@ -561,6 +579,20 @@ module gys_train #(
   assign o_rx_am_interval = {rx_am_int_r, TS_AM_LSB'(0)};
   assign o_lane_fail_reason = reason_r;
 
+  // A lane failed for a reason that waits on the far end (not trained there, or its repair
+  // request) sends the wait LIDLE instead of the plain one: a far end that waits on this end
+  // as well then counts the lane for a return, so the two cannot wait on each other for good.
+  // Both terms are registers (the mode and the reason load in the same edge as the failure).
+  always_comb begin : c_tx_mode
+    for (int p = 0; p < NUM_PHY; p++) begin
+      o_tx_mode[p] = fsm_tx_mode[p];
+      if ((fsm_tx_mode[p] == LTX_OFF)
+          && (reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ})) begin
+        o_tx_mode[p] = LTX_WAIT;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Alignment failures: a lane named at two alignment losses in a row (the state machine
   // takes it with the loss in the up state), or named by the deskew as never showing an AM
@@ -623,6 +655,7 @@ module gys_train #(
       .i_en_mask          (en_mask),
       .i_failed           (o_lane_failed),
       .i_reason           (reason_r),
+      .i_far_wait         (i_rx_far_wait),
       .i_far_phy          (lane_far_phy),
       .i_sig_det          (sig_det),
       .i_rx_locked        (i_rx_locked),
@@ -633,6 +666,7 @@ module gys_train #(
       .i_clear            (i_clear_failed || !o_link_rst_n),
       .i_sw_clear         (i_clear_failed),
       .i_link_reset       (o_state == STATE_RESET),
+      .i_en_change        (en_change),
       .i_ts_tx            (ts_tx),
       .i_tx_width         (o_tx_width),
       .i_rx_width         (rx_width_r),

@@ -3,21 +3,21 @@
 // Function:   Fail reports: each lane newly failed for a reason other than FAR_REQ is queued;
 //             one report at a time (at most every second cycle, lowest lane first, with this
 //             end's generation) names the far end's transmit lane on that wire, once no lane
-//             has failed for LOST_HOLD cycles; every enabled lane without lock (a lost link)
-//             drops them. Return to width: while up below the widest width, a lane failed for
-//             a fault of its own receive wire that has signal detect and lock again counts its
-//             stable cycles, at a rate halved per return of it since the last clear or link
-//             reset; the first count at RETURN_CYCLES pulses o_return_now, o_return_set names
-//             those at half, taken in at any retrain from the up state. Generations: this
-//             end's (o_lsg: clears, link resets, every lane leaving the failed set; one step at
-//             most between two TS or reports sent), the far end's from its TS. Far-end return:
-//             a failed lane (not by software) with FAR_TS1_CNT good TS1 of a far-end generation
-//             other than the one when it failed leaves the failed set (o_far_back), in any state
-//             but link reset. o_far_fail_ok: a far-end request of the far end's generation.
+//             has failed for LOST_HOLD cycles; a lost link drops them. Return to width: while
+//             up below the widest width, a lane failed for a fault of its own receive wire, or
+//             waiting on a far end that waits too (wait LIDLE), with signal detect and lock
+//             counts its stable cycles, at a rate halved per return since the last clear or
+//             link reset; the first count at RETURN_CYCLES pulses o_return_now, o_return_set
+//             names those at half, taken in at any retrain from the up state. Generations: this
+//             end's (o_lsg: clears, link resets, enabled-set changes, lanes leaving the failed
+//             set; one step at most between two TS or reports sent), the far end's from its TS.
+//             Far-end return (o_far_back): a failed lane (not by software) with FAR_TS1_CNT
+//             good TS1 of a far-end generation other than at its failure, outside link reset.
+//             o_far_fail_ok: a request of the far end's generation.
 // Latency:    a report leaves LOST_HOLD + 1 cycles after the last failure; o_return_now is
 //             registered; o_far_back and o_far_fail_ok are combinational from registers.
-// Handshakes: a report is selected only with i_report_ready high and none in flight, so the
-//             crossing's room is still there; o_fail_report_valid and o_return_now are pulses.
+// Handshakes: a report is selected only with i_report_ready high and none in flight;
+//             o_fail_report_valid and o_return_now are pulses.
 module gys_train_ctl #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -28,6 +28,7 @@ module gys_train_ctl #(
     input logic [NUM_LANES:0] i_en_mask,
     input logic [NUM_LANES:0] i_failed,
     input gys_pkg::lane_fail_e [NUM_LANES:0] i_reason,
+    input logic [NUM_LANES:0] i_far_wait,  // the far end sends wait LIDLE on the lane
     input logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_far_phy,
     input logic [NUM_LANES:0] i_sig_det,
     input logic [NUM_LANES:0] i_rx_locked,
@@ -38,6 +39,7 @@ module gys_train_ctl #(
     input logic i_clear,
     input logic i_sw_clear,  // software clear of the failed set (pulse)
     input logic i_link_reset,  // the state machine is in link reset (failed set cleared)
+    input logic i_en_change,  // the enabled lanes changed outside link reset
     input logic i_ts_tx,  // some lane is in a TS mode: its TS block carries o_lsg
     input gys_pkg::width_e i_tx_width,
     input gys_pkg::width_e i_rx_width,
@@ -116,7 +118,10 @@ module gys_train_ctl #(
   // the lane here (lock, signal, BIP, alignment, numbering). A lane failed because the far end
   // stopped training it (not trained here, or its request) keeps lock on the far end's lane-off
   // blocks whatever the state of the other direction, so it is not counted: it comes back when
-  // the far end trains it again (far-end return, below). Per counted lane, the cycles with
+  // the far end trains it again (far-end return, below). Unless the far end waits on this end
+  // too: it then sends wait LIDLE on the lane (failed there as not trained or by this end's
+  // request), neither end would ever train the lane again, and the lane is counted here as
+  // well; both ends count it from about the same time. Per counted lane, the cycles with
   // signal detect and lock while the link is up at reduced width; the first lane at
   // RETURN_CYCLES asks for the retrain, and every lane at half of that or more is taken in at
   // any retrain from the up state (both directions of a lane broken and healed together: the
@@ -130,6 +135,7 @@ module gys_train_ctl #(
 
   logic                   reduced;
   logic     [NUM_PHY-1:0] own_rx;  // failed for a fault of this end's receive wire
+  logic     [NUM_PHY-1:0] both_wait;  // failed waiting on a far end that waits on this end
   logic     [NUM_PHY-1:0] cand;
   logic     [NUM_PHY-1:0] adv;  // the lane's count may advance this cycle
   lvl_t     [NUM_PHY-1:0] lvl_r;  // returns by this rule since the last link reset or clear
@@ -143,13 +149,15 @@ module gys_train_ctl #(
 
   assign reduced = (i_tx_width < full_w) || (i_rx_width < full_w);
   // A lane failed by software stays failed until software clears it; one failed by the far
-  // end's request or not trained here waits for the far end (far-end return).
+  // end's request or not trained here waits for the far end (far-end return), unless the far
+  // end waits as well.
   always_comb begin : c_cand
     for (int p = 0; p < NUM_PHY; p++) begin
       own_rx[p] = !(i_reason[p] inside {LANE_FAIL_NONE, LANE_FAIL_NO_TRAIN, LANE_FAIL_SW_FORCE,
                                        LANE_FAIL_FAR_REQ});
-      cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p] && own_rx[p]
-             && i_up && reduced;
+      both_wait[p] = (i_reason[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ}) && i_far_wait[p];
+      cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p]
+             && (own_rx[p] || both_wait[p]) && i_up && reduced;
     end
   end
 
@@ -175,8 +183,9 @@ module gys_train_ctl #(
 
   // ---------------------------------------------------------------------------------------
   // Lane-state generation. This end's steps at the events after which it trains lanes it had
-  // failed: a software clear, a link reset (its first cycle) and every lane leaving the failed
-  // set otherwise (a return to full width or a far-end return). So a repair request this end
+  // failed or had not trained: a software clear, a link reset (its first cycle), a change of
+  // the enabled lanes with the lanes up, and every lane leaving the failed set otherwise (a
+  // return to full width or a far-end return). So a repair request this end
   // made before it took a lane back, by whatever rule, is stale at the far end once this end's
   // TS since then have arrived there, a request made before the far end's own clear included
   // (this end takes the lane back on the far end's TS1 of the clear). It steps only once its
@@ -203,7 +212,7 @@ module gys_train_ctl #(
   logic [NUM_PHY-1:0] far_back;
   logic [NUM_PHY-1:0] sel;
 
-  assign lsg_ev = i_sw_clear || (i_link_reset && !lrst_d_r) || (i_returned != '0);
+  assign lsg_ev = i_sw_clear || (i_link_reset && !lrst_d_r) || i_en_change || (i_returned != '0);
 
   // The TS block of this cycle and a report selected in this cycle carry lsg_r as well.
   always_comb begin : c_pub
@@ -448,12 +457,12 @@ module gys_train_ctl #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fail_report_valid |-> (32'(o_fail_report_lane) <= NUM_LANES))
   else $error("gys_train_ctl: report names a lane out of range");
-  // A return names failed enabled lanes only, failed for a fault of this end's receive wire;
-  // a retrain request always has a lane to take in.
+  // A return names failed enabled lanes only, failed for a fault of this end's receive wire
+  // or waiting on a far end that waits as well; a retrain request always has a lane to take in.
   a_return_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (half & ~(i_failed & i_en_mask & own_rx)) == '0)
-  else $error("gys_train_ctl: return of a lane that is not failed here for its receive wire");
+      (half & ~(i_failed & i_en_mask & (own_rx | both_wait))) == '0)
+  else $error("gys_train_ctl: return of a lane that is not failed here for a counted reason");
   a_return_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ripe != '0) |-> (half != '0))
   else $error("gys_train_ctl: retrain asked for without a lane to return");

@@ -7,7 +7,8 @@
 //           software, far end) and their OR; keeps the cause of the last retrain: the first
 //           cause of a retrain from the up state, the condition of a restart in training (a
 //           timeout restart keeps the cause it belongs to), FAR_FEC at the link reset for a
-//           changed far-end FEC offer, LINK_DISABLE while disabled.
+//           changed far-end FEC offer, LINK_DISABLE while disabled. A change of the enabled
+//           lanes (i_en_change) retrains from the up state and restarts a settled attempt.
 // Latency:  restart, cause and failure terms are combinational (next-state terms of
 //           gys_train_fsm); o_retrain_cause is registered with the retrain it names.
 // Handshakes: none; every i_* strobe is single-cycle.
@@ -54,6 +55,8 @@ module gys_train_fail #(
     input  logic                        [NUM_LANES:0] i_force_fail,
     input  logic                        [NUM_LANES:0] i_far_fail,
     input  logic                                      i_return_now,
+    // The enabled lanes changed outside link reset
+    input  logic                                      i_en_change,
     // Link reset for a changed far-end FEC offer (gys_train_fec)
     input  logic                                      i_fec_reset,
     // Restart and retrain cause to the state machine
@@ -119,7 +122,7 @@ module gys_train_fail #(
   assign ret_any = i_return_now;
   assign num_bad = i_trainable & i_ready & ~i_ts2_ok;
   assign cause_up = i_cause || lock_lost_any || (i_bip_fail != '0) || (ext_used != '0)
-                  || i_clear_failed || ret_any;
+                  || i_clear_failed || ret_any || i_en_change;
 
   // Lock lost on a lane that was ready in this attempt: the lane fails. Once the width is
   // being settled the attempt restarts without it. Before that, during a retrain, any lock
@@ -189,6 +192,11 @@ module gys_train_fail #(
     if (ext_train || (i_in_training && i_clear_failed)) begin
       restart = 1'b1;
     end
+    // New enabled lanes join an attempt whose lane sets are still open; once they are settled
+    // (S_SETTLE on) the attempt restarts on the new set, so that both ends number it.
+    if (i_en_change && (i_state inside {S_SETTLE, S_TS2, S_TS2_DONE, S_ALIGN})) begin
+      restart = 1'b1;
+    end
     // Attempt timeout: lanes still without block lock fail with reason "no lock".
     if (i_in_training && i_att_exp) begin
       restart      = 1'b1;
@@ -231,6 +239,8 @@ module gys_train_fail #(
       up_code = RC_CLEAR_FAILED;
     end else if (ret_any) begin
       up_code = RC_RETURN;
+    end else if (i_en_change) begin
+      up_code = RC_LANE_ENABLE;
     end else begin
       up_code = i_cause_code;
     end
@@ -250,6 +260,8 @@ module gys_train_fail #(
       rs_code = RC_WATCHDOG;
     end else if ((i_state == S_ALIGN) ? lock_lost_any : lost_ready_any) begin
       rs_code = RC_LOCK_LOST;
+    end else if (i_en_change) begin
+      rs_code = RC_LANE_ENABLE;
     end
   end
 

@@ -50,6 +50,8 @@ module gys_train_fsm #(
     // Link layer
     input  logic                                  i_progress,
     input  logic                                  i_far_reset,
+    // The enabled lanes changed outside link reset (a link reset with the lanes up)
+    input  logic                                  i_en_change,
     // FEC negotiation: the far end's offer changed in a retrain (gys_train_fec), link reset
     input  logic                                  i_fec_reset,
     // Software and far-end lane control
@@ -251,6 +253,7 @@ module gys_train_fsm #(
       .i_force_fail     (i_force_fail),
       .i_far_fail       (i_far_fail),
       .i_return_now     (i_return_now),
+      .i_en_change      (i_en_change),
       .i_fec_reset      (i_fec_reset),
       .o_restart        (restart),
       .o_cause_up       (cause_up),
