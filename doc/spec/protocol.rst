@@ -34,8 +34,10 @@ Credits count slots, per VC, as cumulative values modulo 2048 (``credit_t``).
 * The sender keeps ``R[v]``, the last accepted value, and ``C[v]``, the slots it has consumed
   since the link reset. A received value *x* is accepted when it equals ``R[v]`` or is a forward
   move, ``1 <= (x - R[v]) mod 2048 <= 1023`` (``credit_fwd``); any other value is ignored. Values
-  are taken from every CRC-good flit, including data flits discarded as duplicates or during an
-  error episode, and never from the null idle flit.
+  are taken from every CRC-good flit once this end is initialized, including data flits
+  discarded as duplicates or during an error episode, and never from the null idle flit; before
+  that no flit gives credit (flits of the far end's old link may still arrive after a link reset
+  here).
 * Available credit is ``(R[v] - C[v]) mod 2048``. The arbiter grants a message of *n* slots only
   when the available credit is at least *n*, and consumes *n* at the grant. A VC without credit
   never blocks another VC.
@@ -96,7 +98,7 @@ The receiver expects ``E = L + 1``.
 * Nothing of a discarded flit reaches the receive buffer: a flit is forwarded only after its CRC
   is checked.
 * ACK and CREDIT are taken from every CRC-good flit (null idle excepted) under the forward rules
-  above.
+  above; before this end is initialized only CK_INIT gives its fields, and no credit.
 
 Link initialization, link reset, retrain
 -----------------------------------------

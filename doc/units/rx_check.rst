@@ -255,15 +255,13 @@ Choices where the specification is silent
 -----------------------------------------
 
 * Before ``i_init_done`` only CK_INIT flits give their fields (init fields and ACK), and no flit
-  gives credit: after this end's link reset flits of the far end's old session may still be in
-  flight, and their counts, taken as forward moves, would put ``o_fe_credit`` ahead of every
-  later grant. The far end keeps sending CK_INIT (with all counts) until it receives a flit from
-  this end sent after this end is initialized, so current counts arrive. Data flits then are
-  discarded whole; CRC failures are counted but open no episode and ask no NACK. A CK_NACK or
-  any other control flit but CK_INIT gives nothing either (no ``o_rx_ack_valid``, no
-  ``o_rx_nack``): it belongs to the far end's old session, and this end, just reset, has no flit
-  outstanding that it could concern. The decision uses ``i_init_done`` of the decision cycle
-  (t+2).
+  gives credit (protocol page, Receiver). The far end keeps sending CK_INIT (with all counts)
+  until it receives a flit from this end sent after this end is initialized, so current counts
+  arrive. Data flits then are discarded whole; CRC failures are counted but open no episode and
+  ask no NACK. A CK_NACK or any other control flit but CK_INIT gives nothing either (no
+  ``o_rx_ack_valid``, no ``o_rx_nack``): it belongs to the far end's old session, and this end,
+  just reset, has no flit outstanding that it could concern. The decision uses ``i_init_done``
+  of the decision cycle (t+2).
 * The VC-change rule is checked inside a flit (between consecutive used slots, the first
   without EOM); a message left open at the end of a flit is not compared with the next flit
   (the format allows other VCs' whole messages between its parts; the receive buffer's length
