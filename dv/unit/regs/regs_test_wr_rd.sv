@@ -9,6 +9,10 @@
 // since the write started, and once they settle every error driven after the write completed.
 class regs_test_wr_rd extends regs_test_base;
   localparam int unsigned SLOP = 2;  // lane cycles between driving an error and its count
+  // APB wait states at most, the figures of the README's measured results (APB at 100 MHz):
+  // a clearing write waits for the clear's round trip through the lane's receive clock.
+  localparam int unsigned WR_WAITS_MAX = 12;
+  localparam int unsigned RD_WAITS_MAX = 6;
 
   longint unsigned driven[9];  // errors the bench has driven per lane
   bit stream[9];  // lane has an error in every lane cycle
@@ -152,5 +156,11 @@ class regs_test_wr_rd extends regs_test_base;
     end
     $display("MEASURED regs_prbs_clear_waits write %0d read %0d APB wait states at most",
              wr_waits_max, rd_waits_max);
+    regs_log::check(wr_waits_max <= WR_WAITS_MAX, $sformatf(
+                    "clearing write: %0d APB wait states, at most %0d", wr_waits_max, WR_WAITS_MAX
+                    ));
+    regs_log::check(
+        rd_waits_max <= RD_WAITS_MAX, $sformatf(
+        "PRBS_ERR_CNT read: %0d APB wait states, at most %0d", rd_waits_max, RD_WAITS_MAX));
   endtask
 endclass
