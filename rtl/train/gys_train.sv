@@ -392,7 +392,7 @@ module gys_train #(
   logic [NUM_PHY-1:0] returned;
   logic [NUM_PHY-1:0] align_fail;
   logic fec_reset;
-  ltx_mode_e [NUM_PHY-1:0] fsm_tx_mode;
+  logic [NUM_PHY-1:0] fail_wait;
 
   gys_train_fsm #(
       .NUM_LANES(NUM_LANES)
@@ -430,6 +430,7 @@ module gys_train #(
       .i_force_fail          (i_force_fail),
       .i_far_fail            (far_fail),
       .i_rx_used             (rx_used_r),
+      .i_fail_wait           (fail_wait),
       .i_return_now          (ret_now),
       .i_return_set          (ret_set),
       .i_far_back            (far_back),
@@ -444,7 +445,7 @@ module gys_train #(
       .o_rx_latch            (rx_latch),
       .o_rx_keep             (rx_keep),
       .o_bip_en              (bip_en),
-      .o_tx_mode             (fsm_tx_mode),
+      .o_tx_mode             (o_tx_mode),
       .o_rx_align_en         (o_rx_align_en),
       .o_link_rst_n          (o_link_rst_n),
       .o_lanes_up            (o_lanes_up),
@@ -580,16 +581,13 @@ module gys_train #(
   assign o_lane_fail_reason = reason_r;
 
   // A lane failed for a reason that waits on the far end (not trained there, or its repair
-  // request) sends the wait LIDLE instead of the plain one: a far end that waits on this end
-  // as well then counts the lane for a return, so the two cannot wait on each other for good.
-  // Both terms are registers (the mode and the reason load in the same edge as the failure).
-  always_comb begin : c_tx_mode
+  // request) sends the wait LIDLE instead of the plain one (the state machine's transmit
+  // mode register): a far end that waits on this end as well then counts the lane for a
+  // return, so the two cannot wait on each other for good. The reason loads in the edge the
+  // lane fails, so the mode follows one cycle after, like every mode of a failed lane.
+  always_comb begin : c_fail_wait
     for (int p = 0; p < NUM_PHY; p++) begin
-      o_tx_mode[p] = fsm_tx_mode[p];
-      if ((fsm_tx_mode[p] == LTX_OFF)
-          && (reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ})) begin
-        o_tx_mode[p] = LTX_WAIT;
-      end
+      fail_wait[p] = reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ};
     end
   end
 

@@ -60,6 +60,8 @@ module gys_train_fsm #(
     input  logic                    [NUM_LANES:0] i_force_fail,
     input  logic                    [NUM_LANES:0] i_far_fail,
     input  logic                    [NUM_LANES:0] i_rx_used,
+    // Failed lanes whose reason waits on the far end (registered with the failed set)
+    input  logic                    [NUM_LANES:0] i_fail_wait,
     input  logic                                  i_return_now,
     input  logic                    [NUM_LANES:0] i_return_set,
     input  logic                    [NUM_LANES:0] i_far_back,
@@ -449,12 +451,15 @@ module gys_train_fsm #(
 
   // In data mode the lanes of the transmit map carry data (a lane failing while up still
   // carries the current flit during the drain), other training lanes stay in LIDLE so
-  // that the far end keeps block lock on them, failed and disabled lanes are off.
+  // that the far end keeps block lock on them, failed and disabled lanes are off. A failed
+  // lane whose reason waits on the far end (not trained, or its repair request) is off with
+  // the wait LIDLE, so that a far end waiting on this end as well counts it for a return.
   always_comb begin
     for (int p = 0; p < NUM_PHY; p++) begin
-      tx_mode_nxt[p] = LTX_OFF;
+      tx_mode_nxt[p] = i_fail_wait[p] ? LTX_WAIT : LTX_OFF;
       unique case (state_r)
         S_RESET: begin
+          tx_mode_nxt[p] = LTX_OFF;
           if (i_en_mask[p] && !i_link_disable) begin
             tx_mode_nxt[p] = LTX_IDLE;
           end
@@ -679,7 +684,7 @@ module gys_train_fsm #(
         failed_r[p]
     ) && !($past(
         state_r
-    ) inside {S_RESET, S_DRAIN})) |-> (o_tx_mode[p] == LTX_OFF));
+    ) inside {S_RESET, S_DRAIN})) |-> (o_tx_mode[p] inside {LTX_OFF, LTX_WAIT}));
     a_disabled_off :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
         !i_en_mask[p]
