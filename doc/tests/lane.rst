@@ -32,7 +32,8 @@ lane_prbs_ref.svh        bit-serial self-seeding PRBS-7 / PRBS-31 checker over 6
 lane_chan.svh            lane model: whole-block plus bit skew (unaligned 66-bit words),
                          inverted pair, one-shot or random bit errors, dead lane, a delay
                          grown while running with the block lock kept
-lane_ts2_edit.svh        re-encoder of one lane model: descramble, alter TS2, scramble again
+lane_ts2_edit.svh        re-encoder of one lane model: descramble, alter TS2 or spoil the
+                         pattern of every TS, scramble again
 lane_flit_src.svh        row source in place of ``gys_replay``: off, full, random, single
 lane_tx_tap.svh          transmit checks of one end (scrambler, PRBS generator, AM, SKIP,
                          striping), flit log for the far end
@@ -250,6 +251,34 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
      - A fails both with NO_TRAIN, B keeps SW_FORCE; for 8,192 cycles (twice the return time)
        no retrain at either end and the failed sets unchanged (a lane the far end's software
        keeps failed never returns here), data both ways.
+   * - ``enable_far_reset``
+     - From the block reset B enables fewer lanes than A (SOCKET 0x1CF against 0x1FF, TESTCHIP
+       0x001 against 0x007), transmit ready low at both ends for 2,000 cycles (every lane
+       locked before training); random traffic both ways. After 8,192 cycles the sources idle
+       and B takes a far-end reset (a one-cycle ``i_far_reset``); in its ``o_link_rst_n`` low
+       window, lanes up, B's ``lane_enable`` becomes A's.
+     - Up at the width of B's lanes (x4, x1), A fails B's missing lanes with NO_TRAIN, B none;
+       no retrain at either end for 8,192 cycles (twice the return time). After the change B
+       retrains from S_UP within 40 cycles with cause LANE_ENABLE (15), its generation one step
+       on; A retrains after it with FAR_TS1 and takes the lanes back: both ends up at full width
+       both ways (x8, x2) with no lane failed within 6,000 cycles, without a clear (printed as
+       ``MEASURED ... enable_to_full_width``); then no retrain for 3,000 cycles, data both ways.
+   * - ``both_wait``
+     - The spare disabled at both ends, full width. The lane model of one used lane re-encodes
+       both directions (``lane_ts2_edit.svh``) and inverts TS pattern bit 0 in every TS, block
+       lock kept; A's software retrains; then the wires heal. Then both ends clear, the TS are
+       spoiled again and A retrains; 40,000 cycles later the wires heal again.
+     - Both ends fail the lane with NO_TRAIN or FAR_REQ and come up without it (x4, x1). After
+       the heal, without a clear: one retrain at each end, the first with cause RETURN (12)
+       after at least 4,096 cycles up, the other RETURN or FAR_TS1 (6); both ends up at full
+       width with no lane failed within 12,000 cycles of the heal (one return count and a
+       retrain); then no retrain for 3,000 cycles. With the TS spoiled again, in 40,000 cycles
+       each end retrains from S_UP two to four times, each with cause RETURN or FAR_TS1 (the
+       hold-off: the fastest rounds take 4,096, 4,096, 8,192 and 8,192 cycles of count, five
+       40,960), and holds the lane failed again at the end; healed, full width with no lane
+       failed within 35,768 cycles (the count at its slowest rate and a retrain). Printed as
+       ``MEASURED ... heal_to_full_width``, ``up_to_return``, ``retrains_in_hold_window_A``
+       and ``_B``, ``second_heal_to_full_width``, ``up_to_second_return``.
    * - ``fec_both``
      - All lanes; both ends request FEC (``lane_cfg_t.fec_req``) before the block reset; random
        traffic with gaps both ways for 3,000 cycles, then a drain.
@@ -524,7 +553,7 @@ Not checked
 * Failure reasons never produced by the tests: LOCK_LOST while a lane is ready in an attempt
   or draining, NO_LOCK at the end of a retrain's hold phase, SIG_LOST of a lane that never
   locked; priority between reasons arising in the same cycle; ``bip_thresh`` 0, 7 and above.
-* ``i_far_reset`` and ``i_retrain_req`` (tied low).
+* ``i_retrain_req`` (tied low), and ``i_far_reset`` outside ``enable_far_reset``.
 * Skew at exactly DESKEW_DEPTH - 1 blocks, the unit page's stated tolerance.
 * At CONFIG 1 the SKIP/AM coincidence of ``skip_am_race`` depends on the receive clock phases of
   the seed (three lanes, skews 0/1/0): seed 1 of the suite shows it, some other seeds do not.

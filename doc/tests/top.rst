@@ -459,9 +459,9 @@ Every top-level test compares the debug unit's counters at its end (``c2c_cnt_ch
   link-layer view nor the model's direction keys describe what A's counters see;
 * ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
   (their own event counts are compared there);
-* ``link_disable``: the far end takes its link reset on A's CK_INIT with its lanes up, without
-  a training, which the lane model does not see, so its receive and packer counts go on from
-  the old link.
+* ``link_disable`` and ``enable_return``: the far end takes its link reset on A's CK_INIT with
+  its lanes up, without a training, which the lane model does not see, so its receive and
+  packer counts go on from the old link.
 
 The transmit events (TX_DATA, TX_CTRL, ACK_SENT, NACK_SENT, REPLAY_FLIT, REPLAY) pulse one lane
 cycle after a flit's last row is taken by the lanes, later than the lane model counts the flit
@@ -1036,7 +1036,9 @@ read given ``LANE_FAILED`` sets and are up at a given width (registers, polled),
 lane cycle by lane cycle, that both ends keep them with no retrain. The lane model gains one
 fault for ``prbs_clear``: a burst that inverts every n-th 66-bit word of a lane wholly, each
 wrong bit counted (``burst_left``, ``burst_every``, ``burst_bits`` of ``c2c_lane_if``).
-``reset_both`` can drop every TVALID at the instant the block reset falls (``valid_low``).
+``reset_both`` can drop every TVALID at the instant the block reset falls (``valid_low``), and
+writes each end's LANE_ENABLE while the transmit ready holds the link reset (``lane_enable``,
+every lane by default: not written).
 Each runs once per configuration (seed 1) in ``make test``, seeds 2 and 3 in ``make regress``.
 
 ==================  ========================================================  ======================
@@ -1077,6 +1079,19 @@ clear_twice         sideband off, traffic: twice A fails the same receive     --
                     to 1,200 lane cycles later: 6,000 lane cycles after each
                     clear both ends read LANE_FAILED 0 and are up at full
                     width in both directions
+enable_return       B's LANE_ENABLE leaves two lanes out at the block reset   lane cycles from the
+                    (TESTCHIP 0x001, SOCKET 0x1CF), A's every lane: both up   release to link up, to
+                    at x1 (SOCKET x4), A with those lanes failed, B with      full width per end,
+                    none; traffic 500 lane cycles, drained; every lane        and from the link up
+                    enabled at both ends, A's LINK_DISABLE for 300 lane       after SW_RETRAIN to
+                    cycles (B takes its link reset in the handshake, lanes    full width
+                    up); traffic from the relink on: within 20,000 lane
+                    cycles of the release both ends up at full width both
+                    ways with LANE_FAILED, FAIL_REASON0 and FAIL_REASON1 0,
+                    and so to 20,000 (polled); A's SW_RETRAIN: the same
+                    within 1,000 lane cycles of the link up, and so to
+                    20,000 after the command; every message delivered
+                    exactly once
 ct_len              cut-through at both ends, messages of 3 to 5 slots on     IRQ_ERR_RAW of both
                     every VC, six single wire bit errors per direction in     ends
                     the header block of new data flits (every other one
@@ -1117,5 +1132,6 @@ reset_valid         both ends LINK_DISABLE: every VC's queue fills (TVALID    la
 Counters: ``skew_beyond`` and ``skew_depth`` select DESKEW_OVF of every logical lane as their
 own event (``P_DESKEW_OVF``, code 0x1A0 + lane) and predict at the end the counts they read at
 link up; ``ct_len`` selects RXB_LEN_ERR of every VC (predicted zero, as everywhere). The lane
-tests above take the lanes plan. ``prbs_clear`` checks the counters of its traffic part only
-(its block reset clears them).
+tests above take the lanes plan, but ``enable_return``, which compares no counters (section
+Counters). ``prbs_clear`` checks the counters of its traffic part only (its block reset clears
+them).

@@ -53,6 +53,10 @@ class c2c_env;
   localparam logic [31:0] RX_CTRL_CT = 32'h0000_0001;
   localparam int unsigned LINK_STATUS_CT_BIT = 16;
   // ---- end cut-through receive ----
+  // Each end's LANE_ENABLE (a link-reset field) for the bring-up: a test sets lane_enable[e]
+  // before reset_both, which writes and applies it while the PHYs' transmit ready holds the
+  // link reset, as the FEC offers; every lane (the reset value, the default) is not written.
+  logic [31:0] lane_enable[2];
   localparam int unsigned RST_SKEW_PS = 700;
   localparam int unsigned RST_REACH_CYCLES = 8;  // the reset synchronizers' latency, with margin
 
@@ -84,6 +88,7 @@ class c2c_env;
     ct = new(num_vcs, row_bytes, model, lane_ab, lane_ba);
     for (int d = 0; d < 2; d++) mon[d].ct = ct;
     ct_plusargs();
+    for (int e = 0; e < 2; e++) lane_enable[e] = (32'd1 << num_phy) - 1;
     // ---- Lane repair and link-layer races ----
     model.credit_limit = gys_cfg_pkg::RXBUF_BYTES_TAB[cfg] / 16;
     if (model.credit_limit > 1023) model.credit_limit = 1023;
@@ -142,6 +147,7 @@ class c2c_env;
     cnt_start();  // counters programmed and cleared before the first flit
     fec_write();  // the FEC offers, latched at the link reset the transmit ready holds
     ct_write();  // the receive modes, the same way
+    lane_enable_write();  // the enabled lanes, the same way
     lane[0].tx_ready = 1'b1;
     lane[1].tx_ready = 1'b1;
   endtask
@@ -396,6 +402,22 @@ class c2c_env;
     end
   endfunction
   // ---- end FEC mode ----
+
+  // LANE_ENABLE of the ends whose lane_enable is not every lane, written and applied; both
+  // ends at once.
+  task automatic lane_enable_write();
+    fork
+      lane_enable_write_end(0);
+      lane_enable_write_end(1);
+    join
+  endtask
+
+  task automatic lane_enable_write_end(int e);
+    int unsigned busy;
+    if ((lane_enable[e] == (32'd1 << num_phy) - 1) || (regs[e] == null)) return;
+    regs[e].check_wr(gys_reg_pkg::R_LANE_ENABLE, lane_enable[e]);
+    regs[e].apply(busy);
+  endtask
 
   // ---- Cut-through receive ----
   function void ct_plusargs();

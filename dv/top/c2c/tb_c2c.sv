@@ -503,6 +503,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "enable_return": begin
+        c2c_test_enable_return t;
+        t = new(env);
+        test = t;
+      end
       "prbs_clear": begin
         c2c_test_prbs_clear t;
         t = new(env);

@@ -98,6 +98,7 @@ package lane_tb_pkg;
   localparam bit [3:0] RC_CLEAR_FAILED = 4'd11;
   localparam bit [3:0] RC_RETURN = 4'd12;
   localparam bit [3:0] RC_FAR_FEC = 4'd13;
+  localparam bit [3:0] RC_LANE_ENABLE = 4'd15;  // the enabled lanes changed with the lanes up
 
   // Errored BIP-8 bits one line bit error at payload bit k adds to an AM interval: the
   // descrambler turns it into errors at stream positions k, k+39 and k+58 (Lane format,
@@ -199,6 +200,8 @@ package lane_tb_pkg;
     bit [MAXP-1:0] force_fail;
     bit            clear_failed;
     bit            link_disable;
+    // gys_train's i_far_reset: a one-cycle pulse, as the link layer's o_far_reset.
+    bit            far_reset;
     bit            far_fail_valid;
     bit [3:0]      far_fail_lane;
     // The request's generation: far_fail_lsg with far_fail_lsg_set (a request the sideband
@@ -309,5 +312,6 @@ package lane_tb_pkg;
   `include "lane_test_fec.svh"
   `include "lane_test_am.svh"
   `include "lane_test_skew.svh"
+  `include "lane_test_rejoin.svh"
 
 endpackage

@@ -80,6 +80,7 @@ module tb_lane #(
     logic                    [         NUM_PHY-1:0]       force_fail;
     logic                                                 clear_failed;
     logic                                                 link_disable;
+    logic                                                 far_reset;
     logic                                                 far_fail_valid;
     logic                    [                 3:0]       far_fail_lane;
     gys_pkg::lsg_t                                        far_fail_lsg;
@@ -194,7 +195,7 @@ module tb_lane #(
         .i_align_bad           (align_bad),
         .i_align_no_am         (align_no_am),
         .i_retrain_req         (1'b0),
-        .i_far_reset           (1'b0),
+        .i_far_reset           (far_reset),
         .i_progress            (progress),
         .o_tx_mode             (tx_mode),
         .o_tx_width            (tx_width),
@@ -415,6 +416,7 @@ module tb_lane #(
         // Single-cycle pulses: a test sets one, the end takes it for one of its cycles.
         env.inp[e].force_fail = '0;
         env.inp[e].clear_failed = 1'b0;
+        env.inp[e].far_reset = 1'b0;
         env.inp[e].far_fail_valid = 1'b0;
         env.inp[e].far_fail_lsg_set = 1'b0;
         env.inp[e].inj_bit_flip = '0;
@@ -425,6 +427,7 @@ module tb_lane #(
         force_fail <= in.force_fail[NUM_PHY-1:0];
         clear_failed <= in.clear_failed;
         link_disable <= in.link_disable;
+        far_reset <= in.far_reset;
         far_fail_valid <= in.far_fail_valid;
         far_fail_lane <= in.far_fail_lane;
         far_fail_lsg <= in.far_fail_lsg_set ? in.far_fail_lsg : end_lsg[1-e];
@@ -445,6 +448,7 @@ module tb_lane #(
         force_fail <= '0;
         clear_failed <= 1'b0;
         link_disable <= 1'b0;
+        far_reset <= 1'b0;
         far_fail_valid <= 1'b0;
         far_fail_lane <= '0;
         far_fail_lsg <= '0;
@@ -578,6 +582,8 @@ module tb_lane #(
       "am_loss": t = lane_test_am::new(env, clk_if, name, lane_test_am::A_LOSS);
       "skew_beyond": t = lane_test_skew::new(env, clk_if, name, lane_test_skew::K_RESET);
       "skew_late_up": t = lane_test_skew::new(env, clk_if, name, lane_test_skew::K_UP);
+      "enable_far_reset": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_ENABLE);
+      "both_wait": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_BOTH_WAIT);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
