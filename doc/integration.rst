@@ -132,12 +132,13 @@ synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most
 the timing and the per-unit pass then ran side by side.
 
 Measured on this release's RTL (SOCKET, the FEC mode and cut-through in, ``make synth``, WC,
-before placement): worst setup slack 15.4 ps in the core domain (``gys_rx_buf``: a registered
-slot tag to the router's room count), 465.4 ps in the lane domain, 926.3 ps in the receive
-domains, 1043.2 ps in the APB domain, no negative slack (184.7 ps before the fanout buffers);
-1,478,122 cells (1,620,717 with the fanout buffers), 191,867 flops, 62 RAM macros, 221,313.9
-um2. The flow's synthesis step took 2 h 1 min wall (5,562 s of CPU, 5.1 GB) on the shared
-machine beside layouts and the test suite.
+before placement): worst setup slack 60.1 ps in the core domain (``gys_rx_buf``: a registered
+slot tag to the router's room count), 396.8 ps in the lane domain (the far-end failure FIFO into
+``gys_train``'s receive map), 926.3 ps in the receive domains, 1096.8 ps in the APB domain, no
+negative slack (84.4 ps before the fanout buffers); 1,471,985 cells (1,613,092 with the fanout
+buffers), 191,885 flops, 62 RAM macros, 220,818.6 um2. The flow's synthesis step took 45 min
+wall (2,835 s of CPU, 5.1 GB), the whole ``make synth`` 58 minutes, on the shared machine beside
+layouts, the gate-level run and the test suite.
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
@@ -321,18 +322,17 @@ left out when ``GYS_GL`` is defined; the latency test does not run at gate level
 Measured (``make gl``) on this release's RTL, on the shared machine (layouts, the SOCKET
 synthesis and the test suite beside it, the run under ``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 53 min wall, 1,694 s of
-  CPU, 2.0 GB. 481,821 cells, 70,128.4 um2 (16 RAM macros, ``fakeram7_128x64``), 69,927 flops
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 17 min wall, 1,030 s of
+  CPU, 1.9 GB. 480,314 cells, 69,998.7 um2 (16 RAM macros, ``fakeram7_128x64``), 69,933 flops
   (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
   muxes).
-* Flat netlist (``dv/gl/gl_flat.tcl``): 281 s wall, 241 s of CPU.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 128 s wall, 142 s of CPU.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=7``): verilating 787 s wall (774 s of CPU; the first
-  attempt was killed by the machine's memory limit at 8.8 GB beside three layouts and the
-  synthesis), the C++ compile 735 s wall (4,460 s of CPU), then the ``linkup`` test on seed 1 in
-  14 s: link up after 333 lane cycles, 40 and 40 messages delivered both ways and checked by the
-  reference model, the credit balance held: passed.
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 441 s wall (441 s of CPU, 8.5 GB), the
+  C++ compile 534 s wall (1,584 s of CPU), then the ``linkup`` test on seed 1 in 2 s: link up
+  after 333 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
+  model, the credit balance held: passed. The whole ``make gl`` took 40 minutes.
 
 Layout
 ------
@@ -392,9 +392,9 @@ gys_replay          35,009    5,517.7     2
 gys_credit *        4,031     536.4       0
 gys_rx_check *      26,674    3,887.1     0
 gys_rx_buf          38,918    9,470.5     12
-gys_mlane *         8,687     1,194.1     0
+gys_mlane           10,375    1,429.2     0
 gys_pcs             13,090    1,820.9     0
-gys_train           3,412     480.1       0
+gys_train           3,447     482.9       0
 gys_sb              8,574     1,230.3     0
 gys_dbg             59,192    9,068.3     2
 gys_fec             68,478    9,414.5     0
@@ -410,8 +410,8 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
                                          WC / BC         WC / BC
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         pass
-gys_train     4,009   542.1       45.3%  171.8 / 259.8   37.8 / 7.9      0    0         pass
-gys_mlane     12,430  1,663.5     45.0%  202.5 / 612.9   39.4 / 5.7      0    0         pass
+gys_train     4,079   549.5       45.9%  169.7 / 259.2   36.0 / 7.7      0    0         pass
+gys_mlane     11,900  1,603.1     45.0%  201.7 / 652.3   39.1 / 7.5      0    0         pass
 gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0         pass
 gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
 gys_regs      19,123  2,749.2     43.3%  65.8 / 208.5    33.6 / 5.3      0    0         pass
@@ -421,15 +421,15 @@ gys_sb        10,846  1,454.0     47.4%  141.5 / 257.2   52.8 / 10.9     0    0 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays
 (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps
-at BC; ``gys_train`` 124 to 150 ps and 63 to 74 ps; ``gys_mlane`` 152 to 194 ps and 85 to 107
+at BC; ``gys_train`` 123 to 150 ps and 62 to 73 ps; ``gys_mlane`` 150 to 190 ps and 85 to 105
 ps; ``gys_rx_check`` 184 to 237 ps and 110 to 141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107
 ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_pcs`` at the rising edges 236 to 280 ps
 (lane clock) and 239 to 275 ps (receive clock) at WC, 131 to 154 ps and 127 to 149 ps at BC, at
 the falling edges up to 668 ps at WC. Wall time on the shared 8-core machine, two cores a
-layout, several layouts, the syntheses and the test suite beside them (load average 8 to 19):
-``gys_train`` 27 and 37 minutes, ``gys_credit`` 39 minutes, ``gys_pcs`` 1 h 43 min,
-``gys_mlane`` 2 h 2 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing 1 h 40 min
-at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
+layout unless said, several layouts, the syntheses and the test suite beside them (load average
+4 to 19): ``gys_train`` 10 minutes and ``gys_mlane`` 36 minutes at three threads, ``gys_credit``
+39 minutes, ``gys_pcs`` 1 h 43 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing
+1 h 40 min at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
 
 ``gys_sb``'s sideband data output is a register straight to the block's pin, against the pin's
 minimum output delay (100 ps after the edge, with the 50 ps uncertainty): its hold repair margin

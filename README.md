@@ -132,8 +132,11 @@ Each has its own bench or top-level tests, both configurations:
   threshold, the spare replacing a failed lane, degradation to narrower widths without losing
   a flit (x8 to x4 and x2 at SOCKET, x2 to x1 at TESTCHIP in the tests), return to full width
   when a failed lane comes back (counted by the end whose receive wire failed, the far end taking
-  it back on the newer generation of its TS; a lane that keeps failing returns at a halving rate),
-  the cause of the last retrain); each end's AM interval sent in
+  it back on the newer generation of its TS; counted by both ends when each holds it failed
+  waiting on the other, told by the wait LIDLE that a failed lane carries; a lane that keeps
+  failing returns at a halving rate), a change of the enabled lanes at a link reset that keeps
+  the lanes up trained at once (cause LANE_ENABLE), the cause of the last retrain); each end's
+  AM interval sent in
   its TS, so the far end's deskew counts it (the two ends may differ); a lane-state generation in
   every TS and sideband repair request, so a CLEAR_FAILED wins at both ends against a far-end
   retrain and a stale request, however many clears, link resets or returns fall between two
@@ -234,14 +237,14 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement | core +15.4 ps, TNS 0 (`gys_rx_buf`: a registered slot tag to the router's room count; 184.7 ps before fanout buffering); lane 465.4 ps, receive 926.3 ps, APB 1043.2 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
-| size | 1,478,122 cells (1,620,717 with fanout buffers), 191,867 flops, 62 RAM macros, 221,313.9 um2 | -- | `make synth` |
-| flops per unit (hierarchical pass / netlist) | 192,157 / 191,805 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,828, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| worst setup slack, slow corner, before placement | core +60.1 ps, TNS 0 (`gys_rx_buf`: a registered slot tag to the router's room count; 84.4 ps before fanout buffering); lane 396.8 ps, receive 926.3 ps, APB 1096.8 ps | >= 0 at 500 / 390.625 / 100 MHz (met before placement) | `make synth` |
+| size | 1,471,985 cells (1,613,092 with fanout buffers), 191,885 flops, 62 RAM macros, 220,818.6 um2 | -- | `make synth` |
+| flops per unit (hierarchical pass / netlist) | 192,175 / 191,823 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,837, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 481,821 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 480,314 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +7.9 / +5.7 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +169.7 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +7.7 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -268,19 +271,16 @@ checked delivered exactly once and in order, and the credit balance at the end.
 ## Checks of make ci
 
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
-(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while three to four
-unit layouts (eight to nine threads) ran beside it at a lower priority, on the RTL and bench
-of this landing (after it only documents and one line of the layout's unit SDC changed,
-which `make ci` does not read). `make ci` passed in 5,465 s wall: lint
-(with every mutant row checked at its line), elab, formal (30 tasks, 269.7 s) passed; the test
-runner: 477 runs, 4,660 s wall, 12,439 s of CPU (builds 3,768 s, runs 8,671 s), 473 passed, 0
-failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
+(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while the SOCKET
+synthesis and the gate-level run went on beside it at a lower priority, on the RTL and bench of
+this landing (after it only documents changed). `make ci` passed in 2,123 s wall: lint (with
+every mutant row checked at its line), elab, formal (30 tasks, 84.3 s) passed; the test runner:
+483 runs, 1,804 s wall, 5,103 s of CPU (builds 1,627 s, runs 3,475 s), 479 passed, 0 failed, 4
+known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
 `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %, branches
 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
-lane-event, 5 race, 17 abort bins); mutants (792 s wall): 28 killed, 2 waived (M04, M27), no
-survivor. Not measured: the time on two cores; at this suite's CPU (9,130 s in the runner on a
-less loaded machine, 12,439 s here) two cores would take over the 60 minutes asked (the CI time
-item under Known issues).
+lane-event, 5 race, 17 abort bins); mutants (314 s wall): 28 killed, 2 waived (M04, M27), no
+survivor. The whole `.ci/run` took 35.5 minutes and 6,093 s of CPU (user and system).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
@@ -305,11 +305,19 @@ Missed targets, open items and features not built:
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
+- PRBS_ERR_CNT clearing write: 12 APB wait states at most (APB 100 MHz, `regs` wr_rd), where 8
+  were given while the count was kept in the lane clock. The count is now kept where the wrong
+  bits are found, in the lane's receive clock, and the write completes only once its clear has
+  reached that clock and the count shown in the core domain is one taken after it: that round
+  trip (a synchronizer into the receive clock, the count's value crossing back to the lane
+  clock, then the lane snapshot to the core domain) adds about four APB cycles. Completing the
+  write before the clear has reached the count would lose the errors found between the two, so
+  the 8 is not met; a STATUS read keeps 6 at most.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not every
   unit has been signed off on the RTL, unit SDC and flow settings of this release. Pass at both
   corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` and
-  `gys_sb` (WC setup +24.4 / +171.8 / +202.5 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
-  +7.9 / +5.7 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
+  `gys_sb` (WC setup +24.4 / +169.7 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
+  +7.7 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
   stopped in detailed routing for the machine's time or memory (9 to over 14 GB and one to
   several hours per unit at two threads, beside the other layouts), with the flow's estimate
   after global routing (WC setup, hold): `gys_replay` (316 violations left after its second
@@ -443,8 +451,9 @@ Design weaknesses:
 - Lane return: a stale repair request that arrives within about 130 + 2L lane cycles of a clear,
   before the far end's TS with its new generation, is still taken, and the far-end return then
   undoes it at once (the clear holds at both ends, one extra retrain); a lane that corrupts TS
-  but keeps its lock is failed NO_TRAIN at both ends and counted by neither, so it stays failed
-  until a clear or a link reset; when both directions of a lane broke and only one heals, the
+  but keeps its lock at both ends is failed NO_TRAIN at both ends, counted by both and returned
+  at the hold-off's rate (one retrain after 4,096, 8,192, 16,384, then every 32,768 lane
+  cycles) for as long as it corrupts; when both directions of a lane broke and only one heals, the
   end that sees its wire back costs one retrain; a lane's return rate, halved at each return by
   its own count, comes back only with a clear or a link reset.
 - Deskew: a lane later than the FIFO is failed only at the alignment watchdog's expiry (the
@@ -525,8 +534,8 @@ Verification gaps:
   loopback; the muted PHY word is not checked under transmit polarity inversion.
 - Not tested at the top level: the far end's near-end loopback. The event counters are compared
   at the end of every top-level test but `far_reset`, `far_reset_stagger`, `block_reset_idle`,
-  `reg_loopback`, `reg_credit_thresh`, `sb_crc_inject` and `link_disable` (reasons on the bench
-  page, Counters); per run the events the bench cannot
+  `reg_loopback`, `reg_credit_thresh`, `sb_crc_inject`, `link_disable` and `enable_return`
+  (reasons on the bench page, Counters); per run the events the bench cannot
   predict are set aside and printed: the receive-side counts under faults the lane model cannot
   place in a flit (random errors, dying lanes, corrupted AMs, payload flips, register
   injections), RETRAIN once a channel trained (the wire shows training phases, not retrain
