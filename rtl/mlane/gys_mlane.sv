@@ -2,8 +2,7 @@
 //
 // Function: transmit (gys_mlane_tx): per physical lane LIDLE, TS1/TS2 (TS1F/TS2F while this
 //           end offers FEC), striped data with AM and SKIP, off or wait LIDLE; null idle flits
-//           where
-//           gys_replay offers no flit (their line form in FEC mode). Receive:
+//           where gys_replay offers no flit (their line form in FEC mode). Receive:
 //           classification (good and damaged AMs kept) and TS decode per physical lane
 //           (gys_mlane_rx_class), lane map, SKIP removal, deskew FIFOs and AM alignment with
 //           the AM check, BIP-8 check and errored-bit count per lane (gys_mlane_deskew),
