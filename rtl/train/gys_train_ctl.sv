@@ -184,7 +184,7 @@ module gys_train_ctl #(
   // ---------------------------------------------------------------------------------------
   // Lane-state generation. This end's steps at the events after which it trains lanes it had
   // failed or had not trained: a software clear, a link reset (its first cycle), a change of
-  // the enabled lanes with the lanes up, and every lane leaving the failed set otherwise (a
+  // the enabled lanes outside link reset, and every lane leaving the failed set otherwise (a
   // return to full width or a far-end return). So a repair request this end
   // made before it took a lane back, by whatever rule, is stale at the far end once this end's
   // TS since then have arrived there, a request made before the far end's own clear included
