@@ -221,6 +221,8 @@ names; targets are those of the requirements.
 | the same, that end's lanes lost 6 lane cycles apart 4,000 lane cycles before its reset | 0 repair requests sent and received, no failed lane, full width (SOCKET and TESTCHIP); with the lost-link hold removed, 2 requests sent (TESTCHIP) | -- | `c2c` far_reset_stagger |
 | one to five software clears at one end between two of its TS, after the far end failed two lanes | both lanes back at both ends, full width, in every round (SOCKET and TESTCHIP); with the earlier 2-bit generation the lanes stay failed after four (TESTCHIP) | -- | `lane` gen_clears |
 | a lane dies under load, sideband up / sideband stuck (same seed) | 404 / 404 lane cycles to link up again (TESTCHIP 402 / 402) | <= 8192 | `c2c` sb_repair |
+| lanes left out of LANE_ENABLE at one end, then enabled at both, taken at a link reset that keeps the lanes up (the other end's LINK_DISABLE pulse) | full width at both ends with no lane failed, no clear: 871 / 1,008 lane cycles after the release at A / B (TESTCHIP 992 / 1,129); again 171 / 304 (155 / 307) after the link up of a SW_RETRAIN | -- | `c2c` enable_return |
+| a lane failed at both ends, each waiting on the other (TS unreadable both ways, block lock kept), then healed | full width with no lane failed 4,476 lane cycles after the heal (TESTCHIP 4,418), the first retrain cause RETURN 4,097 lane cycles after the link came up without the lane; while unreadable, 4 retrains per end in 40,000 lane cycles (hold-off) | -- | `lane` both_wait |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
 | link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
 | near-end loopback of one end: link up on itself, then back to the far end | SOCKET 282 / 0 to 13, TESTCHIP 318 / 0 to 13 lane cycles | -- | `c2c` reg_loopback |
