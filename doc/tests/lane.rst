@@ -279,6 +279,15 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        failed within 35,768 cycles (the count at its slowest rate and a retrain). Printed as
        ``MEASURED ... heal_to_full_width``, ``up_to_return``, ``retrains_in_hold_window_A``
        and ``_B``, ``second_heal_to_full_width``, ``up_to_second_return``.
+   * - ``disable_failed``
+     - The spare disabled at both ends, full width, traffic. B's software fails a used lane;
+       then A takes a far-end reset (a one-cycle ``i_far_reset``) and its ``lane_enable`` loses
+       that lane in the ``o_link_rst_n`` low window, lanes up; then B clears.
+     - A fails the lane with NO_TRAIN, B holds SW_FORCE; at the change A retrains with cause
+       LANE_ENABLE (15) and both come up without the lane; after B's clear B fails it with
+       NO_TRAIN, and for 11,192 cycles (3,000 plus twice the return time) no retrain at either
+       end and B keeps it NO_TRAIN: A, with the lane disabled, sends the plain LIDLE on it, so
+       B's return count does not run (every assertion on, among them disabled lanes off).
    * - ``fec_both``
      - All lanes; both ends request FEC (``lane_cfg_t.fec_req``) before the block reset; random
        traffic with gaps both ways for 3,000 cycles, then a drain.

@@ -213,8 +213,8 @@ Link states (gys_train_fsm, gys_train_tmr, gys_train_fail)
 
 ``o_state`` gives the encoding. Transmit mode is per lane: training lanes as listed, failed
 and disabled lanes ``LTX_OFF`` (except in link reset, where every enabled lane sends LIDLE); a
-failed lane whose reason is NO_TRAIN or FAR_REQ is sent as ``LTX_WAIT`` instead of
-``LTX_OFF`` (``gys_train`` maps the state machine's mode with the reason register).
+failed enabled lane whose reason is NO_TRAIN or FAR_REQ is sent as ``LTX_WAIT`` instead of
+``LTX_OFF`` (the state machine takes the wait flags from the reason register into its mode).
 
 =====  ============  ==============================================  ==========================
 Code   State         Lanes transmit                                  Leaves when
@@ -398,17 +398,19 @@ A lane failed by software (SW_FORCE) stays failed until software clears it.
 
 Both ends waiting. A far end may hold the same lane failed for a reason that waits on this end
 (it was not trained there because this end did not train it, or this end's repair request
-failed it there), and then neither end would ever train it again. So each end sends a lane it
-holds failed with NO_TRAIN or FAR_REQ as the *wait LIDLE* (``LTX_WAIT``: LIDLE with lane-off
-code ``LOFF_WAIT``, lane format page), every other failed or disabled lane as the plain LIDLE
-(``LTX_OFF``), and gys_mlane tells gys_train which lanes receive the wait LIDLE
+failed it there), and then neither end would ever train it again. So each end sends an enabled
+lane it holds failed with NO_TRAIN or FAR_REQ as the *wait LIDLE* (``LTX_WAIT``: LIDLE with
+lane-off code ``LOFF_WAIT``, lane format page), every other failed lane and every disabled lane
+(also one taken out of the enabled set while failed) as the plain LIDLE (``LTX_OFF``), and
+gys_mlane tells gys_train which lanes receive the wait LIDLE
 (``i_rx_far_wait``). A lane failed here with NO_TRAIN or FAR_REQ on which the wait LIDLE
 arrives is counted like an own-wire lane: both ends wait, both count it from about the same
 time, and the first count to ``RETURN_CYCLES`` retrains with both taking the lane in (the other
 end's count is past half, or its far-end return takes it). A far end that failed the lane for
 its own receive wire, by software, or has it disabled sends the plain LIDLE: the lane is not
-counted here and costs no retrain. A lane whose TS still do not get through while both ends
-keep lock on it is returned and failed again at the hold-off's rate below.
+counted here and costs no retrain (lane bench ``disable_failed``). A lane whose TS still do not
+get through while both ends keep lock on it is returned and failed again at the hold-off's rate
+below.
 
 ``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP and the
 transmit or receive width is below the widest width of the enabled lanes, the count of a lane that

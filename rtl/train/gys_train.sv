@@ -584,10 +584,12 @@ module gys_train #(
   // request) sends the wait LIDLE instead of the plain one (the state machine's transmit
   // mode register): a far end that waits on this end as well then counts the lane for a
   // return, so the two cannot wait on each other for good. The reason loads in the edge the
-  // lane fails, so the mode follows one cycle after, like every mode of a failed lane.
+  // lane fails, so the mode follows one cycle after, like every mode of a failed lane. A lane
+  // no longer enabled (taken out at a link reset with the lanes up, its failed bit kept)
+  // waits for nothing: it sends the plain LIDLE, so the far end does not count it.
   always_comb begin : c_fail_wait
     for (int p = 0; p < NUM_PHY; p++) begin
-      fail_wait[p] = reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ};
+      fail_wait[p] = en_mask[p] && (reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ});
     end
   end
 

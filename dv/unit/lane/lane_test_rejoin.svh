@@ -22,7 +22,8 @@ class lane_test_rejoin extends lane_test_ctl;
 
   typedef enum int {
     J_ENABLE,
-    J_BOTH_WAIT
+    J_BOTH_WAIT,
+    J_DISABLE
   } rejoin_e;
 
   localparam bit [3:0] S_UP = 4'd8;
@@ -297,6 +298,66 @@ class lane_test_rejoin extends lane_test_ctl;
     end
   endfunction
 
+  // End e takes the link-init handshake's link reset (a one-cycle i_far_reset) with its lanes
+  // up, and its enabled set becomes en_new in its o_link_rst_n low window, as the register
+  // unit applies a link-reset field; t_chg is the cycle of the change. The sources idle around
+  // it: the bench's stand-in for gys_replay drops the flit it offers at a link reset, and
+  // gys_mlane, still in data mode, takes no flit part-way.
+  task far_reset_enable(int e, bit [MAXP-1:0] en_new, output longint unsigned t_chg);
+    int unsigned c;
+    string who;
+    who = (e == 0) ? "A" : "B";
+    env.src[0].mode = lane_flit_src::SRC_OFF;
+    env.src[1].mode = lane_flit_src::SRC_OFF;
+    c = 0;
+    while (env.src[0].busy || env.src[1].busy) begin
+      cycles(1);
+      c++;
+      if (c > 200) lane_log::fail("a source still busy 200 cycles after it was stopped");
+    end
+    cycles(8);
+    if (env.out[e].state != S_UP)
+      lane_log::fail($sformatf("%s not in S_UP before its far-end reset", who));
+    env.inp[e].far_reset = 1;
+    c = 0;
+    while (env.out[e].link_rst_n) begin
+      if (e == 1) cycles_b(1);
+      else cycles(1);
+      c++;
+      if (c > 8) begin
+        lane_log::fail($sformatf(
+                       "%s's o_link_rst_n not low within 8 cycles of its i_far_reset %s",
+                       who,
+                       "(the bench's far_reset drives gys_train's i_far_reset)"
+                       ));
+      end
+    end
+    if (env.out[e].state != S_UP || !env.out[e].lanes_up) begin
+      lane_log::fail($sformatf("%s left S_UP at its far-end reset: %s", who, end_str(e)));
+    end
+    env.inp[e].cfg.lane_enable[MAXP-1:0] = en_new;
+    t_chg = lane_log::cyc;
+    lane_log::note($sformatf("%s's enabled lanes become %b in its link-reset window", who, en_new));
+    if (e == 1) cycles_b(2);
+    else cycles(2);
+    if (env.out[e].link_rst_n) begin
+      lane_log::fail($sformatf("%s's change came after its link-reset window", who));
+    end
+    // Traffic again once the link reset is over (gys_replay starts no flit in its reset).
+    c = 0;
+    while (!env.out[e].link_rst_n) begin
+      if (e == 1) cycles_b(1);
+      else cycles(1);
+      c++;
+      if (c > 64) begin
+        lane_log::fail($sformatf(
+                       "%s's o_link_rst_n still low 64 cycles after its far-end reset", who));
+      end
+    end
+    env.src[0].mode = lane_flit_src::SRC_RANDOM;
+    env.src[1].mode = lane_flit_src::SRC_RANDOM;
+  endtask
+
   task enable_far_reset();
     bit [MAXP-1:0] en_b;
     bit [3:0] ra[MAXP];
@@ -341,52 +402,10 @@ class lane_test_rejoin extends lane_test_ctl;
     // A lane the far end has disabled is not counted for a return: no retrain.
     quiet(2 * RETURN_CYCLES, ra, rb, "B's lanes disabled");
     lane_log::phase = "far-end reset at B";
-    // The sources idle first: the bench's stand-in for gys_replay drops the flit it offers at
-    // a link reset, and gys_mlane, still in data mode, takes no flit part-way.
-    env.src[0].mode = lane_flit_src::SRC_OFF;
-    env.src[1].mode = lane_flit_src::SRC_OFF;
-    c = 0;
-    while (env.src[0].busy || env.src[1].busy) begin
-      cycles(1);
-      c++;
-      if (c > 200) lane_log::fail("a source still busy 200 cycles after it was stopped");
-    end
-    cycles(8);
-    if (env.out[1].state != S_UP) lane_log::fail("B not in S_UP before its far-end reset");
     g0 = env.out[1].lsg;
     k0 = drain_t[0].size();
     k1 = drain_t[1].size();
-    env.inp[1].far_reset = 1;
-    c = 0;
-    while (env.out[1].link_rst_n) begin
-      cycles_b(1);
-      c++;
-      if (c > 8) begin
-        lane_log::fail({
-                       "B's o_link_rst_n not low within 8 cycles of its i_far_reset ",
-                       "(the bench's far_reset drives gys_train's i_far_reset)"
-                       });
-      end
-    end
-    if (env.out[1].state != S_UP || !env.out[1].lanes_up) begin
-      lane_log::fail($sformatf("B left S_UP at its far-end reset: %s", end_str(1)));
-    end
-    // The register unit applies the link-reset fields in the window: B's enabled set becomes
-    // A's from B's next cycle on.
-    env.inp[1].cfg.lane_enable[MAXP-1:0] = en;
-    t_chg = lane_log::cyc;
-    lane_log::note($sformatf("B's enabled lanes become %b in its link-reset window", en));
-    cycles_b(2);
-    if (env.out[1].link_rst_n) lane_log::fail("B's change came after its link-reset window");
-    // Traffic again once B's link reset is over (gys_replay starts no flit in its reset).
-    c = 0;
-    while (!env.out[1].link_rst_n) begin
-      cycles_b(1);
-      c++;
-      if (c > 64) lane_log::fail("B's o_link_rst_n still low 64 cycles after its far-end reset");
-    end
-    env.src[0].mode = lane_flit_src::SRC_RANDOM;
-    env.src[1].mode = lane_flit_src::SRC_RANDOM;
+    far_reset_enable(1, en, t_chg);
     wait_full(ENABLE_MAX, k0, k1, "B's change of its enabled lanes");
     lane_log::measured("enable_to_full_width", longint'(lane_log::cyc - t_chg), "cycles", $sformatf(
                        "at most %0d", ENABLE_MAX));
@@ -538,6 +557,103 @@ class lane_test_rejoin extends lane_test_ctl;
     traffic_check("full width after the second heal", 1000);
   endtask
 
+  // A lane failed at A as not trained (B's software failed it), then removed from A's enabled
+  // set at a far-end reset with the lanes up: A retrains without it and sends it the plain
+  // LIDLE (a disabled lane, whatever its failed bit), so B, which after its own clear finds
+  // the lane not trained there and fails it NO_TRAIN, does not count it: no retrain at either
+  // end for QUIET_CYCLES + 2 x RETURN_CYCLES, and B holds the lane failed NO_TRAIN.
+  task disable_failed();
+    int unsigned p;
+    int unsigned k0;
+    int unsigned k1;
+    int unsigned n0;
+    int unsigned r[2];
+    longint unsigned t_chg;
+    bit [MAXP-1:0] left;
+    // The spare disabled: with the lane out, B is below its widest width, where its return
+    // count would run.
+    en = '0;
+    for (int q = 0; q < int'(env.nlanes); q++) en[q] = 1;
+    p = lane_log::rnd(env.nlanes);
+    left = en & ~(MAXP'(1) << p);
+    set_lanes(en, 256, 1024);
+    set_skew((env.deskew >= 8) ? env.deskew - 4 : 1);
+    reset_ends();
+    wait_up(up_timeout);
+    check_trained(en);
+    env.sb[0].lossy = 1;
+    env.sb[1].lossy = 1;
+    env.src[0].mode = lane_flit_src::SRC_RANDOM;
+    env.src[1].mode = lane_flit_src::SRC_RANDOM;
+    cycles(500);
+    lane_log::phase = "B fails the lane";
+    lane_log::note($sformatf("B's software fails lane %0d", p));
+    n0 = env.cnt[1].retrain;
+    env.inp[1].force_fail[p] = 1;
+    wait_retrain(1, n0, 8, "B's force fail");
+    follow_map(left);
+    wait_up(up_timeout);
+    check_failed(0, p, R_NO_TRAIN);
+    check_failed(1, p, R_SW_FORCE);
+    lane_log::phase = "A disables the lane";
+    k0 = drain_t[0].size();
+    k1 = drain_t[1].size();
+    far_reset_enable(0, left, t_chg);
+    // A's retrain on its new set; B follows on A's TS1 and both come up without the lane.
+    wait_drain(0, k0, "A's change of its enabled lanes");
+    follow_map(left);
+    wait_up(up_timeout);
+    if (drain_cause[0][k0] != RC_LANE_ENABLE) begin
+      lane_log::fail($sformatf(
+                     "A's retrain at its change: %s, expected cause LANE_ENABLE (%0d)",
+                     end_str(
+                         0
+                     ),
+                     RC_LANE_ENABLE
+                     ));
+    end
+    traffic_check("without the lane", 1000);
+    lane_log::phase = "B clears";
+    k1 = drain_t[1].size();
+    env.inp[1].clear_failed = 1;
+    wait_drain(1, k1, "B's clear");
+    follow_map(left);
+    wait_up(up_timeout);
+    check_failed(1, p, R_NO_TRAIN);
+    // Nothing waits on B at A (the lane is disabled there): B's count does not run.
+    lane_log::phase = "B holds the lane";
+    for (int e = 0; e < 2; e++) r[e] = env.cnt[e].retrain;
+    for (int unsigned i = 0; i < QUIET_CYCLES + 2 * RETURN_CYCLES; i += 100) begin
+      cycles(100);
+      for (int e = 0; e < 2; e++) begin
+        if (env.cnt[e].retrain != r[e]) begin
+          lane_log::fail($sformatf("a retrain %0d cycles after B's clear: %s", i + 100, end_str(e)
+                         ));
+        end
+      end
+      if (!env.out[1].lane_failed[p] || env.out[1].lane_fail_reason[p] != R_NO_TRAIN) begin
+        lane_log::fail($sformatf("B no longer holds lane %0d failed NO_TRAIN: %s", p, end_str(1)));
+      end
+    end
+    traffic_check("B holds the lane", 1000);
+  endtask
+
+  // Waits at most RETRAIN_LAT cycles for a retrain of end e from S_UP after the mark k.
+  task wait_drain(int e, int unsigned k, string what);
+    int unsigned c;
+    c = 0;
+    while (drain_t[e].size() <= k) begin
+      cycles(1);
+      c++;
+      if (c > RETRAIN_LAT) begin
+        lane_log::fail($sformatf(
+                       "end %0d: no retrain from S_UP within %0d cycles of %s", e, RETRAIN_LAT, what
+                       ));
+        return;
+      end
+    end
+  endtask
+
   virtual task run();
     mon_on = 1;
     fork
@@ -546,6 +662,7 @@ class lane_test_rejoin extends lane_test_ctl;
     case (j)
       J_ENABLE: enable_far_reset();
       J_BOTH_WAIT: both_wait();
+      J_DISABLE: disable_failed();
       default: lane_log::fail("unknown mode");
     endcase
     drain();

@@ -584,6 +584,7 @@ module tb_lane #(
       "skew_late_up": t = lane_test_skew::new(env, clk_if, name, lane_test_skew::K_UP);
       "enable_far_reset": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_ENABLE);
       "both_wait": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_BOTH_WAIT);
+      "disable_failed": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_DISABLE);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
