@@ -30,7 +30,7 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   ``+cycles``). The ``fec`` bench runs its SOCKET and TESTCHIP widths (512 and 128 bits, the
   widths the top level reaches); its 1024-bit build is in the regression. The ``sb`` bench keeps
   all of its runs (one seed per test and configuration already), and the common-cell benches
-  every seed (a run takes under a second of CPU beside the build). 483 runs in all.
+  every seed (a run takes under a second of CPU beside the build). 485 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the ``fec`` bench's
   1024-bit build, the top-level tests on seeds 2 and 3 at both configurations (TESTCHIP seeds 2
@@ -40,7 +40,7 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   ``+counters`` lines of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
   configurations; the counter check now runs in every top-level test but four, so the plusarg
   changes nothing and these lines are more seeds of the same runs), and the FEC tests on seeds 2
-  and 3 at both configurations. 1,195 runs in all.
+  and 3 at both configurations. 1,199 runs in all.
 
 Each per-landing run is the same run, with the same plusargs and checks, as the line it came
 from; four top-level tests were then shortened in both sets (below). Figures that the README gives
