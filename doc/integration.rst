@@ -322,17 +322,17 @@ left out when ``GYS_GL`` is defined; the latency test does not run at gate level
 Measured (``make gl``) on this release's RTL, on the shared machine (layouts, the SOCKET
 synthesis and the test suite beside it, the run under ``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 17 min wall, 1,030 s of
-  CPU, 1.9 GB. 480,314 cells, 69,998.7 um2 (16 RAM macros, ``fakeram7_128x64``), 69,933 flops
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 13 min wall, 797 s of CPU,
+  2.0 GB. 479,478 cells, 69,978.7 um2 (16 RAM macros, ``fakeram7_128x64``), 69,933 flops
   (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
   muxes).
-* Flat netlist (``dv/gl/gl_flat.tcl``): 128 s wall, 142 s of CPU.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 119 s wall, 127 s of CPU.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 441 s wall (441 s of CPU, 8.5 GB), the
-  C++ compile 534 s wall (1,584 s of CPU), then the ``linkup`` test on seed 1 in 2 s: link up
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 376 s wall (375 s of CPU), the
+  C++ compile 614 s wall (1,576 s of CPU), then the ``linkup`` test on seed 1 in 1 s: link up
   after 333 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
-  model, the credit balance held: passed. The whole ``make gl`` took 40 minutes.
+  model, the credit balance held: passed. The whole ``make gl`` took 36 minutes.
 
 Layout
 ------
@@ -394,7 +394,7 @@ gys_rx_check *      26,674    3,887.1     0
 gys_rx_buf          38,918    9,470.5     12
 gys_mlane           10,375    1,429.2     0
 gys_pcs             13,090    1,820.9     0
-gys_train           3,447     482.9       0
+gys_train           3,568     497.0       0
 gys_sb              8,574     1,230.3     0
 gys_dbg             59,192    9,068.3     2
 gys_fec             68,478    9,414.5     0
@@ -410,7 +410,7 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
                                          WC / BC         WC / BC
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         pass
-gys_train     4,079   549.5       45.9%  169.7 / 259.2   36.0 / 7.7      0    0         pass
+gys_train     4,178   561.0       45.4%  168.8 / 256.3   39.4 / 6.8      0    0         pass
 gys_mlane     11,900  1,603.1     45.0%  201.7 / 652.3   39.1 / 7.5      0    0         pass
 gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0         pass
 gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
@@ -421,13 +421,13 @@ gys_sb        10,846  1,454.0     47.4%  141.5 / 257.2   52.8 / 10.9     0    0 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays
 (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps
-at BC; ``gys_train`` 123 to 150 ps and 62 to 73 ps; ``gys_mlane`` 150 to 190 ps and 85 to 105
+at BC; ``gys_train`` 125 to 150 ps and 64 to 74 ps; ``gys_mlane`` 150 to 190 ps and 85 to 105
 ps; ``gys_rx_check`` 184 to 237 ps and 110 to 141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107
 ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_pcs`` at the rising edges 236 to 280 ps
 (lane clock) and 239 to 275 ps (receive clock) at WC, 131 to 154 ps and 127 to 149 ps at BC, at
 the falling edges up to 668 ps at WC. Wall time on the shared 8-core machine, two cores a
 layout unless said, several layouts, the syntheses and the test suite beside them (load average
-4 to 19): ``gys_train`` 10 minutes and ``gys_mlane`` 36 minutes at three threads, ``gys_credit``
+4 to 19): ``gys_train`` 8 minutes and ``gys_mlane`` 36 minutes at three threads, ``gys_credit``
 39 minutes, ``gys_pcs`` 1 h 43 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing
 1 h 40 min at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
 

@@ -243,10 +243,10 @@ names; targets are those of the requirements.
 | size | 1,471,985 cells (1,613,092 with fanout buffers), 191,885 flops, 62 RAM macros, 220,818.6 um2 | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist) | 192,175 / 191,823 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,837, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 480,314 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 479,478 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +169.7 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +7.7 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +168.8 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +6.8 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -274,15 +274,22 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
 (`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while the SOCKET
-synthesis and the gate-level run went on beside it at a lower priority, on the RTL and bench of
-this landing (after it only documents changed). `make ci` passed in 2,123 s wall: lint (with
-every mutant row checked at its line), elab, formal (30 tasks, 84.3 s) passed; the test runner:
-483 runs, 1,804 s wall, 5,103 s of CPU (builds 1,627 s, runs 3,475 s), 479 passed, 0 failed, 4
-known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
+synthesis, the gate-level run and a layout went on beside it at a lower priority, on the RTL and
+bench of this landing (after it only documents changed). `make ci` passed in 2,294 s wall: lint
+(with every mutant row checked at its line), elab, formal (30 tasks, 98.3 s) passed; the test
+runner: 485 runs, 1,942 s wall, 4,809 s of CPU (builds 1,552 s, runs 3,257 s), 481 passed, 0
+failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
 `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %, branches
 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
-lane-event, 5 race, 17 abort bins); mutants (314 s wall): 28 killed, 2 waived (M04, M27), no
-survivor. The whole `.ci/run` took 35.5 minutes and 6,093 s of CPU (user and system).
+lane-event, 5 race, 17 abort bins); mutants (347 s wall): 28 killed, 2 waived (M04, M27), no
+survivor. The whole `.ci/run` took 38.2 minutes and 5,844 s of CPU (user and system).
+
+On two cores, the same day: `taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, cold
+compiler cache, while the other six cores ran syntheses, layouts and tests, on the bench of this
+landing less the lane bench's `disable_failed` (2 runs, 3 s of CPU, added after it), and the RTL
+before its one-line change: `.ci/run` passed in 48.3 minutes and 5,689 s of CPU (`make ci` 2,898
+s wall; the test runner 483 runs, 2,512 s wall, 4,724 s of CPU; formal 81.9 s; mutants 367 s),
+with the same results as above.
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
@@ -318,8 +325,8 @@ Missed targets, open items and features not built:
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not every
   unit has been signed off on the RTL, unit SDC and flow settings of this release. Pass at both
   corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` and
-  `gys_sb` (WC setup +24.4 / +169.7 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
-  +7.7 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
+  `gys_sb` (WC setup +24.4 / +168.8 / +201.7 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
+  +6.8 / +7.5 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
   stopped in detailed routing for the machine's time or memory (9 to over 14 GB and one to
   several hours per unit at two threads, beside the other layouts), with the flow's estimate
   after global routing (WC setup, hold): `gys_replay` (316 violations left after its second
@@ -332,30 +339,25 @@ Missed targets, open items and features not built:
   `doc/integration.rst`, Layout.
 - No gate-level run with FEC on (`make gl` runs the TESTCHIP netlist with FEC off).
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
-  ccache) took 78.8 minutes on 2026-12-20 (Checks of make ci), against the 60 minutes asked of two
-  cores and the half hour aimed at; within CI's limit of 120 minutes. Since then the suite has 74
-  runs more (477 per landing: the new top-level tests of link resets, lane repair, deskew, the
-  PRBS count, the register rules, the corrupted-flit loss and the middle-beat abort, one seed per
-  configuration each, and their unit tests); its test runner took 9,130 s of CPU on the loaded
-  8-core machine (Checks of make ci), not measured on two cores. The same suite before this
-  round would have taken about two and a half hours on two cores (17,900 s of CPU at `JOBS=8`).
-  Done: the TESTCHIP top-level seeds 2 and 3 and the `fec` bench's 1024-bit build moved to the
-  regression (test plan, Run sets; the same tests and checks run per landing on seed 1); the
-  FEC reference codec's functions with loops kept out of line, which halved the top-level bench's
-  C++ (238 MB to 118 MB at SOCKET, C++ CPU 1,508 s to 874 s on the loaded machine); the SOCKET
-  top-level bench built without line coverage (C++ 874 s to 578 s on the loaded machine; 525 s
-  of C++ in the two-core run). What is left: the 67 SOCKET top-level runs take 3,439 s of CPU
-  (46 % of the runner), `latency` 230 s, `sb_errors` 144 s, `sb_crc_inject` 141 s,
-  `reg_access` 139 s, `fec_latency` 129 s. A profile of a SOCKET run (perf, `sb_errors` and
-  `crc_error`) puts over half of its time in the bench's scheduling: trigger evaluation 16 %,
-  clocking-block sampling 11 %, the per-VC driver and monitor coroutines that wake every core
-  cycle (32 of them at SOCKET) 12 %, coroutine resumes 9 %; the design's own evaluation is
-  spread thin. The lane model's recovered clocks (a phase step of 13 ps per lane) make every
-  lane's receive edges a time step of their own, each paying the trigger evaluation. Next
-  steps, each to be measured: one driver and one monitor process per direction in place of one
-  per VC, receive clocks of a direction on fewer distinct edges (keeping the per-lane skew in
-  bits and the elastic buffers' different phases that the SKIP tests rely on), and the latency
-  sweep's points at SOCKET.
+  ccache) took 48.3 minutes on 2026-12-21 (Checks of make ci): within the 60 minutes asked of two
+  cores and CI's limit of 120, above the half hour aimed at. It was 78.8 minutes on 2026-12-20 with
+  403 runs. Done: the TESTCHIP top-level seeds 2 and 3 and the `fec` bench's 1024-bit build moved to
+  the regression (test plan, Run sets; the same tests and checks run per landing on seed 1); the FEC
+  reference codec's functions with loops kept out of line, which halved the top-level bench's C++
+  (238 MB to 118 MB at SOCKET, C++ CPU 1,508 s to 874 s on the loaded machine); the SOCKET top-level
+  bench built without line coverage (C++ 874 s to 578 s on the loaded machine; 525 s of C++ in the
+  2026-12-20 two-core run). What is left: in the 2026-12-21 two-core run the 88 SOCKET top-level
+  runs took 2,117 s of CPU (66 % of the runs' 3,204 s), `latency` 99 s, `sb_errors` 87 s,
+  `reg_access` 61 s, `sb_crc_inject` 60 s, `fec_latency` 56 s. A profile of a SOCKET run (perf,
+  `sb_errors` and `crc_error`) puts over half of its time in the bench's scheduling: trigger
+  evaluation 16 %, clocking-block sampling 11 %, the per-VC driver and monitor coroutines that wake
+  every core cycle (32 of them at SOCKET) 12 %, coroutine resumes 9 %; the design's own evaluation
+  is spread thin. The lane model's recovered clocks (a phase step of 13 ps per lane) make every
+  lane's receive edges a time step of their own, each paying the trigger evaluation. Next steps,
+  each to be measured: one driver and one monitor process per direction in place of one per VC,
+  receive clocks of a direction on fewer distinct edges (keeping the per-lane skew in bits and the
+  elastic buffers' different phases that the SKIP tests rely on), and the latency sweep's points at
+  SOCKET.
 - Sideband repair ahead of queued packets: not built. A priority or reserved slot cannot make
   the sideband path faster than the in-band repair: one 64-bit packet alone is about 75 bit
   periods of 2H core cycles (about 940 lane cycles at the reset divider H = 8, 470 at the
