@@ -132,13 +132,17 @@ synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most
 the timing and the per-unit pass then ran side by side.
 
 Measured on this release's RTL (SOCKET, the FEC mode and cut-through in, ``make synth``, WC,
-before placement): worst setup slack 60.1 ps in the core domain (``gys_rx_buf``: a registered
-slot tag to the router's room count), 396.8 ps in the lane domain (the far-end failure FIFO into
-``gys_train``'s receive map), 926.3 ps in the receive domains, 1096.8 ps in the APB domain, no
-negative slack (84.4 ps before the fanout buffers); 1,471,985 cells (1,613,092 with the fanout
-buffers), 191,885 flops, 62 RAM macros, 220,818.6 um2. The flow's synthesis step took 45 min
-wall (2,835 s of CPU, 5.1 GB), the whole ``make synth`` 58 minutes, on the shared machine beside
-layouts, the gate-level run and the test suite.
+before placement): worst setup slack -91.8 ps in the core domain, TNS -160.2 ps on 6 endpoints,
+all in ``gys_rx_buf`` from a registered slot tag to the router's room count (``u_route.room_r``,
+about 50 cell levels; +43.2 ps before the fanout buffers), 405.9 ps in the lane domain (the
+far-end failure FIFO into ``gys_train``'s attempt timer), 926.3 ps in the receive domains,
+1059.2 ps in the APB domain; 1,473,102 cells (1,615,129 with the fanout buffers), 191,885 flops,
+62 RAM macros, 220,891.0 um2. The flow's synthesis step took 40 min wall (2,498 s of CPU, 5.1
+GB), the whole ``make synth`` 54 minutes, on the shared machine beside a layout, the
+gate-level run and the test suite. On the RTL one change earlier (one gate of ``gys_train``
+apart) the same run met: core +60.1 ps on the same path (84.4 ps before the fanout buffers),
+lane 396.8 ps, APB 1096.8 ps; 1,471,985 cells. The path has no margin of its own (README, Known
+issues).
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.
