@@ -1,23 +1,22 @@
-// lane_test_rejoin: lanes failed at both ends that come back without software (unit page train,
-// Enabled lanes, Return to full width, Far-end return; registers page, LANE_ENABLE and retrain
-// causes). Random traffic both ways, lossy scoreboards; the sources idle at B's far-end reset.
-// * J_ENABLE (enable_far_reset): from the block reset B enables fewer lanes than A (TESTCHIP
-//   0x001 against 0x007, SOCKET 0x1CF against 0x1FF), transmit ready low at both ends for
-//   TXR_LOW cycles first. The link comes up on B's lanes, A fails the others as not trained
-//   (NO_TRAIN), and nothing retrains for twice the return time (B sends the plain LIDLE on its
-//   disabled lanes). Then B takes the link-init handshake's link reset (one-cycle i_far_reset)
-//   and, in its o_link_rst_n low window with the lanes up, its enabled set becomes A's. B
-//   retrains from S_UP with cause LANE_ENABLE, its generation one step on; A retrains with
-//   FAR_TS1 and takes the lanes back on B's TS1: both ends up at full width with no lane failed
-//   within ENABLE_MAX cycles, then no retrain for QUIET_CYCLES.
-// * J_BOTH_WAIT (both_wait): the spare disabled at both ends, full width. Both directions of a
-//   used lane p stop carrying readable TS (pattern spoiled, block lock kept); A's software
-//   retrains and both ends fail p (NO_TRAIN or FAR_REQ), each waiting on the other. Healed, p
-//   comes back without a clear: the first end to retrain names RETURN, no earlier than
-//   RETURN_CYCLES after it came up, the other RETURN or FAR_TS1; full width with no lane failed
-//   within HEAL_MAX of the heal, then stable. After a clear at both ends (hold-off level zero)
-//   p is spoiled again: over HOLD_WINDOW cycles each end retrains from S_UP HOLD_MIN to
-//   HOLD_MAX times, each for RETURN or FAR_TS1; healed, p is back within HEAL2_MAX.
+// lane_test_rejoin: lanes failed at both ends, and when they come back without software (unit
+// page train, Enabled lanes, Return to full width, Far-end return; registers page, LANE_ENABLE).
+// Random traffic both ways, lossy scoreboards; the sources idle at a far-end reset.
+// * J_ENABLE (enable_far_reset): B enables fewer lanes than A (TESTCHIP 0x001 against 0x007,
+//   SOCKET 0x1CF against 0x1FF), transmit ready low at both ends for TXR_LOW cycles first. Up
+//   on B's lanes, A fails the others NO_TRAIN, no retrain for twice the return time. B takes a
+//   far-end reset (one-cycle i_far_reset), its enabled set becoming A's in its o_link_rst_n low
+//   window with the lanes up: B retrains from S_UP with LANE_ENABLE, generation one step on; A
+//   with FAR_TS1; full width, no lane failed within ENABLE_MAX, no retrain for QUIET_CYCLES.
+// * J_BOTH_WAIT (both_wait): spare disabled, full width. TS of a used lane p unreadable both
+//   ways (pattern spoiled, lock kept); A's software retrains and both fail p (NO_TRAIN or
+//   FAR_REQ). Healed, p returns without a clear: the first end to retrain names RETURN, at least
+//   RETURN_CYCLES after it came up, the other RETURN or FAR_TS1; full width within HEAL_MAX.
+//   After clears at both ends p is spoiled again: over HOLD_WINDOW each end retrains HOLD_MIN
+//   to HOLD_MAX times (RETURN or FAR_TS1); healed, p is back within HEAL2_MAX.
+// * J_DISABLE (disable_failed): spare disabled. B's software fails p, A fails it NO_TRAIN; A
+//   takes p out of its enabled set at a far-end reset (retrain LANE_ENABLE), then B clears and
+//   fails p NO_TRAIN: A sends the plain LIDLE on its disabled lane, so no retrain at either end
+//   for QUIET_CYCLES + 2 x RETURN_CYCLES.
 class lane_test_rejoin extends lane_test_ctl;
 
   typedef enum int {
