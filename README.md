@@ -276,11 +276,11 @@ Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold
 (`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while the SOCKET
 synthesis, the gate-level run and a layout went on beside it at a lower priority, on the RTL and
 bench of this landing (after it only documents and a test's header comment changed). `make ci`
-passed in 2,294 s wall: lint (with every mutant row checked at its line), elab, formal (30 tasks, 98.3 s) passed; the test
-runner: 485 runs, 1,942 s wall, 4,809 s of CPU (builds 1,552 s, runs 3,257 s), 481 passed, 0
-failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`,
-`fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %, branches
-98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
+passed in 2,294 s wall: lint (with every mutant row checked at its line), elab, formal (30 tasks,
+98.3 s) passed; the test runner: 485 runs, 1,942 s wall, 4,809 s of CPU (builds 1,552 s, runs 3,257
+s), 481 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`,
+`ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %,
+branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
 lane-event, 5 race, 17 abort bins); mutants (347 s wall): 28 killed, 2 waived (M04, M27), no
 survivor. The whole `.ci/run` took 38.2 minutes and 5,844 s of CPU (user and system).
 
