@@ -49,8 +49,6 @@ module gys_mlane_rx_class #(
 
   typedef logic [BLK_W-1:0] blk_t;
 
-  localparam blk_t WAIT_BLK = blk_t'({LOFF_WAIT, BT_LIDLE});
-
   // ---------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------
@@ -119,7 +117,7 @@ module gys_mlane_rx_class #(
       far_wait_nxt[p] = far_wait_r[p];
       if (i_blk_valid[p]
           && !((i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p][LOFF_LSB-1:0] == BT_SKIP))) begin
-        far_wait_nxt[p] = (i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p] == WAIT_BLK);
+        far_wait_nxt[p] = (i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p] == WAIT_LIDLE_BLK);
       end
     end
   end
@@ -186,7 +184,7 @@ module gys_mlane_rx_class #(
     a_wait_blk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         far_wait_nxt[p] && !far_wait_r[p] |-> i_blk_valid[p] && !keep_nxt[p]
-        && (i_blk_data[p] == WAIT_BLK))
+        && (i_blk_data[p] == WAIT_LIDLE_BLK))
     else $error("gys_mlane_rx_class: wait flag without a wait LIDLE");
 
     // A damaged AM is kept and never counted as a bad control block.

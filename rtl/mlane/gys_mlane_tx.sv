@@ -75,7 +75,6 @@ module gys_mlane_tx #(
   } slot_e;
 
   localparam blk_t LIDLE_BLK = blk_t'(BT_LIDLE);
-  localparam blk_t WAIT_BLK = blk_t'({LOFF_WAIT, BT_LIDLE});
   localparam blk_t SKIP_BLK = blk_t'(BT_SKIP);
   localparam blk_t NULL_LAST_BLK = {NULL_FLIT_CRC, {CRC_IN_BLK{1'b0}}};
   // Null idle flit in FEC mode, line form: bytes 0..235 zero, then the CRC field and the parity
@@ -392,7 +391,7 @@ module gys_mlane_tx #(
           end
         end
         LTX_WAIT: begin
-          tx_blk_nxt[p] = WAIT_BLK;  // failed, waiting for the far end: no SKIP
+          tx_blk_nxt[p] = WAIT_LIDLE_BLK;  // failed, waiting for the far end: no SKIP
         end
         default: begin
           tx_blk_nxt[p] = LIDLE_BLK;  // off: constant LIDLE, no SKIP

@@ -194,6 +194,7 @@ package gys_pkg;
   localparam int unsigned LOFF_LSB = 8;
   localparam logic [7:0] LOFF_NONE = 8'h00;
   localparam logic [7:0] LOFF_WAIT = 8'hA5;
+  localparam logic [63:0] WAIT_LIDLE_BLK = 64'({LOFF_WAIT, BT_LIDLE});  // the wait LIDLE payload
 
   // Width code, the log2 of the number of active logical lanes.
   typedef enum logic [1:0] {
@@ -339,6 +340,12 @@ package gys_pkg;
     LANE_FAIL_SW_FORCE    = 4'd8,  // failed by software
     LANE_FAIL_FAR_REQ     = 4'd9   // the far end's receiver failed it (sideband request)
   } lane_fail_e;
+
+  // A lane failed for one of these reasons waits on the far end to train it again (it is sent
+  // as the wait LIDLE, and counted for a return when the far end waits as well).
+  function automatic logic fail_waits_far(lane_fail_e r);
+    return (r == LANE_FAIL_NO_TRAIN) || (r == LANE_FAIL_FAR_REQ);
+  endfunction
 
   // Cause of the last retrain or link restart (gys_train o_retrain_cause).
   localparam int unsigned RETRAIN_CAUSE_W = 4;

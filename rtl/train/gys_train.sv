@@ -589,7 +589,7 @@ module gys_train #(
   // waits for nothing: it sends the plain LIDLE, so the far end does not count it.
   always_comb begin : c_fail_wait
     for (int p = 0; p < NUM_PHY; p++) begin
-      fail_wait[p] = en_mask[p] && (reason_r[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ});
+      fail_wait[p] = en_mask[p] && fail_waits_far(reason_r[p]);
     end
   end
 

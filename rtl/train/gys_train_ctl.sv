@@ -155,7 +155,7 @@ module gys_train_ctl #(
     for (int p = 0; p < NUM_PHY; p++) begin
       own_rx[p] = !(i_reason[p] inside {LANE_FAIL_NONE, LANE_FAIL_NO_TRAIN, LANE_FAIL_SW_FORCE,
                                        LANE_FAIL_FAR_REQ});
-      both_wait[p] = (i_reason[p] inside {LANE_FAIL_NO_TRAIN, LANE_FAIL_FAR_REQ}) && i_far_wait[p];
+      both_wait[p] = fail_waits_far(i_reason[p]) && i_far_wait[p];
       cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p]
              && (own_rx[p] || both_wait[p]) && i_up && reduced;
     end
