@@ -275,7 +275,9 @@ checked delivered exactly once and in order, and the credit balance at the end.
 Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
 (`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while the SOCKET
 synthesis, the gate-level run and a layout went on beside it at a lower priority, on the RTL and
-bench of this landing (after it only documents and a test's header comment changed). `make ci`
+bench of this landing (after it only documents, a test's header comment, and the move of the wait
+LIDLE block and the waiting reasons into `gys_pkg`, logic unchanged, checked with `make lint`,
+`make elab`, the lane and regs benches and six top-level tests at both configurations). `make ci`
 passed in 2,294 s wall: lint (with every mutant row checked at its line), elab, formal (30 tasks,
 98.3 s) passed; the test runner: 485 runs, 1,942 s wall, 4,809 s of CPU (builds 1,552 s, runs 3,257
 s), 481 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`,
