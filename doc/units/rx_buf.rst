@@ -73,16 +73,21 @@ Ingress pipeline
 2. **Router** (stage 1, ``gys_rx_buf_route``, registered at its end): for each position its VC
    and its rank among the entry's slots of that VC; per VC the slot count and whether the tail
    page fills (``fill + count >= SPR``). An entry has at most SPR slots and the fill is below
-   SPR, so a VC fills at most one page per entry. *Grant check*: per VC the router keeps
-   ``received`` (the slots of the VC stored since the link reset, modulo 2048) and the remaining
-   grant ``room``, registered as ``i_grant_cum - received - stored`` (the grant less received
-   beside the decision, then one small subtract of the entry's stored slots). The slot
-   of rank *k* passes when ``room - k`` is in 1..1023, so the first ``min(room, SPR)`` slots of
-   the VC pass (none when ``room`` is above 1023); its later slots are dropped and
-   ``o_evt_overrun[v]`` pulses (one pulse per entry and VC). The decision reads only registers
-   (a 3-bit compare of the rank with the saturated room), and the stored count of an entry is
-   in ``received`` at its edge, so the next entry sees it. The room of an entry holds the grant
-   of the cycle the entry was taken in (newer ones while it waits), so a sender may count on a
+   SPR, so a VC fills at most one page per entry. *Grant check*: per VC the remaining grant
+   ``room`` is the grant less the slots of the VC stored since the link reset (modulo 2048).
+   The slot of rank *k* passes when ``room - k`` is in 1..1023, so the first
+   ``min(room, SPR)`` slots of the VC pass (none when ``room`` is above 1023); its later slots
+   are dropped and ``o_evt_overrun[v]`` pulses (one pulse per entry and VC). The decision reads
+   only a register, the count ``min(room, SPR)`` (0 above the window), compared with the rank
+   in 3 bits. That count is worked out one cycle ahead: from the registers and the grant only,
+   the router forms ``i_grant_cum - received - stored_last`` (``received`` lags by the last
+   entry's stored count ``stored_last``, which it takes a cycle later) and the count for each
+   possible stored count 0..SPR of the entry now deciding; the entry's decision then only
+   selects one of them. So no wide add or subtract follows the decision, and the loop from one
+   entry's decision to the next one's check is the classification, the page commit and a
+   select. An entry's stored slots are counted
+   against the grant of the next entry, and the room of an entry holds the grant of the cycle
+   the entry was taken in (newer ones while it waits), so a sender may count on a
    grant from the cycle it is on ``i_grant_cum``. *Page commit*: each filling
    page of the admitted slots is committed against the count of uncommitted free pages, in VC
    order; a VC whose page fails has all its admitted slots of the entry dropped and counted as

@@ -122,10 +122,14 @@ module gys_rx_buf_route #(
   logic [NUM_VCS-1:0] need;  // the VC's tail page fills with this entry
   logic [NUM_VCS-1:0] drop;  // no free page for the VC's filling page
   logic [NUM_VCS-1:0] cmp;
-  credit_t [NUM_VCS-1:0] rcvd_r;  // slots stored since the link reset, modulo 2048
+  credit_t [NUM_VCS-1:0] rcvd_r;  // slots stored since the link reset but stored_r, mod 2048
   credit_t [NUM_VCS-1:0] rcvd_nxt;
-  credit_t [NUM_VCS-1:0] room_r;  // grant of the last cycle less rcvd_r
-  credit_t [NUM_VCS-1:0] room_nxt;
+  cnt_t [NUM_VCS-1:0] stored_r;  // slots of the last entry counted against the grants
+  cnt_t [NUM_VCS-1:0] stored_nxt;
+  credit_t [NUM_VCS-1:0] base;  // remaining grant before this entry's stored slots
+  cnt_t [NUM_VCS-1:0][SPR:0] allow_tab;  // grant check of the next entry, per stored count
+  cnt_t [NUM_VCS-1:0] allow_r;  // slots the grant admits in this entry (old_r aside)
+  cnt_t [NUM_VCS-1:0] allow_nxt;
   logic old_r;  // the stage-1 entry waited through a link reset cycle
   logic old_nxt;
   logic drop_old;  // ... and is still here when the link reset ends
@@ -218,23 +222,25 @@ module gys_rx_buf_route #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Grant check. room_r is the VC's grant less its slots stored before this entry, so the
-  // slot of rank k is within the grant when room_r - k is in 1..CREDIT_WINDOW: the first
-  // min(room_r, SPR) slots pass, none when room_r is above the window. An entry taken before
-  // a link reset that began while it waited here (old_r) belongs to the grants before that
-  // reset: it passes unchecked and is not counted against the new grants.
+  // Grant check. The remaining grant of a VC (its grant less its slots stored before this
+  // entry) admits the slot of rank k when it less k is in 1..CREDIT_WINDOW: the first
+  // min(room, SPR) slots pass, none when the room is above the window. allow_r is that count,
+  // worked out one cycle ahead (Grant accounting, below). An entry taken before a link reset
+  // that began while it waited here (old_r) belongs to the grants before that reset: it passes
+  // unchecked and is not counted against the new grants.
   // ---------------------------------------------------------------------------------------
+  function automatic cnt_t allow_of(credit_t room);
+    if (room > gys_pkg::CREDIT_WINDOW) begin
+      return '0;
+    end else if (room >= ROOM_SPR) begin
+      return CNT_SPR;
+    end
+    return cnt_t'(room);
+  endfunction
+
   always_comb begin : c_allow
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (old_r) begin
-        allow[v] = CNT_SPR;
-      end else if (room_r[v] > gys_pkg::CREDIT_WINDOW) begin
-        allow[v] = '0;
-      end else if (room_r[v] >= ROOM_SPR) begin
-        allow[v] = CNT_SPR;
-      end else begin
-        allow[v] = cnt_t'(room_r[v]);
-      end
+      allow[v] = old_r ? CNT_SPR : allow_r[v];
     end
   end
 
@@ -309,11 +315,14 @@ module gys_rx_buf_route #(
 
   // ---------------------------------------------------------------------------------------
   // Grant accounting. Order within a cycle: this entry's stored slots are counted at its
-  // edge, so the next entry sees them (the decision reads registers only). The remaining
-  // grant is registered as i_grant_cum - rcvd_r - stored: the grant is that of the cycle the
-  // next entry is taken in, so no sender can count on a newer one. The grant-less-received
-  // subtract runs beside the decision; only the small subtract of the stored count follows
-  // it. The link reset clears the stored count and the remaining grant, as it clears G.
+  // edge, so the next entry sees them. The next entry's room is i_grant_cum - rcvd_r -
+  // stored_r - stored (plus a rollback's undo): the grant is that of the cycle the next entry
+  // is taken in, so no sender can count on a newer one. Only the stored count depends on this
+  // entry's decision, and it is at most SPR: base (registers and the grant only) is worked out
+  // beside the decision, the check of the next entry for every stored count 0..SPR from it,
+  // and the decision only selects one (allow_r). The stored count reaches rcvd_r a cycle later
+  // (stored_r), so no wide add follows the decision either. The link reset clears the counts
+  // and the room, as it clears G.
   // ---------------------------------------------------------------------------------------
   always_comb begin : c_stored
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -331,16 +340,34 @@ module gys_rx_buf_route #(
     end
   end
 
-  always_comb begin : c_grant
+  always_comb begin : c_base
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       credit_t gap;
       gap = i_grant_cum[v] - rcvd_r[v];
+      base[v] = gap - credit_t'(stored_r[v]) + undo[v];
+      for (int unsigned s = 0; s <= SPR; s++) begin
+        allow_tab[v][s] = allow_of(base[v] - credit_t'(s));
+      end
+    end
+  end
+
+  // The stored count is the admitted count (the table's index) unless the entry does not
+  // store this VC's slots: the page commit comes last, as a two-way select.
+  always_comb begin : c_grant
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      cnt_t adm;
+      adm = allow_tab[v][0];
+      for (int unsigned s = 1; s <= SPR; s++) begin
+        if (cnt[v] == cnt_t'(s)) adm = allow_tab[v][s];
+      end
       if (!i_link_rst_n) begin
-        rcvd_nxt[v] = '0;
-        room_nxt[v] = '0;
+        rcvd_nxt[v]   = '0;
+        stored_nxt[v] = '0;
+        allow_nxt[v]  = '0;
       end else begin
-        rcvd_nxt[v] = rcvd_r[v] + credit_t'(stored[v]) - undo[v];
-        room_nxt[v] = gap - credit_t'(stored[v]) + undo[v];
+        rcvd_nxt[v]   = rcvd_r[v] + credit_t'(stored_r[v]) - undo[v];
+        stored_nxt[v] = stored[v];
+        allow_nxt[v]  = (fire && !drop[v] && !old_r) ? adm : allow_tab[v][0];
       end
     end
   end
@@ -410,13 +437,15 @@ module gys_rx_buf_route #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rcvd_r <= '0;
-      room_r <= '0;
-      old_r  <= 1'b0;
+      rcvd_r   <= '0;
+      stored_r <= '0;
+      allow_r  <= '0;
+      old_r    <= 1'b0;
     end else begin
-      rcvd_r <= rcvd_nxt;
-      room_r <= room_nxt;
-      old_r  <= old_nxt;
+      rcvd_r   <= rcvd_nxt;
+      stored_r <= stored_nxt;
+      allow_r  <= allow_nxt;
+      old_r    <= old_nxt;
     end
   end
 
@@ -508,6 +537,27 @@ module gys_rx_buf_route #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reference of the grant accounting: every stored slot counted at its edge, the remaining
+  // grant registered whole.
+  credit_t [NUM_VCS-1:0] rcvd_all;
+  credit_t [NUM_VCS-1:0] room_chk_r;
+
+  always_comb begin : c_rcvd_all
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      rcvd_all[v] = rcvd_r[v] + credit_t'(stored_r[v]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (!i_rst_n || !i_link_rst_n) begin
+        room_chk_r[v] <= '0;
+      end else begin
+        room_chk_r[v] <= i_grant_cum[v] - rcvd_all[v] - credit_t'(stored[v]) + undo[v];
+      end
+    end
+  end
+
   logic bad_vc;
   always_comb begin : c_bad_vc
     bad_vc = 1'b0;
@@ -569,25 +619,31 @@ module gys_rx_buf_route #(
     else $error("gys_rx_buf_route: VC %0d holds more tentative slots than a flit", v);
 
     // Slots stored since the link reset never exceed the grant: the remaining grant, and the
-    // current grant less the stored count, stay within the forward window.
+    // current grant less the stored count, stay within the forward window; the check selected
+    // ahead is the one of the remaining grant.
     a_room_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r[v] <= gys_pkg::CREDIT_WINDOW)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        room_chk_r[v] <= gys_pkg::CREDIT_WINDOW)
     else $error("gys_rx_buf_route: VC %0d stored slots beyond its grant", v);
+
+    a_allow_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) allow_r[v] == allow_of(room_chk_r[v]))
+    else $error("gys_rx_buf_route: VC %0d grant check not that of its remaining grant", v);
 
     a_within_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_link_rst_n |-> (credit_t'(i_grant_cum[v] - rcvd_r[v]) <= gys_pkg::CREDIT_WINDOW))
+        i_link_rst_n |-> (credit_t'(i_grant_cum[v] - rcvd_all[v]) <= gys_pkg::CREDIT_WINDOW))
     else
       $error(
           "gys_rx_buf_route: VC %0d stored %0d slots on a grant of %0d",
           v,
-          rcvd_r[v],
+          rcvd_all[v],
           i_grant_cum[v]
       );
 
     a_stored_in_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (stored[v] != '0) |-> (credit_t'(stored[v]) <= room_r[v]))
+        (stored[v] != '0) |-> (credit_t'(stored[v]) <= room_chk_r[v]))
     else $error("gys_rx_buf_route: VC %0d stored more slots than its remaining grant", v);
   end
 `endif
