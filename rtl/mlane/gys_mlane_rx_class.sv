@@ -8,10 +8,10 @@
 //           bad control block: counted and dropped (a damaged AM never is). TS1/TS2 of both
 //           kinds (TS1F and TS2F offer FEC) are decoded, also inverted ones (header SH_DATA,
 //           complemented payload), with the true fields, the type included, and o_rx_ts_inv.
-//           Inverted TS decode is off on the physical lanes that carry an aligned logical lane
-//           (i_no_inv): their data blocks must not be taken for inverted TS. o_rx_far_wait:
-//           the last block of the lane other than SKIP was a wait LIDLE (lane-off code
-//           LOFF_WAIT, the rest of the payload zero).
+//           Inverted decode is off on the physical lanes of an aligned logical lane (i_no_inv):
+//           their data blocks must not be taken for inverted TS. o_rx_far_wait: the last block
+//           of the lane but SKIP was a wait LIDLE (lane-off code LOFF_WAIT, the rest of the
+//           payload zero), also inverted where inverted decode is on.
 // Latency:  1 lane cycle for everything: the kept block with its kind (a register stage that
 //           takes the AM mismatch count off the deskew's pop path, all lanes alike), the TS
 //           outputs, the wait flag and the events.
@@ -111,13 +111,21 @@ module gys_mlane_rx_class #(
 
   // Wait flag: a far end that fails a lane sends one block kind on it for as long as it stays
   // failed, so the flag follows every block but SKIP (which the far end does not send on a
-  // failed lane, and which the elastic buffer may repeat or drop); an exact match only.
+  // failed lane, and which the elastic buffer may repeat or drop); an exact match only. A
+  // failed lane's receive polarity may be unknown here (a lane never trained at this end, its
+  // wire inverted), so the inverted wait LIDLE (header SH_DATA, payload complemented) counts
+  // too, except where a data block could match it (aligned data lanes, as for inverted TS).
+  logic [NUM_PHY-1:0] wait_pos;
+  logic [NUM_PHY-1:0] wait_neg;
+
   always_comb begin : c_far_wait
     for (int unsigned p = 0; p < NUM_PHY; p++) begin
+      wait_pos[p] = (i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p] == WAIT_LIDLE_BLK);
+      wait_neg[p] = !i_no_inv[p] && (i_blk_hdr[p] == SH_DATA) && (~i_blk_data[p] == WAIT_LIDLE_BLK);
       far_wait_nxt[p] = far_wait_r[p];
       if (i_blk_valid[p]
           && !((i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p][LOFF_LSB-1:0] == BT_SKIP))) begin
-        far_wait_nxt[p] = (i_blk_hdr[p] == SH_CTRL) && (i_blk_data[p] == WAIT_LIDLE_BLK);
+        far_wait_nxt[p] = wait_pos[p] || wait_neg[p];
       end
     end
   end
@@ -180,11 +188,13 @@ module gys_mlane_rx_class #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_ctrl_nxt[p] |-> !keep_nxt[p])
     else $error("gys_mlane_rx_class: bad control block passed to deskew");
 
-    // The wait flag rises only with a wait LIDLE, never with a block kept for the deskew.
+    // The wait flag rises only with a wait LIDLE: as sent, never with a block kept for the
+    // deskew, or inverted, never on an aligned data lane.
     a_wait_blk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        far_wait_nxt[p] && !far_wait_r[p] |-> i_blk_valid[p] && !keep_nxt[p]
-        && (i_blk_data[p] == WAIT_LIDLE_BLK))
+        far_wait_nxt[p] && !far_wait_r[p] |-> i_blk_valid[p]
+        && ((!keep_nxt[p] && (i_blk_data[p] == WAIT_LIDLE_BLK))
+        || (!i_no_inv[p] && (~i_blk_data[p] == WAIT_LIDLE_BLK))))
     else $error("gys_mlane_rx_class: wait flag without a wait LIDLE");
 
     // A damaged AM is kept and never counted as a bad control block.

@@ -152,6 +152,7 @@ module gys_train #(
   logic [NUM_PHY-1:0][LANE_ID_W-1:0] lane_far_phy;
   logic [NUM_PHY-1:0][MAX_PHY-1:0] lane_far_good;
   logic [NUM_PHY-1:0] lane_ts1;
+  logic [NUM_PHY-1:0] lane_ts1_any;
   logic [NUM_PHY-1:0] lane_ts;
   lsg_t [NUM_PHY-1:0] lane_ts_lsg;
   logic [NUM_PHY-1:0] lane_ts_fec;
@@ -168,29 +169,30 @@ module gys_train #(
         .NUM_LANES(NUM_LANES),
         .CFG_ID   (CFG_ID)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (lane_clear),
-        .i_pol_en     (pol_en),
-        .i_rx_locked  (i_rx_locked[p]),
-        .i_ts_valid   (i_rx_ts_valid[p]),
-        .i_ts         (i_rx_ts[p]),
-        .i_ts_inv     (i_rx_ts_inv[p]),
-        .o_ready      (lane_ready[p]),
-        .o_far_phy    (lane_far_phy[p]),
-        .o_far_rx_good(lane_far_good[p]),
-        .o_ts1_pulse  (lane_ts1[p]),
-        .o_ts_pulse   (lane_ts[p]),
-        .o_ts_lsg     (lane_ts_lsg[p]),
-        .o_ts_fec     (lane_ts_fec[p]),
-        .o_silent     (lane_silent[p]),
-        .o_ts2_seen   (lane_ts2_seen[p]),
-        .o_ts2_join   (lane_ts2_join[p]),
-        .o_ts2_ok     (lane_ts2_ok[p]),
-        .o_ts2_log    (lane_ts2_log[p]),
-        .o_ts2_width  (lane_ts2_width[p]),
-        .o_ts2_am_int (lane_ts2_am_int[p]),
-        .o_rx_invert  (o_rx_invert[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_clear        (lane_clear),
+        .i_pol_en       (pol_en),
+        .i_rx_locked    (i_rx_locked[p]),
+        .i_ts_valid     (i_rx_ts_valid[p]),
+        .i_ts           (i_rx_ts[p]),
+        .i_ts_inv       (i_rx_ts_inv[p]),
+        .o_ready        (lane_ready[p]),
+        .o_far_phy      (lane_far_phy[p]),
+        .o_far_rx_good  (lane_far_good[p]),
+        .o_ts1_pulse    (lane_ts1[p]),
+        .o_ts_pulse     (lane_ts[p]),
+        .o_ts1_any_pulse(lane_ts1_any[p]),
+        .o_ts_lsg       (lane_ts_lsg[p]),
+        .o_ts_fec       (lane_ts_fec[p]),
+        .o_silent       (lane_silent[p]),
+        .o_ts2_seen     (lane_ts2_seen[p]),
+        .o_ts2_join     (lane_ts2_join[p]),
+        .o_ts2_ok       (lane_ts2_ok[p]),
+        .o_ts2_log      (lane_ts2_log[p]),
+        .o_ts2_width    (lane_ts2_width[p]),
+        .o_ts2_am_int   (lane_ts2_am_int[p]),
+        .o_rx_invert    (o_rx_invert[p])
     );
   end
 
@@ -659,7 +661,7 @@ module gys_train #(
       .i_far_phy          (lane_far_phy),
       .i_sig_det          (sig_det),
       .i_rx_locked        (i_rx_locked),
-      .i_ts1              (lane_ts1),
+      .i_ts1_any          (lane_ts1_any),
       .i_ts               (lane_ts),
       .i_ts_lsg           (lane_ts_lsg),
       .i_up               (o_state == STATE_UP),

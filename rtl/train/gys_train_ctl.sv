@@ -3,17 +3,17 @@
 // Function:   Fail reports: each lane newly failed for a reason other than FAR_REQ is queued;
 //             one report at a time (at most every second cycle, lowest lane first, with this
 //             end's generation) names the far end's transmit lane on that wire, once no lane
-//             has failed for LOST_HOLD cycles; a lost link drops them. Return to width: while
-//             up below the widest width, a lane failed for a fault of its own receive wire, or
-//             waiting on a far end that waits too (wait LIDLE), with signal detect and lock
-//             counts its stable cycles, at a rate halved per return since the last clear or
-//             link reset; the first count at RETURN_CYCLES pulses o_return_now, o_return_set
-//             names those at half, taken in at any retrain from the up state. Generations: this
-//             end's (o_lsg: clears, link resets, enabled-set changes, lanes leaving the failed
-//             set; one step at most between two TS or reports sent), the far end's from its TS.
-//             Far-end return (o_far_back): a failed lane (not by software) with FAR_TS1_CNT
-//             good TS1 of a far-end generation other than at its failure, outside link reset.
-//             o_far_fail_ok: a request of the far end's generation.
+//             has failed for LOST_HOLD cycles; a lost link drops them. Lane return: while up, a
+//             lane failed for a fault of its own receive wire (below the widest width), or
+//             waiting on a far end that waits too (wait LIDLE; any width), with signal detect
+//             and lock counts its stable cycles, at a rate halved per return since the last
+//             clear or link reset; the first count at RETURN_CYCLES pulses o_return_now,
+//             o_return_set names those at half, taken in at any retrain from the up state.
+//             Generations: this end's (o_lsg: clears, link resets, enabled-set changes, lanes
+//             leaving the failed set; one step at most between two TS or reports sent), the
+//             far end's from its TS. Far-end return (o_far_back): a failed lane (not by
+//             software) with FAR_TS1_CNT TS1 (either polarity) of a far-end generation other
+//             than at its failure, outside link reset. o_far_fail_ok: request of its generation.
 // Latency:    a report leaves LOST_HOLD + 1 cycles after the last failure; o_return_now is
 //             registered; o_far_back and o_far_fail_ok are combinational from registers.
 // Handshakes: a report is selected only with i_report_ready high and none in flight;
@@ -32,9 +32,9 @@ module gys_train_ctl #(
     input logic [NUM_LANES:0][gys_pkg::LANE_ID_W-1:0] i_far_phy,
     input logic [NUM_LANES:0] i_sig_det,
     input logic [NUM_LANES:0] i_rx_locked,
-    input logic [NUM_LANES:0] i_ts1,  // good TS1 received (tracker pulse)
+    input logic [NUM_LANES:0] i_ts1_any,  // TS1 of either polarity received (tracker pulse)
     input logic [NUM_LANES:0] i_ts,  // good TS of either type received (tracker pulse)
-    input gys_pkg::lsg_t [NUM_LANES:0] i_ts_lsg,  // generation of the TS of the pulses
+    input gys_pkg::lsg_t [NUM_LANES:0] i_ts_lsg,  // generation of the last TS of the lane
     input logic i_up,
     input logic i_clear,
     input logic i_sw_clear,  // software clear of the failed set (pulse)
@@ -113,22 +113,26 @@ module gys_train_ctl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Return to full width. Each end sees only its own receive wire: block lock on a failed lane
-  // is evidence that the wire from the far end works again only when that wire was what failed
-  // the lane here (lock, signal, BIP, alignment, numbering). A lane failed because the far end
-  // stopped training it (not trained here, or its request) keeps lock on the far end's lane-off
-  // blocks whatever the state of the other direction, so it is not counted: it comes back when
-  // the far end trains it again (far-end return, below). Unless the far end waits on this end
-  // too: it then sends wait LIDLE on the lane (failed there as not trained or by this end's
-  // request), neither end would ever train the lane again, and the lane is counted here as
-  // well; both ends count it from about the same time. Per counted lane, the cycles with
-  // signal detect and lock while the link is up at reduced width; the first lane at
-  // RETURN_CYCLES asks for the retrain, and every lane at half of that or more is taken in at
-  // any retrain from the up state (both directions of a lane broken and healed together: the
-  // far end's count of its own wire is then past half when this end's retrain reaches it).
-  // Hold-off: each return by this rule since the last clear or link reset halves the rate of
-  // the lane's count (up to LVL_MAX times), so a lane that keeps failing costs ever fewer
-  // retrains and still returns once it stays good.
+  // Lane return. Each end sees only its own receive wire: block lock on a failed lane is
+  // evidence that the wire from the far end works again only when that wire was what failed
+  // the lane here (lock, signal, BIP, alignment, numbering). Such a lane is counted while the
+  // link is up at reduced width: at full width (the spare in its place) it stays failed, as a
+  // lane that has shown a fault, until its width is needed or software clears it. A lane
+  // failed because the far end stopped training it (not trained here, or its request) keeps
+  // lock on the far end's lane-off blocks whatever the state of the other direction, so it is
+  // not counted: it comes back when the far end trains it again (far-end return, below).
+  // Unless the far end waits on this end too: it then sends wait LIDLE on the lane (failed
+  // there as not trained or by this end's request), neither end has seen a fault of its own
+  // wire and neither would ever train the lane again, and the lane is counted here as well, at
+  // any width (at full width both ends would otherwise hold a clean lane failed for good);
+  // both ends count it from about the same time. Per counted lane, the cycles with signal
+  // detect and lock while the link is up; the first lane at RETURN_CYCLES asks for the
+  // retrain, and every lane at half of that or more is taken in at any retrain from the up
+  // state (both directions of a lane broken and healed together: the far end's count of its
+  // own wire is then past half when this end's retrain reaches it). Hold-off: each return by
+  // this rule since the last clear or link reset halves the rate of the lane's count (up to
+  // LVL_MAX times), so a lane that keeps failing costs ever fewer retrains and still returns
+  // once it stays good.
   // ---------------------------------------------------------------------------------------
   typedef logic [RET_W-1:0] ret_cnt_t;
   typedef logic [LVL_W-1:0] lvl_t;
@@ -157,7 +161,7 @@ module gys_train_ctl #(
                                        LANE_FAIL_FAR_REQ});
       both_wait[p] = fail_waits_far(i_reason[p]) && i_far_wait[p];
       cand[p] = i_failed[p] && i_en_mask[p] && i_sig_det[p] && i_rx_locked[p]
-             && (own_rx[p] || both_wait[p]) && i_up && reduced;
+             && ((own_rx[p] && reduced) || both_wait[p]) && i_up;
     end
   end
 
@@ -267,7 +271,9 @@ module gys_train_ctl #(
   // (its TS1 arriving in this end's drain, hold or join) still returns the lane, which then
   // trains in that attempt (the state machine restarts the attempt when the lane sets are
   // already settled). The tracker's readiness is not used: it is only cleared at the attempt
-  // start, so it can date from the attempt in which the lane failed.
+  // start, so it can date from the attempt in which the lane failed. TS1 of either polarity
+  // count: this end need not know the polarity of a failed lane's wire (a lane it has never
+  // trained, on an inverted wire), and learns it only when the lane trains.
   // ---------------------------------------------------------------------------------------
   typedef logic [FTS_W-1:0] fts_cnt_t;
 
@@ -291,7 +297,7 @@ module gys_train_ctl #(
     for (int p = 0; p < NUM_PHY; p++) begin
       if (!fb_cand[p] || fail_rise[p]) begin
         fts_cnt_nxt[p] = '0;
-      end else if (i_ts1[p] && (i_ts_lsg[p] != fail_lsg_r[p])
+      end else if (i_ts1_any[p] && (i_ts_lsg[p] != fail_lsg_r[p])
                    && (fts_cnt_r[p] != fts_cnt_t'(FAR_TS1_CNT))) begin
         fts_cnt_nxt[p] = fts_cnt_r[p] + fts_cnt_t'(1);
       end else begin

@@ -5,8 +5,9 @@
 //           good TS in a row while block lock holds, keeps the far-end physical lane number and
 //           good-lane set from the last good TS, counts identical TS2 in a row (logical lane and
 //           width) and keeps the far end's AM interval field of the last good TS2 and the
-//           lane-state generation and FEC offer of the last good TS (with o_ts_pulse per TS;
-//           TS1F and TS2F count as TS1 and TS2 that offer FEC), detects receive polarity from
+//           FEC offer of the last good TS (with o_ts_pulse per TS; TS1F and TS2F count as TS1
+//           and TS2 that offer FEC) and the lane-state generation of the last TS of either
+//           polarity (o_ts1_any_pulse per TS1 of either polarity), detects receive polarity from
 //           inverted TS and flips o_rx_invert after INV_CNT inverted TS in a row, then ignores
 //           TS for POL_HOLD cycles while the PCS applies the change.
 //           i_clear restarts every count (not the polarity).
@@ -33,9 +34,10 @@ module gys_train_lane #(
     output logic             [gys_pkg::LANE_ID_W-1:0] o_far_phy,
     output logic             [  gys_pkg::MAX_PHY-1:0] o_far_rx_good,
     output logic                                      o_ts1_pulse,
-    output logic                                      o_ts_pulse,     // a good TS, either type
-    output gys_pkg::lsg_t                             o_ts_lsg,       // its lane-state generation
-    output logic                                      o_ts_fec,       // its FEC offer
+    output logic                                      o_ts_pulse,       // a good TS, either type
+    output logic                                      o_ts1_any_pulse,  // a TS1, either polarity
+    output gys_pkg::lsg_t                             o_ts_lsg,         // its lane-state generation
+    output logic                                      o_ts_fec,         // its FEC offer
     output logic                                      o_silent,
     output logic                                      o_ts2_seen,
     output logic                                      o_ts2_join,
@@ -85,6 +87,8 @@ module gys_train_lane #(
   logic ts_inv;
   logic ts1_good;
   logic ts2_good;
+  logic ts_any;  // a well-formed TS of either polarity
+  logic ts1_any;
   logic pol_busy;
 
   always_comb begin
@@ -95,6 +99,8 @@ module gys_train_lane #(
     ts_inv = i_ts_valid && i_ts_inv && !pol_busy;
     ts1_good = ts_good && is_ts1(i_ts.btype);
     ts2_good = ts_good && is_ts2(i_ts.btype);
+    ts_any = i_ts_valid && ts_form_ok && !pol_busy;
+    ts1_any = ts_any && is_ts1(i_ts.btype);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -216,6 +222,7 @@ module gys_train_lane #(
   // ---------------------------------------------------------------------------------------
   logic ts1_pulse_r;
   logic ts_pulse_r;
+  logic ts1_any_r;
   lsg_t ts_lsg_r;
   logic ts_fec_r;
 
@@ -230,6 +237,7 @@ module gys_train_lane #(
       rx_invert_r <= 1'b0;
       ts1_pulse_r <= 1'b0;
       ts_pulse_r  <= 1'b0;
+      ts1_any_r   <= 1'b0;
       ts_lsg_r    <= '0;
       ts_fec_r    <= 1'b0;
       far_phy_r   <= LANE_UNUSED;
@@ -244,8 +252,11 @@ module gys_train_lane #(
       rx_invert_r <= rx_invert_nxt;
       ts1_pulse_r <= ts1_good && !i_clear;
       ts_pulse_r  <= ts_good;
-      if (ts_good) begin
+      ts1_any_r   <= ts1_any && !i_clear;
+      if (ts_any) begin
         ts_lsg_r <= i_ts.lsg;
+      end
+      if (ts_good) begin
         ts_fec_r <= ts_fec_offer(i_ts.btype);
       end
       far_phy_r <= far_phy_nxt;
@@ -269,6 +280,7 @@ module gys_train_lane #(
   assign o_far_rx_good = far_good_r;
   assign o_ts1_pulse = ts1_pulse_r;
   assign o_ts_pulse = ts_pulse_r;
+  assign o_ts1_any_pulse = ts1_any_r;
   assign o_ts_lsg = ts_lsg_r;
   assign o_ts_fec = ts_fec_r;
   assign o_silent = (sil_cnt_r == SIL_W'(SILENT_CYCLES));
