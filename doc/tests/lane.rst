@@ -288,6 +288,39 @@ either end (a retrain, with the far end's offer unchanged, keeps the link layer'
        NO_TRAIN, and for 11,192 cycles (3,000 plus twice the return time) no retrain at either
        end and B keeps it NO_TRAIN: A, with the lane disabled, sends the plain LIDLE on it, so
        B's return count does not run (every assertion on, among them disabled lanes off).
+   * - ``enable_far_inv``
+     - As ``enable_far_reset``, with the wire into A of the highest lane B leaves out (SOCKET
+       lane 5, TESTCHIP lane 2, the spare), B's transmit to A's receive, inverted in the lane
+       model from the start; every other wire plain. A receives no TS on that lane before B's
+       change, so it has not learnt the lane's polarity.
+     - As ``enable_far_reset``: A fails B's missing lanes with NO_TRAIN, no retrain for 8,192
+       cycles; after the change B retrains with LANE_ENABLE, A with FAR_TS1, and both ends are
+       up at full width both ways with no lane failed within 6,000 cycles (the lanes added are
+       taken back whatever the polarity of their wires); A's receive inversion set on the
+       inverted lane and TS reported inverted there; then no retrain for 3,000 cycles, data both
+       ways.
+   * - ``both_wait_spare``
+     - As the first part of ``both_wait``, with the spare enabled at both ends: the TS of a used
+       lane spoiled both ways (block lock kept), A's software retrains; then the wires heal.
+     - Both ends fail the lane with NO_TRAIN or FAR_REQ and come up at full width on the spare
+       (x8, x2). After the heal, without a clear: one retrain at each end, the first with cause
+       RETURN (12) after at least 4,096 cycles up, the other RETURN or FAR_TS1 (6); both ends up
+       at full width on the lanes of the training rules (the spare unused) with no lane failed
+       within 10,396 cycles of the heal (4,096 cycles of return count, the 300-cycle lock
+       allowance and one retrain with its training, 6,000; a second round would need 8,192
+       more cycles of count); then no retrain for 3,000 cycles, data both ways. Printed as
+       ``MEASURED ... heal_to_full_width`` and ``up_to_return``.
+   * - ``both_wait_inv``
+     - As ``both_wait_spare``, but the wire into A of the used lane, B's transmit to A's
+       receive, inverted and the lane's TS spoiled both ways from the block reset, transmit
+       ready low at both ends for 2,000 cycles first (every lane locked before training); the
+       wires heal once the link is up.
+     - The first training fails the lane at both ends with NO_TRAIN or FAR_REQ, full width on
+       the spare; A has decoded no TS on the lane (the bench's count), so it receives B's wait
+       LIDLE on it only inverted. After the heal, as ``both_wait_spare``: one retrain at each
+       end (RETURN first, at least 4,096 cycles up), full width with no lane failed within
+       10,396 cycles, A's receive inversion set on the lane and TS reported inverted there;
+       no retrain for 3,000 cycles, data both ways.
    * - ``fec_both``
      - All lanes; both ends request FEC (``lane_cfg_t.fec_req``) before the block reset; random
        traffic with gaps both ways for 3,000 cycles, then a drain.
@@ -562,7 +595,8 @@ Not checked
 * Failure reasons never produced by the tests: LOCK_LOST while a lane is ready in an attempt
   or draining, NO_LOCK at the end of a retrain's hold phase, SIG_LOST of a lane that never
   locked; priority between reasons arising in the same cycle; ``bip_thresh`` 0, 7 and above.
-* ``i_retrain_req`` (tied low), and ``i_far_reset`` outside ``enable_far_reset``.
+* ``i_retrain_req`` (tied low), and ``i_far_reset`` outside ``enable_far_reset``,
+  ``enable_far_inv`` and ``disable_failed``.
 * Skew at exactly DESKEW_DEPTH - 1 blocks, the unit page's stated tolerance.
 * At CONFIG 1 the SKIP/AM coincidence of ``skip_am_race`` depends on the receive clock phases of
   the seed (three lanes, skews 0/1/0): seed 1 of the suite shows it, some other seeds do not.

@@ -313,5 +313,6 @@ package lane_tb_pkg;
   `include "lane_test_am.svh"
   `include "lane_test_skew.svh"
   `include "lane_test_rejoin.svh"
+  `include "lane_test_rejoin_full.svh"
 
 endpackage

@@ -357,6 +357,13 @@ class lane_test_rejoin extends lane_test_ctl;
     env.src[1].mode = lane_flit_src::SRC_RANDOM;
   endtask
 
+  // B's enabled lanes in enable_far_reset until its far-end reset.
+  function bit [MAXP-1:0] b_enabled();
+    if (env.nlanes == 2) return MAXP'(9'h001);
+    if (env.nlanes != 8) lane_log::fail("enable_far_reset: no enabled set for this configuration");
+    return MAXP'(9'h1CF);
+  endfunction
+
   task enable_far_reset();
     bit [MAXP-1:0] en_b;
     bit [3:0] ra[MAXP];
@@ -368,9 +375,7 @@ class lane_test_rejoin extends lane_test_ctl;
     longint unsigned t_chg;
     en = '0;
     for (int q = 0; q < int'(env.nphy); q++) en[q] = 1;
-    if (env.nlanes == 2) en_b = MAXP'(9'h001);
-    else if (env.nlanes == 8) en_b = MAXP'(9'h1CF);
-    else lane_log::fail("enable_far_reset: no enabled set for this configuration");
+    en_b = b_enabled();
     set_lanes(en, 256, 1024);
     env.inp[1].cfg.lane_enable = '0;
     env.inp[1].cfg.lane_enable[MAXP-1:0] = en_b;

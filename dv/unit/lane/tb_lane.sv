@@ -585,6 +585,12 @@ module tb_lane #(
       "enable_far_reset": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_ENABLE);
       "both_wait": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_BOTH_WAIT);
       "disable_failed": t = lane_test_rejoin::new(env, clk_if, name, lane_test_rejoin::J_DISABLE);
+      "enable_far_inv":
+      t = lane_test_rejoin_full::new(env, clk_if, name, lane_test_rejoin_full::W_ENABLE_INV);
+      "both_wait_spare":
+      t = lane_test_rejoin_full::new(env, clk_if, name, lane_test_rejoin_full::W_SPARE);
+      "both_wait_inv":
+      t = lane_test_rejoin_full::new(env, clk_if, name, lane_test_rejoin_full::W_SPARE_INV);
       default: lane_log::fail($sformatf("unknown test %s", name));
     endcase
     if (name.substr(0, 5) == "width_" && name != "width_full") begin
