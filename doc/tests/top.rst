@@ -459,9 +459,9 @@ Every top-level test compares the debug unit's counters at its end (``c2c_cnt_ch
   link-layer view nor the model's direction keys describe what A's counters see;
 * ``reg_credit_thresh`` and ``sb_crc_inject``: the tests program and clear counters themselves
   (their own event counts are compared there);
-* ``link_disable`` and ``enable_return``: the far end takes its link reset on A's CK_INIT with
-  its lanes up, without a training, which the lane model does not see, so its receive and
-  packer counts go on from the old link.
+* ``link_disable``, ``enable_return`` and ``enable_invert``: the far end takes its link reset
+  on A's CK_INIT with its lanes up, without a training, which the lane model does not see, so
+  its receive and packer counts go on from the old link.
 
 The transmit events (TX_DATA, TX_CTRL, ACK_SENT, NACK_SENT, REPLAY_FLIT, REPLAY) pulse one lane
 cycle after a flit's last row is taken by the lanes, later than the lane model counts the flit
@@ -1038,7 +1038,11 @@ fault for ``prbs_clear``: a burst that inverts every n-th 66-bit word of a lane 
 wrong bit counted (``burst_left``, ``burst_every``, ``burst_bits`` of ``c2c_lane_if``).
 ``reset_both`` can drop every TVALID at the instant the block reset falls (``valid_low``), and
 writes each end's LANE_ENABLE while the transmit ready holds the link reset (``lane_enable``,
-every lane by default: not written).
+every lane by default: not written). ``enable_invert`` is ``enable_return`` on another channel:
+its ``set_channel`` (the bring-up's channel, ``random_lanes`` in ``enable_return``) leaves no
+skew and one wire inverted (``invert`` of ``c2c_lane_if``, set a lane cycle after time 0, when
+the interface has cleared its controls), so that a lane one end never trained comes back with a
+polarity it must learn from inverted TS (protocol page, training).
 Each runs once per configuration (seed 1) in ``make test``, seeds 2 and 3 in ``make regress``.
 
 ==================  ========================================================  ======================
@@ -1092,6 +1096,14 @@ enable_return       B's LANE_ENABLE leaves two lanes out at the block reset   la
                     within 1,000 lane cycles of the link up, and so to
                     20,000 after the command; every message delivered
                     exactly once
+enable_invert       as enable_return on a clean channel (no skew) with one    as enable_return
+                    wire inverted, into A, of the highest lane B leaves out
+                    (TESTCHIP lane 2, the spare; SOCKET lane 5), which A
+                    never trained and must take back with its receive
+                    inversion learnt in the retrain that adds it; the same
+                    checks: full width and LANE_FAILED, FAIL_REASON0 and
+                    FAIL_REASON1 0 at both ends after the release and after
+                    the SW_RETRAIN
 ct_len              cut-through at both ends, messages of 3 to 5 slots on     IRQ_ERR_RAW of both
                     every VC, six single wire bit errors per direction in     ends
                     the header block of new data flits (every other one
@@ -1132,6 +1144,6 @@ reset_valid         both ends LINK_DISABLE: every VC's queue fills (TVALID    la
 Counters: ``skew_beyond`` and ``skew_depth`` select DESKEW_OVF of every logical lane as their
 own event (``P_DESKEW_OVF``, code 0x1A0 + lane) and predict at the end the counts they read at
 link up; ``ct_len`` selects RXB_LEN_ERR of every VC (predicted zero, as everywhere). The lane
-tests above take the lanes plan, but ``enable_return``, which compares no counters (section
-Counters). ``prbs_clear`` checks the counters of its traffic part only (its block reset clears
-them).
+tests above take the lanes plan, but ``enable_return`` and ``enable_invert``, which compare no
+counters (section Counters). ``prbs_clear`` checks the counters of its traffic part only (its
+block reset clears them).

@@ -93,6 +93,7 @@ package c2c_env_pkg;
   `include "tests/c2c_test_lane_return.sv"
   `include "tests/c2c_test_clear_twice.sv"
   `include "tests/c2c_test_enable_return.sv"
+  `include "tests/c2c_test_enable_invert.sv"
   `include "tests/c2c_test_prbs_clear.sv"
   `include "tests/c2c_test_reg_pstrb.sv"
   `include "tests/c2c_test_reset_valid.sv"

@@ -25,7 +25,8 @@ class c2c_cnt_plan;
       "reg_loopback": return "near-end loopback: the looped flits never cross the lane model";
       // A link reset that the far end takes on a CK_INIT with its lanes up (no training) is
       // not seen by the lane model, whose counts go on from the old link.
-      "link_disable", "enable_return": return "far-end link reset without a training";
+      "link_disable", "enable_return", "enable_invert":
+      return "far-end link reset without a training";
       "reg_credit_thresh", "sb_crc_inject": return "the test programs and clears counters itself";
       default: return "";
     endcase

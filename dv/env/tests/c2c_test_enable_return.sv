@@ -28,9 +28,15 @@ class c2c_test_enable_return extends c2c_test_repair_base;
   int unsigned full;  // width code of the full width
   int unsigned narrow;  // width code of B's enabled lanes
 
-  function new(c2c_env env);
-    super.new(env, "enable_return");
+  function new(c2c_env env, string n = "enable_return");
+    super.new(env, n);
   endfunction
+
+  // The channel of the bring-up, set before the block reset: the random skews and inversions of
+  // both directions (random_lanes). A test of the same sequence on another channel overrides it.
+  virtual task automatic set_channel();
+    env.random_lanes();
+  endtask
 
   function longint unsigned now();
     return env.probe[0].lane_cycles;
@@ -166,7 +172,8 @@ class c2c_test_enable_return extends c2c_test_repair_base;
     full = full_width();
     narrow = env.expected_width($countones(b_enable));
     env.lane_enable[1] = b_enable;
-    bring_up(1);
+    set_channel();
+    bring_up(0);
     // Flits lost in the retrains come back by the resynchronization's replay
     env.model.unpredicted_errors = 1;
     env.model.lane_loss = 1;

@@ -508,6 +508,11 @@ module tb_c2c #(
         t = new(env);
         test = t;
       end
+      "enable_invert": begin
+        c2c_test_enable_invert t;
+        t = new(env);
+        test = t;
+      end
       "prbs_clear": begin
         c2c_test_prbs_clear t;
         t = new(env);
