@@ -755,8 +755,9 @@ gys_train (lane)
   LOCK_LOST, SIG_LOST, BIP, ALIGN, NUM_TIMEOUT) with signal detect and block lock counts its
   stable lane cycles (the count restarts when either drops or the link leaves the up state).
   A lane failed with NO_TRAIN or FAR_REQ counts only while ``i_rx_far_wait`` shows the far
-  end's wait LIDLE on it: the far end then waits on this end too, and neither would train it
-  again. Otherwise such a lane, and one failed with SW_FORCE, is not counted: its lock may be
+  end's wait LIDLE on it (as sent or inverted), and then at any width, full width included: the
+  far end then waits on this end too, and neither would train it again. Otherwise such a lane,
+  and one failed with SW_FORCE, is not counted: its lock may be
   on the far end's lane-off blocks while the other direction is dead, or while the far end
   keeps it failed. When one count reaches 4096 the link retrains (cause RETURN); at any retrain from
   the up state every such lane counted to 2048 or more leaves the failed set, and the far end
@@ -764,7 +765,8 @@ gys_train (lane)
   lane since the last link reset or ``i_clear_failed``, its count runs at half the rate before
   (at most an eighth), so a flapping lane costs ever fewer retrains and still comes back.
 * Far-end return: a failed enabled lane, not failed by software (reason other than SW_FORCE),
-  with signal detect and block lock, on which 4 good TS1 arrive in any state but link reset
+  with signal detect and block lock, on which 4 TS1 of either polarity arrive (this end need
+  not know the polarity of a lane it has never trained) in any state but link reset
   carrying a far-end lane-state generation other than the one seen when the lane failed (the
   far end has cleared or returned the lane and trains it), leaves the failed set at once and
   its reason clears; it is not a retrain cause (the far end's TS1 on the lanes in use retrain

@@ -174,9 +174,14 @@ retrain_counts      traffic on every VC both ways; six SW_RETRAINs at A at    la
 crc_loss            x8, no skew, channel 50 lane cycles each way between the  loss, lane cycles from
                     pins (round trip 100); 80-byte messages on every VC from  the corrupted flit's
                     A to B at full load; clean, error, clean windows of       first sending to its
-                    2,500 lane cycles, one data flit's header corrupted in    replay at A's pins
-                    the second: loss = shortfall against the clean rate; one
-                    NACK, one replay; at SOCKET at most 140 lane cycles
+                    2,500 lane cycles, one data flit's header corrupted in    replay at A's pins;
+                    the second: loss = shortfall against the clean rate; one  the loop's steps from
+                    NACK, one replay; at SOCKET at most 140 lane cycles. The  that sending, the far
+                    seed does not move the error in the flit grid (the run    grid phase, the AMs
+                    is the same but for the VC draws): ``+crc_loss_wait=N``   and SKIPs in the loop
+                    (0 by default) starts the windows N lane cycles later,    and in A's windows
+                    which moves B's flit grid one lane cycle against A's per
+                    5,000 lane cycles (0 to 20,000 cover the grid at x8)
 ==================  ========================================================  ======================
 
 The lane model descrambles each lane's stream as it enters (the far end's transmit words are

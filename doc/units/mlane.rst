@@ -141,10 +141,13 @@ Cycle A (from the ``gys_pcs`` output registers to the classification register):
   ``o_rx_ts``, its type kept, so gys_train sees the far end's FEC offer; a data-header block
   whose complement is such a TS gives the complemented (true) fields with ``o_rx_ts_inv``.
 * Wait flag ``o_rx_far_wait[p]`` (registered, reset clear): set by a wait LIDLE (header SH_CTRL,
-  payload exactly ``{LOFF_WAIT, BT_LIDLE}``), cleared by any other valid block but SKIP, which
+  payload exactly ``{LOFF_WAIT, BT_LIDLE}``), or by its inverted form (header SH_DATA, payload
+  the complement) where inverted decode is on, cleared by any other valid block but SKIP, which
   the far end never sends on a failed lane and the elastic buffer may repeat. A far end sends
   one kind of block on a lane it has failed for as long as it stays failed, so the flag tells
-  gys_train what the far end holds the lane failed for.
+  gys_train what the far end holds the lane failed for. The inverted form counts because this
+  end may not know the polarity of a failed lane it has never trained; it is off on aligned
+  data lanes as inverted TS decode is, so no data block is taken for it.
   Inverted decode is off on the physical lanes that carry an active logical lane while
   aligned: their polarity was set during training, and a data block whose complement happens
   to match (the eight-bit type, one of four values, and the ten-bit pattern: about 6,000 per

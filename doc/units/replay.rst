@@ -343,15 +343,24 @@ this gys_replay: wait for the framer boundary                  0 to 3     this b
 this gys_replay: decision to the replayed flit's first row     2          this block
 =============================================================  =========  ===========
 
-Total 146 plus the two boundary waits (the lane path, transmit and receive, is 15 lane cycles
-per direction: ``lane`` latency). Replays start on the flit grid of the wire, so the loss is
-near a multiple of F. Of the 40 that the target gives above the round trip, the two lane paths
-take 30 and the two flit times 6, which leaves 4 for this block's 10 cycles (rx check 3 + 3,
-framer 2 + 2) and the grid alignment: the target is not met. Through the whole block the loss
-is 143.0 to 143.6 lane cycles and the replay leaves the pins 145 lane cycles after the first
-sending (``c2c`` crc_loss, SOCKET; README, known issues). The link bench (two ends back to
-back, a 60-cycle one-way delay standing for channel and receive front end, no lane path)
-measures 120 to 122.
+Total 146 plus the two boundary waits by this count (the lane path, transmit and receive, is 15
+lane cycles per direction: ``lane`` latency); the lane-path rows are estimates, and the measure
+below gives 142 with both waits zero and no AM or SKIP in the loop. Replays start on the flit
+grid of the wire, so the loss is near a multiple of F. Of the 40 that the target gives above the
+round trip, the two lane paths take 30 and the two flit times 6, which leaves 4 for this block's
+10 cycles (rx check 3 + 3, framer 2 + 2) and the grid alignment: the target is not met.
+
+Measured through the whole block (``c2c`` crc_loss, SOCKET, 161 phases of the error in the far
+end's flit grid: seed 1 with ``+crc_loss_wait`` from 0 to 20,000 in steps of 125; README, known
+issues): the replay leaves the sender's pins 144, 145, 148 or 149 lane cycles after the first
+sending (144 at 84 of the 161 points). It leaves on the sender's own flit grid, so the two
+boundary waits sum to 2 or 6, and each AM or SKIP the sender sends in the loop adds one. The far
+end's part, pins to pins, is 21.5 to 26.5 lane cycles (to its CRC-error event 17.5 to 18.7, then
+its boundary wait and the NACK's first row), this end's 19.4 to 23.5 (to the NACK-received event
+16.3 to 17.5, then the replay). The loss is 141.0 to 151.5 lane cycles (mean 145.0): within 3.5
+of the pins figure, since a message is about 1.3 lane cycles and the windows hold different
+numbers of AMs and SKIPs. The link bench (two ends back to back, a 60-cycle one-way delay
+standing for channel and receive front end, no lane path) measures 120 to 122.
 
 At TESTCHIP (x2, F = 16) the two flit times alone are 30 lane cycles and the boundary waits up
 to 15 each: 160 to 192 lane cycles measured; there the 8-flit replay window (128 lane cycles of

@@ -88,6 +88,9 @@ is at most ``NUM_LANES``; any other valid TS is *bad* and restarts the counts.
   trains from its hold state on, and LIDLE (``LTX_OFF``) on the lanes it has failed, so a
   silent lane is one the far end has taken out.
 * The far end's AM interval: the ``am_int`` field of the last good TS2 (``o_ts2_am_int``).
+* TS1 of either polarity (``o_ts1_any_pulse``): a TS1 that passes the checks above but the
+  polarity, outside the polarity hold; ``o_ts_lsg`` is the generation of the last TS of either
+  polarity. Only the far-end return uses them (section Far-end return).
 * The far end's FEC offer: whether the last good TS was TS1F or TS2F (``o_ts_fec``,
   ``gys_pkg::ts_fec_offer``).
 * All outputs are registered: one cycle from the TS block (``o_ready`` also falls with
@@ -403,19 +406,26 @@ lane it holds failed with NO_TRAIN or FAR_REQ as the *wait LIDLE* (``LTX_WAIT``:
 lane-off code ``LOFF_WAIT``, lane format page), every other failed lane and every disabled lane
 (also one taken out of the enabled set while failed) as the plain LIDLE (``LTX_OFF``), and
 gys_mlane tells gys_train which lanes receive the wait LIDLE
-(``i_rx_far_wait``). A lane failed here with NO_TRAIN or FAR_REQ on which the wait LIDLE
-arrives is counted like an own-wire lane: both ends wait, both count it from about the same
-time, and the first count to ``RETURN_CYCLES`` retrains with both taking the lane in (the other
-end's count is past half, or its far-end return takes it). A far end that failed the lane for
+(``i_rx_far_wait``; also the inverted wait LIDLE on a lane that carries no aligned logical
+lane, since the polarity of a lane this end has never trained may be unknown). A lane failed
+here with NO_TRAIN or FAR_REQ on which the wait LIDLE arrives is counted like an own-wire lane,
+but at any width, full width included: neither end has seen a fault of its own wire, so with
+the spare in its place both ends would otherwise hold a clean lane failed for good. Both ends
+wait, both count it from about the same time, and the first count to ``RETURN_CYCLES``
+retrains with both taking the lane in (the other end's count is past half, or its far-end
+return takes it). A far end that failed the lane for
 its own receive wire, by software, or has it disabled sends the plain LIDLE: the lane is not
 counted here and costs no retrain (lane bench ``disable_failed``). A lane whose TS still do not
 get through while both ends keep lock on it is returned and failed again at the hold-off's rate
 below.
 
-``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP and the
-transmit or receive width is below the widest width of the enabled lanes, the count of a lane that
-is failed for an own-wire reason (or waits on a far end that waits as well), enabled, with
-synchronized signal detect and block lock rises (saturating at 4096); otherwise it is zero. The
+``gys_train_ctl`` keeps one 13-bit count per physical lane. While the FSM is in S_UP, the count
+of a lane that is enabled, with synchronized signal detect and block lock, and failed for an
+own-wire reason while the transmit or receive width is below the widest width of the enabled
+lanes, or failed waiting on a far end that waits as well (at any width), rises (saturating at
+4096); otherwise it is zero. An own-wire lane at full width (the spare in its place) is not
+counted: it has shown a fault, and it stays failed until its width is needed or software
+clears it. The
 cycle a count reaches 4096 (``RETURN_CYCLES``) ``o_return_now`` pulses (registered) and the FSM
 retrains from S_UP (cause RETURN). At any retrain from S_UP, whatever its cause, every lane whose
 count is 2048 or more (``o_return_set``) leaves the failed set in that edge. The return steps this
@@ -465,8 +475,11 @@ lanes since this end failed the lane is told by the *lane-state generation*:
   after the block reset until the first one), and per failed lane the far end's generation at
   the edge the lane failed.
 
-Rule (``gys_train_ctl``): per physical lane a count of good TS1 (the tracker's TS1 pulse:
-pattern, type, configuration identity and lane number checked) that carry a far-end generation
+Rule (``gys_train_ctl``): per physical lane a count of TS1 of either polarity (the tracker's
+``o_ts1_any_pulse``: pattern, type, configuration identity and lane number checked, outside the
+polarity hold; this end need not know the polarity of a failed lane's wire, for instance of a
+lane it has never trained on an inverted wire, and learns it when the lane trains in S_LOCK and
+S_JOIN) that carry a far-end generation
 other than the one recorded when the lane failed, 0 to ``FAR_TS1_CNT`` = 4. It rises by one
 per such TS1 in any state but S_RESET while the lane is failed, enabled, not failed by
 software (reason other than SW_FORCE), with synchronized signal detect and block lock;
@@ -718,8 +731,9 @@ Choices where the specification is silent
 * Failed lanes are cleared at every link reset, so a repaired lane joins after a link down;
   while up at a reduced width a lane whose receive wire was repaired returns by itself at the
   end that failed it for that wire (section Return to full width), and the other end takes it
-  back on that end's TS1; a lane the far end trains again (after its software clear, link
-  reset or return) returns at once (section Far-end return).
+  back on that end's TS1; a lane both ends hold failed waiting on each other returns at any
+  width; a lane the far end trains again (after its software clear, link reset or return)
+  returns at once, whatever the polarity of its wire (section Far-end return).
 * A software-failed lane is reported to the far end like a receive failure (software takes the
   physical lane out in both directions).
 * Unused training lanes send LIDLE in data mode (the spare keeps the far end's block lock),

@@ -132,8 +132,9 @@ Each has its own bench or top-level tests, both configurations:
   threshold, the spare replacing a failed lane, degradation to narrower widths without losing
   a flit (x8 to x4 and x2 at SOCKET, x2 to x1 at TESTCHIP in the tests), return to full width
   when a failed lane comes back (counted by the end whose receive wire failed, the far end taking
-  it back on the newer generation of its TS; counted by both ends when each holds it failed
-  waiting on the other, told by the wait LIDLE that a failed lane carries; a lane that keeps
+  it back on the newer generation of its TS1, of either polarity; counted by both ends when
+  each holds it failed waiting on the other, told by the wait LIDLE that a failed lane carries,
+  at any width; a lane that keeps
   failing returns at a halving rate), a change of the enabled lanes at a link reset that keeps
   the lanes up trained at once (cause LANE_ENABLE), the cause of the last retrain); each end's
   AM interval sent in
@@ -206,7 +207,7 @@ names; targets are those of the requirements.
 | one message, idle link, zero-delay channel, worst of the arrival-phase sweep (flit grid, clock phase, AM, SKIP; 80-byte messages), A to B (178 messages) / B to A (174) | 57.7 core cycles (minimum 51.0, mean 54.4) / 55.6 (minimum 48.5, mean 51.6), with the receive classification register (A to B 175 messages, B to A 173) | <= 60 | `c2c` latency |
 | one VC, 160-cycle round trip, 64-byte messages | 0.936 msg/lane cycle | >= 0.68 | `c2c` one_vc |
 | one VC, 160-cycle round trip, 80-byte messages | 0.640 msg/lane cycle | port bound 0.64 | `c2c` one_vc |
-| one corrupted flit, full load, 100-cycle round trip, through the whole block (x8, channel 50 lane cycles each way between the PHY pins, 80-byte messages on every VC one way, seeds 1 to 3) | 143.0 to 143.6 lane cycles lost (not met); 145 lane cycles from the flit's first sending to its replay at the sender's pins | <= 140 | `c2c` crc_loss |
+| one corrupted flit, full load, 100-cycle round trip, through the whole block (x8, channel 50 lane cycles each way between the PHY pins, 80-byte messages on every VC one way; 161 phases of the error in the far end's flit grid, seed 1 with `+crc_loss_wait` 0 to 20,000) | 141.0 to 151.5 lane cycles lost, mean 145.0 (not met; 143.0 at phase 0); 144, 145, 148 or 149 lane cycles from the flit's first sending to its replay at the sender's pins | <= 140 | `c2c` crc_loss |
 | the same figure, link layer alone (its end-to-end delay stands for the channel and the front ends, no lane path) | 120 to 122 lane cycles lost | -- | `link` |
 | packer, two VCs or more, 32 to 80 bytes | 3.75 slots/core cycle | >= 2.93 | `tx_path` |
 | packer, one VC, 80-byte messages | 2.50 slots/core cycle | >= 2.93 (not met) | `tx_path` |
@@ -223,8 +224,11 @@ names; targets are those of the requirements.
 | a lane dies under load, sideband up / sideband stuck (same seed) | 404 / 404 lane cycles to link up again (TESTCHIP 402 / 402) | <= 8192 | `c2c` sb_repair |
 | lanes left out of LANE_ENABLE at one end, then enabled at both, taken at a link reset that keeps the lanes up (the other end's LINK_DISABLE pulse) | full width at both ends with no lane failed, no clear: 871 / 1,008 lane cycles after the release at A / B (TESTCHIP 992 / 1,129); again 171 / 304 (155 / 307) after the link up of a SW_RETRAIN | -- | `c2c` enable_return |
 | a lane failed at both ends, each waiting on the other (TS unreadable both ways, block lock kept), then healed | full width with no lane failed 4,476 lane cycles after the heal (TESTCHIP 4,418), the first retrain cause RETURN 4,097 lane cycles after the link came up without the lane; while unreadable, 4 retrains per end in 40,000 lane cycles (hold-off) | -- | `lane` both_wait |
+| lanes left out of LANE_ENABLE at one end, the wire into the other end of one of them inverted (one it never trained), then enabled at both as above | full width at both ends with no lane failed, no clear: 957 / 1,109 lane cycles after the release at A / B (TESTCHIP 1,036 / 1,192); again 132 / 320 (143 / 288) after the link up of a SW_RETRAIN; seeds 1 to 3 pass at both configurations | -- | `c2c` enable_invert |
+| the same at the lane bench (a far-end reset with the lanes up at B; wire into A inverted) | full width, no lane failed, 453 to 474 lane cycles after B's change (seeds 1 to 10, both configurations) | <= 6,000 | `lane` enable_far_inv |
+| a lane failed at both ends, each waiting on the other, at full width on the spare (also with the wire into A inverted and no TS of the lane ever decoded at A), then healed | full width with no lane failed and the spare free 4,398 to 4,483 lane cycles after the heal, the first retrain cause RETURN 4,097 lane cycles after the link came up without the lane (seeds 1 to 10, both configurations) | <= 10,396 | `lane` both_wait_spare, both_wait_inv |
 | a lane late by 1500 / 6500 lane cycles (join hold 4096) | joins at 1833 / link up without it at 4414 | -- | `c2c` join_late_* |
-| link up from reset, skew and 200 ppm | 295 lane cycles | -- | `c2c` linkup |
+| link up from reset, 200 ppm (no lane skew: the random channel is not applied, known issues) | 295 lane cycles | -- | `c2c` linkup |
 | near-end loopback of one end: link up on itself, then back to the far end | SOCKET 282 / 0 to 13, TESTCHIP 318 / 0 to 13 lane cycles | -- | `c2c` reg_loopback |
 | sideband remote read, reset half period (H = 8) | 2,366 core cycles average, 211 reads/ms | -- | `sb` tput8 |
 | sideband remote read, H = 4 | 1,197 core cycles average, 417 reads/ms | -- | `sb` tput |
@@ -303,12 +307,21 @@ and 17,900 s of CPU before the changes of the CI time item below; on two cores (
 
 Missed targets, open items and features not built:
 
-- One corrupted flit at full load with a 100-lane-cycle round trip: 143.0 to 143.6 lane cycles
-  of traffic lost through the whole block (SOCKET, `c2c` crc_loss, seeds 1 to 3), against at
-  most 140 (the round trip plus 40); the corrupted flit's replay leaves the sender's pins 145
-  lane cycles after its first sending. The link-layer bench, without the lane paths of both ends
-  (`gys_mlane` and `gys_pcs`, transmit and receive), measures 120 to 122. The SOCKET runs of
-  crc_loss are listed in `dv/known_failures`.
+- One corrupted flit at full load with a 100-lane-cycle round trip: not met. Through the whole
+  block (SOCKET, `c2c` crc_loss: x8, the channel 50 lane cycles each way between the PHY pins)
+  the loss is 141.0 to 151.5 lane cycles (mean 145.0) over the phase of the error in the far
+  end's flit grid, against at most 140 (the round trip plus 40): seed 1 with `+crc_loss_wait`
+  from 0 to 20,000 lane cycles in steps of 125, 161 points (the seed alone does not move the
+  phase: seeds 1 to 64 give 143.0 or 143.6). The corrupted flit's replay leaves the sender's
+  pins 144, 145, 148 or 149 lane cycles after its first sending (144 at 84 points, 145 at 43,
+  148 at 30, 149 at 4): it leaves on the sender's flit grid (4 lane cycles), plus one lane cycle
+  per AM or SKIP that the sender sends in the loop, after the far end's wait for its framer
+  boundary (0 to 4). Meeting 140 at every phase would take about 6 lane cycles off the loop
+  (about 2 at the best phases): of the 40 above the round trip, the two lane paths take 30 (15
+  each way, `lane` latency) and two flit times 6, which leaves 4 for the link layer's CRC,
+  decision and framing in both ends (replay unit page, Error-loop latency). No RTL change has
+  been tried for it. The link-layer bench, without the lane paths of both ends, measures 120 to
+  122. The SOCKET runs of crc_loss are listed in `dv/known_failures`.
 - One VC with 80-byte messages: the packer's target of 2.93 slots per core cycle is not met;
   best figure 2.50 (SOCKET, `tx_path`), 0.640 messages per lane cycle at the top level. The
   fabric port takes one 512-bit beat per core cycle and an 80-byte message is two beats, so the
@@ -349,6 +362,22 @@ Missed targets, open items and features not built:
   no unit of the layout: it is never laid out or timed with wires. State per unit:
   `doc/integration.rst`, Layout.
 - No gate-level run with FEC on (`make gl` runs the TESTCHIP netlist with FEC off).
+- Top-level bench: the lane model's random channel of the bring-up (`random_lanes` of
+  `c2c_env`: a skew in bits per lane and one inverted pair per direction) is never applied.
+  `c2c_lane_if` clears those controls in an initial block at time 0, the instant the tests set
+  them, and the clear comes after: every top-level test that asks for the random channel runs
+  with no lane skew and no inverted wire, whatever its log prints. Skew, deskew and polarity
+  are tested at the lane-path level by the `lane` bench; `enable_invert` sets its inverted wire
+  a lane cycle after time 0. With the controls set 1 ps later (an experiment on a copy, not
+  landed), the TESTCHIP per-landing top-level set passed 88 of 89 runs: `reg_flush` fails on a
+  counter prediction (end 0's BAD_BLK of lane 2, the lane inverted into it, is 1 where the
+  bench predicts 0 on a channel without lane faults; not analysed further). Not run at SOCKET.
+  Not mended: the channel set after time 0, and that failure explained.
+- Top-level bench, seed 9: every test tried (`linkup`, `enable_return`, `enable_invert`,
+  `crc_loss`; both configurations) stops 1.28 ns into the run, before the block reset ends, on
+  the reference model's credit bound ("sender holds 1026 slots of credit, beyond the 128" at
+  TESTCHIP): probably random power-up values of the bench read as a link up before the reset.
+  Seed 9 is in no run set; not analysed.
 - CI time: `make ci` on two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME and
   ccache) took 48.3 minutes on 2026-12-21 (Checks of make ci): within the 60 minutes asked of two
   cores and CI's limit of 120, above the half hour aimed at. It was 78.8 minutes on 2026-12-20 with
