@@ -414,8 +414,8 @@ unit          cells   area um2    util   setup WNS ps    hold WNS ps     DRC  un
                                          WC / BC         WC / BC
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 gys_credit    4,270   577.4       42.6%  24.4 / 171.7    35.4 / 6.4      0    0         pass
-gys_train     4,178   561.0       45.4%  168.8 / 256.3   39.4 / 6.8      0    0         pass
-gys_mlane     11,900  1,603.1     45.0%  201.7 / 652.3   39.1 / 7.5      0    0         pass
+gys_train     4,107   554.0       45.4%  172.9 / 262.0   37.8 / 5.8      0    0         pass
+gys_mlane     12,433  1,655.4     45.5%  106.3 / 619.7   48.4 / 9.2      0    0         pass
 gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0         pass
 gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
 gys_regs      19,123  2,749.2     43.3%  65.8 / 208.5    33.6 / 5.3      0    0         pass
@@ -425,13 +425,13 @@ gys_sb        10,846  1,454.0     47.4%  141.5 / 257.2   52.8 / 10.9     0    0 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
 not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion delays
 (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps
-at BC; ``gys_train`` 125 to 150 ps and 64 to 74 ps; ``gys_mlane`` 150 to 190 ps and 85 to 105
+at BC; ``gys_train`` 125 to 152 ps and 64 to 76 ps; ``gys_mlane`` 151 to 190 ps and 85 to 103
 ps; ``gys_rx_check`` 184 to 237 ps and 110 to 141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107
 ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_pcs`` at the rising edges 236 to 280 ps
 (lane clock) and 239 to 275 ps (receive clock) at WC, 131 to 154 ps and 127 to 149 ps at BC, at
 the falling edges up to 668 ps at WC. Wall time on the shared 8-core machine, two cores a
 layout unless said, several layouts, the syntheses and the test suite beside them (load average
-4 to 19): ``gys_train`` 8 minutes and ``gys_mlane`` 36 minutes at three threads, ``gys_credit``
+4 to 19): ``gys_train`` 23 minutes and ``gys_mlane`` 46 minutes at two threads, ``gys_credit``
 39 minutes, ``gys_pcs`` 1 h 43 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing
 1 h 40 min at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
 

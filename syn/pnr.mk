@@ -61,8 +61,11 @@ export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(GYS_UNIT))
 # 10 ps its sideband data output (a register straight to the block's pin, against the pin's
 # minimum output delay) was -1.7 ps at the fast corner after routing, and at 30 ps its
 # clock-tree step stops at the buffer cap.
+# gys_rx_buf gets 20 ps: at 10 ps the write data pin of one RAM macro (50 ps library hold
+# time) was -0.5 ps at the fast corner after routing.
 GYS_HOLD_MARGIN_gys_pcs = 30
 GYS_HOLD_MARGIN_gys_sb = 20
+GYS_HOLD_MARGIN_gys_rx_buf = 20
 GYS_HOLD_MARGIN = $(or $(GYS_HOLD_MARGIN_$(GYS_UNIT)),10)
 export HOLD_SLACK_MARGIN = $(GYS_HOLD_MARGIN)
 # The repair's buffer cap (syn/pnr_repair.tcl), in the clock-tree and global-route steps.
