@@ -132,17 +132,19 @@ synthesis step took 1 h 48 min wall (5,482 s of CPU) on the shared machine, most
 the timing and the per-unit pass then ran side by side.
 
 Measured on this release's RTL (SOCKET, the FEC mode and cut-through in, ``make synth``, WC,
-before placement): worst setup slack -91.8 ps in the core domain, TNS -160.2 ps on 6 endpoints,
-all in ``gys_rx_buf`` from a registered slot tag to the router's room count (``u_route.room_r``,
-about 50 cell levels; +43.2 ps before the fanout buffers), 405.9 ps in the lane domain (the
-far-end failure FIFO into ``gys_train``'s attempt timer), 926.3 ps in the receive domains,
-1059.2 ps in the APB domain; 1,473,102 cells (1,615,129 with the fanout buffers), 191,885 flops,
-62 RAM macros, 220,891.0 um2. The flow's synthesis step took 40 min wall (2,498 s of CPU, 5.1
-GB), the whole ``make synth`` 54 minutes, on the shared machine beside a layout, the
-gate-level run and the test suite. On the RTL one change earlier (one gate of ``gys_train``
-apart) the same run met: core +60.1 ps on the same path (84.4 ps before the fanout buffers),
-lane 396.8 ps, APB 1096.8 ps; 1,471,985 cells. The path has no margin of its own (README, Known
-issues).
+before placement): worst setup slack 118.9 ps in the core domain (a register-to-register path
+inside gys_dbg's trace capture; 212.3 ps before the fanout buffers), TNS 0; 496.6 ps in the lane
+domain (the far-end failure FIFO into ``gys_train``'s lane-state generation), 926.3 ps in the
+receive domains, 1018.4 ps in the APB domain; 1,476,213 cells (1,618,125 with the fanout
+buffers), 191,854 flops, 62 RAM macros, 221,203.0 um2. The flow's synthesis step took 48 min
+wall (2,923 s of CPU, 5.1 GB), on the shared machine beside a layout and the test suite. The
+receive buffer's router (``gys_rx_buf_route``), whose grant check was the failing path of an
+earlier RTL (a registered slot tag to the remaining grant, about 50 cell levels, -91.8 ps), has
+on the same netlist (a timing run of it with the steps of ``syn/sta.tcl``, its worst path to each
+register group) +371.5 ps from the slot tags at worst (to the tentative counts), +406.1 ps to the
+grant check's register, +551.6 ps to the stored counts and +836.5 ps to the received counts: the
+check of the next entry is chosen from counts worked out a cycle ahead (unit page, Ingress
+pipeline), so no wide add follows the entry's decision.
 
 Not run at SOCKET: floorplan, placement, clock tree, routing, hold analysis (the fast corner BC
 is configured but not timed); the layout of TESTCHIP, unit by unit, is below.

@@ -21,7 +21,7 @@ Run sets
 Each ``runs`` line belongs to one of two sets; no test is in neither.
 
 - The per-landing set (``make test``, and so ``make ci``): the lines without a prefix. At the top
-  level every test runs once at each configuration, seed 1 (176 runs: 88 tests, the FEC,
+  level every test runs once at each configuration, seed 1 (178 runs: 89 tests, the FEC,
   AM bit-error and cut-through tests included). Each unit bench keeps every test at least once
   at each configuration where it ran before the split: the first seed of each test and
   configuration, and the seeds that a bench page singles out for a behaviour of their own
@@ -30,7 +30,7 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   ``+cycles``). The ``fec`` bench runs its SOCKET and TESTCHIP widths (512 and 128 bits, the
   widths the top level reaches); its 1024-bit build is in the regression. The ``sb`` bench keeps
   all of its runs (one seed per test and configuration already), and the common-cell benches
-  every seed (a run takes under a second of CPU beside the build). 485 runs in all.
+  every seed (a run takes under a second of CPU beside the build). 493 runs in all.
 - The regression (``make regress``, outside ``make ci``): every line, the per-landing ones and those
   that start with the word ``regress``: the other seeds of the unit benches, the ``fec`` bench's
   1024-bit build, the top-level tests on seeds 2 and 3 at both configurations (TESTCHIP seeds 2
@@ -39,8 +39,9 @@ Each ``runs`` line belongs to one of two sets; no test is in neither.
   7 and 8 at both configurations, and the
   ``+counters`` lines of ``random``, ``crc_error`` and ``reg_inject`` (seeds 4 to 6, both
   configurations; the counter check now runs in every top-level test but four, so the plusarg
-  changes nothing and these lines are more seeds of the same runs), and the FEC tests on seeds 2
-  and 3 at both configurations. 1,199 runs in all.
+  changes nothing and these lines are more seeds of the same runs), the FEC tests on seeds 2
+  and 3 at both configurations, and ``crc_loss`` at SOCKET at two other phases of the error in
+  the flit grid (seeds 4 and 5, ``+crc_loss_wait``). 1,219 runs in all.
 
 Each per-landing run is the same run, with the same plusargs and checks, as the line it came
 from; four top-level tests were then shortened in both sets (below). Figures that the README gives

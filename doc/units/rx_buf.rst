@@ -85,10 +85,11 @@ Ingress pipeline
    possible stored count 0..SPR of the entry now deciding; the entry's decision then only
    selects one of them. So no wide add or subtract follows the decision, and the loop from one
    entry's decision to the next one's check is the classification, the page commit and a
-   select. An entry's stored slots are counted
-   against the grant of the next entry, and the room of an entry holds the grant of the cycle
-   the entry was taken in (newer ones while it waits), so a sender may count on a
-   grant from the cycle it is on ``i_grant_cum``. *Page commit*: each filling
+   select (``make synth``, SOCKET, slow corner: +371.5 ps at worst from the slot tags,
+   integration page). An entry's stored slots are counted against the grant of the next entry,
+   and the room of an entry holds the grant of the cycle the entry was taken in (newer ones
+   while it waits), so a sender may count on a grant from the cycle it is on
+   ``i_grant_cum``. *Page commit*: each filling
    page of the admitted slots is committed against the count of uncommitted free pages, in VC
    order; a VC whose page fails has all its admitted slots of the entry dropped and counted as
    an overrun. The uncommitted count is a register updated one cycle late (commits and frees

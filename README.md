@@ -243,9 +243,9 @@ names; targets are those of the requirements.
 | ACK round trip, short channel / 60 block times longer each way (histogram equal to the bench's measure, every register) | SOCKET 63 to 81 / 183 to 199, TESTCHIP 64 to 96 / 184 to 237 lane cycles | -- | `c2c` dbg_hist_near, dbg_hist_far |
 | trace timestamp of a lane event after the end's core-cycle count at the event | 2 to 3 core cycles | -- | `c2c` dbg_trace |
 | trace timestamp after the bench's own observation: control and ACK flits entering the channel / flit closed by the packer / received flits (receiver model at the channel entrance) / message accepted / delivered | SOCKET -6 to -1 / -19 to -15 / 21 to 25 / 3 to 4 / -1; TESTCHIP (seeds 1 to 3) -21 to -1 / -50 to -30 / 36 to 40 / 3 to 4 / -1 to 0 core cycles (the RTL before the transmit events moved to a flit's last row); control and ACK flits on the current RTL, seed 1: SOCKET 4 to 5, TESTCHIP 20 to 21 | within -64..48 (-64..8 before that move) / -96..0 / 0..96 / -4..16 / -16..16 | `c2c` dbg_trace |
-| worst setup slack, slow corner, before placement | core -91.8 ps, TNS -160.2 ps on 6 endpoints (`gys_rx_buf`: a registered slot tag to the router's room count; +43.2 ps before fanout buffering); lane 405.9 ps, receive 926.3 ps, APB 1059.2 ps | >= 0 at 500 / 390.625 / 100 MHz (core missed: Known issues) | `make synth` |
-| size | 1,473,102 cells (1,615,129 with fanout buffers), 191,885 flops, 62 RAM macros, 220,891.0 um2 | -- | `make synth` |
-| flops per unit (hierarchical pass / netlist) | 192,175 / 191,823 in all: rx_buf 47,175, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,837, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
+| worst setup slack, slow corner, before placement | core 118.9 ps, TNS 0 (`gys_dbg` trace capture; 212.3 ps before fanout buffering; the receive buffer's router, the failing path of an earlier RTL, +371.5 ps at worst from the slot tags); lane 496.6 ps, receive 926.3 ps, APB 1018.4 ps | >= 0 at 500 / 390.625 / 100 MHz | `make synth` |
+| size | 1,476,213 cells (1,618,125 with fanout buffers), 191,854 flops, 62 RAM macros, 221,203.0 um2 | -- | `make synth` |
+| flops per unit (hierarchical pass / netlist) | 192,144 / 191,792 in all: rx_buf 47,135, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,837, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 479,478 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
@@ -329,15 +329,6 @@ Missed targets, open items and features not built:
 - FEC on, idle latency: 60.1 core cycles at the worst of the sweep (`c2c` fec_latency, SOCKET),
   above the 60 of the plain mode, since the receive classification register of the damaged-AM
   check (58.9 before it); the plain mode keeps 57.7.
-- `make synth` (SOCKET, slow corner, before placement): the core clock misses by 91.8 ps (TNS
-  -160.2 ps, 6 endpoints), every failing path in `gys_rx_buf` from a registered slot tag to the
-  router's room count (`u_route.room_r`), about 50 cell levels; +43.2 ps before the fanout
-  buffering. The same path met with +60.1 ps on the RTL one change earlier, which differs only in
-  one gate of `gys_train`'s lane-off mode (the wait flag ANDed with the lane enable), and with
-  +15.4 ps in the release before: the flow's synthesis of the flat block moves this path by about
-  150 ps with unrelated changes elsewhere, so it has no margin of its own. The mend is a pipeline
-  stage in the router's room count; not done, and `gys_rx_buf`'s layout is not signed off either
-  (`make pnr` item below).
 - PRBS_ERR_CNT clearing write: 12 APB wait states at most (APB 100 MHz, `regs` wr_rd), where 8
   were given while the count was kept in the lane clock. The count is now kept where the wrong
   bits are found, in the lane's receive clock, and the write completes only once its clear has
