@@ -422,6 +422,7 @@ gys_rx_check  31,779  4,584.8     44.4%  150.5 / 259.4   57.3 / 7.9      0    0 
 gys_pcs       16,203  2,134.8     47.1%  500.6 / 896.4   87.3 / 26.9     0    0         pass
 gys_regs      19,123  2,749.2     43.3%  65.8 / 208.5    33.6 / 5.3      0    0         pass
 gys_sb        10,846  1,454.0     47.4%  141.5 / 257.2   52.8 / 10.9     0    0         pass
+gys_rx_buf    49,574  10,691.0    44.3%  97.5 / 265.0    68.5 / 9.0      0    0         pass
 ============  ======  ==========  =====  ==============  ==============  ===  ========  ======
 
 Cells are the standard cells after the flow (buffers and clock tree included, taps and fillers
@@ -429,13 +430,18 @@ not); area includes the taps; TNS is 0 wherever WNS is positive. Clock insertion
 (``syn/pnr_sta.tcl``, section ``latency``): ``gys_credit`` 134 to 158 ps at WC and 67 to 82 ps
 at BC; ``gys_train`` 125 to 152 ps and 64 to 76 ps; ``gys_mlane`` 151 to 190 ps and 85 to 103
 ps; ``gys_rx_check`` 184 to 237 ps and 110 to 141 ps; ``gys_regs`` 124 to 192 ps and 71 to 107
-ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_pcs`` at the rising edges 236 to 280 ps
+ps; ``gys_sb`` 148 to 173 ps and 82 to 97 ps; ``gys_rx_buf`` 199 to 342 ps and 132 to 216 ps;
+``gys_pcs`` at the rising edges 236 to 280 ps
 (lane clock) and 239 to 275 ps (receive clock) at WC, 131 to 154 ps and 127 to 149 ps at BC, at
 the falling edges up to 668 ps at WC. Wall time on the shared 8-core machine, two cores a
 layout unless said, several layouts, the syntheses and the test suite beside them (load average
 4 to 19): ``gys_train`` 23 minutes and ``gys_mlane`` 46 minutes at two threads, ``gys_credit``
 39 minutes, ``gys_pcs`` 1 h 43 min, ``gys_regs`` 2 h 12 min; ``gys_rx_check``'s detailed routing
-1 h 40 min at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB).
+1 h 40 min at three threads (10.7 GB), ``gys_sb``'s 26 minutes at three threads (4.1 GB),
+``gys_rx_buf``'s 38 minutes at four threads (16.5 GB; its whole layout about 1 h 30 min, its
+clock-tree step inserting 11,174 hold buffers at the unit's 20 ps hold margin, ``syn/pnr.mk``).
+An earlier detailed routing of ``gys_rx_buf`` at five threads beside the SOCKET synthesis was
+stopped by the machine's memory limit at 14.7 GB.
 
 ``gys_sb``'s sideband data output is a register straight to the block's pin, against the pin's
 minimum output delay (100 ps after the edge, with the 50 ps uncertainty): its hold repair margin
@@ -453,17 +459,15 @@ unit            furthest step                                 after global routi
 gys_replay      detailed routing, pass 2: 316 violations      +214.3 ps, hold met
 gys_tx_qos      detailed routing, initial pass (9.5 GB)       +105.9 ps, hold met
 gys_dbg         detailed routing, pin access                  +49.8 ps, hold met
-gys_rx_buf      detailed routing, pass 2 (over 14 GB)         +19.6 ps, hold met
 gys_fec         global routing (clock tree: +21.6 ps, TNS 0)  --
 gys_flit_pack   not started on this release's RTL             --
 ==============  ============================================  ======================
 
 ``gys_replay``'s detailed routing ran 2 h 32 min at two threads to that point (11.1 GB; 7,371
-violations after the initial pass, 677 after the first, 316 after the second). ``gys_rx_buf``
-(42,510 cells after global routing, 12 RAM macros) left 9,535 violations after its first pass
-(45 minutes at four threads); its receive-mode input ``i_cut_thru`` is a register of
-``gys_regs_apply`` and has the 15 % share of a registered driver in the unit SDC (at the default
-50 % every path from it failed at placement, -393 ps). ``gys_fec`` (68,478 cells and 9,414.5 um2
+violations after the initial pass, 677 after the first, 316 after the second). ``gys_rx_buf``'s
+receive-mode input ``i_cut_thru`` is a register of ``gys_regs_apply`` and has the 15 % share of a
+registered driver in the unit SDC (at the default 50 % every path from it failed at placement,
+-393 ps). ``gys_fec`` (68,478 cells and 9,414.5 um2
 from the flow's synthesis, no macro) meets setup after placement (+45.4 ps) and after the clock
 tree (+21.6 ps, hold repaired); its transmit-up input, a register of ``gys_train`` that gates the
 transmit valid of the pass, has the registered driver's share (at the default 50 % that path

@@ -250,7 +250,7 @@ names; targets are those of the requirements.
 | TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 479,478 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
-| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb` (WC setup +24.4 / +172.9 / +106.3 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 / +5.8 / +9.2 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg`, `gys_rx_buf` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
+| TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb`, `gys_rx_buf` (WC setup +24.4 / +172.9 / +106.3 / +150.5 / +500.6 / +65.8 / +141.5 / +97.5 ps, BC hold +6.4 / +5.8 / +9.2 / +7.9 / +26.9 / +5.3 / +10.9 / +9.0 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
 | TESTCHIP unit timing before placement (flow synthesis, WC, fanout buffered, no wires) | `gys_credit` +33.3 ps (was -113.6), `gys_tx_qos` +19.2 ps (was +28.5), `gys_flit_pack` +107.2 ps (was -243.2; 68,052 cells, was 61,269) | >= 0 | flow synthesis of the unit, `syn/pnr_unit.sdc` |
 | FEC unit alone: error-free flit through the decoder (pass mode), rows back to back | 1 lane cycle for every row; 1.000 rows/lane cycle | 1 lane cycle (FEC page) | `fec` perf |
 | FEC unit alone: corrected copy of an isolated flit with 1 to 4 symbol errors, after its last row in | first row 14, last row 17 lane cycles | <= 20 (R + 16); unit figure 17 | `fec` perf |
@@ -339,14 +339,14 @@ Missed targets, open items and features not built:
   the 8 is not met; a STATUS read keeps 6 at most.
 - `make pnr` does not pass: TESTCHIP is past 40,000 cells, so it runs unit by unit, and not every
   unit has been signed off on the RTL, unit SDC and flow settings of this release. Pass at both
-  corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs` and
-  `gys_sb` (WC setup +24.4 / +172.9 / +106.3 / +150.5 / +500.6 / +65.8 / +141.5 ps, BC hold +6.4 /
-  +5.8 / +9.2 / +7.9 / +26.9 / +5.3 / +10.9 ps, 0 DRC, every net routed). Not signed off, each
+  corners: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`,
+  `gys_sb` and `gys_rx_buf` (WC setup +24.4 / +172.9 / +106.3 / +150.5 / +500.6 / +65.8 / +141.5
+  / +97.5 ps, BC hold +6.4 / +5.8 / +9.2 / +7.9 / +26.9 / +5.3 / +10.9 / +9.0 ps, 0 DRC, every
+  net routed). Not signed off, each
   stopped in detailed routing for the machine's time or memory (9 to over 14 GB and one to
   several hours per unit at two threads, beside the other layouts), with the flow's estimate
   after global routing (WC setup, hold): `gys_replay` (316 violations left after its second
-  pass) +214.3 ps, `gys_tx_qos` +105.9 ps, `gys_dbg` +49.8 ps, `gys_rx_buf` +19.6 ps, hold met
-  in each; `gys_fec` stopped in global routing, +21.6 ps after the clock tree (WC, TNS 0, hold
+  pass) +214.3 ps, `gys_tx_qos` +105.9 ps, `gys_dbg` +49.8 ps, hold met in each; `gys_fec` stopped in global routing, +21.6 ps after the clock tree (WC, TNS 0, hold
   repaired). `gys_flit_pack` has not been laid out on this release's RTL. The top level's glue
   (the two row FIFOs with their first-word fall-through read across the crossing, the reset
   synchronizers, the credit and failure crossings of `gys_c2c_fabric` and `gys_c2c_mgmt`) is in
