@@ -276,26 +276,24 @@ checked delivered exactly once and in order, and the credit balance at the end.
 
 ## Checks of make ci
 
-Last run, 2026-12-21: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
-(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while the SOCKET
-synthesis, the gate-level run and a layout went on beside it at a lower priority, on the RTL and
-bench of this landing (after it only documents, a test's header comment, and the move of the wait
-LIDLE block and the waiting reasons into `gys_pkg`, logic unchanged, checked with `make lint`,
-`make elab`, the lane and regs benches and six top-level tests at both configurations). `make ci`
-passed in 2,294 s wall: lint (with every mutant row checked at its line), elab, formal (30 tasks,
-98.3 s) passed; the test runner: 485 runs, 1,942 s wall, 4,809 s of CPU (builds 1,552 s, runs 3,257
-s), 481 passed, 0 failed, 4 known failures (`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`,
-`ct_latency`, `fec_lane_fail`); the planted double-replay bug was caught; coverage: lines 99.2 %,
-branches 98.2 % of the RTL, every covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11
-lane-event, 5 race, 17 abort bins); mutants (347 s wall): 28 killed, 2 waived (M04, M27), no
-survivor. The whole `.ci/run` took 38.2 minutes and 5,844 s of CPU (user and system).
+Last run, 2026-12-22: `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
+(`env -i HOME=<empty> PATH=$PATH`), on the shared 8-core machine (`JOBS=3`) while a layout and the
+gate-level run went on beside it at a lower priority, on the RTL and bench of this landing (after
+it only documents changed). `make ci` passed in 2,345 s wall: lint (with every mutant row checked
+at its line), elab, formal (30 tasks, 97.4 s) passed; the test runner: 493 runs, 1,952 s wall,
+5,542 s of CPU (builds 1,870 s, runs 3,672 s), 489 passed, 0 failed, 4 known failures
+(`dv/known_failures`: SOCKET `crc_loss`, `ct_loss`, `ct_latency`, `fec_lane_fail`); the planted
+double-replay bug was caught; coverage: lines 99.1 %, branches 98.2 % of the RTL, every
+covergroup bin hit (97 message, 21 flit-type, 3 replay-cause, 11 lane-event, 5 race, 17 abort
+bins); mutants (388 s wall): 28 killed, 2 waived (M04, M27), no survivor. The whole `.ci/run` took
+39.1 minutes and 6,683 s of CPU (user and system).
 
-On two cores, the same day: `taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, cold
-compiler cache, while the other six cores ran syntheses, layouts and tests, on the bench of this
-landing less the lane bench's `disable_failed` (2 runs, 3 s of CPU, added after it), and the RTL
-before its one-line change: `.ci/run` passed in 48.3 minutes and 5,689 s of CPU (`make ci` 2,898
-s wall; the test runner 483 runs, 2,512 s wall, 4,724 s of CPU; formal 81.9 s; mutants 367 s),
-with the same results as above.
+On two cores, 2026-12-21, on the bench and RTL of the landing before (483 runs, 10 fewer than
+now: eight `lane` runs and the two `c2c` `enable_invert` runs, about 120 s of CPU at most, were
+added since; not run on two cores again): `taskset -c 0,1 bash .ci/run`, clean clone, empty HOME,
+cold compiler cache, while the other six cores ran syntheses, layouts and tests: `.ci/run` passed
+in 48.3 minutes and 5,689 s of CPU (`make ci` 2,898 s wall; the test runner 483 runs, 2,512 s
+wall, 4,724 s of CPU; formal 81.9 s; mutants 367 s).
 
 The earlier runs, for comparison: on two cores (`taskset -c 0,1`, 2026-12-20, 403 runs)
 `make ci` took 78.8 minutes and 9,260 s of CPU (the test runner 7,495 s); on the 8-core machine
