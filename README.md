@@ -360,8 +360,12 @@ Missed targets, open items and features not built:
   a lane cycle after time 0. With the controls set 1 ps later (an experiment on a copy, not
   landed), the TESTCHIP per-landing top-level set passed 88 of 89 runs: `reg_flush` fails on a
   counter prediction (end 0's BAD_BLK of lane 2, the lane inverted into it, is 1 where the
-  bench predicts 0 on a channel without lane faults; not analysed further). Not run at SOCKET.
-  Not mended: the channel set after time 0, and that failure explained.
+  bench predicts 0 on a channel without lane faults). At SOCKET 82 of 89 passed, the 4 known
+  failures as listed, and 3 failed on counter or replay predictions: `reg_flush` (end 0's
+  BAD_BLK of lane 1, the lane inverted into it, 1 against 0), `crc_error` (end 0's CRC_ERR 7
+  against 0 to 4) and `fec_inj` (1 replay-timer expiry in direction 1 against 0). None
+  analysed: each may be a gap of the bench's predictions for a skewed or inverted channel or a
+  fault of the block. Not mended: the channel set after time 0, and those failures explained.
 - Top-level bench, seed 9: every test tried (`linkup`, `enable_return`, `enable_invert`,
   `crc_loss`; both configurations) stops 1.28 ns into the run, before the block reset ends, on
   the reference model's credit bound ("sender holds 1026 slots of credit, beyond the 128" at
