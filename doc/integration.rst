@@ -325,20 +325,20 @@ that wire in Verilator read the flop's value, and an unmapped cell failed the sc
 The bench's latency-stage probes (``c2c_lat_stages`` in ``tb_c2c``) read RTL signals and are
 left out when ``GYS_GL`` is defined; the latency test does not run at gate level.
 
-Measured (``make gl``) on this release's RTL, on the shared machine (layouts, the SOCKET
-synthesis and the test suite beside it, the run under ``nice``):
+Measured (``make gl``) on this release's RTL, on the shared machine (a layout and the test suite
+beside it, the run under ``nice``):
 
-* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 13 min wall, 797 s of CPU,
-  2.0 GB. 479,478 cells, 69,978.7 um2 (16 RAM macros, ``fakeram7_128x64``), 69,933 flops
+* ``make synth-netlist SYN_CONFIG=TESTCHIP``: the flow's Yosys step 15 min wall, 985 s of CPU,
+  1.9 GB. 481,312 cells, 70,043.3 um2 (16 RAM macros, ``fakeram7_128x64``), 69,918 flops
   (``DFFHQx4``; 12 on the falling edge, ``DFFLQx4``, in the select synchronizers of the clock
   muxes).
-* Flat netlist (``dv/gl/gl_flat.tcl``): 119 s wall, 127 s of CPU.
+* Flat netlist (``dv/gl/gl_flat.tcl``): 158 s wall, 177 s of CPU.
 * ``gl_reset`` (``dv/gl/run_gl reset``): every group of control outputs known from the first
   edge of its clock after the reset release (already during the reset) to the end: passed.
-* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 376 s wall (375 s of CPU), the
-  C++ compile 614 s wall (1,576 s of CPU), then the ``linkup`` test on seed 1 in 1 s: link up
+* ``c2c`` (``dv/gl/run_gl c2c``, ``JOBS=3``): verilating 577 s wall (577 s of CPU), the
+  C++ compile 1,117 s wall (2,227 s of CPU), then the ``linkup`` test on seed 1 in 6 s: link up
   after 333 lane cycles, 40 and 40 messages delivered both ways and checked by the reference
-  model, the credit balance held: passed. The whole ``make gl`` took 36 minutes.
+  model, the credit balance held: passed. The whole ``make gl`` took 55 minutes.
 
 Layout
 ------

@@ -247,7 +247,7 @@ names; targets are those of the requirements.
 | size | 1,476,213 cells (1,618,125 with fanout buffers), 191,854 flops, 62 RAM macros, 221,203.0 um2 | -- | `make synth` |
 | flops per unit (hierarchical pass / netlist) | 192,144 / 191,792 in all: rx_buf 47,135, tx_qos 32,008, dbg 22,390, pcs 9 x 2,090, row and failure FIFOs 12,956, mlane 11,837, replay 10,346 (the table in `doc/integration.rst` is of an earlier RTL) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP: worst setup slack, slow corner, before placement; size | core 320.8 ps (packer), lane 786.4 ps, receive 926.3 ps, APB 1115.5 ps; TNS 0; 357,274 cells, 60,893 flops, 16 RAM macros | >= 0 | `make synth SYN_CONFIG=TESTCHIP` |
-| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 479,478 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
+| TESTCHIP netlist from X (Icarus): control outputs known after the reset release (this release's RTL, 481,312 cells) | from the first cycle of each domain, to the end | within 10 cycles | `make gl` (`gl_reset`) |
 | TESTCHIP netlist in place of the RTL at both ends: link up, traffic both ways, checked by the model (the same netlist, FEC off) | link up after 333 lane cycles, 40 and 40 messages delivered, credit balance held | passes | `make gl` (`c2c` linkup) |
 | flop arrays over 4,096 bits | 2: the row FIFOs, 8,576 and 4,104 bits (first-word fall-through across the crossing) | -- | `make synth` (`syn/hier_stat.tcl`) |
 | TESTCHIP layout, unit by unit, after detailed route, on this release's RTL, unit SDC and flow settings (units laid out so far) | pass: `gys_credit`, `gys_train`, `gys_mlane`, `gys_rx_check`, `gys_pcs`, `gys_regs`, `gys_sb`, `gys_rx_buf` (WC setup +24.4 / +172.9 / +106.3 / +150.5 / +500.6 / +65.8 / +141.5 / +97.5 ps, BC hold +6.4 / +5.8 / +9.2 / +7.9 / +26.9 / +5.3 / +10.9 / +9.0 ps, 0 DRC, every net routed); `gys_replay`, `gys_tx_qos`, `gys_dbg` stopped in detailed routing, `gys_fec` in global routing (not signed off; the flow's estimates in `doc/integration.rst`, Layout); `gys_flit_pack` not laid out | no negative slack at WC and BC | `make pnr` |
